@@ -1,0 +1,63 @@
+# =============================================================================
+# Makefile : lint, test, elaboration and protocol-model targets
+# =============================================================================
+
+BUILD   ?= build
+SEED    ?= 1
+JOBS    ?= $(shell nproc)
+
+include tools/tools.mk
+
+# shipped builds: file list and top
+BUILDS       := top slice chan
+LIST_top     := rtl/top.f
+TOP_top      := bdz_top
+LIST_slice   := rtl/slice.f
+TOP_slice    := bdz_slice
+LIST_chan    := rtl/chan.f
+TOP_chan     := bdz_chan_sched
+
+VERILATOR    ?= verilator
+SLANG        ?= slang
+PYTHON       ?= python3
+
+export SIM_SV SIM_SV_FLAGS SIM_CXX SIM_CXX_FLAGS BUILD SEED JOBS
+
+.PHONY: all lint test elab model clean $(addprefix lint-,$(BUILDS))
+
+all: lint test elab
+
+# =============================================================================
+# Lint
+# =============================================================================
+
+lint: $(addprefix lint-,$(BUILDS))
+
+$(addprefix lint-,$(BUILDS)): lint-%:
+	$(VERILATOR) --lint-only -Wall rtl/lint_waivers.vlt -f $(LIST_$*) --top-module $(TOP_$*)
+	$(SLANG) -q -f $(LIST_$*) --top $(TOP_$*)
+
+# =============================================================================
+# Tests
+# =============================================================================
+
+test:
+	$(PYTHON) dv/run_tests.py --build $(BUILD)/test --seed $(SEED) --jobs $(JOBS)
+
+# =============================================================================
+# Elaboration by synthesis
+# =============================================================================
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	$(ELAB) $(ELAB_FLAGS) --top bdz_top -f rtl/top.f
+
+# =============================================================================
+# Protocol models
+# =============================================================================
+
+model:
+	bash dv/model/run_models.sh $(BUILD)/model
+
+clean:
+	rm -rf $(BUILD)

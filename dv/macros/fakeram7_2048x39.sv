@@ -1,0 +1,36 @@
+// =============================================================================
+// fakeram7_2048x39.sv : simulation model of the 2048x39 one-port macro
+// =============================================================================
+
+module fakeram7_2048x39 (
+    input  logic        clk,
+    input  logic        ce_in,
+    input  logic        we_in,
+    input  logic [10:0] addr_in,
+    input  logic [38:0] wd_in,
+    output logic [38:0] rd_out
+);
+
+  logic [38:0] mem[2048];
+
+  // The output is left unknown after any cycle that is not a read, so a
+  // wrapper that relies on it holding is caught.
+  always_ff @(posedge clk) begin
+    if (ce_in) begin
+      if (we_in) begin
+        mem[addr_in] <= wd_in;
+        rd_out       <= 'x;
+      end else begin
+        rd_out <= mem[addr_in];
+      end
+    end else begin
+      rd_out <= 'x;
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_pins_known :
+  assert property (@(posedge clk) ce_in |-> !$isunknown({we_in, addr_in}));
+`endif
+
+endmodule

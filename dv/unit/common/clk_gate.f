@@ -1,0 +1,2 @@
+rtl/bdz_clk_gate.sv
+dv/unit/common/tb_clk_gate.sv

@@ -1,0 +1,2 @@
+rtl/bdz_ffs.sv
+dv/unit/common/tb_ffs.sv

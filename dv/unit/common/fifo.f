@@ -1,0 +1,2 @@
+rtl/bdz_fifo.sv
+dv/unit/common/tb_fifo.sv

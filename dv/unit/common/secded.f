@@ -1,0 +1,3 @@
+rtl/bdz_secded_enc.sv
+rtl/bdz_secded_dec.sv
+dv/unit/common/tb_secded.sv

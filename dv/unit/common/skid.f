@@ -1,0 +1,2 @@
+rtl/bdz_skid.sv
+dv/unit/common/tb_skid.sv

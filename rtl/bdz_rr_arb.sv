@@ -1,0 +1,92 @@
+// =============================================================================
+// bdz_rr_arb.sv : round-robin arbiter
+// =============================================================================
+
+module bdz_rr_arb #(
+    parameter int N = 4,
+    localparam int IDX_W = (N > 1) ? $clog2(N) : 1
+) (
+    input  logic             i_clk,
+    input  logic             i_rst_n,
+    input  logic [    N-1:0] i_req,
+    input  logic             i_ack,
+    output logic [    N-1:0] o_grant,
+    output logic [IDX_W-1:0] o_grant_idx
+);
+
+  // Requesters at or above the pointer go first. The pointer is kept as a
+  // thermometer mask so the split costs one AND.
+  logic [    N-1:0] mask_r;
+  logic [    N-1:0] mask_nxt;
+  logic [    N-1:0] masked_req;
+  logic             masked_valid;
+  logic [IDX_W-1:0] masked_idx;
+  logic [    N-1:0] masked_onehot;
+  logic             plain_valid;
+  logic [IDX_W-1:0] plain_idx;
+  logic [    N-1:0] plain_onehot;
+
+  assign masked_req = i_req & mask_r;
+
+  // Two priority encoders
+  bdz_ffs #(
+      .N(N)
+  ) u_ffs_masked (
+      .i_vec   (masked_req),
+      .o_valid (masked_valid),
+      .o_idx   (masked_idx),
+      .o_onehot(masked_onehot)
+  );
+
+  bdz_ffs #(
+      .N(N)
+  ) u_ffs_plain (
+      .i_vec   (i_req),
+      .o_valid (plain_valid),
+      .o_idx   (plain_idx),
+      .o_onehot(plain_onehot)
+  );
+
+  assign o_grant     = masked_valid ? masked_onehot : plain_onehot;
+  assign o_grant_idx = masked_valid ? masked_idx : plain_idx;
+
+  // Advance past winner
+  always_comb begin
+    mask_nxt = mask_r;
+    if (i_ack && plain_valid) begin
+      for (int i = 0; i < N; i++) begin
+        mask_nxt[i] = (IDX_W'(i) > o_grant_idx);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mask_r <= '1;
+    end else begin
+      mask_r <= mask_nxt;
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+  a_grant_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_grant));
+
+  a_grant_to_requester :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_grant & ~i_req) == '0);
+
+  a_grant_when_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_req != '0) |-> (o_grant != '0));
+
+  a_ack_needs_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ack |-> (i_req != '0));
+
+  a_idx_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_grant != '0) |-> (o_grant == (N'(1) << o_grant_idx)));
+`endif
+
+endmodule
