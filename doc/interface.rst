@@ -1,0 +1,1625 @@
+.. =============================================================================
+.. interface.rst : Badajoz-MSC behaviour at its ports and registers
+.. =============================================================================
+
+===================================
+Badajoz-MSC Interface Specification
+===================================
+
+1. Overview
+===========
+
+Badajoz-MSC is a memory-side cache controller for 256 MiB of stacked DRAM
+placed in front of DDR5 main memory. It sits below the coherence point and
+sees only memory reads and writes, and software needs no knowledge of it. Four
+AXI4 host ports bring requests in, two AXI4 far-memory ports lead to DDR5, and
+four stacked-DRAM channels of 16 banks hold the cached data.
+
+The cache is 4-way set-associative. Its unit of allocation is the 2 KiB
+superblock of 32 sectors of 64 bytes, and each superblock is placed in one
+DRAM row. A tag entry holds the tag of the superblock, a valid bit, and one
+present bit and one dirty bit per sector. A miss fetches only the missing
+sector, and an eviction writes back only the dirty sectors.
+
+The block is built as two slices. Addresses are hashed to a slice, and each
+slice has a tag pipeline (one lookup per cycle), a miss tracker, two DRAM
+channels and a far-memory manager. Channel c belongs to slice c/2 (rounded
+down), and far-memory manager m belongs to slice m.
+
+1.1 Parameters
+--------------
+
+The top level, bdz_top, has one parameter.
+
+=========  =======  ==========================  ==============
+Parameter  Default  Legal values                Meaning
+=========  =======  ==========================  ==============
+NUM_SETS   16384    power of two, 32 to 16384   sets per slice
+=========  =======  ==========================  ==============
+
+The sizes below follow from NUM_SETS. The values are those of the default
+build.
+
+======================  ======================  =============
+Size                    Formula                 Default build
+======================  ======================  =============
+SET_W                   log2(NUM_SETS)          14
+TAG_W                   32 - SET_W              18
+Superblocks per slice   4 x NUM_SETS            65,536
+Cache capacity          8 x NUM_SETS x 2 KiB    256 MiB
+Rows per bank           NUM_SETS / 8            2,048
+Row address bits used   SET_W - 3               11
+======================  ======================  =============
+
+1.2 Clock and reset
+-------------------
+
+The block has one clock, i_clk, with a target frequency of 450 MHz. Inputs
+are sampled and outputs change at the rising edge of i_clk. The reset i_rst_n
+is synchronous and active low. It is also the reset of the six AXI interfaces
+and of the APB interface, and the channels reset the DRAM stack from it
+(section 9).
+
+2. Ports
+========
+
+Port arrays are packed, and the outer index selects the host port p (0 to 3),
+the far-memory manager m (0 to 1) or the channel c (0 to 3). For example,
+i_host_awaddr[2] is the write address of host port 2. A width such as 4 x 44
+means four ports of 44 bits.
+
+2.1 Clock, reset and interrupt
+------------------------------
+
+The global signals are listed below.
+
+=======  ===  =====  ===============================================
+Name     Dir  Width  Description
+=======  ===  =====  ===============================================
+i_clk    in   1      clock
+i_rst_n  in   1      synchronous reset, active low
+o_irq    out  1      interrupt, level, active high (section 14)
+=======  ===  =====  ===============================================
+
+2.2 Host ports
+--------------
+
+Each host port is an AXI4 subordinate. The write channels are listed first.
+
+================  ===  =======  ===========================================
+Name              Dir  Width    Description
+================  ===  =======  ===========================================
+i_host_awvalid    in   4 x 1    write address valid
+o_host_awready    out  4 x 1    write address ready
+i_host_awid       in   4 x 8    write ID
+i_host_awaddr     in   4 x 44   write start address
+i_host_awlen      in   4 x 8    beats minus one
+i_host_awsize     in   4 x 3    bytes per beat, log2
+i_host_awburst    in   4 x 2    FIXED 0, INCR 1, WRAP 2
+i_host_awlock     in   4 x 1    exclusive access
+i_host_awcache    in   4 x 4    memory type, bit 3 is the allocation hint
+i_host_awuser     in   4 x 4    partition ID
+i_host_wvalid     in   4 x 1    write data valid
+o_host_wready     out  4 x 1    write data ready
+i_host_wdata      in   4 x 256  write data
+i_host_wstrb      in   4 x 32   byte strobes
+i_host_wlast      in   4 x 1    last beat of the burst
+o_host_bvalid     out  4 x 1    write response valid
+i_host_bready     in   4 x 1    write response ready
+o_host_bid        out  4 x 8    write response ID
+o_host_bresp      out  4 x 2    write response
+================  ===  =======  ===========================================
+
+The read channels of the host ports are listed below.
+
+================  ===  =======  ===========================================
+Name              Dir  Width    Description
+================  ===  =======  ===========================================
+i_host_arvalid    in   4 x 1    read address valid
+o_host_arready    out  4 x 1    read address ready
+i_host_arid       in   4 x 8    read ID
+i_host_araddr     in   4 x 44   read start address
+i_host_arlen      in   4 x 8    beats minus one
+i_host_arsize     in   4 x 3    bytes per beat, log2
+i_host_arburst    in   4 x 2    FIXED 0, INCR 1, WRAP 2
+i_host_arlock     in   4 x 1    exclusive access
+i_host_arcache    in   4 x 4    memory type, bit 2 is the allocation hint
+i_host_aruser     in   4 x 4    partition ID
+o_host_rvalid     out  4 x 1    read data valid
+i_host_rready     in   4 x 1    read data ready
+o_host_rid        out  4 x 8    read ID
+o_host_rdata      out  4 x 256  read data
+o_host_rresp      out  4 x 2    read response
+o_host_rlast      out  4 x 1    last beat of the burst
+================  ===  =======  ===========================================
+
+The host ports have no PROT, QOS or REGION signals.
+
+2.3 Far-memory ports
+--------------------
+
+Each far-memory port is an AXI4 manager serving the slice of the same index.
+The write channels are listed first.
+
+===============  ===  =======  ============================================
+Name             Dir  Width    Description
+===============  ===  =======  ============================================
+o_far_awvalid    out  2 x 1    write address valid
+i_far_awready    in   2 x 1    write address ready
+o_far_awid       out  2 x 6    write ID
+o_far_awaddr     out  2 x 44   write start address, 64-byte aligned
+o_far_awlen      out  2 x 8    beats minus one (1, 3, 5 or 7)
+o_far_awsize     out  2 x 3    always 5 (32 bytes)
+o_far_awburst    out  2 x 2    always INCR
+o_far_wvalid     out  2 x 1    write data valid
+i_far_wready     in   2 x 1    write data ready
+o_far_wdata      out  2 x 256  write data
+o_far_wstrb      out  2 x 32   byte strobes
+o_far_wlast      out  2 x 1    last beat of the burst
+o_far_wuser      out  2 x 1    poison of this beat
+i_far_bvalid     in   2 x 1    write response valid
+o_far_bready     out  2 x 1    write response ready
+i_far_bid        in   2 x 6    write response ID
+i_far_bresp      in   2 x 2    write response
+===============  ===  =======  ============================================
+
+The read channels of the far-memory ports are listed below.
+
+===============  ===  =======  ============================================
+Name             Dir  Width    Description
+===============  ===  =======  ============================================
+o_far_arvalid    out  2 x 1    read address valid
+i_far_arready    in   2 x 1    read address ready
+o_far_arid       out  2 x 6    read ID
+o_far_araddr     out  2 x 44   read address, 64-byte aligned
+o_far_arlen      out  2 x 8    always 1 (two beats)
+o_far_arsize     out  2 x 3    always 5 (32 bytes)
+o_far_arburst    out  2 x 2    always INCR
+i_far_rvalid     in   2 x 1    read data valid
+o_far_rready     out  2 x 1    read data ready
+i_far_rid        in   2 x 6    read ID
+i_far_rdata      in   2 x 256  read data
+i_far_rresp      in   2 x 2    read response
+i_far_rlast      in   2 x 1    last beat of the burst
+i_far_ruser      in   2 x 1    poison of this beat
+===============  ===  =======  ============================================
+
+2.4 Stacked-DRAM channels
+-------------------------
+
+Each channel drives one command per cycle and moves 256 data bits with 32
+check bits per beat (section 11).
+
+===============  ===  =======  ============================================
+Name             Dir  Width    Description
+===============  ===  =======  ============================================
+o_dram_rst_n     out  4 x 1    DRAM reset, active low
+o_dram_cmd       out  4 x 4    command code
+o_dram_bank      out  4 x 4    bank
+o_dram_row       out  4 x 11   row, for ACT
+o_dram_col       out  4 x 5    column (sector index), for RD and WR
+o_dram_wvalid    out  4 x 1    write data beat valid
+o_dram_wdata     out  4 x 256  write data
+o_dram_wcheck    out  4 x 32   check bits, 8 per 64-bit word
+o_dram_wmask     out  4 x 4    word w is not written when bit w is 1
+i_dram_rvalid    in   4 x 1    read data beat valid
+i_dram_rdata     in   4 x 256  read data
+i_dram_rcheck    in   4 x 32   check bits, 8 per 64-bit word
+===============  ===  =======  ============================================
+
+2.5 Register interface
+----------------------
+
+The registers are reached through an APB4 completer with 32-bit data and a
+12-bit byte address (section 13).
+
+===============  ===  =====  ==============================================
+Name             Dir  Width  Description
+===============  ===  =====  ==============================================
+i_apb_psel       in   1      select
+i_apb_penable    in   1      enable (access phase)
+i_apb_pwrite     in   1      write when high
+i_apb_paddr      in   12     byte address
+i_apb_pwdata     in   32     write data
+i_apb_pstrb      in   4      write byte strobes
+o_apb_pready     out  1      ready
+o_apb_prdata     out  32     read data
+o_apb_pslverr    out  1      error response
+===============  ===  =====  ==============================================
+
+3. Host port behaviour
+======================
+
+Each host port is an AXI4 subordinate. It splits bursts into 64-byte sector
+requests, sends each to the slice that owns its address, and assembles the
+responses in AXI order.
+
+3.1 Supported transactions
+--------------------------
+
+The host ports support the AXI4 features below. Section 7.3 gives the outcome
+of requests outside this set.
+
+========================  ===================================================
+Feature                   Support
+========================  ===================================================
+INCR bursts               1 to 256 beats
+WRAP bursts               2, 4, 8 or 16 beats
+FIXED bursts              1 to 16 beats
+Transfer size             1 to 32 bytes per beat (AxSIZE 0 to 5)
+Narrow and unaligned      supported, with AXI address rules
+IDs                       8 bits, any value
+Outstanding bursts        32 reads and 32 writes per port
+Write interleaving        none (AXI4)
+Read interleaving         beats of different IDs may be interleaved
+Exclusive access          performed as a normal access, answered OKAY
+AxCACHE                   any value, and only the allocation hint is used
+AxUSER[3:0]               partition ID of the burst
+========================  ===================================================
+
+The allocation hint is ARCACHE[2] for a read and AWCACHE[3] for a write, the
+AXI4 allocate bits. The partition ID selects the way mask that limits
+allocation for the whole burst (section 5.3).
+
+3.2 Sector requests
+-------------------
+
+A burst is split into sector requests in burst order. For INCR and WRAP
+bursts, consecutive beats that fall in the same 64-byte sector form one
+request. A FIXED burst addresses one sector and forms one request. Its read
+returns the same sector data on each beat, and its write beats are merged in
+order, so a later beat wins on a byte that two beats write. A read request
+reads its whole sector, and a write request carries the data and byte strobes
+of its beats.
+
+Each port has a read return buffer of 128 sectors. A read request is sent to
+its slice only when it holds a slot in that buffer, and slots are taken in AR
+order. A read burst of more than 128 sectors reuses the slots of its earlier
+sectors. A write request is sent when all of its beats have been accepted.
+
+3.3 Read responses
+------------------
+
+Each R beat carries the whole 32-byte aligned word that contains the beat's
+address, and a narrow read finds its bytes on the lanes that AXI assigns.
+Read data of one ID is returned in AR order. Bursts of different IDs may
+complete in any order, and their beats may be interleaved. o_host_rlast marks
+the last beat of each burst. The response is given per beat, so an error in
+one sector marks only the beats of that sector (section 7).
+
+3.4 Write responses
+-------------------
+
+B is sent when all sector requests of the burst have had their final lookup.
+The final lookup is the one that performs the write, sends it to far memory,
+or finds an error. A lookup that only makes the request wait (for a superblock
+owner or a full miss tracker) is not final. B of one ID is sent in AW order,
+and B of different IDs may be sent in any order. o_host_bresp is SLVERR if any
+sector of the burst met an uncorrectable tag error, and OKAY otherwise.
+
+3.5 Flow control
+----------------
+
+A port accepts an AR while it has fewer than 32 read bursts outstanding, from
+the AR handshake to the handshake of the last R beat. It accepts an AW while
+it has fewer than 32 write bursts outstanding, from the AW handshake to the B
+handshake. W beats are accepted in AW order and only for a burst whose AW has
+been accepted, so o_host_wready stays low for write data that arrives ahead
+of its address. The ready outputs may be low at other times for back-pressure.
+
+A host that holds i_host_rready or i_host_bready low stalls the responses of
+its port only. Once the return buffer of that port is full, its reads stop
+entering the slices, and the other ports are not affected.
+
+3.6 Response codes
+------------------
+
+The host ports answer with the two codes below.
+
+======  =====  ==============================================================
+Code    Value  Used for
+======  =====  ==============================================================
+OKAY    0b00   accesses without an error, exclusive accesses included
+SLVERR  0b10   a read sector with uncorrectable near data, a failed far read,
+               or an uncorrectable tag error (section 7)
+======  =====  ==============================================================
+
+The host ports never answer EXOKAY or DECERR.
+
+4. Address map and placement
+============================
+
+Far memory and the host ports share one 44-bit address space, and far
+addresses equal host addresses. The placement functions below decide where a
+superblock lives in the cache. They are written for S = SET_W, and bit
+ranges past the top of a field read as zero.
+
+4.1 Address fields
+------------------
+
+An address A is divided as follows.
+
+=============  ===========  =================================================
+Field          Bits         Meaning
+=============  ===========  =================================================
+SB             A[43:11]     superblock number, 33 bits
+sector         A[10:6]      sector within the superblock, and DRAM column
+beat           A[5]         beat within the sector
+byte           A[4:0]       byte within the beat
+=============  ===========  =================================================
+
+4.2 Slice, set and tag
+----------------------
+
+The slice, set and tag of a superblock are computed as follows.
+
+=======  ====================================  ==============================
+Field    Definition                            Width
+=======  ====================================  ==============================
+slice    XOR of all 33 bits of SB              1
+set      SB[S:1] XOR SB[2S:S+1]                S
+tag      SB[32:S+1]                            32 - S (TAG_W)
+=======  ====================================  ==============================
+
+The slice parity sends consecutive superblocks to alternate slices. Because
+2S is at most 28, SB[2S:S+1] lies inside the tag.
+
+4.3 Channel, bank, row and column
+---------------------------------
+
+A superblock held in way w of a set is placed in one DRAM row as follows.
+
+=======  ========================================================  =========
+Field    Definition                                                Width
+=======  ========================================================  =========
+c        set[0] XOR set[1] XOR set[3] XOR set[5] ... (every odd    1
+         bit of set below S)
+channel  2 x slice + c                                             2
+F        XOR of the 4-bit groups set[8:5], set[12:9], ... of       4
+         set[S-1:5], the top group padded with zeros
+bank     ((set[4:1] XOR F) + 4 x w) mod 16                         4
+row      {w, set[S-1:5]}                                           S - 3
+column   sector                                                    5
+=======  ========================================================  =========
+
+The row is driven on the low S - 3 bits of o_dram_row, and the upper bits are
+zero in a build with fewer than 16384 sets. All four ways of a set lie in one
+channel and in four different banks. The mapping from (slice, set, way) to
+(channel, bank, row) is one to one.
+
+4.4 Worked example
+------------------
+
+The example takes the address A = 0x9E4_B6D3_172C in the default build
+(S = 14) and places its superblock in way 2. The steps are shown below.
+
+=========================  ==================================================
+Step                       Value
+=========================  ==================================================
+SB = A[43:11]              0x1_3C96_DA62
+sector = A[10:6]           28 (0x1C), byte 44 of the sector, beat 1
+slice                      1, because SB has 17 bits set
+SB[14:1]                   0x2D31
+SB[28:15]                  0x392D
+set                        0x2D31 XOR 0x392D = 0x141C (5148)
+tag = SB[32:15]            0x2_792D
+c                          set[0] = 0 and the odd bits 1, 3, 5, 7, 9, 11, 13
+                           are 0, 1, 0, 0, 0, 0, 0, so c = 1
+channel                    2 x 1 + 1 = 3
+set[13:5]                  0x0A0, in groups set[8:5] = 0x0, set[12:9] = 0xA,
+                           set[13] = 0
+F                          0x0 XOR 0xA XOR 0x0 = 0xA
+bank                       ((0xE XOR 0xA) + 4 x 2) mod 16 = (0x4 + 8) = 12
+row                        {2'b10, 9'h0A0} = 0x4A0 (1184)
+column                     28
+=========================  ==================================================
+
+4.5 Rebuilding a far address
+----------------------------
+
+A victim's far address is rebuilt from its slice, set and stored tag. The
+tag gives SB[32:S+1] directly, and so also SB[2S:S+1]. Then SB[S:1] is
+set XOR SB[2S:S+1], and SB[0] is the slice XOR the parity of SB[32:1]. The
+far address of sector k is {SB, k, 6'b0}. In the example, tag 0x2_792D gives
+SB[28:15] = 0x392D, set 0x141C gives SB[14:1] = 0x2D31, SB[32:1] has 17 bits
+set, and SB[0] = 1 XOR 1 = 0, which returns SB = 0x1_3C96_DA62.
+
+A DRAM location is turned back into a superblock in the same way. The way is
+the top two bits of the row, set[S-1:5] is the rest of the row, set[4:1] is
+((bank - 4 x way) mod 16) XOR F, and set[0] follows from c.
+
+5. Cache behaviour
+==================
+
+Each sector request is looked up in the tag entries of its set, and the
+outcome depends on whether its superblock is resident and whether its sector
+is present. Lookups of one slice are performed one per cycle in the order in
+which the slice takes them.
+
+5.1 Lookup outcomes
+-------------------
+
+The outcomes of a lookup are listed below. The strobes of a write cover a 64-bit
+word fully when all eight strobes of the word are set, and partly when some
+but not all are set.
+
+====  ============================  ==========================================================
+ID    Case                          Action
+====  ============================  ==========================================================
+L1    Read, sector present          column read, and the data is returned
+L2    Write, sector present, no     masked column write of the covered words, and the sector
+      word partly covered           becomes dirty
+L3    Write, sector present, some   read-merge-write: the sector is read, merged with the
+      word partly covered           write, and only the covered and partly covered words are
+                                    written. The sector becomes dirty
+L4    Write of an absent sector in  the whole sector is written without a far read, and it
+      a resident superblock, all    becomes present and dirty
+      64 strobes set
+L5    Write of an absent sector in  the sector is read from far memory, merged with the write
+      a resident superblock,        and written whole, and it becomes present and dirty
+      partial strobes
+L6    Read of an absent sector in   demand fill: the sector is read from far memory, returned
+      a resident superblock         to the host, written to DRAM and marked present and clean
+L7    Superblock miss, allocated    the victim is replaced (5.3), the new tag is written with
+                                    no sector present, and the request continues as L4, L5 or
+                                    L6
+L8    Superblock miss, read, not    bypass: the sector is read from far memory and returned,
+      allocated                     and nothing is installed
+L9    Superblock miss, write, not   write-around: the data is written to far memory with its
+      allocated                     strobes
+====  ============================  ==========================================================
+
+While a read-merge-write is in progress, its superblock is owned by the miss
+tracker until the merged write is queued to the channel. Requests that meet
+an owned superblock wait and are looked up again (replayed) in arrival order
+when the owner is done. Each hit and each allocation updates the
+pseudo-LRU state of the set for the way used. Maintenance lookups change no
+pseudo-LRU state.
+
+5.2 Allocation filter
+---------------------
+
+A superblock miss of a host request allocates when either condition below
+holds, and is served without allocation otherwise.
+
+- alloc_on_hint is 1 and the request's allocation hint is 1.
+- alloc_on_touch is 1 and the superblock is recorded in the touch table of
+  the slice.
+
+The touch table is direct mapped with T = min(4096, NUM_SETS) entries per
+slice. Entry SB[log2(T):1] holds a valid bit and SB[32:log2(T)+1]. A
+superblock miss that does not allocate writes its superblock into the entry
+while alloc_on_touch is 1, so the second miss to a superblock allocates unless
+another superblock took the entry in between. Initialization clears the table.
+
+5.3 Victim choice
+-----------------
+
+The allowed ways of an allocation are the ways set in the way mask of the
+request's partition, less the ways not enabled for allocation (section 8.5),
+less any way whose superblock is owned by the miss tracker. A superblock is
+owned while it is being allocated or filled, during a read-merge-write, while
+it is a victim being written back, and while a maintenance walk cleans it.
+
+The victim is the lowest-numbered invalid allowed way. If all allowed ways
+are valid, the pseudo-LRU state chooses among them. Each set has three bits.
+b0 selects a pair (0 for ways 0 and 1, 1 for ways 2 and 3), b1 selects within
+ways 0 and 1 (0 for way 0), and b2 within ways 2 and 3 (0 for way 2). The
+choice follows b0, then the bit of the chosen pair. If the chosen pair has no
+allowed way the other pair is taken, and if the chosen way of a pair is not
+allowed the other way of the pair is taken. An access to way w sets b0 to 1
+when w is 0 or 1 and to 0 otherwise, then sets b1 to 1 if w is 0 and to 0 if
+w is 1, or sets b2 to 1 if w is 2 and to 0 if w is 3. Initialization sets all
+three bits to zero.
+
+If no way is allowed, the request is served as not allocated.
+
+5.4 Prefetch
+------------
+
+Each demand fill also fetches one more sector of the same superblock when
+pf_enable is 1. A demand fill is a far read that installs a sector for a host
+request, either a read or the fetch of a partial write. The candidate sector
+is chosen as follows.
+
+- Stride. Each slice records the last three sectors accessed by host lookups
+  in each of 16 recent superblocks, replaced oldest first. If these sectors
+  are s0, s1 and s2, in order, with s2 the demand sector and
+  s2 - s1 = s1 - s0 = d not zero, and s2 + d lies in 0 to 31, the candidate
+  is s2 + d.
+- Next hole. Otherwise the candidate is the first absent sector after the
+  demand sector, wrapping from 31 to 0. If all other sectors are present
+  there is no candidate.
+
+A candidate is dropped if it is present, already being fetched, or matches a
+write held in the hazard table, because far memory may hold data older than
+that write. A prefetched sector is installed present and clean, and it is
+written to DRAM under the same rules as a demand fill.
+
+A 64-entry table of recent prefetches per slice, replaced oldest first,
+judges accuracy. A prefetch is useful when a host lookup hits its sector while
+it is in the table, and wasted when it leaves the table unused. The slice
+keeps the outcomes of the last 16 prefetches judged, all counted useful after
+reset. While fewer than pf_threshold of them are useful, only every 16th
+candidate is fetched, and the others are dropped and counted in SL_PF_DROP.
+
+5.5 Eviction
+------------
+
+When an allocation replaces a valid superblock, the dirty sectors of the
+victim, as they stood at the allocation, are read from DRAM back to back under
+one activate and written to far memory with all strobes set. Runs of
+contiguous dirty sectors are written as bursts of up to four sectors. Clean
+sectors are not written. Each write into the new superblock, whether a fill, a
+full-sector write or a merged write, waits until all of the victim's dirty
+sectors have been read out. The victim superblock stays owned until far memory
+has acknowledged all of its write-backs, and requests to it wait and then
+replay as misses.
+
+5.6 Bypass and write-around
+---------------------------
+
+A bypass read fetches one sector from far memory and returns it to the host
+without installing it, and it starts no prefetch. A write-around sends the
+host's data and strobes to far memory. Contiguous write-around sectors of one
+superblock are merged into bursts of up to four sectors. A write-around is
+held in the hazard table until far memory has acknowledged it.
+
+5.7 What software observes
+--------------------------
+
+The data seen at the host ports is the data that a plain memory would return,
+except after the errors of section 7. The cache shows itself only through its
+counters, its latency and its far-memory traffic.
+
+6. Ordering and conflicts
+=========================
+
+The cache keeps the AXI4 ordering rules at each host port and makes the four
+ports see one memory. Section 6.1 states the rules, and section 6.2 gives the
+outcome of each case in which requests meet on one address or resource.
+
+6.1 Ordering rules
+------------------
+
+The following rules hold at the host ports.
+
+1. Read data of one ID on one port returns in AR order, and B of one ID in AW
+   order. Responses of different IDs may be returned in any order.
+2. A read whose AR handshake comes after the B handshake of a write to the
+   same bytes returns that write's data or the data of a later write.
+3. A read and a write to the same bytes that are not ordered by rule 2 may
+   meet in either order. Each 64-byte sector of the read then returns either
+   entirely the data before the write or entirely the data after it.
+4. Writes of one port to the same sector take effect in AW order, whatever
+   their IDs.
+5. Two writes to the same sector from different ports that are not ordered by
+   a B handshake take effect in one order or the other. The sector then holds
+   the result of applying the two writes one after the other.
+
+6.2 Conflict cases
+------------------
+
+The table below lists the cases in which requests meet on one address or
+resource, and their outcomes. "Order is free" means that either order may be
+seen, within the rules of section 6.1.
+
+====  ============================  ==========================================================
+ID    Case                          Outcome
+====  ============================  ==========================================================
+C1    Reads of one sector from two  order is free, and both return the data of the sector
+      ports
+C2    Writes to one sector from     order is free per sector (rule 5). The sectors of two
+      two ports, partial or full    multi-sector bursts may be applied in different orders
+      strobes
+C3    Write after the B of another  the later write wins on the bytes that both write
+      write to the same sector
+C4    Read and write of one         each sector of the read is entirely old or entirely new
+      sector, not ordered by B      (rule 3)
+C5    Read whose AR follows the B   the read returns the new data, because it waits in the
+      of a write to the same        hazard table behind the write until the WR is issued or
+      sector                        far memory has acknowledged the write
+C6    Sparse-strobe write to an     the read returns the far data or the merged data, whole
+      absent sector while another   for the sector. After the write's B, reads return the far
+      port reads that sector        data with the strobed bytes replaced
+C7    Two same-ID reads that        the second never returns older data than the first,
+      bypass the cache, with a      because a far write is held behind earlier far reads of
+      write-around of the sector    the same sector (12.3)
+      between them
+C8    Request to a superblock that  the request waits until far memory has acknowledged the
+      is being evicted              victim's write-backs, then replays and misses
+C9    Write or fill into a new      the data reaches DRAM only after the victim's dirty
+      superblock whose victim has   sectors have been read out
+      dirty sectors
+C10   Allocation in a set where a   that way is owned and not allowed. If no other way is
+      way has a demand or prefetch  allowed, the request is served without allocation
+      fill outstanding
+C11   Allocation in a set where a   that way is owned and not allowed until the merged write
+      way has a read-merge-write    is queued
+      in progress
+C12   Prefetch candidate with a     the candidate is dropped
+      write to that sector in
+      flight
+C13   Clean or clean-invalidate     a write whose B came before the command is in far memory
+      and host writes               at completion, and a later write may or may not be (8.3)
+C14   Clean-invalidate and an       order is free. The access either hits before the walk
+      access to a superblock in     reaches the superblock, or waits while it is cleaned and
+      its scope                     then replays
+C15   Clean or eviction of a        the walk waits for the owner, and an allocation does not
+      superblock with a             choose the way (C11), so the merged data is written back
+      read-merge-write in progress
+C16   Way shrink and allocations    allocations in progress complete, and the walk then writes
+      into the removed ways         back and invalidates those ways (8.5)
+C17   Maintenance lookups and       maintenance takes at most one lookup slot in eight (8.4)
+      waiting host requests
+C18   Requests to one DRAM bank     row hits are served first, under the age cap (11.8)
+C19   Refresh falling due during a  the refresh is postponed up to ref_postpone times, then
+      long row-hit stream           forced. The row is closed, the bank refreshed, and the
+                                    stream resumes (11.5)
+C20   Read of a sector that other   requests waiting on a hazard entry are admitted in age
+      ports rewrite in a loop       order ahead of newer requests to that sector, so the read
+                                    completes within the bound of section 10
+C21   Two DRAM commands to one      issued in the order in which the slice queued them
+      column
+C22   Port with 32 bursts of one    its AWREADY or ARREADY is low until one of them completes
+      direction outstanding
+C23   Host holding RREADY or        only that port's responses wait (3.5)
+      BREADY low
+C24   Far port holding a READY low  that slice's far requests wait, and when its far request
+                                    queue is full the slice stops admitting requests. The
+                                    other slice is not affected
+C25   Miss tracker or wait store    the slice stops admitting new requests, and lookups in
+      full                          flight that need an entry retry ahead of new input, in
+                                    order per superblock
+====  ============================  ==========================================================
+
+7. Errors
+=========
+
+Near data, tags and far-memory transfers are protected, and each error has a
+defined response at the host port, a log entry and an interrupt.
+
+7.1 Protection and poison
+-------------------------
+
+Each 64-bit word of near data carries 8 SECDED check bits, written with the
+data and checked on each near read. Each tag entry carries 8 SECDED check
+bits over its tag, valid, present and dirty fields. A correctable error is a
+single-bit error, including one in a check bit, and an uncorrectable error is
+a double-bit error.
+
+Poison marks data known to be bad. A near word is poisoned by writing its
+correct check bits XOR 8'b0000_0011, which decodes as uncorrectable for any
+data. In far memory, poison is carried per 256-bit beat in WUSER and RUSER,
+and the far-memory counterpart must return the poison that it was written
+with.
+
+7.2 Error cases
+---------------
+
+The cases below list the response to each error. "Logged" means the first
+error capture of section 13.8, and the interrupt bits are those of section 14.
+
+====  ============================  ==========================================================
+ID    Error                         Response
+====  ============================  ==========================================================
+E1    Correctable tag error         the lookup is cancelled, the corrected entry is written
+                                    back and the request replays. The host sees no error.
+                                    Counted in ERR_CNT_TAG_CE, interrupt bit ce
+E2    Uncorrectable tag error       the way with the error is invalidated without write-back,
+                                    so its dirty data is lost, and the other ways of the set
+                                    are untouched. The access whose lookup found it is not
+                                    performed. A read gets SLVERR on the beats of that sector.
+                                    A write sector is dropped, its hazard entry and write
+                                    buffer slot are released, and the burst's B is SLVERR.
+                                    Logged with slice, set and way. ERR_CNT_TAG_UE, tag_ue
+E3    Correctable near-data error   the word is corrected for its user and left unchanged in
+                                    DRAM. ERR_CNT_NEAR_CE, ce
+E4    Uncorrectable near data on a  the beats of that sector get SLVERR, and the sector stays
+      host read                     present and poisoned. Logged. ERR_CNT_NEAR_UE, near_ue
+E5    Uncorrectable near data on    the write is performed and the host gets OKAY. A fully
+      the read of a                 covered word is written with good check bits, a partly
+      read-merge-write              covered word that read back uncorrectable is written
+                                    poisoned, and untouched words are not written. Logged.
+                                    ERR_CNT_NEAR_UE, near_ue
+E6    Uncorrectable near data on    the sector is written to far memory with o_far_wuser high
+      an eviction or clean read     on each beat that holds a bad word. Logged.
+                                    ERR_CNT_NEAR_UE, near_ue
+E7    Far read error or poison      a far read fails unless both beats are OKAY with RUSER
+                                    low. The sector is not installed. Reads waiting for it, or
+                                    a bypass read, get SLVERR on its beats. A partial write
+                                    waiting for it goes around to far memory with its strobes,
+                                    and its B stays OKAY. A failed prefetch is dropped.
+                                    Logged. ERR_CNT_FAR_RD, far_rd_err
+E8    Far write error               BRESP other than OKAY. Nothing is retried, and the host
+                                    has already had its B. Logged with the burst address.
+                                    ERR_CNT_FAR_WR, far_wr_err
+====  ============================  ==========================================================
+
+A maintenance walk that finds an uncorrectable tag error handles the way as
+above and continues. A near word written with good check bits stops being
+poisoned.
+
+7.3 Unusual AXI requests
+------------------------
+
+The host ports accept any value on the address channels and do not hang on
+one. The table gives the outcome of requests that are unusual or outside the
+AXI4 rules.
+
+====  ============================  ==========================================================
+ID    Request                       Outcome
+====  ============================  ==========================================================
+X1    Any AxCACHE value             accepted, and only the allocation hint bit is used
+X2    AxLOCK = 1                    performed as a normal access and answered OKAY
+X3    FIXED burst longer than 16    performed like a shorter FIXED burst, as one sector
+      beats                         request (3.2)
+X4    WRAP burst of a length other  performed as INCR
+      than 2, 4, 8 or 16
+X5    WRAP start not aligned to     the first beat is handled as an unaligned beat, and the
+      the transfer size             later beats are aligned and wrap as usual
+X6    AxSIZE above 5                treated as 5
+X7    AxBURST = 3 (reserved)        performed as INCR
+X8    Narrow or unaligned transfer  AXI address rules, and a write changes the bytes of the
+                                    active lanes whose WSTRB bit is set
+X9    WSTRB bits outside the        ignored, and those bytes are not written
+      active byte lanes
+X10   WSTRB all zero                the beat writes nothing. A sector request with no strobe
+                                    set completes without a lookup
+X11   WLAST on the wrong beat       ignored, and the port counts AWLEN + 1 beats
+X12   INCR burst crossing a 4 KiB   the manager's fault. Addresses stay in the 4 KiB page of
+      boundary                      the start address, and the beats past the boundary access
+                                    the start of that page
+====  ============================  ==========================================================
+
+8. Maintenance and way power
+============================
+
+Maintenance commands write dirty data back to far memory while traffic
+continues, and way power commands shrink or grow the cache. One command of
+either kind runs at a time. The registers are described in sections 13.6 and
+13.7.
+
+8.1 Clean and clean-invalidate
+------------------------------
+
+A clean writes back the dirty sectors of each superblock in its scope and
+leaves them present and clean. A clean-invalidate also invalidates each
+superblock in its scope. There is no invalidate without a clean, because
+software never sees the cache. A superblock being cleaned is owned by the miss
+tracker like any other, so requests to it wait and then replay. Its dirty
+sectors are read and written to far memory as for an eviction (5.5).
+
+8.2 Scope
+---------
+
+A whole-cache command walks all sets and all ways read by lookups in both
+slices. A range command looks up each superblock from MAINT_START to
+MAINT_END, both included, in the slice that holds it, and cleans it if it is resident.
+A range command takes one lookup per superblock, so a large range takes longer
+than a whole-cache walk of the same slices, and software should prefer the
+whole-cache form for ranges larger than the cache. The order of the walk is
+free.
+
+8.3 Completion
+--------------
+
+When a command is accepted, the slices record which of their hazard-table
+entries are occupied. The walk starts only when each of those entries has been
+released. The command completes when the walk has covered its scope and far
+memory has acknowledged the following writes:
+
+- the write-backs and write-arounds that were queued or outstanding at the
+  command, and
+- the write-backs started by the walk.
+
+At completion MAINT_STATUS.busy clears, MAINT_STATUS.done sets and
+IRQ_STATUS.maint_done sets. The command then guarantees that every write
+whose B was sent before the command was accepted is in far memory. Writes
+accepted later may or may not be, and a sector written while the walk runs
+may still be dirty at completion.
+
+8.4 Share of lookup slots
+-------------------------
+
+Maintenance lookups use the tag pipeline of the slice. While a new host request or
+a replay is waiting for a lookup slot, maintenance takes at most one slot in
+eight in each slice. When no host request waits, maintenance may use all
+slots. The initialization writes of a way grow follow the same rule.
+
+8.5 Way power
+-------------
+
+The cache can be shrunk from four ways to two or one, and grown back, while
+traffic continues. The enabled ways are always the lowest ones, and after
+reset all four are enabled.
+
+A shrink first removes the ways above the target from allocation, so no
+allocation starts in them after the command is accepted. Allocations already
+in progress in those ways complete. The slices then walk all sets and
+clean-invalidate the removed ways, waiting for any owner of a superblock in
+them. When far memory has acknowledged the walk's write-backs, lookups stop
+reading the removed ways, WAY_PWR_STATUS.ways takes the target value, busy
+clears and IRQ_STATUS.pwr_done sets. Until then, lookups keep reading the
+removed ways and hits in them are served.
+
+A grow writes invalid entries with good check bits into all sets of the added
+ways, which takes about NUM_SETS lookup slots per slice under the share of
+section 8.4. Lookups and allocations then use the added ways, and the status
+is updated as for a shrink.
+
+A gated way is never read or written by lookups, maintenance or error
+injection, and its entries are not kept. A shrink from four ways to one, or a
+grow from one to four, is a single command.
+
+8.6 No allowed way
+------------------
+
+The allowed ways of an allocation are defined in section 5.3. When none is
+left, because the partition's way mask is zero, the mask names only removed
+ways, or all allowed ways are owned, the request is served as not allocated.
+A read bypasses the cache and a write goes around it. Hits are not affected,
+so a request of any partition hits in any way that is read by lookups.
+
+9. Reset and initialization
+===========================
+
+There is one clock domain and one reset. i_rst_n resets the block, its four
+host interfaces, its two far-memory interfaces and its APB interface together,
+and the counterparts on these interfaces must be reset with it. The channels
+reset the DRAM stack. A reset of the block therefore has no partial form, and
+any reset discards the cache contents.
+
+9.1 During reset
+----------------
+
+From the first rising edge at which i_rst_n is sampled low until it is
+sampled high again, the outputs below hold the values shown. Outputs not
+listed are undefined during reset.
+
+==============================================  ======  =====================
+Outputs                                         Value   Note
+==============================================  ======  =====================
+o_host_awready, o_host_wready, o_host_arready   0       no host transfer
+o_host_bvalid, o_host_rvalid                    0       no response
+o_far_awvalid, o_far_wvalid, o_far_arvalid      0       no far request
+o_far_bready, o_far_rready                      0       no far response taken
+o_apb_pready                                    0       APB not answered
+o_irq                                           0
+o_dram_rst_n                                    0       DRAM held in reset
+o_dram_cmd                                      NOP
+o_dram_wvalid                                   0
+==============================================  ======  =====================
+
+Transactions outstanding when the reset is asserted are abandoned without
+responses. Dirty data that was not yet in far memory is lost, so software that
+needs it runs a whole-cache clean before the reset.
+
+9.2 After reset
+---------------
+
+Cycle 0 below is the first cycle after the last rising edge at which i_rst_n
+was sampled low. The block comes up in the following order.
+
+=======================  ====================================================
+From                     Behaviour
+=======================  ====================================================
+cycle 0                  the APB answers, and registers hold their reset
+                         values, counters included
+cycle 0                  the slices initialize. They write invalid entries
+                         with good check bits into all sets and clear the
+                         pseudo-LRU state and the touch table.
+                         MAINT_STATUS.init is 1, the host ports accept no
+                         transfer, and maintenance and way power commands
+                         are rejected
+cycle 1                  o_dram_rst_n rises. The channels then issue only
+                         NOP for t_init cycles (the reset value of T_INIT)
+                         before their first other command. Host requests
+                         that reach a channel before then wait
+at most cycle            initialization is done. MAINT_STATUS.init clears,
+NUM_SETS + 16            and the host ports accept transfers
+=======================  ====================================================
+
+Host managers may assert AWVALID, WVALID or ARVALID from cycle 0, and those
+requests are accepted once initialization is done. The DRAM initialization
+uses the reset values of the timing registers. Software should write other
+timings only while the cache is idle (section 13).
+
+10. Completion bound
+====================
+
+A host transaction completes within a bound that follows from the queue
+sizes, the register settings and the far-memory latency. The watchdog of
+the testbench uses it. The bound is conservative, because it adds worst cases of
+several stages that cannot all occur together.
+
+10.1 Assumptions
+----------------
+
+The bound holds under the assumptions below.
+
+- Host managers hold i_host_rready and i_host_bready high. Each cycle in
+  which they are low may add one cycle to the bound of that port's
+  transactions.
+- The far-memory counterpart holds its ready signals high, and returns the
+  last R beat of each read within L_far cycles of its AR handshake, and the B
+  of each write within L_far cycles of its last W beat.
+- The registers keep their values while the transaction is outstanding.
+  Maintenance and way power commands may run.
+- The transaction is accepted after initialization, and t_init has passed.
+
+The bound uses the following upper limits of the queues of the design. A design
+with smaller queues meets the same bound.
+
+======  =====  ==============================================================
+Symbol  Value  Queue
+======  =====  ==============================================================
+Q_PQ    4      sector requests per host port waiting for one slice
+W_S     128    requests in the wait lists of one slice
+R_Q     64     lookups in the retry queue of one slice
+M       64     miss tracker entries per slice
+Q_CH    64     requests queued in one channel
+Q_F     64     far request queue places per slice
+F_R     64     far reads outstanding per slice
+F_W     32     far write bursts outstanding per slice
+E       32     sectors in the eviction buffer of one slice
+RB      128    sectors in the read return buffer of one port
+======  =====  ==============================================================
+
+10.2 Stage bounds
+-----------------
+
+The terms below bound each stage. Timings and register fields are written by
+their field names, and P is min(ref_postpone, 8).
+
+========  ================================================================  =========
+Term      Formula                                                           Default
+========  ================================================================  =========
+C_CMD     max(t_rc, t_rcd + t_wl + 2 + t_wr + t_rp)                         35
+          + max(t_rtw, t_wl + 2 + t_wtr)
+T_CH      ceil((age_cap + Q_CH x C_CMD + t_cke + t_xs) x t_refi             4377
+          / (t_refi - t_rfcab)) + (P + 1) x t_rfcab
+T_RO      ceil(32 x M / F_W) x (L_far + 8) + T_CH + 64                      17753
+T_FR      T_RO + ceil((Q_F + 1) / F_R) x (L_far + 2)                        18157
+T_FW      T_FR + ceil((Q_F + E) / F_W) x (L_far + 8)                        18781
+T_OWN     T_RO + T_FW                                                       36534
+T_SLOT    ceil(16 x (W_S + R_Q + 4) / 7)                                    448
+T_REL     4 + 2 x T_OWN + T_FR + T_CH                                       95606
+T_ADM     Q_PQ x T_SLOT + T_REL                                             97398
+========  ================================================================  =========
+
+The terms are derived as follows.
+
+- C_CMD is the longest time one channel request can take when requests are
+  served oldest first and each one conflicts with the open row. It covers a
+  write's activate, recovery and precharge and one bus turnaround.
+- T_CH bounds the time from a request entering its channel queue to the issue
+  of its column command. The request waits at most age_cap cycles before it
+  is served oldest first, behind at most Q_CH - 1 older requests, and may
+  first need a self-refresh exit. Refresh takes at most t_rfcab of every
+  t_refi cycles, plus a burst of P + 1 postponed refreshes.
+- T_RO bounds the read-out of the dirty sectors of a victim. At most M victims are
+  ahead in the eviction engine, each with up to 32 dirty sectors that drain
+  through F_W far writes of one sector in the worst case.
+- T_FR bounds a far read from entering the far request queue to its last
+  beat. The read may wait for a fill buffer slot held by a fill that waits for
+  a victim read-out, and then for Q_F earlier reads.
+- T_FW bounds a far write to its B. It may be held behind an earlier far read
+  of the same sector, and waits for Q_F + E earlier write sectors.
+- T_OWN bounds a wait for the owner of a superblock. The longest owner is a
+  victim, which is released when its write-backs are acknowledged.
+- T_SLOT bounds the wait for a lookup slot at the head of a port queue. Up to
+  W_S replays, R_Q retries and the heads of the other ports go first.
+  Maintenance takes one slot in eight, and a drain of the tag update buffer
+  may take one slot per lookup.
+- T_REL bounds the release of an admitted write. The longest case is a
+  partial write of an absent sector that waits for two owners, a far fetch and
+  its WR.
+- T_ADM bounds the admission of a request at the head of its port queue. It
+  covers the Q_PQ requests ahead in that queue and the wait for a channel
+  credit, a far queue place, a hazard entry and a write buffer slot, all of
+  which are returned within T_REL of being taken.
+
+10.3 Transaction bound
+----------------------
+
+With h the number of writes to the same sector that are admitted to the slice
+ahead of a sector request, at most 4 x Q_PQ = 16, a sector request completes
+within T_S cycles of entering its port queue, with T_S as given below.
+
+=========  ==============================================================  =========
+Term       Formula                                                         Default
+=========  ==============================================================  =========
+T_0        T_ADM + 4 + 2 x T_OWN + T_FR + 2 x T_CH + t_rl + 12             197401
+T_H        T_ADM + T_REL                                                   193004
+T_S        T_0 + h x T_H                                                   3285465
+=========  ==============================================================  =========
+
+The default of T_S is for h = 16. T_0 covers admission, the lookup pipeline,
+two owner waits, a far fetch, two channel commands, the DRAM read latency and
+the return path. Each write to the same sector ahead adds one admission
+and one release.
+
+A read burst of n sectors, accepted when K earlier read sectors of the same
+port are not yet returned, returns its last R beat within
+ceil((K + n) / RB) x (T_S + 2 x RB) cycles of its AR handshake. A write burst
+gets its B within h x T_H + T_ADM + 4 + 2 x T_OWN + 32 cycles of the W beat
+that completes its last sector.
+
+With the default registers, L_far = 200 and ready counterparts, the bounds
+are as follows. A one-sector read on an otherwise idle port completes within
+3,285,721 cycles, and within 197,657 cycles when no write to its sector is
+ahead of it. A full port (K + n = 4096 sectors) has a bound of 105,143,072
+cycles for its last burst. A write burst gets its B within 3,258,566 cycles
+of its last W beat.
+
+11. Stacked-DRAM channel interface
+==================================
+
+Each channel drives one stacked-DRAM channel of 16 banks through a command
+and data interface. All signals are sampled at the rising edge of i_clk, and
+one command is issued per cycle. The DRAM model of the testbench checks the
+rules of this section and fails on any violation.
+
+11.1 Commands
+-------------
+
+The command codes on o_dram_cmd are listed below. Fields that a command does
+not use are don't-care.
+
+=====  =====  ==========  =================================
+Code   Name   Fields      Action
+=====  =====  ==========  =================================
+0      NOP    none        no operation
+1      ACT    bank, row   open a row in a precharged bank
+2      RD     bank, col   read one sector from the open row
+3      WR     bank, col   write one sector to the open row
+4      PRE    bank        precharge one bank
+5      PREA   none        precharge all banks
+6      REFAB  none        refresh all banks
+7      REFPB  bank        refresh one bank
+8      PDE    none        enter power-down
+9      PDX    none        exit power-down
+10     SRE    none        enter self-refresh
+11     SRX    none        exit self-refresh
+12-15  none   none        reserved, illegal
+=====  =====  ==========  =================================
+
+11.2 Data transfer
+------------------
+
+A RD or WR moves one sector as two beats of 256 bits. Word w of a beat
+(w = 0 to 3) is data[64w+63:64w] with its check bits at check[8w+7:8w].
+Beat 0 holds the lower 32 bytes of the sector.
+
+For a WR sampled at edge t, o_dram_wvalid is high at edges t + t_wl (beat 0)
+and t + t_wl + 1 (beat 1), and low at all other edges. When
+o_dram_wmask[w] is 1, word w of that beat is not written and keeps its old
+value and check bits. For a RD sampled at edge t, i_dram_rvalid is high at
+edges t + t_rl (beat 0) and t + t_rl + 1 (beat 1). The DRAM stores the check
+bits as written and computes nothing.
+
+11.3 Timings
+------------
+
+Each timing is a register field, in cycles, shared by the four channels. The
+defaults are the reset values and match the DRAM model's default timings. The
+register fields start at bit 0, and the remaining bits are reserved.
+
+======  ========  ====  =======  ==========================================
+Offset  Field     Bits  Default  Rule
+======  ========  ====  =======  ==========================================
+0x100   t_rcd     5:0   7        ACT to RD or WR, same bank
+0x104   t_rp      5:0   7        PRE to ACT same bank, PREA to ACT
+0x108   t_ras     5:0   15       ACT to PRE, same bank
+0x10C   t_rc      6:0   22       ACT to ACT, same bank
+0x110   t_rl      4:0   8        RD to read beat 0
+0x114   t_wl      4:0   3        WR to write beat 0
+0x118   t_ccd     3:0   2        column command to column command
+0x11C   t_rrd     3:0   2        ACT to ACT of another bank, REFPB to any ACT
+0x120   t_faw     5:0   12       window that holds at most four ACT
+0x124   t_wr      5:0   7        last write beat to PRE, same bank
+0x128   t_rtp     4:0   3        RD to PRE, same bank
+0x12C   t_wtr     4:0   4        last write beat to RD, any bank
+0x130   t_rtw     4:0   8        RD to WR, any bank
+0x134   t_refi    11:0  1755     refresh interval per bank
+0x138   t_rfcab   8:0   160      REFAB to any command other than NOP
+0x13C   t_rfcpb   7:0   72       REFPB to ACT, same bank
+0x140   t_xp      4:0   4        PDX to any command other than NOP
+0x144   t_xs      8:0   170      SRX to any command other than NOP
+0x148   t_cke     3:0   3        PDE to PDX, SRE to SRX
+0x14C   t_init    9:0   64       o_dram_rst_n rise to any command but NOP
+======  ========  ====  =======  ==========================================
+
+The register names are the field names in upper case (T_RCD to T_INIT).
+Software must keep t_ccd at least 2 and the other timings at least 1.
+
+11.4 Rules
+----------
+
+The DRAM model enforces the rules below in addition to the spacings of section
+11.3. A time such as t refers to the edge at which a command is sampled.
+
+- ACT is issued only to a precharged bank, and RD and WR only to a bank with
+  an open row, which is the row they use.
+- PRE may be issued to any bank. It does nothing to a precharged bank but is
+  still timed as a PRE.
+- After a WR at t, a PRE of that bank comes no earlier than
+  t + t_wl + 2 + t_wr, and a RD to any bank no earlier than
+  t + t_wl + 2 + t_wtr.
+- REFAB is issued only when all banks are precharged, and REFPB only to a
+  precharged bank. Other banks keep working during a REFPB.
+- PDE is issued only when no data beat is pending, no earlier than t_rfcab
+  after a REFAB and t_rfcpb after a REFPB. In power-down only NOP and PDX are
+  issued. Open rows stay open across power-down.
+- SRE is issued only when all banks are precharged. In self-refresh only NOP
+  and SRX are issued.
+- While o_dram_rst_n is low only NOP is issued.
+- Codes 12 to 15 are never issued, and o_dram_wvalid is high only for the two
+  beats of a WR.
+
+The channel also waits t_rp after a PRE or PREA before it refreshes the bank
+or enters self-refresh, although the model does not check this.
+
+11.5 Refresh
+------------
+
+Each bank owes one refresh per t_refi cycles. The model keeps a debt per bank.
+It adds one to each bank at each refresh tick, the first t_refi cycles after
+t_init ends and then every t_refi cycles. REFPB takes one from its bank and
+REFAB one from each bank. A debt above 9 or below -8 is a violation. SRX
+clears all debts to zero, and ticks that fall in self-refresh add nothing.
+
+The channel refreshes as follows.
+
+- When no request is queued for the channel and each bank owes at least one
+  refresh, it issues REFAB, after a PREA if a row is open.
+- Otherwise it issues REFPB to the next bank in rotation order (bank 0 to
+  bank 15) that owes a refresh, is precharged and has no queued request.
+- A bank may postpone up to P = min(ref_postpone, 8) refreshes. Before a tick
+  would take a bank's debt above P + 1, the channel closes the bank's row and
+  refreshes it ahead of any request.
+- The channel does not refresh a bank that owes nothing, so no debt is
+  negative.
+
+CH_POSTPONE counts, at each tick, the banks that owed at least one refresh
+just before the tick.
+
+11.6 Power-down and self-refresh
+--------------------------------
+
+A channel is idle when no request is queued for it, no command is in flight
+and no refresh is forced. After pd_idle consecutive idle cycles, with
+pd_enable set, it issues PDE and leaves its rows open. It issues PDX when the
+slice admits a request for the channel, before the lookup of the request ends, or
+when a refresh is forced. Refresh ticks keep adding debt during power-down.
+
+After sr_idle consecutive idle cycles, counted through power-down, with
+sr_enable set, the channel enters self-refresh. It leaves power-down if
+needed, precharges all banks, and issues SRE. It issues SRX when the slice
+admits a request for the channel. Leaving self-refresh is not hidden by the
+lookup, so the first request after it waits for t_xs.
+
+11.7 DRAM reset and initialization
+----------------------------------
+
+o_dram_rst_n is low while i_rst_n is low and rises in the first cycle after
+reset (section 9.2). The channel then issues only NOP for t_init cycles, with
+the reset value of T_INIT. The first refresh tick comes t_refi cycles after
+that.
+
+11.8 Scheduling
+---------------
+
+Each channel keeps per-bank queues and chooses one command per cycle under
+the rules below.
+
+- Row hits are served before requests that need another row.
+- Reads are served before writes until the write queue holds wr_hi writes.
+  Writes are then served until it holds wr_lo writes or fewer.
+- A request that has waited age_cap cycles or more makes the channel serve
+  the requests over the cap oldest first, ahead of row hits and of the read
+  and write preference.
+- Two commands to the same column of a bank are issued in the order in which
+  they were queued.
+- A row is closed after row_idle cycles with no request for it, or when a
+  request to another row of the bank is to be served. A row whose superblock
+  has fills outstanding stays open past row_idle, but not against a conflict.
+
+12. Far-memory interface
+========================
+
+Each slice has one AXI4 manager to far memory. Far addresses equal host
+addresses, and manager m carries only superblocks of slice m.
+
+12.1 Reads
+----------
+
+Each far read is one sector, with ARLEN 1, ARSIZE 5, ARBURST INCR and a
+64-byte aligned address. Outstanding reads have distinct IDs, and up to 64
+are outstanding per manager. R beats of different IDs may arrive in any order
+and interleaved. A read succeeds only if both beats have RRESP OKAY and RUSER
+low. o_far_rready is high outside reset.
+
+12.2 Writes
+-----------
+
+Each far write burst holds one to four contiguous sectors of one superblock,
+so AWLEN is 1, 3, 5 or 7, with AWSIZE 5, AWBURST INCR and a 64-byte aligned
+address. Up to 32 bursts are outstanding per manager, each with an ID not used
+by another outstanding write. W beats follow in AW order and may start in the
+cycle of their AW handshake. Write-backs have all strobes set, and
+write-arounds carry the host's strobes. o_far_wuser is high on a beat that
+holds a poisoned word. o_far_bready is high outside reset.
+
+12.3 Ordering
+-------------
+
+The manager does not issue the AW of a write to a sector while a far read of
+that sector that entered the far request queue earlier is queued or
+outstanding. A read of a sector is not issued while a write to it is in
+flight, because the hazard table and superblock ownership hold the request
+until the write is acknowledged. As a result, a manager does not have a read and
+a write of the same sector outstanding together, and a read cannot return a
+mix of old and new data.
+
+13. Registers
+=============
+
+The registers are 32 bits wide and are reached through the APB4 interface.
+Offsets are byte addresses in a 4 KiB space. Several DRAM channels or slices
+share one register layout, repeated at a fixed stride.
+
+13.1 APB behaviour
+------------------
+
+Each transfer takes one wait state. In the first cycle of the access
+phase (i_apb_psel and i_apb_penable high) o_apb_pready is low, and in the
+second cycle it is high with o_apb_prdata and o_apb_pslverr valid. The APB
+answers from the first cycle after reset, including during the cache
+initialization (section 9). While i_rst_n is low, o_apb_pready is low.
+
+Bits 1:0 of i_apb_paddr are ignored. A write changes only the bytes whose
+i_apb_pstrb bit is set, and i_apb_pstrb is ignored on reads. Reserved bits
+read as zero and ignore writes. A write to a read-only register is ignored and
+answered without error.
+
+o_apb_pslverr is asserted in two cases: an access to an offset that the map
+below does not list, and a rejected command (sections 13.6 and 13.7). A read
+answered with an error returns zero, and a write answered with an error has no
+effect.
+
+13.2 Access types
+-----------------
+
+The access column of the tables uses the following codes.
+
+======  ===================================================================
+Code    Meaning
+======  ===================================================================
+RW      read and write
+RO      read only
+W1C     reads the bit, and writing 1 clears it
+CMD     writing 1 issues a command, and the bit reads as 0
+RWH     read and write, and hardware clears the bit when the action is done
+CNT     32-bit counter that wraps, and any write with i_apb_pstrb not zero
+        clears all 32 bits to zero
+======  ===================================================================
+
+A counter that is cleared in the same cycle as it would count reads zero
+afterwards, and that event is not counted. Counters are read as one 32-bit
+value and need no snapshot.
+
+13.3 Register map
+-----------------
+
+The table below lists all registers. Channel registers are repeated for
+channel c at 0x200 + 0x40 x c, and slice registers for slice s at
+0x300 + 0x40 x s. Offsets that the table does not list are unmapped.
+
+============  ==================  ======  ============  ===============================
+Offset        Name                Access  Reset         Description
+============  ==================  ======  ============  ===============================
+0x000         ID                  RO      0x4244_5A01   block identity and revision
+0x004         CONFIG              RO      see 13.4      build parameters
+0x010         CACHE_CTRL          RW      0x0000_0413   allocation and prefetch
+0x018         WAY_MASK0           RW      0xFFFF_FFFF   way masks, partitions 0 to 7
+0x01C         WAY_MASK1           RW      0xFFFF_FFFF   way masks, partitions 8 to 15
+0x020         SCHED_CTRL          RW      0x0020_0100   age cap and row idle time
+0x024         WR_WATERMARK        RW      0x0000_1808   write queue watermarks
+0x028         REF_CTRL            RW      0x0000_0008   refresh postponement
+0x02C         PD_CTRL             RW      0x0040_0001   power-down
+0x030         SR_CTRL             RW      0x1000_0001   self-refresh
+0x040         MAINT_CMD           mixed   0x0000_0000   maintenance command
+0x044         MAINT_STATUS        RO      0x0000_0004   maintenance status
+0x048         MAINT_START_LO      RW      0x0000_0000   range start, SB[31:0]
+0x04C         MAINT_START_HI      RW      0x0000_0000   range start, SB[32]
+0x050         MAINT_END_LO        RW      0x0000_0000   range end, SB[31:0]
+0x054         MAINT_END_HI        RW      0x0000_0000   range end, SB[32]
+0x060         WAY_PWR_CMD         RW      0x0000_0004   way power command
+0x064         WAY_PWR_STATUS      RO      0x0000_0004   way power status
+0x080         IRQ_STATUS          W1C     0x0000_0000   interrupt status
+0x084         IRQ_ENABLE          RW      0x0000_003F   interrupt enable
+0x0A0         ERR_INJ_TAG         RWH     0x0000_0000   tag error injection
+0x0A4         ERR_INJ_NEAR        RWH     0x0000_0000   near-data error injection
+0x0C0         ERR_LOG_INFO        mixed   0x0000_0000   first error, kind and place
+0x0C4         ERR_LOG_SET         RO      0x0000_0000   first error, set
+0x0C8         ERR_LOG_ADDR_LO     RO      0x0000_0000   first error, address 31:0
+0x0CC         ERR_LOG_ADDR_HI     RO      0x0000_0000   first error, address 43:32
+0x0E0         ERR_CNT_TAG_CE      CNT     0x0000_0000   correctable tag errors
+0x0E4         ERR_CNT_TAG_UE      CNT     0x0000_0000   uncorrectable tag errors
+0x0E8         ERR_CNT_NEAR_CE     CNT     0x0000_0000   correctable near-data errors
+0x0EC         ERR_CNT_NEAR_UE     CNT     0x0000_0000   uncorrectable near-data errors
+0x0F0         ERR_CNT_FAR_RD      CNT     0x0000_0000   far read errors and poison
+0x0F4         ERR_CNT_FAR_WR      CNT     0x0000_0000   far write errors
+0x100-0x14C   T_RCD to T_INIT     RW      section 11.3  DRAM timings, one per register
+0x200+0x40c   CH_* (nine)         CNT     0x0000_0000   channel counters, section 13.9
+0x300+0x40s   SL_* (ten)          CNT     0x0000_0000   slice counters, section 13.10
+============  ==================  ======  ============  ===============================
+
+13.4 Identity and build
+-----------------------
+
+The two read-only registers at the start of the map identify the block and
+its build.
+
+========  ==========  ======  ========  ===================================
+Register  Bits        Field   Reset     Description
+========  ==========  ======  ========  ===================================
+ID        31:8        ident   0x42445A  the letters BDZ in ASCII
+ID        7:0         rev     0x01      revision of this specification
+CONFIG    4:0         set_w   SET_W     log2(NUM_SETS) of the build
+========  ==========  ======  ========  ===================================
+
+13.5 Cache and channel settings
+-------------------------------
+
+The settings below take effect for lookups and DRAM commands that begin after
+the write completes. Software should change the DRAM timings, the scheduler
+settings and the power settings only while the cache is idle, because a change
+in mid-traffic applies to the next command and the commands already issued
+were timed with the old values.
+
+=============  =======  ==============  =====  ====================================================
+Register       Bits     Field           Reset  Description
+=============  =======  ==============  =====  ====================================================
+CACHE_CTRL     0        alloc_on_hint   1      allocate on the AxCACHE hint (5.2)
+CACHE_CTRL     1        alloc_on_touch  1      allocate on a second touch (5.2)
+CACHE_CTRL     4        pf_enable       1      prefetch one sector per demand fill (5.4)
+CACHE_CTRL     11:8     pf_threshold    4      throttle below this many useful prefetches in the
+                                               last 16 (5.4)
+WAY_MASK0      4i+3:4i  part_mask[i]    0xF    ways that partition i (0 to 7) may allocate into,
+                                               bit w for way w
+WAY_MASK1      4i+3:4i  part_mask[8+i]  0xF    the same for partitions 8 to 15
+SCHED_CTRL     9:0      age_cap         256    cycles after which a queued DRAM request is served
+                                               oldest first (11.8)
+SCHED_CTRL     23:16    row_idle        32     cycles an open row stays open with no request for it
+                                               (11.8)
+WR_WATERMARK   5:0      wr_lo           8      write queue level that ends a write batch (11.8)
+WR_WATERMARK   13:8     wr_hi           24     write queue level that starts a write batch (11.8)
+REF_CTRL       3:0      ref_postpone    8      refreshes a bank may postpone, values above 8 act as
+                                               8 (11.5)
+PD_CTRL        0        pd_enable       1      allow power-down (11.6)
+PD_CTRL        25:16    pd_idle         64     idle cycles before power-down
+SR_CTRL        0        sr_enable       1      allow self-refresh (11.6)
+SR_CTRL        31:16    sr_idle         4096   idle cycles before self-refresh
+=============  =======  ==============  =====  ====================================================
+
+The write watermarks must satisfy wr_lo < wr_hi <= 32. The way mask limits
+allocation only. A lookup compares all enabled ways whatever the partition.
+
+13.6 Maintenance
+----------------
+
+A maintenance command is issued by writing MAINT_CMD with start set (section
+8). The range registers give superblock numbers (address bits 43:11), and
+both ends are included. The values of op, range and the range registers are
+taken when the command is accepted, so they can be rewritten while a command
+runs without effect on it.
+
+==============  =====  =======  ======  =====================================
+Register        Bits   Field    Access  Description
+==============  =====  =======  ======  =====================================
+MAINT_CMD       0      start    CMD     issue the command
+MAINT_CMD       1      op       RW      0 clean, 1 clean-invalidate
+MAINT_CMD       2      range    RW      0 whole cache, 1 the range below
+MAINT_STATUS    0      busy     RO      a command is running
+MAINT_STATUS    1      done     RO      the last command has completed
+MAINT_STATUS    2      init     RO      the initialization after reset is
+                                        still running (section 9)
+MAINT_START_LO  31:0   start    RW      first superblock, bits 31:0
+MAINT_START_HI  0      start    RW      first superblock, bit 32
+MAINT_END_LO    31:0   end      RW      last superblock, bits 31:0
+MAINT_END_HI    0      end      RW      last superblock, bit 32
+==============  =====  =======  ======  =====================================
+
+A write with start set is rejected with o_apb_pslverr, and has no effect on
+any field of MAINT_CMD, while MAINT_STATUS.busy, MAINT_STATUS.init or
+WAY_PWR_STATUS.busy is set. A command is issued only by a write whose
+i_apb_pstrb[0] is set. An accepted command sets busy and clears done in the
+next cycle. At completion busy clears, done sets and IRQ_STATUS.maint_done
+sets. A range whose start is above its end covers no superblock, and the
+command completes as soon as the waits of section 8.3 are over.
+
+13.7 Way power
+--------------
+
+A way power command is issued by writing the target number of ways to
+WAY_PWR_CMD (section 8.5). The enabled ways are always the lowest ones, so 2
+ways means ways 0 and 1 and 1 way means way 0.
+
+==============  =====  =====  ======  =====================================
+Register        Bits   Field  Access  Description
+==============  =====  =====  ======  =====================================
+WAY_PWR_CMD     2:0    ways   RW      target ways, 1, 2 or 4
+WAY_PWR_STATUS  2:0    ways   RO      ways read by lookups, 1, 2 or 4
+WAY_PWR_STATUS  8      busy   RO      a way power command is running
+==============  =====  =====  ======  =====================================
+
+A write of WAY_PWR_CMD with i_apb_pstrb[0] set is a command. It is rejected
+with o_apb_pslverr, and WAY_PWR_CMD keeps its value, if ways is not 1, 2 or
+4, or while WAY_PWR_STATUS.busy, MAINT_STATUS.busy or MAINT_STATUS.init is
+set. An accepted command sets busy in the next cycle. At completion
+WAY_PWR_STATUS.ways takes the target value, busy clears and
+IRQ_STATUS.pwr_done sets. A command whose target equals the current ways
+completes in a few cycles and changes nothing else.
+
+13.8 Interrupt, error injection and error log
+---------------------------------------------
+
+The interrupt registers are described in section 14. The error injection
+registers corrupt the next write of a tag entry or of near data, as follows.
+
+=============  =====  =======  ======  =======================================
+Register       Bits   Field    Access  Description
+=============  =====  =======  ======  =======================================
+ERR_INJ_TAG    0      arm      RWH     corrupt the next tag entry write of
+                                       the slice, cleared when done
+ERR_INJ_TAG    4      slice    RW      slice 0 or 1
+ERR_INJ_TAG    8      double   RW      0 flip one bit, 1 flip two bits
+ERR_INJ_NEAR   0      arm      RWH     corrupt the next WR of the channel,
+                                       cleared when done
+ERR_INJ_NEAR   5:4    channel  RW      channel 0 to 3
+ERR_INJ_NEAR   8      double   RW      0 flip one bit, 1 flip two bits
+=============  =====  =======  ======  =======================================
+
+A tag injection flips bit 0 of the stored tag field, and bit 1 as well for a
+double flip, in the next tag entry written by the slice after arm is set. The
+writes that initialize the tags after reset or after a way grow do not count.
+A near injection flips data bit 0, and bit 1 as well for a double flip, of the
+first 64-bit word written by the next WR command of the channel, which is the
+lowest unmasked word of beat 0, or of beat 1 if beat 0 is wholly masked. The
+check bits are written unchanged. Writing arm again while it is set replaces
+the pending injection.
+
+The error log holds the first uncorrectable or far-memory error after it was
+last cleared. Correctable errors are counted but not logged.
+
+===============  =====  ========  ======  ===================================
+Register         Bits   Field     Access  Description
+===============  =====  ========  ======  ===================================
+ERR_LOG_INFO     0      valid     W1C     an error is held, and writing 1
+                                          clears the whole log
+ERR_LOG_INFO     1      overflow  RO      a later error found the log full,
+                                          cleared with valid
+ERR_LOG_INFO     6:4    kind      RO      1 tag, 2 near data, 3 far read,
+                                          4 far write
+ERR_LOG_INFO     9:8    unit      RO      slice for kinds 1, 3 and 4,
+                                          channel for kind 2
+ERR_LOG_INFO     13:12  way       RO      way for kinds 1 and 2, else 0
+ERR_LOG_SET      15:0   set       RO      set where the error was found
+ERR_LOG_ADDR_LO  31:0   addr      RO      address bits 31:0
+ERR_LOG_ADDR_HI  11:0   addr      RO      address bits 43:32
+===============  =====  ========  ======  ===================================
+
+For a far error the set is that of the logged address. The logged address
+is 64-byte aligned. For a tag error it is the sector
+address of the access whose lookup found the error, or zero for a
+whole-cache walk. For a near-data error it is the address of the sector that
+was read, rebuilt from its tag. For a far read error it is the address of the
+sector that was read, and for a far write error the start address of the
+burst. The six error counters at 0x0E0 to 0x0F4 count all events of their
+kind, including those that found the log full.
+
+13.9 Channel counters
+---------------------
+
+Each channel has the nine counters below, at 0x200 + 0x40 x c plus the
+offset shown. All are of type CNT with reset value zero.
+
+======  ===========  ======================================================
+Offset  Name         Counts
+======  ===========  ======================================================
+0x00    CH_ACT       ACT commands
+0x04    CH_RD        RD commands
+0x08    CH_WR        WR commands
+0x0C    CH_REFAB     REFAB commands
+0x10    CH_REFPB     REFPB commands
+0x14    CH_POSTPONE  refresh intervals at which a bank already owed a
+                     refresh, summed over the 16 banks (section 11.5)
+0x18    CH_IDLE      cycles powered up with no request for the channel
+                     queued and no command in flight
+0x1C    CH_PD        cycles in power-down, from the cycle after PDE to the
+                     cycle of PDX
+0x20    CH_SR        cycles in self-refresh, from the cycle after SRE to
+                     the cycle of SRX
+======  ===========  ======================================================
+
+CH_IDLE does not count while o_dram_rst_n is low, during the initialization
+time t_init, or in power-down or self-refresh.
+
+13.10 Slice counters
+--------------------
+
+Each slice has the ten counters below, at 0x300 + 0x40 x s plus the offset
+shown. All are of type CNT with reset value zero.
+
+======  ============  =====================================================
+Offset  Name          Counts
+======  ============  =====================================================
+0x00    SL_LOOKUP     lookups of host sector requests, replays included,
+                      maintenance lookups excluded
+0x04    SL_HIT        those lookups that found the sector present
+0x08    SL_ROW_HIT    hits whose column command found its row open
+0x0C    SL_MISS       those lookups that found the sector absent,
+                      superblock misses included
+0x10    SL_ALLOC      superblocks allocated
+0x14    SL_EVICT      allocations that replaced a valid superblock
+0x18    SL_FAR_DMD    far sectors read for demand (fills, bypass reads,
+                      fetches for partial writes)
+0x1C    SL_FAR_PF     far sectors read by prefetch
+0x20    SL_FAR_WR     far sectors written (write-backs and write-arounds)
+0x24    SL_PF_DROP    prefetch candidates dropped by the throttle
+======  ============  =====================================================
+
+A lookup that is cancelled and replayed because of a correctable tag error is
+counted once, when it replays.
+
+14. Interrupt
+=============
+
+o_irq is high while any bit of IRQ_STATUS is set together with the same bit
+of IRQ_ENABLE. A status bit is set by its event whatever the enable, and it
+stays set until software writes 1 to it. If an event and the clearing write
+fall in the same cycle, the bit stays set. The sources are listed below.
+
+=====  ============  ==================  ==============================================
+Bit    Field         Enable after reset  Set when
+=====  ============  ==================  ==============================================
+0      maint_done    1                   a maintenance command completes (8.3)
+1      pwr_done      1                   a way power command completes (8.5)
+2      tag_ue        1                   a lookup finds an uncorrectable tag error
+3      near_ue       1                   a near read finds an uncorrectable word
+4      far_rd_err    1                   a far read returns an error or poison
+5      far_wr_err    1                   a far write returns an error
+6      ce            0                   a correctable tag or near-data error is
+                                         corrected
+=====  ============  ==================  ==============================================
+
+IRQ_STATUS (offset 0x080) holds these bits as W1C, and IRQ_ENABLE (offset
+0x084) holds the matching enables as RW. Bits 31:7 of both are reserved.
+
+15. Performance targets
+=======================
+
+The block is designed to the targets below, measured with the DRAM model's
+default timings (section 11.3) and the default register values. They are the
+customer's figures, not measured results.
+
+====================================  =========================================
+Case                                  Target
+====================================  =========================================
+Unloaded read hit to an open row      first R beat within 10 cycles plus t_rl
+                                      of the AR handshake
+Unloaded read hit to a closed bank    the open-row figure plus t_rcd
+Four ports streaming over resident    85% of the peak bandwidth of the four
+data, refresh running                 channels (one beat per cycle each)
+Unit-stride miss stream               at most one ACT per eight sector
+                                      transfers
+Random pointer chase over 1 GiB       far bytes read at most 1.15 times the
+                                      demand-miss bytes
+====================================  =========================================
+
+The customer also judges the design on the count of activates, the far bytes
+read beyond demand, and the powered-up idle cycles of the channels, which
+CH_ACT, SL_FAR_PF and CH_IDLE report.
