@@ -1,0 +1,127 @@
+// =============================================================================
+// bdz_chan_pkg.sv : channel scheduler sizes, types and helpers
+// =============================================================================
+
+package bdz_chan_pkg;
+
+  import bdz_pkg::*;
+
+  // ===========================================================================
+  // Sizes
+  // ===========================================================================
+
+  localparam int QUEUE_DEPTH = 32;
+  localparam int QCOUNT_W = 6;
+  localparam int WBUF_SLOTS = 64;
+  localparam int WBUF_SLOT_W = 6;
+  localparam int WBUF_WIDTH = DATA_W + BEAT_CHECK_W;
+  localparam int WR_INFLIGHT = 16;
+  localparam int RSP_READS = 8;
+  localparam int RSP_BEATS = 2 * RSP_READS;
+  localparam int CREDIT_W = 4;
+  localparam int AGE_W = 10;
+  localparam int CHAN_CNT_W = 10;
+  localparam int IDLE_W = 16;
+  localparam int ROW_IDLE_W = 8;
+  localparam int REFI_W = 12;
+  localparam int OWED_W = 5;
+  localparam int WL_MAX = 32;
+
+  // Owed refreshes are capped here whatever the register says, because the
+  // DRAM fails a bank that owes ten.
+  localparam int POSTPONE_MAX = 8;
+
+  // Own refresh tick runs this many cycles ahead of the DRAM's, so the owed
+  // count seen here never falls below the DRAM's own.
+  localparam int REFI_LEAD = 5;
+
+  // ===========================================================================
+  // Types
+  // ===========================================================================
+
+  typedef enum logic [1:0] {
+    PWR_UP = 2'd0,
+    PWR_PD = 2'd1,
+    PWR_SR = 2'd2
+  } chan_power_e;
+
+  // one queued request
+  typedef struct packed {
+    logic                   write;
+    logic [BANK_W-1:0]      bank;
+    logic [ROW_W-1:0]       row;
+    logic [COL_W-1:0]       col;
+    logic [WORDS-1:0]       wmask;
+    logic                   hz_valid;
+    logic [WSLOT_W-1:0]     wslot;
+    logic [CH_RTAG_W-1:0]   rtag;
+    logic [WBUF_SLOT_W-1:0] slot;
+    logic                   opened;
+  } chan_entry_t;
+
+  // command chosen this cycle, seen by every part of the scheduler
+  typedef struct packed {
+    dram_cmd_e         cmd;
+    logic [BANK_W-1:0] bank;
+    logic [ROW_W-1:0]  row;
+    logic [COL_W-1:0]  col;
+  } chan_issue_t;
+
+  // timer loads, each a wait of T cycles held as T - 1
+  typedef struct packed {
+    logic [CHAN_CNT_W-1:0] rcd;
+    logic [CHAN_CNT_W-1:0] rp;
+    logic [CHAN_CNT_W-1:0] ras;
+    logic [CHAN_CNT_W-1:0] rc;
+    logic [CHAN_CNT_W-1:0] ccd;
+    logic [CHAN_CNT_W-1:0] rrd;
+    logic [CHAN_CNT_W-1:0] faw;
+    logic [CHAN_CNT_W-1:0] wr_pre;
+    logic [CHAN_CNT_W-1:0] rtp;
+    logic [CHAN_CNT_W-1:0] wr_rd;
+    logic [CHAN_CNT_W-1:0] rtw;
+    logic [CHAN_CNT_W-1:0] rfcab;
+    logic [CHAN_CNT_W-1:0] rfcpb;
+    logic [CHAN_CNT_W-1:0] xp;
+    logic [CHAN_CNT_W-1:0] xs;
+    logic [CHAN_CNT_W-1:0] cke;
+  } chan_waits_t;
+
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
+
+  // down-counter step that also takes a new minimum wait
+  function automatic logic [CHAN_CNT_W-1:0] wait_next(
+      input logic [CHAN_CNT_W-1:0] count, input logic load, input logic [CHAN_CNT_W-1:0] value);
+    logic [CHAN_CNT_W-1:0] step;
+    step = (count != '0) ? count - CHAN_CNT_W'(1) : '0;
+    return (load && (value > step)) ? value : step;
+  endfunction
+
+  // a wait of T cycles is loaded as T - 1
+  function automatic logic [CHAN_CNT_W-1:0] wait_of(input int unsigned cycles);
+    return (cycles == 0) ? '0 : CHAN_CNT_W'(cycles - 1);
+  endfunction
+
+  // lowest set bit of a bank vector
+  function automatic logic [BANK_W-1:0] lowest_bank(input logic [NUM_BANKS-1:0] banks);
+    logic [BANK_W-1:0] index;
+    index = '0;
+    for (int b = NUM_BANKS - 1; b >= 0; b--) begin
+      if (banks[b]) begin
+        index = BANK_W'(b);
+      end
+    end
+    return index;
+  endfunction
+
+  // lowest set bit at or above start, else the lowest overall
+  function automatic logic [BANK_W-1:0] next_bank(input logic [NUM_BANKS-1:0] banks,
+                                                  input logic [BANK_W-1:0] start);
+    logic [NUM_BANKS-1:0] upper;
+    upper = banks & ~((NUM_BANKS'(1) << start) - NUM_BANKS'(1));
+    return (upper != '0) ? lowest_bank(upper) : lowest_bank(banks);
+  endfunction
+
+endpackage

@@ -1,0 +1,194 @@
+// =============================================================================
+// bdz_chan_refresh.sv : refresh owed counters and refresh choice
+// =============================================================================
+
+module bdz_chan_refresh
+  import bdz_pkg::*;
+  import bdz_chan_pkg::*;
+(
+    input logic              i_clk,
+    input logic              i_rst_n,
+    input logic [REFI_W-1:0] i_t_refi,
+    input logic [       3:0] i_ref_postpone,
+    input logic              i_init_done,
+    input logic              i_self_refresh,
+
+    // command issued this cycle
+    input dram_cmd_e              i_issue_cmd,
+    input logic      [BANK_W-1:0] i_issue_bank,
+    input logic                   i_opp_take,
+
+    // bank state
+    input logic [NUM_BANKS-1:0] i_bank_open,
+    input logic [NUM_BANKS-1:0] i_bank_act_ok,
+    input logic [NUM_BANKS-1:0] i_bank_pre_ok,
+    input logic [NUM_BANKS-1:0] i_bank_busy,
+    input logic [NUM_BANKS-1:0] i_row_hold,
+
+    // refresh wanted
+    output logic [NUM_BANKS-1:0] o_forced,
+    output logic                 o_force_pre_valid,
+    output logic [   BANK_W-1:0] o_force_pre_bank,
+    output logic                 o_force_ref_valid,
+    output logic [   BANK_W-1:0] o_force_ref_bank,
+    output logic                 o_opp_ref_valid,
+    output logic [   BANK_W-1:0] o_opp_ref_bank,
+    output logic                 o_opp_pre_valid,
+    output logic [   BANK_W-1:0] o_opp_pre_bank,
+    output logic                 o_refab_ok,
+    output logic                 o_needed,
+    output logic                 o_postpone
+);
+
+  // ===========================================================================
+  // Refresh interval
+  // ===========================================================================
+
+  logic [REFI_W-1:0] refi_r;
+  logic              tick;
+
+  assign tick = i_init_done && (refi_r == '0);
+
+  // The first interval is shortened by the lead so every tick lands a few
+  // cycles before the DRAM's own.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      refi_r <= '0;
+    end else if (!i_init_done) begin
+      refi_r <= (i_t_refi > REFI_W'(REFI_LEAD)) ? i_t_refi - REFI_W'(REFI_LEAD) : '0;
+    end else if (tick) begin
+      refi_r <= (i_t_refi != '0) ? i_t_refi - REFI_W'(1) : '0;
+    end else begin
+      refi_r <= refi_r - REFI_W'(1);
+    end
+  end
+
+  // ===========================================================================
+  // Owed counters
+  // ===========================================================================
+
+  localparam logic signed [OWED_W-1:0] OWED_ZERO = '0;
+  localparam logic signed [OWED_W-1:0] OWED_ONE = OWED_W'(1);
+  localparam logic signed [OWED_W-1:0] OWED_CEIL = OWED_W'(POSTPONE_MAX + 1);
+  localparam logic signed [OWED_W-1:0] OWED_FLOOR = -OWED_W'(2);
+
+  logic signed [   OWED_W-1:0] owed_r    [NUM_BANKS];
+  logic signed [   OWED_W-1:0] limit;
+  logic        [NUM_BANKS-1:0] owes;
+  logic        [NUM_BANKS-1:0] not_ahead;
+  logic                        grow;
+
+  assign limit = (i_ref_postpone > 4'(POSTPONE_MAX)) ? OWED_W'(POSTPONE_MAX) :
+      OWED_W'(i_ref_postpone);
+  assign grow = tick && !i_self_refresh;
+
+  // After self-refresh every bank is counted as owing one. The DRAM clears
+  // its debt at exit, but a tick of its own may follow within the lead.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        owed_r[b] <= OWED_ZERO;
+      end
+    end else begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        logic signed [OWED_W-1:0] next;
+        next = owed_r[b];
+        if (i_issue_cmd == CMD_SRX) begin
+          next = OWED_ONE;
+        end else begin
+          if (grow) begin
+            next = next + OWED_ONE;
+          end
+          if ((i_issue_cmd == CMD_REFAB) ||
+              ((i_issue_cmd == CMD_REFPB) && (i_issue_bank == BANK_W'(b)))) begin
+            next = next - OWED_ONE;
+          end
+        end
+        owed_r[b] <= next;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      owes[b]      = (owed_r[b] > OWED_ZERO);
+      not_ahead[b] = (owed_r[b] >= OWED_ZERO);
+      o_forced[b]  = (owed_r[b] > limit);
+    end
+  end
+
+  // ===========================================================================
+  // Choice of bank
+  // ===========================================================================
+
+  logic [NUM_BANKS-1:0] force_pre;
+  logic [NUM_BANKS-1:0] force_ref;
+  logic [NUM_BANKS-1:0] opp_ref;
+  logic [NUM_BANKS-1:0] opp_pre;
+  logic [NUM_BANKS-1:0] held;
+
+  assign held              = i_bank_open & i_row_hold;
+  assign force_pre         = o_forced & i_bank_open & i_bank_pre_ok;
+  assign force_ref         = o_forced & i_bank_act_ok;
+  assign opp_ref           = owes & i_bank_act_ok & ~i_bank_busy;
+  assign opp_pre           = owes & i_bank_pre_ok & ~i_bank_busy & ~i_row_hold;
+
+  assign o_force_pre_valid = (force_pre != '0);
+  assign o_force_pre_bank  = lowest_bank(force_pre);
+  assign o_force_ref_valid = (force_ref != '0);
+  assign o_force_ref_bank  = lowest_bank(force_ref);
+  assign o_opp_pre_valid   = (opp_pre != '0);
+  assign o_opp_pre_bank    = lowest_bank(opp_pre);
+
+  // Refreshes under traffic rotate through the banks
+  logic [BANK_W-1:0] rotate_r;
+
+  assign o_opp_ref_valid = (opp_ref != '0);
+  assign o_opp_ref_bank  = next_bank(opp_ref, rotate_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rotate_r <= '0;
+    end else if (i_opp_take) begin
+      rotate_r <= o_opp_ref_bank + BANK_W'(1);
+    end
+  end
+
+  // ===========================================================================
+  // Summary
+  // ===========================================================================
+
+  // A row held open keeps its refresh owed until it is forced
+  assign o_refab_ok = (|owes) && (&not_ahead);
+  assign o_needed   = |(owes & (o_forced | ~held));
+  assign o_postpone = tick && (|owes);
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_check
+    a_owed_below_limit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) owed_r[b] <= OWED_CEIL);
+
+    a_owed_above_floor :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) owed_r[b] >= OWED_FLOOR);
+
+    a_forced_refreshed_in_time :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_forced[b] |-> !grow);
+  end
+
+  a_refpb_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_issue_cmd == CMD_REFPB) |-> owes[i_issue_bank]);
+
+  a_refab_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_issue_cmd == CMD_REFAB) |-> o_refab_ok);
+
+  a_opp_take_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_opp_take |-> (o_opp_ref_valid && (i_issue_cmd == CMD_REFPB)));
+`endif
+
+endmodule

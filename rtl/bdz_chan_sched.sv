@@ -1,0 +1,555 @@
+// =============================================================================
+// bdz_chan_sched.sv : stacked-DRAM channel scheduler
+// =============================================================================
+
+module bdz_chan_sched
+  import bdz_pkg::*;
+(
+    input logic      i_clk,
+    input logic      i_rst_n,
+    input chan_cfg_t i_cfg,
+
+    // requests from the slice, write data beside them
+    input  logic                       i_req_valid,
+    output logic                       o_req_ready,
+    input  creq_t                      i_req,
+    input  logic  [   SECTOR_BITS-1:0] i_req_data,
+    input  logic  [SECTOR_CHECK_W-1:0] i_req_check,
+
+    // read beats to the slice
+    output logic  o_rsp_valid,
+    input  logic  i_rsp_ready,
+    output crsp_t o_rsp,
+
+    // hazard release at write issue
+    output logic               o_wr_rel_valid,
+    output logic [WSLOT_W-1:0] o_wr_rel_wslot,
+
+    // rows held open, exit hint, error injection
+    input logic [NUM_BANKS-1:0] i_row_hold,
+    input logic                 i_wake,
+    input logic                 i_inj_valid,
+    input logic                 i_inj_double,
+
+    // counter events
+    output chan_event_t o_event,
+
+    // stacked-DRAM channel
+    output logic                      o_dram_rst_n,
+    output logic [         CMD_W-1:0] o_dram_cmd,
+    output logic [        BANK_W-1:0] o_dram_bank,
+    output logic [         ROW_W-1:0] o_dram_row,
+    output logic [         COL_W-1:0] o_dram_col,
+    output logic                      o_dram_wvalid,
+    output logic [        DATA_W-1:0] o_dram_wdata,
+    output logic [  BEAT_CHECK_W-1:0] o_dram_wcheck,
+    output logic [WORDS_PER_BEAT-1:0] o_dram_wmask,
+    input  logic                      i_dram_rvalid,
+    input  logic [        DATA_W-1:0] i_dram_rdata,
+    input  logic [  BEAT_CHECK_W-1:0] i_dram_rcheck
+);
+
+  import bdz_chan_pkg::*;
+
+  // ===========================================================================
+  // Configuration
+  // ===========================================================================
+
+  chan_cfg_t cfg_r;
+
+  // Taken a cycle late so that register writes stay off the pick path
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cfg_r <= '{tm: DRAM_TIMING_DEFAULT, default: '0};
+    end else begin
+      cfg_r <= i_cfg;
+    end
+  end
+
+  // ===========================================================================
+  // Reset and initialisation
+  // ===========================================================================
+
+  logic                  dram_rst_n_r;
+  logic [CHAN_CNT_W-1:0] init_count_r;
+  logic                  init_done_r;
+
+  // The DRAM reset follows the block's own reset one cycle later
+  always_ff @(posedge i_clk) begin
+    dram_rst_n_r <= i_rst_n;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      init_count_r <= '0;
+      init_done_r  <= 1'b0;
+    end else if (!init_done_r) begin
+      init_count_r <= init_count_r + CHAN_CNT_W'(1);
+      init_done_r  <= (init_count_r >= CHAN_CNT_W'(cfg_r.tm.t_init));
+    end
+  end
+
+  // ===========================================================================
+  // Timer loads
+  // ===========================================================================
+
+  chan_waits_t waits_r;
+
+  // Registered so the sums stay off the pick path. The column gap is at
+  // least two cycles, because the data beats of two commands would overlap.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      waits_r <= '0;
+    end else begin
+      waits_r.rcd    <= wait_of(int'(cfg_r.tm.t_rcd));
+      waits_r.rp     <= wait_of(int'(cfg_r.tm.t_rp));
+      waits_r.ras    <= wait_of(int'(cfg_r.tm.t_ras));
+      waits_r.rc     <= wait_of(int'(cfg_r.tm.t_rc));
+      waits_r.ccd    <= (cfg_r.tm.t_ccd < 4'd2) ? CHAN_CNT_W'(1) : wait_of(int'(cfg_r.tm.t_ccd));
+      waits_r.rrd    <= wait_of(int'(cfg_r.tm.t_rrd));
+      waits_r.faw    <= wait_of(int'(cfg_r.tm.t_faw));
+      waits_r.wr_pre <= wait_of(int'(cfg_r.tm.t_wl) + 2 + int'(cfg_r.tm.t_wr));
+      waits_r.rtp    <= wait_of(int'(cfg_r.tm.t_rtp));
+      waits_r.wr_rd  <= wait_of(int'(cfg_r.tm.t_wl) + 2 + int'(cfg_r.tm.t_wtr));
+      waits_r.rtw    <= wait_of(int'(cfg_r.tm.t_rtw));
+      waits_r.rfcab  <= wait_of(int'(cfg_r.tm.t_rfcab));
+      waits_r.rfcpb  <= wait_of(int'(cfg_r.tm.t_rfcpb));
+      waits_r.xp     <= wait_of(int'(cfg_r.tm.t_xp));
+      waits_r.xs     <= wait_of(int'(cfg_r.tm.t_xs));
+      waits_r.cke    <= wait_of(int'(cfg_r.tm.t_cke));
+    end
+  end
+
+  // ===========================================================================
+  // Units
+  // ===========================================================================
+
+  chan_issue_t                              issue;
+  logic                                     col_take;
+  logic                                     opp_take;
+  chan_power_e                              power_r;
+
+  logic                                     accept_write;
+  logic        [WBUF_SLOT_W-1:0]            alloc_slot;
+  logic                                     col_valid;
+  chan_entry_t                              col_entry;
+  logic                                     act_valid;
+  logic        [     BANK_W-1:0]            act_bank;
+  logic        [      ROW_W-1:0]            act_row;
+  logic                                     pre_valid;
+  logic        [     BANK_W-1:0]            pre_bank;
+  logic        [  NUM_BANKS-1:0]            bank_busy;
+  logic                                     queue_empty;
+
+  logic        [  NUM_BANKS-1:0]            bank_open;
+  logic        [  NUM_BANKS-1:0][ROW_W-1:0] open_row;
+  logic        [  NUM_BANKS-1:0]            bank_act_ok;
+  logic        [  NUM_BANKS-1:0]            bank_col_ok;
+  logic        [  NUM_BANKS-1:0]            bank_pre_ok;
+  logic        [  NUM_BANKS-1:0]            idle_close;
+  logic                                     all_pre_ok;
+  logic                                     rd_ok;
+  logic                                     wr_ok;
+  logic                                     act_ok;
+  logic                                     nop_ok;
+  logic                                     refpb_ok;
+  logic                                     cke_ok;
+
+  logic        [  NUM_BANKS-1:0]            forced;
+  logic                                     force_pre_valid;
+  logic        [     BANK_W-1:0]            force_pre_bank;
+  logic                                     force_ref_valid;
+  logic        [     BANK_W-1:0]            force_ref_bank;
+  logic                                     opp_ref_valid;
+  logic        [     BANK_W-1:0]            opp_ref_bank;
+  logic                                     opp_pre_valid;
+  logic        [     BANK_W-1:0]            opp_pre_bank;
+  logic                                     refab_ok;
+  logic                                     refresh_needed;
+  logic                                     held_open;
+  logic                                     postpone;
+
+  logic                                     credit_ok;
+  logic                                     read_busy;
+  logic                                     rsp_pending;
+  logic                                     write_busy;
+
+  assign accept_write = i_req_valid && o_req_ready && i_req.write;
+
+  bdz_chan_queue u_queue (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_age_cap       (cfg_r.age_cap),
+      .i_wr_hi         (cfg_r.wr_hi),
+      .i_wr_lo         (cfg_r.wr_lo),
+      .i_init_done     (init_done_r),
+      .i_req_valid     (i_req_valid),
+      .o_req_ready     (o_req_ready),
+      .i_req           (i_req),
+      .i_alloc_slot    (alloc_slot),
+      .i_bank_open     (bank_open),
+      .i_open_row      (open_row),
+      .i_bank_col_ready(bank_col_ok & ~forced),
+      .i_bank_act_ready(bank_act_ok & ~forced),
+      .i_bank_pre_ready(bank_pre_ok),
+      .i_rd_ready      (rd_ok && credit_ok),
+      .i_wr_ready      (wr_ok),
+      .i_issue_cmd     (issue.cmd),
+      .i_issue_bank    (issue.bank),
+      .i_issue_row     (issue.row),
+      .i_col_take      (col_take),
+      .o_col_valid     (col_valid),
+      .o_col_entry     (col_entry),
+      .o_act_valid     (act_valid),
+      .o_act_bank      (act_bank),
+      .o_act_row       (act_row),
+      .o_pre_valid     (pre_valid),
+      .o_pre_bank      (pre_bank),
+      .o_bank_busy     (bank_busy),
+      .o_empty         (queue_empty)
+  );
+
+  bdz_chan_timing u_timing (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_waits      (waits_r),
+      .i_row_idle   (cfg_r.row_idle),
+      .i_issue_cmd  (issue.cmd),
+      .i_issue_bank (issue.bank),
+      .i_issue_row  (issue.row),
+      .i_bank_busy  (bank_busy),
+      .i_row_hold   (i_row_hold),
+      .o_bank_open  (bank_open),
+      .o_open_row   (open_row),
+      .o_bank_act_ok(bank_act_ok),
+      .o_bank_col_ok(bank_col_ok),
+      .o_bank_pre_ok(bank_pre_ok),
+      .o_idle_close (idle_close),
+      .o_all_pre_ok (all_pre_ok),
+      .o_rd_ok      (rd_ok),
+      .o_wr_ok      (wr_ok),
+      .o_act_ok     (act_ok),
+      .o_nop_ok     (nop_ok),
+      .o_refpb_ok   (refpb_ok),
+      .o_cke_ok     (cke_ok)
+  );
+
+  bdz_chan_refresh u_refresh (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_t_refi         (cfg_r.tm.t_refi),
+      .i_ref_postpone   (cfg_r.ref_postpone),
+      .i_init_done      (init_done_r),
+      .i_self_refresh   (power_r == PWR_SR),
+      .i_issue_cmd      (issue.cmd),
+      .i_issue_bank     (issue.bank),
+      .i_opp_take       (opp_take),
+      .i_bank_open      (bank_open),
+      .i_bank_act_ok    (bank_act_ok),
+      .i_bank_pre_ok    (bank_pre_ok),
+      .i_bank_busy      (bank_busy),
+      .i_row_hold       (i_row_hold),
+      .o_forced         (forced),
+      .o_force_pre_valid(force_pre_valid),
+      .o_force_pre_bank (force_pre_bank),
+      .o_force_ref_valid(force_ref_valid),
+      .o_force_ref_bank (force_ref_bank),
+      .o_opp_ref_valid  (opp_ref_valid),
+      .o_opp_ref_bank   (opp_ref_bank),
+      .o_opp_pre_valid  (opp_pre_valid),
+      .o_opp_pre_bank   (opp_pre_bank),
+      .o_refab_ok       (refab_ok),
+      .o_needed         (refresh_needed),
+      .o_postpone       (postpone)
+  );
+
+  bdz_chan_wdata u_wdata (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_t_wl       (cfg_r.tm.t_wl),
+      .i_alloc      (accept_write),
+      .i_data       (i_req_data),
+      .i_check      (i_req_check),
+      .o_slot       (alloc_slot),
+      .i_issue      (issue.cmd == CMD_WR),
+      .i_issue_slot (col_entry.slot),
+      .i_issue_mask (col_entry.wmask),
+      .i_inj_valid  (i_inj_valid),
+      .i_inj_double (i_inj_double),
+      .o_dram_wvalid(o_dram_wvalid),
+      .o_dram_wdata (o_dram_wdata),
+      .o_dram_wcheck(o_dram_wcheck),
+      .o_dram_wmask (o_dram_wmask),
+      .o_busy       (write_busy)
+  );
+
+  bdz_chan_rdata u_rdata (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_issue      (issue.cmd == CMD_RD),
+      .i_issue_rtag (col_entry.rtag),
+      .i_dram_rvalid(i_dram_rvalid),
+      .i_dram_rdata (i_dram_rdata),
+      .i_dram_rcheck(i_dram_rcheck),
+      .o_rsp_valid  (o_rsp_valid),
+      .i_rsp_ready  (i_rsp_ready),
+      .o_rsp        (o_rsp),
+      .o_credit_ok  (credit_ok),
+      .o_busy       (read_busy),
+      .o_pending    (rsp_pending)
+  );
+
+  // ===========================================================================
+  // Idle tracking
+  // ===========================================================================
+
+  logic              activity;
+  logic [IDLE_W-1:0] idle_r;
+  logic              pd_want;
+  logic              sr_want;
+  logic              all_closed;
+
+  // Refresh commands do not count as activity, so the idle time that leads
+  // to self-refresh runs on across them.
+  assign activity = !queue_empty || i_req_valid || i_wake || read_busy || write_busy || rsp_pending;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      idle_r <= '0;
+    end else if (activity) begin
+      idle_r <= '0;
+    end else if (idle_r != '1) begin
+      idle_r <= idle_r + IDLE_W'(1);
+    end
+  end
+
+  logic              idle_close_found;
+  logic [BANK_W-1:0] idle_close_bank;
+
+  assign idle_close_found = (idle_close != '0);
+  assign idle_close_bank = lowest_bank(idle_close);
+
+  assign all_closed = (bank_open == '0);
+  assign held_open = ((bank_open & i_row_hold) != '0);
+  assign sr_want = cfg_r.sr_enable && !activity && (idle_r >= cfg_r.sr_idle);
+  assign pd_want    = cfg_r.pd_enable && !activity && !sr_want && !refresh_needed &&
+      (idle_r >= IDLE_W'(cfg_r.pd_idle));
+
+  // ===========================================================================
+  // Command choice
+  // ===========================================================================
+
+  always_comb begin
+    issue     = '0;
+    issue.cmd = CMD_NOP;
+    col_take  = 1'b0;
+    opp_take  = 1'b0;
+
+    if (!init_done_r) begin
+      issue.cmd = CMD_NOP;
+    end else if (power_r == PWR_PD) begin
+      if (cke_ok && (activity || refresh_needed || sr_want)) begin
+        issue.cmd = CMD_PDX;
+      end
+    end else if (power_r == PWR_SR) begin
+      if (cke_ok && activity) begin
+        issue.cmd = CMD_SRX;
+      end
+    end else if (nop_ok) begin
+      if (col_valid) begin
+        issue.cmd  = col_entry.write ? CMD_WR : CMD_RD;
+        issue.bank = col_entry.bank;
+        issue.col  = col_entry.col;
+        col_take   = 1'b1;
+      end else if (force_pre_valid) begin
+        issue.cmd  = CMD_PRE;
+        issue.bank = force_pre_bank;
+      end else if (force_ref_valid) begin
+        issue.cmd  = CMD_REFPB;
+        issue.bank = force_ref_bank;
+      end else if (act_valid && act_ok) begin
+        issue.cmd  = CMD_ACT;
+        issue.bank = act_bank;
+        issue.row  = act_row;
+      end else if (pre_valid) begin
+        issue.cmd  = CMD_PRE;
+        issue.bank = pre_bank;
+      end else if (sr_want && !all_closed) begin
+        if (all_pre_ok) begin
+          issue.cmd = CMD_PREA;
+        end
+      end else if (sr_want) begin
+        if ((bank_act_ok == '1) && refpb_ok) begin
+          issue.cmd = CMD_SRE;
+        end
+      end else if (!activity && all_closed && refab_ok) begin
+        if ((bank_act_ok == '1) && refpb_ok) begin
+          issue.cmd = CMD_REFAB;
+        end
+      end else if (opp_ref_valid && (activity || held_open)) begin
+        // An idle channel waits for its rows to close and refreshes every
+        // bank at once, unless a held row keeps one open.
+        issue.cmd  = CMD_REFPB;
+        issue.bank = opp_ref_bank;
+        opp_take   = 1'b1;
+      end else if (opp_pre_valid) begin
+        issue.cmd  = CMD_PRE;
+        issue.bank = opp_pre_bank;
+      end else if (idle_close_found) begin
+        issue.cmd  = CMD_PRE;
+        issue.bank = idle_close_bank;
+      end else if (pd_want && refpb_ok) begin
+        issue.cmd = CMD_PDE;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Power state
+  // ===========================================================================
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      power_r <= PWR_UP;
+    end else begin
+      case (issue.cmd)
+        CMD_PDE: power_r <= PWR_PD;
+        CMD_SRE: power_r <= PWR_SR;
+        CMD_PDX, CMD_SRX: power_r <= PWR_UP;
+        default: power_r <= power_r;
+      endcase
+    end
+  end
+
+  // ===========================================================================
+  // Command pins and events
+  // ===========================================================================
+
+  dram_cmd_e                 cmd_r;
+  logic        [ BANK_W-1:0] bank_r;
+  logic        [  ROW_W-1:0] row_r;
+  logic        [  COL_W-1:0] col_r;
+  logic                      rel_valid_r;
+  logic        [WSLOT_W-1:0] rel_wslot_r;
+  chan_event_t               event_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cmd_r       <= CMD_NOP;
+      bank_r      <= '0;
+      row_r       <= '0;
+      col_r       <= '0;
+      rel_valid_r <= 1'b0;
+      rel_wslot_r <= '0;
+      event_r     <= '0;
+    end else begin
+      cmd_r            <= issue.cmd;
+      bank_r           <= issue.bank;
+      row_r            <= issue.row;
+      col_r            <= issue.col;
+      rel_valid_r      <= (issue.cmd == CMD_WR) && col_entry.hz_valid;
+      rel_wslot_r      <= col_entry.wslot;
+
+      event_r.act      <= (issue.cmd == CMD_ACT);
+      event_r.rd       <= (issue.cmd == CMD_RD);
+      event_r.wr       <= (issue.cmd == CMD_WR);
+      event_r.refab    <= (issue.cmd == CMD_REFAB);
+      event_r.refpb    <= (issue.cmd == CMD_REFPB);
+      event_r.postpone <= postpone;
+      event_r.idle_up  <= init_done_r && (power_r == PWR_UP) && !activity;
+      event_r.pd       <= (power_r == PWR_PD);
+      event_r.sr       <= (power_r == PWR_SR);
+      event_r.row_hit  <= col_take && col_entry.opened;
+    end
+  end
+
+  assign o_dram_rst_n   = dram_rst_n_r;
+  assign o_dram_cmd     = cmd_r;
+  assign o_dram_bank    = bank_r;
+  assign o_dram_row     = row_r;
+  assign o_dram_col     = col_r;
+  assign o_wr_rel_valid = rel_valid_r;
+  assign o_wr_rel_wslot = rel_wslot_r;
+  assign o_event        = event_r;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+  logic [WL_MAX+1:0] beat_expect_r;
+
+  // write beats expected from the WRs on the pins
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      beat_expect_r <= '0;
+    end else begin
+      beat_expect_r <= (beat_expect_r >> 1) |
+          ((cmd_r == CMD_WR) ? ((WL_MAX + 2)'(3) << (cfg_r.tm.t_wl - 5'd1)) : '0);
+    end
+  end
+
+  logic [WL_MAX+1:0] read_expect_r;
+
+  // read beats expected from the RDs on the pins
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_expect_r <= '0;
+    end else begin
+      read_expect_r <= (read_expect_r >> 1) |
+          ((cmd_r == CMD_RD) ? ((WL_MAX + 2)'(3) << (cfg_r.tm.t_rl - 5'd1)) : '0);
+    end
+  end
+
+  a_read_beats_at_rl :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_dram_rvalid == read_expect_r[0]);
+
+  a_col_row_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      col_take |-> (bank_open[col_entry.bank] && (open_row[col_entry.bank] == col_entry.row)));
+
+  a_write_beats_at_wl :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dram_wvalid == beat_expect_r[0]);
+
+  a_nop_in_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !init_done_r |-> (issue.cmd == CMD_NOP));
+
+  a_nop_in_reset :
+  assert property (@(posedge i_clk)
+      !i_rst_n |=> (!dram_rst_n_r && (cmd_r == CMD_NOP) && !o_dram_wvalid && !o_req_ready));
+
+  a_power_down_exit_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (power_r == PWR_PD) |-> (issue.cmd inside {CMD_NOP, CMD_PDX}));
+
+  a_self_refresh_exit_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (power_r == PWR_SR) |-> (issue.cmd inside {CMD_NOP, CMD_SRX}));
+
+  a_pde_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (issue.cmd == CMD_PDE) |-> (!read_busy && !write_busy && refpb_ok && nop_ok));
+
+  a_sre_all_closed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (issue.cmd == CMD_SRE) |-> all_closed);
+
+  a_refab_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (issue.cmd == CMD_REFAB) |-> (all_closed && queue_empty));
+
+  a_col_bank_not_forced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (issue.cmd inside {CMD_RD, CMD_WR, CMD_ACT}) |-> !forced[issue.bank]);
+
+  a_rd_has_credit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (issue.cmd == CMD_RD) |-> credit_ok);
+
+  a_release_only_on_wr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wr_rel_valid |-> (o_dram_cmd == CMD_WR));
+
+  a_rsp_handshake :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_rsp_valid && !i_rsp_ready) |=> o_rsp_valid);
+`endif
+
+endmodule

@@ -1,0 +1,268 @@
+// =============================================================================
+// bdz_chan_timing.sv : bank state and DRAM timing counters
+// =============================================================================
+
+module bdz_chan_timing
+  import bdz_pkg::*;
+  import bdz_chan_pkg::*;
+(
+    input logic                         i_clk,
+    input logic                         i_rst_n,
+    input chan_waits_t                  i_waits,
+    input logic        [ROW_IDLE_W-1:0] i_row_idle,
+
+    // command issued this cycle
+    input dram_cmd_e              i_issue_cmd,
+    input logic      [BANK_W-1:0] i_issue_bank,
+    input logic      [ ROW_W-1:0] i_issue_row,
+
+    // bank use
+    input logic [NUM_BANKS-1:0] i_bank_busy,
+    input logic [NUM_BANKS-1:0] i_row_hold,
+
+    // bank state
+    output logic [NUM_BANKS-1:0]            o_bank_open,
+    output logic [NUM_BANKS-1:0][ROW_W-1:0] o_open_row,
+    output logic [NUM_BANKS-1:0]            o_bank_act_ok,
+    output logic [NUM_BANKS-1:0]            o_bank_col_ok,
+    output logic [NUM_BANKS-1:0]            o_bank_pre_ok,
+    output logic [NUM_BANKS-1:0]            o_idle_close,
+    output logic                            o_all_pre_ok,
+
+    // channel-wide windows
+    output logic o_rd_ok,
+    output logic o_wr_ok,
+    output logic o_act_ok,
+    output logic o_nop_ok,
+    output logic o_refpb_ok,
+    output logic o_cke_ok
+);
+
+  localparam int W = CHAN_CNT_W;
+
+  // ===========================================================================
+  // Command decode
+  // ===========================================================================
+
+  logic is_act;
+  logic is_rd;
+  logic is_wr;
+  logic is_pre;
+  logic is_prea;
+  logic is_refab;
+  logic is_refpb;
+  logic is_pdx;
+  logic is_srx;
+  logic is_power_entry;
+
+  assign is_act         = (i_issue_cmd == CMD_ACT);
+  assign is_rd          = (i_issue_cmd == CMD_RD);
+  assign is_wr          = (i_issue_cmd == CMD_WR);
+  assign is_pre         = (i_issue_cmd == CMD_PRE);
+  assign is_prea        = (i_issue_cmd == CMD_PREA);
+  assign is_refab       = (i_issue_cmd == CMD_REFAB);
+  assign is_refpb       = (i_issue_cmd == CMD_REFPB);
+  assign is_pdx         = (i_issue_cmd == CMD_PDX);
+  assign is_srx         = (i_issue_cmd == CMD_SRX);
+  assign is_power_entry = (i_issue_cmd == CMD_PDE) || (i_issue_cmd == CMD_SRE);
+
+  // ===========================================================================
+  // Per-bank state
+  // ===========================================================================
+
+  logic [NUM_BANKS-1:0]                 open_r;
+  logic [NUM_BANKS-1:0][     ROW_W-1:0] row_r;
+  logic [NUM_BANKS-1:0][         W-1:0] act_wait_r;
+  logic [NUM_BANKS-1:0][         W-1:0] col_wait_r;
+  logic [NUM_BANKS-1:0][         W-1:0] pre_wait_r;
+  logic [NUM_BANKS-1:0][ROW_IDLE_W-1:0] idle_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      open_r     <= '0;
+      row_r      <= '0;
+      act_wait_r <= '0;
+      col_wait_r <= '0;
+      pre_wait_r <= '0;
+      idle_r     <= '0;
+    end else begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        logic here;
+        logic act_load;
+        logic [W-1:0] act_value;
+        logic pre_load;
+        logic [W-1:0] pre_value;
+
+        here = (i_issue_bank == BANK_W'(b));
+
+        // ACT wait: tRC, tRP, tRFCpb
+        act_load = 1'b1;
+        act_value = '0;
+        if (is_act && here) begin
+          act_value = i_waits.rc;
+        end else if ((is_pre && here) || is_prea) begin
+          act_value = i_waits.rp;
+        end else if (is_refpb && here) begin
+          act_value = i_waits.rfcpb;
+        end else begin
+          act_load = 1'b0;
+        end
+        act_wait_r[b] <= wait_next(act_wait_r[b], act_load, act_value);
+
+        // column wait: tRCD
+        col_wait_r[b] <= wait_next(col_wait_r[b], is_act && here, i_waits.rcd);
+
+        // PRE wait: tRAS, tRTP, write recovery
+        pre_load  = 1'b1;
+        pre_value = '0;
+        if (is_act && here) begin
+          pre_value = i_waits.ras;
+        end else if (is_rd && here) begin
+          pre_value = i_waits.rtp;
+        end else if (is_wr && here) begin
+          pre_value = i_waits.wr_pre;
+        end else begin
+          pre_load = 1'b0;
+        end
+        pre_wait_r[b] <= wait_next(pre_wait_r[b], pre_load, pre_value);
+
+        // open row
+        if (is_act && here) begin
+          open_r[b] <= 1'b1;
+          row_r[b]  <= i_issue_row;
+        end else if ((is_pre && here) || is_prea) begin
+          open_r[b] <= 1'b0;
+        end
+
+        // cycles without a request
+        if (i_bank_busy[b] || ((is_act || is_rd || is_wr) && here)) begin
+          idle_r[b] <= '0;
+        end else if (idle_r[b] != '1) begin
+          idle_r[b] <= idle_r[b] + ROW_IDLE_W'(1);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      o_bank_act_ok[b] = !open_r[b] && (act_wait_r[b] == '0);
+      o_bank_col_ok[b] = open_r[b] && (col_wait_r[b] == '0);
+      o_bank_pre_ok[b] = open_r[b] && (pre_wait_r[b] == '0);
+      o_idle_close[b]  = open_r[b] && (pre_wait_r[b] == '0) && !i_bank_busy[b] &&
+          !i_row_hold[b] && (idle_r[b] >= i_row_idle);
+    end
+  end
+
+  always_comb begin
+    o_all_pre_ok = 1'b1;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (pre_wait_r[b] != '0) begin
+        o_all_pre_ok = 1'b0;
+      end
+    end
+  end
+
+  assign o_bank_open = open_r;
+  assign o_open_row  = row_r;
+
+  // ===========================================================================
+  // Channel-wide windows
+  // ===========================================================================
+
+  logic [W-1:0] ccd_r;
+  logic [W-1:0] wtr_r;
+  logic [W-1:0] rtw_r;
+  logic [W-1:0] rrd_r;
+  logic [W-1:0] nop_r;
+  logic [W-1:0] refpb_r;
+  logic [W-1:0] cke_r;
+  logic [W-1:0] faw_r     [4];
+  logic [  1:0] faw_ptr_r;
+  logic [W-1:0] nop_value;
+
+  always_comb begin
+    nop_value = i_waits.rfcab;
+    if (is_pdx) begin
+      nop_value = i_waits.xp;
+    end else if (is_srx) begin
+      nop_value = i_waits.xs;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ccd_r     <= '0;
+      wtr_r     <= '0;
+      rtw_r     <= '0;
+      rrd_r     <= '0;
+      nop_r     <= '0;
+      refpb_r   <= '0;
+      cke_r     <= '0;
+      faw_ptr_r <= '0;
+      for (int k = 0; k < 4; k++) begin
+        faw_r[k] <= '0;
+      end
+    end else begin
+      ccd_r   <= wait_next(ccd_r, is_rd || is_wr, i_waits.ccd);
+      wtr_r   <= wait_next(wtr_r, is_wr, i_waits.wr_rd);
+      rtw_r   <= wait_next(rtw_r, is_rd, i_waits.rtw);
+      rrd_r   <= wait_next(rrd_r, is_act || is_refpb, i_waits.rrd);
+      nop_r   <= wait_next(nop_r, is_refab || is_pdx || is_srx, nop_value);
+      refpb_r <= wait_next(refpb_r, is_refpb, i_waits.rfcpb);
+      cke_r   <= wait_next(cke_r, is_power_entry, i_waits.cke);
+
+      // last four ACTs
+      for (int k = 0; k < 4; k++) begin
+        faw_r[k] <= wait_next(faw_r[k], is_act && (faw_ptr_r == 2'(k)), i_waits.faw);
+      end
+      if (is_act) begin
+        faw_ptr_r <= faw_ptr_r + 2'd1;
+      end
+    end
+  end
+
+  assign o_rd_ok    = (ccd_r == '0) && (wtr_r == '0);
+  assign o_wr_ok    = (ccd_r == '0) && (rtw_r == '0);
+  assign o_act_ok   = (rrd_r == '0) && (faw_r[faw_ptr_r] == '0);
+  assign o_nop_ok   = (nop_r == '0);
+  assign o_refpb_ok = (refpb_r == '0);
+  assign o_cke_ok   = (cke_r == '0);
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+  a_act_closed_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      is_act |-> (o_bank_act_ok[i_issue_bank] && o_act_ok && o_nop_ok));
+
+  a_col_open_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (is_rd || is_wr) |-> (o_bank_col_ok[i_issue_bank] && o_nop_ok));
+
+  a_rd_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) is_rd |-> o_rd_ok);
+
+  a_wr_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) is_wr |-> o_wr_ok);
+
+  a_pre_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      is_pre |-> (pre_wait_r[i_issue_bank] == '0));
+
+  a_prea_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) is_prea |-> o_all_pre_ok);
+
+  a_refpb_closed_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      is_refpb |-> o_bank_act_ok[i_issue_bank]);
+
+  a_refab_all_closed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) is_refab |-> (o_bank_act_ok == '1));
+
+  a_exit_after_cke :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (is_pdx || is_srx) |-> o_cke_ok);
+`endif
+
+endmodule
