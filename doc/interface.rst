@@ -1158,8 +1158,20 @@ The DRAM model enforces the rules below in addition to the spacings of section
 - Codes 12 to 15 are never issued, and o_dram_wvalid is high only for the two
   beats of a WR.
 
-The channel also waits t_rp after a PRE or PREA before it refreshes the bank
-or enters self-refresh, although the model does not check this.
+- The first command other than NOP comes no earlier than r + t_init, with r
+  the first edge that samples o_dram_rst_n high.
+- PDE comes after the last data beat of every RD and WR has been sampled, so
+  no earlier than t + t_rl + 2 after a RD at t and t + t_wl + 2 after a WR.
+- t_ccd is at least 2 and t_rl at least 1. Smaller register values are not
+  supported.
+
+A refresh tick and a refresh on the same edge are applied together before the
+debt limits are checked. Ticks that fall between SRE and SRX are skipped, and
+the tick phase is kept. The channel also waits t_rp after a PRE or PREA before
+it refreshes the bank or enters self-refresh, does not issue a second REFPB to
+a bank within t_rfcpb, does not issue REFAB or SRE during another bank's
+t_rfcpb, and does not enter self-refresh while a read beat is due. The model
+does not check these five spacings.
 
 11.5 Refresh
 ------------
