@@ -1184,15 +1184,16 @@ clears all debts to zero, and ticks that fall in self-refresh add nothing.
 
 The channel refreshes as follows.
 
-- When no request is queued for the channel and each bank owes at least one
-  refresh, it issues REFAB, after a PREA if a row is open.
+- When no request is queued for the channel, every bank is precharged, no
+  bank owes less than zero and one bank owes at least one refresh, it issues
+  REFAB.
 - Otherwise it issues REFPB to the next bank in rotation order (bank 0 to
   bank 15) that owes a refresh, is precharged and has no queued request.
 - A bank may postpone up to P = min(ref_postpone, 8) refreshes. Before a tick
   would take a bank's debt above P + 1, the channel closes the bank's row and
   refreshes it ahead of any request.
-- The channel does not refresh a bank that owes nothing, so no debt is
-  negative.
+- Apart from REFAB, the channel does not refresh a bank that owes nothing,
+  so no debt falls below -1.
 
 CH_POSTPONE counts, at each tick, the banks that owed at least one refresh
 just before the tick.
