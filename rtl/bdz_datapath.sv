@@ -1,0 +1,535 @@
+// =============================================================================
+// bdz_datapath.sv : sector buffers, channel commands and response lanes
+// =============================================================================
+
+module bdz_datapath
+  import bdz_pkg::*;
+  import bdz_dp_pkg::*;
+#(
+    parameter int NUM_SETS = 16384
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // write data at admission
+    input logic                     i_adm_valid,
+    input logic [      WSLOT_W-1:0] i_adm_wslot,
+    input logic [  SECTOR_BITS-1:0] i_adm_data,
+    input logic [SECTOR_STRB_W-1:0] i_adm_strb,
+
+    // from the control side
+    input logic                     i_chq_valid,
+    input chq_t                     i_chq,
+    input logic                     i_rowwr_valid,
+    input rowwr_t                   i_rowwr,
+    input logic                     i_errrsp_valid,
+    input errrsp_t                  i_errrsp,
+    input logic    [MT_ENTRIES-1:0] i_row_ready,
+
+    // to the control side and the router
+    output logic     [             1:0] o_mt_done_valid,
+    output mt_done_t [             1:0] o_mt_done,
+    output logic                        o_rowwr_credit,
+    output logic     [CH_PER_SLICE-1:0] o_chq_pop,
+    output logic     [             1:0] o_rsp_valid,
+    input  logic     [             1:0] i_rsp_ready,
+    output rbeat_t   [             1:0] o_rsp,
+
+    // far manager
+    input  logic                           i_far_wbuf_req,
+    input  logic       [      WSLOT_W-1:0] i_far_wbuf_slot,
+    output logic                           o_far_wbuf_gnt,
+    output logic       [  SECTOR_BITS-1:0] o_wbuf_data,
+    output logic       [SECTOR_STRB_W-1:0] o_wbuf_strb,
+    input  logic                           i_fill_we,
+    input  logic       [       FILL_W-1:0] i_fill_wslot,
+    input  logic                           i_fill_wbeat,
+    input  logic       [       DATA_W-1:0] i_fill_wdata,
+    input  logic                           i_fr_valid,
+    output logic                           o_fr_ready,
+    input  far_rsp_t                       i_fr,
+    input  logic       [ CH_PER_SLICE-1:0] i_fill_cand_valid,
+    input  fill_cand_t [ CH_PER_SLICE-1:0] i_fill_cand,
+    output logic       [ CH_PER_SLICE-1:0] o_fill_take,
+    input  logic                           i_errdone_valid,
+    input  mt_done_t                       i_errdone,
+    output logic                           o_errdone_take,
+
+    // eviction engine
+    input  logic     i_ev_rd_valid,
+    input  ev_rd_t   i_ev_rd,
+    output logic     o_ev_rd_take,
+    output logic     o_evb_valid,
+    output ev_beat_t o_evb,
+
+    // channel schedulers
+    output logic  [CH_PER_SLICE-1:0]                     o_creq_valid,
+    input  logic  [CH_PER_SLICE-1:0]                     i_creq_ready,
+    output creq_t [CH_PER_SLICE-1:0]                     o_creq,
+    output logic  [CH_PER_SLICE-1:0][   SECTOR_BITS-1:0] o_creq_data,
+    output logic  [CH_PER_SLICE-1:0][SECTOR_CHECK_W-1:0] o_creq_check,
+    input  logic  [CH_PER_SLICE-1:0]                     i_crsp_valid,
+    output logic  [CH_PER_SLICE-1:0]                     o_crsp_ready,
+    input  crsp_t [CH_PER_SLICE-1:0]                     i_crsp,
+
+    // near-data errors, one per channel
+    output err_event_t [CH_PER_SLICE-1:0] o_err
+);
+
+  localparam int WBUF_W = SECTOR_BITS + SECTOR_STRB_W;
+  localparam int ROWWR_IDX_W = $clog2(ROWWR_DEPTH);
+
+  // ===========================================================================
+  // Write buffer
+  // ===========================================================================
+
+  logic [CH_PER_SLICE-1:0]              ch_wbuf_req;
+  logic [CH_PER_SLICE-1:0][WSLOT_W-1:0] ch_wbuf_slot;
+  logic [CH_PER_SLICE-1:0]              ch_wbuf_gnt;
+  logic [             2:0]              wbuf_req;
+  logic [             2:0]              wbuf_grant;
+  logic [             1:0]              wbuf_grant_idx;
+  logic                                 wbuf_re;
+  logic [     WSLOT_W-1:0]              wbuf_raddr;
+  logic [      WBUF_W-1:0]              wbuf_rdata;
+
+  assign wbuf_req = {i_far_wbuf_req, ch_wbuf_req};
+
+  bdz_rr_arb #(
+      .N(3)
+  ) u_wbuf_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (wbuf_req),
+      .i_ack      (wbuf_re),
+      .o_grant    (wbuf_grant),
+      .o_grant_idx(wbuf_grant_idx)
+  );
+
+  assign wbuf_re        = |wbuf_req;
+  assign ch_wbuf_gnt    = wbuf_grant[CH_PER_SLICE-1:0];
+  assign o_far_wbuf_gnt = wbuf_grant[2];
+
+  always_comb begin
+    unique case (wbuf_grant_idx)
+      2'd0:    wbuf_raddr = ch_wbuf_slot[0];
+      2'd1:    wbuf_raddr = ch_wbuf_slot[1];
+      default: wbuf_raddr = i_far_wbuf_slot;
+    endcase
+  end
+
+  bdz_ram_1r1w #(
+      .DEPTH(WSLOTS),
+      .WIDTH(WBUF_W)
+  ) u_wbuf (
+      .i_clk  (i_clk),
+      .i_re   (wbuf_re),
+      .i_raddr(wbuf_raddr),
+      .o_rdata(wbuf_rdata),
+      .i_we   (i_adm_valid),
+      .i_waddr(i_adm_wslot),
+      .i_wdata({i_adm_strb, i_adm_data})
+  );
+
+  assign {o_wbuf_strb, o_wbuf_data} = wbuf_rdata;
+
+  // ===========================================================================
+  // Fill buffer
+  // ===========================================================================
+
+  // One RAM per beat so a whole sector is read in one cycle. A demand
+  // response reads ahead of any fill write, which only waits a cycle.
+  logic [CH_PER_SLICE-1:0]             ch_fbuf_req;
+  logic [CH_PER_SLICE-1:0][FILL_W-1:0] ch_fbuf_slot;
+  logic [CH_PER_SLICE-1:0]             ch_fbuf_gnt;
+  logic                                fr_accept;
+  logic                                fbuf_pick;
+  logic                                fbuf_turn_r;
+  logic                                fbuf_re;
+  logic [      FILL_W-1:0]             fbuf_raddr;
+  logic [ SECTOR_BITS-1:0]             fbuf_rdata;
+
+  always_comb begin
+    ch_fbuf_gnt = '0;
+    fbuf_pick   = (ch_fbuf_req == 2'b11) ? fbuf_turn_r : ch_fbuf_req[1];
+    if (!fr_accept && (|ch_fbuf_req)) ch_fbuf_gnt[fbuf_pick] = 1'b1;
+    fbuf_re    = fr_accept || (|ch_fbuf_req);
+    fbuf_raddr = fr_accept ? i_fr.slot : ch_fbuf_slot[fbuf_pick];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fbuf_turn_r <= 1'b0;
+    end else if (|ch_fbuf_gnt) begin
+      fbuf_turn_r <= !fbuf_pick;
+    end
+  end
+
+  for (genvar b = 0; b < BEATS; b++) begin : g_fbuf
+    bdz_ram_1r1w #(
+        .DEPTH(FILL_SLOTS),
+        .WIDTH(DATA_W)
+    ) u_fbuf (
+        .i_clk  (i_clk),
+        .i_re   (fbuf_re),
+        .i_raddr(fbuf_raddr),
+        .o_rdata(fbuf_rdata[DATA_W*b+:DATA_W]),
+        .i_we   (i_fill_we && (i_fill_wbeat == 1'(b))),
+        .i_waddr(i_fill_wslot),
+        .i_wdata(i_fill_wdata)
+    );
+  end
+
+  // ===========================================================================
+  // Row writes
+  // ===========================================================================
+
+  logic   [ ROWWR_DEPTH-1:0] rw_valid_r;
+  rowwr_t [ ROWWR_DEPTH-1:0] rw_r;
+  logic   [ ROWWR_DEPTH-1:0] rw_ready;
+  logic                      rw_free_valid;
+  logic   [ ROWWR_IDX_W-1:0] rw_free_idx;
+  logic   [ ROWWR_DEPTH-1:0] rw_free_onehot;
+  logic                      rw_pick_valid;
+  logic   [ ROWWR_IDX_W-1:0] rw_pick_idx;
+  logic   [ ROWWR_DEPTH-1:0] rw_pick_onehot;
+  logic   [CH_PER_SLICE-1:0] ch_rowwr_take;
+  logic                      rw_take;
+
+  always_comb begin
+    for (int e = 0; e < ROWWR_DEPTH; e++) begin
+      rw_ready[e] = rw_valid_r[e] && i_row_ready[rw_r[e].mt_entry];
+    end
+  end
+
+  bdz_ffs #(
+      .N(ROWWR_DEPTH)
+  ) u_rw_free (
+      .i_vec   (~rw_valid_r),
+      .o_valid (rw_free_valid),
+      .o_idx   (rw_free_idx),
+      .o_onehot(rw_free_onehot)
+  );
+
+  bdz_ffs #(
+      .N(ROWWR_DEPTH)
+  ) u_rw_pick (
+      .i_vec   (rw_ready),
+      .o_valid (rw_pick_valid),
+      .o_idx   (rw_pick_idx),
+      .o_onehot(rw_pick_onehot)
+  );
+
+  assign rw_take = |ch_rowwr_take;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rw_valid_r     <= '0;
+      o_rowwr_credit <= 1'b0;
+    end else begin
+      rw_valid_r     <= (rw_valid_r & ~(rw_take ? rw_pick_onehot : '0)) |
+                        (i_rowwr_valid ? rw_free_onehot : '0);
+      o_rowwr_credit <= rw_take;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rowwr_valid) begin
+      rw_r[rw_free_idx] <= i_rowwr;
+    end
+  end
+
+  // ===========================================================================
+  // Channels
+  // ===========================================================================
+
+  logic [CH_PER_SLICE-1:0] ch_chq_valid;
+  logic [CH_PER_SLICE-1:0] ch_rowwr_valid;
+  logic [CH_PER_SLICE-1:0] ch_ev_valid;
+  logic [CH_PER_SLICE-1:0] ch_ev_take;
+  logic [CH_PER_SLICE-1:0] ch_done_valid;
+  mt_done_t [CH_PER_SLICE-1:0] ch_done;
+  logic [CH_PER_SLICE-1:0] host_valid;
+  logic [CH_PER_SLICE-1:0] host_ready;
+  rbeat_t [CH_PER_SLICE-1:0] host_beat;
+  logic [CH_PER_SLICE-1:0] ch_evb_valid;
+  ev_beat_t [CH_PER_SLICE-1:0] ch_evb;
+
+  for (genvar c = 0; c < CH_PER_SLICE; c++) begin : g_chan
+    assign ch_chq_valid[c]   = i_chq_valid && (i_chq.near.ch == 1'(c));
+    assign ch_rowwr_valid[c] = rw_pick_valid && (rw_r[rw_pick_idx].near.ch == 1'(c));
+    assign ch_ev_valid[c]    = i_ev_rd_valid && (i_ev_rd.ch == 1'(c));
+
+    bdz_dp_chan #(
+        .NUM_SETS(NUM_SETS),
+        .CHAN_ID (c)
+    ) u_chan (
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_chq_valid  (ch_chq_valid[c]),
+        .i_chq        (i_chq),
+        .o_chq_pop    (o_chq_pop[c]),
+        .i_rowwr_valid(ch_rowwr_valid[c]),
+        .i_rowwr      (rw_r[rw_pick_idx]),
+        .o_rowwr_take (ch_rowwr_take[c]),
+        .i_fill_valid (i_fill_cand_valid[c]),
+        .i_fill       (i_fill_cand[c]),
+        .o_fill_take  (o_fill_take[c]),
+        .i_ev_valid   (ch_ev_valid[c]),
+        .i_ev         (i_ev_rd),
+        .o_ev_take    (ch_ev_take[c]),
+        .o_wbuf_req   (ch_wbuf_req[c]),
+        .o_wbuf_slot  (ch_wbuf_slot[c]),
+        .i_wbuf_gnt   (ch_wbuf_gnt[c]),
+        .i_wbuf_data  (o_wbuf_data),
+        .i_wbuf_strb  (o_wbuf_strb),
+        .o_fbuf_req   (ch_fbuf_req[c]),
+        .o_fbuf_slot  (ch_fbuf_slot[c]),
+        .i_fbuf_gnt   (ch_fbuf_gnt[c]),
+        .i_fbuf_data  (fbuf_rdata),
+        .o_creq_valid (o_creq_valid[c]),
+        .i_creq_ready (i_creq_ready[c]),
+        .o_creq       (o_creq[c]),
+        .o_creq_data  (o_creq_data[c]),
+        .o_creq_check (o_creq_check[c]),
+        .o_done_valid (ch_done_valid[c]),
+        .o_done       (ch_done[c]),
+        .i_crsp_valid (i_crsp_valid[c]),
+        .o_crsp_ready (o_crsp_ready[c]),
+        .i_crsp       (i_crsp[c]),
+        .o_host_valid (host_valid[c]),
+        .i_host_ready (host_ready[c]),
+        .o_host       (host_beat[c]),
+        .o_evb_valid  (ch_evb_valid[c]),
+        .o_evb        (ch_evb[c]),
+        .o_err        (o_err[c])
+    );
+  end
+
+  assign o_ev_rd_take = |ch_ev_take;
+
+  // Only one descriptor is read out at a time, so beats come from one channel
+  assign o_evb_valid  = |ch_evb_valid;
+  assign o_evb        = ch_evb_valid[1] ? ch_evb[1] : ch_evb[0];
+
+  // ===========================================================================
+  // Tracker done lanes
+  // ===========================================================================
+
+  logic [1:0] errdone_lane;
+
+  always_comb begin
+    errdone_lane = '0;
+    if (i_errdone_valid) begin
+      if (!ch_done_valid[0]) begin
+        errdone_lane[0] = 1'b1;
+      end else if (!ch_done_valid[1]) begin
+        errdone_lane[1] = 1'b1;
+      end
+    end
+  end
+
+  assign o_errdone_take = |errdone_lane;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_mt_done_valid <= '0;
+    end else begin
+      o_mt_done_valid <= ch_done_valid | errdone_lane;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int l = 0; l < 2; l++) begin
+      o_mt_done[l] <= errdone_lane[l] ? i_errdone : ch_done[l];
+    end
+  end
+
+  // ===========================================================================
+  // Sector responses without a channel
+  // ===========================================================================
+
+  errrsp_t                              er_head;
+  logic                                 er_empty;
+  logic                                 er_full;
+  logic                                 er_pop;
+  // verilator lint_off UNUSEDSIGNAL
+  logic    [$clog2(ERRRSP_DEPTH+1)-1:0] er_count;
+  // verilator lint_on UNUSEDSIGNAL
+
+  bdz_fifo #(
+      .WIDTH($bits(errrsp_t)),
+      .DEPTH(ERRRSP_DEPTH)
+  ) u_errrsp (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (i_errrsp_valid),
+      .i_data (i_errrsp),
+      .o_full (er_full),
+      .i_pop  (er_pop),
+      .o_data (er_head),
+      .o_empty(er_empty),
+      .o_count(er_count)
+  );
+
+  // A far response or an error response waits here until both beats leave.
+  // A far sector is read from the fill buffer in the cycle it is accepted.
+  logic                   x_valid_r;
+  logic [     PORT_W-1:0] x_port_r;
+  logic [    RSLOT_W-1:0] x_rslot_r;
+  logic                   x_err_r;
+  logic [SECTOR_BITS-1:0] x_data_r;
+  logic                   x_pending_r;
+  logic [      BEATS-1:0] x_sent_r;
+  logic                   x_far_last_r;
+  logic [      BEATS-1:0] x_avail;
+  logic [      BEATS-1:0] x_send;
+  logic                   x_done;
+  logic                   x_free;
+  logic [SECTOR_BITS-1:0] x_data;
+
+  assign x_data     = x_pending_r ? fbuf_rdata : x_data_r;
+  assign x_avail    = x_valid_r ? ~x_sent_r : '0;
+  assign x_done     = x_valid_r && (&(x_sent_r | x_send));
+  assign x_free     = !x_valid_r || x_done;
+
+  // Far and error responses take turns
+  assign o_fr_ready = x_free && (!x_far_last_r || er_empty);
+  assign fr_accept  = i_fr_valid && o_fr_ready;
+  assign er_pop     = !er_empty && x_free && !fr_accept;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      x_valid_r    <= 1'b0;
+      x_sent_r     <= '0;
+      x_pending_r  <= 1'b0;
+      x_far_last_r <= 1'b0;
+    end else begin
+      x_pending_r <= fr_accept;
+      if (fr_accept) begin
+        x_valid_r    <= 1'b1;
+        x_sent_r     <= '0;
+        x_far_last_r <= 1'b1;
+      end else if (er_pop) begin
+        x_valid_r    <= 1'b1;
+        x_sent_r     <= '0;
+        x_far_last_r <= 1'b0;
+      end else if (x_done) begin
+        x_valid_r <= 1'b0;
+      end else begin
+        x_sent_r <= x_sent_r | x_send;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (x_pending_r) begin
+      x_data_r <= fbuf_rdata;
+    end
+    if (fr_accept) begin
+      x_port_r  <= i_fr.port;
+      x_rslot_r <= i_fr.rslot;
+      x_err_r   <= i_fr.err;
+    end else if (er_pop) begin
+      x_port_r  <= er_head.port;
+      x_rslot_r <= er_head.rslot;
+      x_err_r   <= 1'b1;
+      x_data_r  <= '0;
+    end
+  end
+
+  // ===========================================================================
+  // Response lanes
+  // ===========================================================================
+
+  // Lane l carries channel l beats and beat l of the held sector response.
+  logic   [1:0] lane_free;
+  logic   [1:0] lane_x_first_r;
+  rbeat_t [1:0] x_beat;
+
+  always_comb begin
+    for (int l = 0; l < 2; l++) begin
+      lane_free[l]    = !o_rsp_valid[l] || i_rsp_ready[l];
+      x_beat[l].port  = x_port_r;
+      x_beat[l].rslot = x_rslot_r;
+      x_beat[l].beat  = 1'(l);
+      x_beat[l].err   = x_err_r;
+      x_beat[l].data  = x_data[DATA_W*l+:DATA_W];
+      host_ready[l]   = lane_free[l] && host_valid[l] && !(x_avail[l] && lane_x_first_r[l]);
+      x_send[l]       = lane_free[l] && x_avail[l] && !(host_valid[l] && !lane_x_first_r[l]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_rsp_valid    <= '0;
+      lane_x_first_r <= '0;
+    end else begin
+      for (int l = 0; l < 2; l++) begin
+        if (lane_free[l]) begin
+          o_rsp_valid[l] <= host_ready[l] || x_send[l];
+        end
+        if (host_valid[l] && x_avail[l] && lane_free[l]) begin
+          lane_x_first_r[l] <= !x_send[l];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int l = 0; l < 2; l++) begin
+      if (lane_free[l]) begin
+        o_rsp[l] <= x_send[l] ? x_beat[l] : host_beat[l];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // write-buffer slots read only after admission, once per admission
+  logic [WSLOTS-1:0] wbuf_live_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wbuf_live_r <= '0;
+    end else begin
+      if (wbuf_re) wbuf_live_r[wbuf_raddr] <= 1'b0;
+      if (i_adm_valid) wbuf_live_r[i_adm_wslot] <= 1'b1;
+    end
+  end
+
+  a_wbuf_read_admitted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wbuf_re |-> wbuf_live_r[wbuf_raddr]);
+
+  a_errrsp_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_errrsp_valid |-> !er_full);
+
+  a_rowwr_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rowwr_valid |-> rw_free_valid);
+
+  a_rowwr_one_take :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(ch_rowwr_take));
+
+  a_evb_one_channel :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(&ch_evb_valid));
+
+  a_rsp_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_rsp_valid[0] && !i_rsp_ready[0]) |=> (o_rsp_valid[0] && $stable(
+      o_rsp[0]
+  )));
+
+  a_rsp_stable_1 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_rsp_valid[1] && !i_rsp_ready[1]) |=> (o_rsp_valid[1] && $stable(
+      o_rsp[1]
+  )));
+
+  a_x_data_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) x_pending_r |-> x_valid_r);
+`endif
+
+endmodule

@@ -1,0 +1,564 @@
+// =============================================================================
+// bdz_dp_chan.sv : command build and read return of one channel
+// =============================================================================
+
+module bdz_dp_chan
+  import bdz_pkg::*;
+  import bdz_dp_pkg::*;
+#(
+    parameter int NUM_SETS = 16384,
+    parameter int CHAN_ID  = 0
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // channel queue entries of this channel
+    input  logic i_chq_valid,
+    input  chq_t i_chq,
+    output logic o_chq_pop,
+
+    // other write and read sources
+    input  logic       i_rowwr_valid,
+    input  rowwr_t     i_rowwr,
+    output logic       o_rowwr_take,
+    input  logic       i_fill_valid,
+    input  fill_cand_t i_fill,
+    output logic       o_fill_take,
+    input  logic       i_ev_valid,
+    input  ev_rd_t     i_ev,
+    output logic       o_ev_take,
+
+    // shared buffer read ports, data one cycle after the grant
+    output logic                     o_wbuf_req,
+    output logic [      WSLOT_W-1:0] o_wbuf_slot,
+    input  logic                     i_wbuf_gnt,
+    input  logic [  SECTOR_BITS-1:0] i_wbuf_data,
+    input  logic [SECTOR_STRB_W-1:0] i_wbuf_strb,
+    output logic                     o_fbuf_req,
+    output logic [       FILL_W-1:0] o_fbuf_slot,
+    input  logic                     i_fbuf_gnt,
+    input  logic [  SECTOR_BITS-1:0] i_fbuf_data,
+
+    // channel scheduler requests
+    output logic                          o_creq_valid,
+    input  logic                          i_creq_ready,
+    output creq_t                         o_creq,
+    output logic     [   SECTOR_BITS-1:0] o_creq_data,
+    output logic     [SECTOR_CHECK_W-1:0] o_creq_check,
+    output logic                          o_done_valid,
+    output mt_done_t                      o_done,
+
+    // channel scheduler read beats
+    input  logic     i_crsp_valid,
+    output logic     o_crsp_ready,
+    input  crsp_t    i_crsp,
+    output logic     o_host_valid,
+    input  logic     i_host_ready,
+    output rbeat_t   o_host,
+    output logic     o_evb_valid,
+    output ev_beat_t o_evb,
+
+    // near-data errors on host reads and merges
+    output err_event_t o_err
+);
+
+  localparam int SET_W = $clog2(NUM_SETS);
+  localparam int NUM_SRC = 5;
+  localparam int SRC_W = 3;
+  localparam int OUT_W = $bits(creq_t) + SECTOR_BITS + SECTOR_CHECK_W + 1 + $bits(mt_done_t);
+  localparam int OUT_CNT_W = $clog2(CH_OUT_DEPTH + 1);
+
+  typedef enum logic [SRC_W-1:0] {
+    SRC_CHQ   = 3'd0,
+    SRC_MERGE = 3'd1,
+    SRC_FILL  = 3'd2,
+    SRC_ROWWR = 3'd3,
+    SRC_EVICT = 3'd4
+  } src_e;
+
+  // ===========================================================================
+  // Channel queue
+  // ===========================================================================
+
+  chq_t                           chq_head;
+  logic                           chq_empty;
+  logic                           chq_full;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [$clog2(CHQ_DEPTH+1)-1:0] chq_count;
+  // verilator lint_on UNUSEDSIGNAL
+
+  bdz_fifo #(
+      .WIDTH($bits(chq_t)),
+      .DEPTH(CHQ_DEPTH)
+  ) u_chq (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (i_chq_valid),
+      .i_data (i_chq),
+      .o_full (chq_full),
+      .i_pop  (o_chq_pop),
+      .o_data (chq_head),
+      .o_empty(chq_empty),
+      .o_count(chq_count)
+  );
+
+  // ===========================================================================
+  // Merge slots
+  // ===========================================================================
+
+  logic [MERGE_SLOTS-1:0]                  ms_busy_r;
+  logic [MERGE_SLOTS-1:0][      BEATS-1:0] ms_arrived_r;
+  logic [MERGE_SLOTS-1:0][SECTOR_BITS-1:0] ms_data_r;
+  logic [MERGE_SLOTS-1:0][      WORDS-1:0] ms_ue_r;
+  chq_t [MERGE_SLOTS-1:0]                  ms_cmd_r;
+
+  logic [MERGE_SLOTS-1:0]                  ms_ready;
+  logic                                    ms_free_valid;
+  logic [    MERGE_W-1:0]                  ms_free_idx;
+  logic                                    ms_ready_valid;
+  logic [    MERGE_W-1:0]                  ms_ready_idx;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [MERGE_SLOTS-1:0]                  ms_free_onehot;
+  logic [MERGE_SLOTS-1:0]                  ms_ready_onehot;
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_comb begin
+    for (int m = 0; m < MERGE_SLOTS; m++) begin
+      ms_ready[m] = ms_busy_r[m] && (&ms_arrived_r[m]);
+    end
+  end
+
+  bdz_ffs #(
+      .N(MERGE_SLOTS)
+  ) u_ms_free (
+      .i_vec   (~ms_busy_r),
+      .o_valid (ms_free_valid),
+      .o_idx   (ms_free_idx),
+      .o_onehot(ms_free_onehot)
+  );
+
+  bdz_ffs #(
+      .N(MERGE_SLOTS)
+  ) u_ms_ready (
+      .i_vec   (ms_ready),
+      .o_valid (ms_ready_valid),
+      .o_idx   (ms_ready_idx),
+      .o_onehot(ms_ready_onehot)
+  );
+
+  // ===========================================================================
+  // Source selection
+  // ===========================================================================
+
+  logic                 b_valid_r;
+  logic [OUT_CNT_W-1:0] out_count;
+  logic                 out_space;
+  logic [  NUM_SRC-1:0] src_req;
+  logic [  NUM_SRC-1:0] src_grant;
+  logic [    SRC_W-1:0] src_idx;
+  src_e                 src;
+  logic                 any_grant;
+  logic                 need_wbuf;
+  logic                 need_fbuf;
+  logic                 issue;
+
+  assign out_space = (int'(out_count) + int'(b_valid_r)) < CH_OUT_DEPTH;
+
+  always_comb begin
+    src_req = '0;
+    src_req[SRC_CHQ]   = !chq_empty &&
+                         (chq_head.write || (chq_head.dest != DEST_MERGE) || ms_free_valid);
+    src_req[SRC_MERGE] = ms_ready_valid;
+    src_req[SRC_FILL] = i_fill_valid;
+    src_req[SRC_ROWWR] = i_rowwr_valid;
+    src_req[SRC_EVICT] = i_ev_valid;
+    if (!out_space) src_req = '0;
+  end
+
+  bdz_rr_arb #(
+      .N(NUM_SRC)
+  ) u_src_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (src_req),
+      .i_ack      (issue),
+      .o_grant    (src_grant),
+      .o_grant_idx(src_idx)
+  );
+
+  assign src       = src_e'(src_idx);
+  assign any_grant = |src_grant;
+
+  // Buffer ports
+  always_comb begin
+    need_wbuf   = 1'b0;
+    need_fbuf   = 1'b0;
+    o_wbuf_slot = chq_head.wslot;
+    o_fbuf_slot = i_fill.slot;
+    unique case (src)
+      SRC_CHQ: need_wbuf = chq_head.write;
+      SRC_MERGE: begin
+        need_wbuf   = 1'b1;
+        o_wbuf_slot = ms_cmd_r[ms_ready_idx].wslot;
+      end
+      SRC_FILL: begin
+        need_fbuf   = 1'b1;
+        need_wbuf   = i_fill.demand_write;
+        o_wbuf_slot = i_fill.wslot;
+      end
+      SRC_ROWWR: begin
+        need_wbuf   = 1'b1;
+        o_wbuf_slot = i_rowwr.wslot;
+      end
+      default: ;
+    endcase
+  end
+
+  // The fill buffer grant never waits on the write buffer, so a write-buffer
+  // read is only made when it will be used.
+  assign o_wbuf_req   = any_grant && need_wbuf && (!need_fbuf || i_fbuf_gnt);
+  assign o_fbuf_req   = any_grant && need_fbuf;
+  assign issue        = any_grant && (!need_wbuf || i_wbuf_gnt) && (!need_fbuf || i_fbuf_gnt);
+
+  assign o_chq_pop    = issue && (src == SRC_CHQ);
+  assign o_fill_take  = issue && (src == SRC_FILL);
+  assign o_rowwr_take = issue && (src == SRC_ROWWR);
+  assign o_ev_take    = issue && (src == SRC_EVICT);
+
+  // ===========================================================================
+  // Command at issue
+  // ===========================================================================
+
+  creq_t    issue_creq;
+  logic     issue_done_valid;
+  mt_done_t issue_done;
+  logic     issue_merge_rd;
+
+  always_comb begin
+    issue_creq       = '0;
+    issue_done_valid = 1'b0;
+    issue_done       = '0;
+    issue_merge_rd   = 1'b0;
+    unique case (src)
+      SRC_CHQ: begin
+        issue_creq.write = chq_head.write;
+        issue_creq.bank  = chq_head.near.bank;
+        issue_creq.row   = chq_head.near.row;
+        issue_creq.col   = chq_head.near.col;
+        if (chq_head.write) begin
+          issue_creq.hz_valid = 1'b1;
+          issue_creq.wslot    = chq_head.wslot;
+        end else if (chq_head.dest == DEST_MERGE) begin
+          issue_merge_rd  = 1'b1;
+          issue_creq.rtag = rtag_slot(DEST_MERGE, RING_W'(ms_free_idx));
+        end else begin
+          issue_creq.rtag = rtag_host(chq_head.port, chq_head.rslot);
+        end
+      end
+      SRC_MERGE: begin
+        issue_creq.write    = 1'b1;
+        issue_creq.bank     = ms_cmd_r[ms_ready_idx].near.bank;
+        issue_creq.row      = ms_cmd_r[ms_ready_idx].near.row;
+        issue_creq.col      = ms_cmd_r[ms_ready_idx].near.col;
+        issue_creq.hz_valid = 1'b1;
+        issue_creq.wslot    = ms_cmd_r[ms_ready_idx].wslot;
+        issue_done_valid    = 1'b1;
+        issue_done.mt_entry = ms_cmd_r[ms_ready_idx].mt_entry;
+        issue_done.sector   = ms_cmd_r[ms_ready_idx].near.col;
+      end
+      SRC_FILL: begin
+        issue_creq.write    = 1'b1;
+        issue_creq.bank     = i_fill.near.bank;
+        issue_creq.row      = i_fill.near.row;
+        issue_creq.col      = i_fill.near.col;
+        issue_creq.hz_valid = i_fill.demand_write;
+        issue_creq.wslot    = i_fill.wslot;
+        issue_done_valid    = 1'b1;
+        issue_done.mt_entry = i_fill.mt_entry;
+        issue_done.sector   = i_fill.sector;
+      end
+      SRC_ROWWR: begin
+        issue_creq.write    = 1'b1;
+        issue_creq.bank     = i_rowwr.near.bank;
+        issue_creq.row      = i_rowwr.near.row;
+        issue_creq.col      = i_rowwr.near.col;
+        issue_creq.hz_valid = 1'b1;
+        issue_creq.wslot    = i_rowwr.wslot;
+        issue_done_valid    = 1'b1;
+        issue_done.mt_entry = i_rowwr.mt_entry;
+        issue_done.sector   = i_rowwr.near.col;
+      end
+      SRC_EVICT: begin
+        issue_creq.bank = i_ev.bank;
+        issue_creq.row  = i_ev.row;
+        issue_creq.col  = i_ev.col;
+        issue_creq.rtag = rtag_slot(DEST_EVICT, i_ev.slot);
+      end
+      default: ;
+    endcase
+  end
+
+  // ===========================================================================
+  // Build stage
+  // ===========================================================================
+
+  src_e                   b_src_r;
+  creq_t                  b_creq_r;
+  logic                   b_wbuf_r;
+  logic                   b_fbuf_r;
+  logic     [MERGE_W-1:0] b_ms_r;
+  logic                   b_done_valid_r;
+  mt_done_t               b_done_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      b_valid_r <= 1'b0;
+    end else begin
+      b_valid_r <= issue;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (issue) begin
+      b_src_r        <= src;
+      b_creq_r       <= issue_creq;
+      b_wbuf_r       <= need_wbuf;
+      b_fbuf_r       <= need_fbuf;
+      b_ms_r         <= ms_ready_idx;
+      b_done_valid_r <= issue_done_valid;
+      b_done_r       <= issue_done;
+    end
+  end
+
+  // Strobe merge over the base sector
+  logic [   SECTOR_BITS-1:0] base_data;
+  logic [   SECTOR_BITS-1:0] build_data;
+  logic [         WORDS-1:0] touched;
+  logic [         WORDS-1:0] poison;
+  logic [         WORDS-1:0] build_wmask;
+  logic [SECTOR_CHECK_W-1:0] build_check;
+  logic [SECTOR_CHECK_W-1:0] good_check;
+
+  always_comb begin
+    if (b_fbuf_r) begin
+      base_data = i_fbuf_data;
+    end else if (b_src_r == SRC_MERGE) begin
+      base_data = ms_data_r[b_ms_r];
+    end else begin
+      base_data = '0;
+    end
+    for (int k = 0; k < SECTOR_STRB_W; k++) begin
+      build_data[8*k+:8] = (b_wbuf_r && i_wbuf_strb[k]) ? i_wbuf_data[8*k+:8] : base_data[8*k+:8];
+    end
+    for (int w = 0; w < WORDS; w++) begin
+      touched[w] = b_wbuf_r && (|i_wbuf_strb[8*w+:8]);
+      poison[w]  = (b_src_r == SRC_MERGE) && touched[w] && ms_ue_r[b_ms_r][w];
+    end
+    build_wmask = (b_creq_r.write && !b_fbuf_r) ? ~touched : '0;
+  end
+
+  for (genvar w = 0; w < WORDS; w++) begin : g_enc
+    bdz_secded_enc #(
+        .DATA_W(WORD_W)
+    ) u_enc (
+        .i_data (build_data[WORD_W*w+:WORD_W]),
+        .o_check(good_check[CHECK_W*w+:CHECK_W])
+    );
+    assign build_check[CHECK_W*w+:CHECK_W] =
+        good_check[CHECK_W*w+:CHECK_W] ^ (poison[w] ? POISON_CHECK : '0);
+  end
+
+  // ===========================================================================
+  // Output queue
+  // ===========================================================================
+
+  logic  [OUT_W-1:0] out_push_data;
+  logic  [OUT_W-1:0] out_head;
+  logic              out_full;
+  logic              out_empty;
+  logic              out_pop;
+  creq_t             build_creq;
+  logic              head_done_valid;
+
+  always_comb begin
+    build_creq       = b_creq_r;
+    build_creq.wmask = build_wmask;
+  end
+
+  assign out_push_data = {build_creq, build_data, build_check, b_done_valid_r, b_done_r};
+
+  bdz_fifo #(
+      .WIDTH(OUT_W),
+      .DEPTH(CH_OUT_DEPTH)
+  ) u_out (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (b_valid_r),
+      .i_data (out_push_data),
+      .o_full (out_full),
+      .i_pop  (out_pop),
+      .o_data (out_head),
+      .o_empty(out_empty),
+      .o_count(out_count)
+  );
+
+  assign {o_creq, o_creq_data, o_creq_check, head_done_valid, o_done} = out_head;
+  assign o_creq_valid = !out_empty;
+  assign out_pop = o_creq_valid && i_creq_ready;
+  assign o_done_valid = out_pop && head_done_valid;
+
+  // ===========================================================================
+  // Read return capture
+  // ===========================================================================
+
+  logic   cap_valid_r;
+  crsp_t  cap_r;
+  rdest_e cap_dest;
+  logic   cap_move;
+
+  assign cap_dest     = rdest_e'(cap_r.rtag[RTAG_DEST_LSB+:2]);
+  assign cap_move     = cap_valid_r && ((cap_dest != DEST_HOST) || i_host_ready);
+  assign o_crsp_ready = !cap_valid_r || cap_move;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cap_valid_r <= 1'b0;
+    end else if (o_crsp_ready) begin
+      cap_valid_r <= i_crsp_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (o_crsp_ready && i_crsp_valid) begin
+      cap_r <= i_crsp;
+    end
+  end
+
+  // ===========================================================================
+  // SECDED check and routing
+  // ===========================================================================
+
+  logic [        DATA_W-1:0] fix_data;
+  logic [WORDS_PER_BEAT-1:0] fix_ce;
+  logic [WORDS_PER_BEAT-1:0] fix_ue;
+  logic [       MERGE_W-1:0] cap_ms;
+
+  for (genvar w = 0; w < WORDS_PER_BEAT; w++) begin : g_dec
+    bdz_secded_dec #(
+        .DATA_W(WORD_W)
+    ) u_dec (
+        .i_data            (cap_r.data[WORD_W*w+:WORD_W]),
+        .i_check           (cap_r.check[CHECK_W*w+:CHECK_W]),
+        .o_data            (fix_data[WORD_W*w+:WORD_W]),
+        .o_check_err_single(fix_ce[w]),
+        .o_check_err_double(fix_ue[w])
+    );
+  end
+
+  assign cap_ms = cap_r.rtag[MERGE_W-1:0];
+
+  always_comb begin
+    o_host_valid = cap_valid_r && (cap_dest == DEST_HOST);
+    o_host.port  = cap_r.rtag[RSLOT_W+:PORT_W];
+    o_host.rslot = cap_r.rtag[RSLOT_W-1:0];
+    o_host.beat  = cap_r.beat;
+    o_host.err   = |fix_ue;
+    o_host.data  = fix_data;
+
+    o_evb_valid = cap_valid_r && (cap_dest == DEST_EVICT);
+    o_evb.slot  = cap_r.rtag[RING_W-1:0];
+    o_evb.beat  = cap_r.beat;
+    o_evb.ce    = |fix_ce;
+    o_evb.ue    = |fix_ue;
+    o_evb.data  = fix_data;
+  end
+
+  // Error log for host reads and merges; eviction beats are logged by the engine
+  always_comb begin
+    o_err       = '0;
+    o_err.valid = cap_move && (cap_dest != DEST_EVICT) && ((|fix_ce) || (|fix_ue));
+    o_err.kind  = (|fix_ue) ? ERR_DATA_UE : ERR_DATA_CE;
+    if (cap_dest == DEST_MERGE) begin
+      o_err.set = set_of_near(ms_cmd_r[cap_ms].near.ch, ms_cmd_r[cap_ms].near.bank,
+                              ms_cmd_r[cap_ms].near.row, SET_W);
+      o_err.way = way_of_row(ms_cmd_r[cap_ms].near.row, SET_W);
+    end
+  end
+
+  // ===========================================================================
+  // Merge slot state
+  // ===========================================================================
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ms_busy_r    <= '0;
+      ms_arrived_r <= '0;
+    end else begin
+      if (issue && issue_merge_rd) begin
+        ms_busy_r[ms_free_idx]    <= 1'b1;
+        ms_arrived_r[ms_free_idx] <= '0;
+      end
+      if (issue && (src == SRC_MERGE)) begin
+        ms_arrived_r[ms_ready_idx] <= '0;
+      end
+      if (b_valid_r && (b_src_r == SRC_MERGE)) begin
+        ms_busy_r[b_ms_r] <= 1'b0;
+      end
+      if (cap_move && (cap_dest == DEST_MERGE)) begin
+        ms_arrived_r[cap_ms][cap_r.beat] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (issue && issue_merge_rd) begin
+      ms_cmd_r[ms_free_idx] <= chq_head;
+    end
+    if (cap_move && (cap_dest == DEST_MERGE)) begin
+      ms_data_r[cap_ms][DATA_W*cap_r.beat+:DATA_W]               <= fix_data;
+      ms_ue_r[cap_ms][WORDS_PER_BEAT*cap_r.beat+:WORDS_PER_BEAT] <= fix_ue;
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  a_chq_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_chq_valid |-> !chq_full);
+
+  a_sources_this_channel :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (!i_chq_valid || (i_chq.near.ch == 1'(CHAN_ID))) &&
+      (!i_ev_valid || (i_ev.ch == 1'(CHAN_ID))) &&
+      (!i_rowwr_valid || (i_rowwr.near.ch == 1'(CHAN_ID))) &&
+      (!i_fill_valid || (i_fill.near.ch == 1'(CHAN_ID))));
+
+  a_chq_dest_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (!chq_empty && !chq_head.write) |-> (chq_head.dest != DEST_EVICT));
+
+  a_out_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_valid_r |-> !out_full);
+
+  a_creq_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_creq_valid && !i_creq_ready) |=> (o_creq_valid && $stable(
+      o_creq
+  )));
+
+  a_crsp_merge_slot_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (cap_valid_r && (cap_dest == DEST_MERGE)) |-> ms_busy_r[cap_ms]);
+
+  a_crsp_merge_beat_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (cap_valid_r && (cap_dest == DEST_MERGE)) |-> !ms_arrived_r[cap_ms][cap_r.beat]);
+
+  a_crsp_dest_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cap_valid_r |-> (cap_dest inside {DEST_HOST, DEST_MERGE, DEST_EVICT}));
+`endif
+
+endmodule

@@ -1,0 +1,139 @@
+// =============================================================================
+// bdz_dp_pkg.sv : data-side sizes, types and helpers
+// =============================================================================
+
+package bdz_dp_pkg;
+
+  import bdz_pkg::*;
+
+  // ===========================================================================
+  // Sizes
+  // ===========================================================================
+
+  localparam int FILL_W = 6;
+  localparam int MERGE_SLOTS = 4;
+  localparam int MERGE_W = 2;
+  localparam int CH_OUT_DEPTH = 2;
+  localparam int ROWWR_DEPTH = 4;
+  localparam int EVQ_DEPTH = 2;
+  localparam int ERRRSP_DEPTH = 8;
+  localparam int EV_RING = 32;
+  localparam int RING_W = 5;
+  localparam int EV_TRACK = 4;
+  localparam int EV_TRACK_W = 2;
+  localparam int EV_BURSTS = 32;
+  localparam int PFQ_DEPTH = 4;
+  localparam int FAR_WIDS = 32;
+  localparam int FAR_WID_W = 5;
+  localparam int WQ_DEPTH = 4;
+  localparam int WOUT_DEPTH = 4;
+  localparam int BURST_N_W = 3;
+
+  // ===========================================================================
+  // Channel read tag
+  // ===========================================================================
+
+  localparam int RTAG_DEST_LSB = CH_RTAG_W - 2;
+
+  function automatic logic [CH_RTAG_W-1:0] rtag_host(input logic [PORT_W-1:0] port,
+                                                     input logic [RSLOT_W-1:0] rslot);
+    logic [CH_RTAG_W-1:0] rtag;
+    rtag = '0;
+    rtag[RTAG_DEST_LSB+:2] = DEST_HOST;
+    rtag[RSLOT_W+:PORT_W] = port;
+    rtag[RSLOT_W-1:0] = rslot;
+    return rtag;
+  endfunction
+
+  function automatic logic [CH_RTAG_W-1:0] rtag_slot(input rdest_e dest,
+                                                     input logic [RING_W-1:0] slot);
+    logic [CH_RTAG_W-1:0] rtag;
+    rtag = '0;
+    rtag[RTAG_DEST_LSB+:2] = dest;
+    rtag[RING_W-1:0] = slot;
+    return rtag;
+  endfunction
+
+  // ===========================================================================
+  // Interfaces between data-side units
+  // ===========================================================================
+
+  // fill sector ready to be written into its row
+  typedef struct packed {
+    logic [FILL_W-1:0]       slot;
+    near_addr_t              near;
+    logic [MT_W-1:0]         mt_entry;
+    logic [SECTOR_IDX_W-1:0] sector;
+    logic                    demand_write;
+    logic [WSLOT_W-1:0]      wslot;
+  } fill_cand_t;
+
+  // demand sector complete in the fill buffer
+  typedef struct packed {
+    logic [PORT_W-1:0]  port;
+    logic [RSLOT_W-1:0] rslot;
+    logic               err;
+    logic [FILL_W-1:0]  slot;
+  } far_rsp_t;
+
+  // one dirty-sector read of the eviction engine
+  typedef struct packed {
+    logic              ch;
+    logic [BANK_W-1:0] bank;
+    logic [ROW_W-1:0]  row;
+    logic [COL_W-1:0]  col;
+    logic [RING_W-1:0] slot;
+  } ev_rd_t;
+
+  // one decoded beat for the eviction buffer
+  typedef struct packed {
+    logic [RING_W-1:0] slot;
+    logic              beat;
+    logic              ce;
+    logic              ue;
+    logic [DATA_W-1:0] data;
+  } ev_beat_t;
+
+  // run of contiguous dirty sectors ready to drain
+  typedef struct packed {
+    logic [SB_W-1:0]         sb;
+    logic [SECTOR_IDX_W-1:0] first;
+    logic [BURST_N_W-1:0]    count;
+    logic [RING_W-1:0]       slot;
+    logic [EV_TRACK_W-1:0]   desc;
+  } ev_burst_t;
+
+  // ===========================================================================
+  // Near location to set and way
+  // ===========================================================================
+
+  // Inverse of the placement functions in bdz_pkg.
+  function automatic logic [WAY_W-1:0] way_of_row(input logic [ROW_W-1:0] row, input int set_w);
+    return row[(set_w-5)+:WAY_W];
+  endfunction
+
+  function automatic logic [SET_W_MAX-1:0] set_of_near(
+      input logic ch, input logic [BANK_W-1:0] bank, input logic [ROW_W-1:0] row, input int set_w);
+    logic [SET_W_MAX-1:0] set;
+    logic [   BANK_W-1:0] fold;
+    logic [    WAY_W-1:0] way;
+    logic                 parity;
+    set  = '0;
+    fold = '0;
+    way  = row[(set_w-5)+:WAY_W];
+    for (int i = 5; i < SET_W_MAX; i++) begin
+      if (i < set_w) set[i] = row[i-5];
+    end
+    for (int i = 5; i < SET_W_MAX; i++) begin
+      if (i < set_w) fold[(i-5)%4] = fold[(i-5)%4] ^ set[i];
+    end
+    set[4:1] = (bank - {way, 2'b00}) ^ fold;
+    parity   = ch;
+    for (int i = 1; i < SET_W_MAX; i += 2) begin
+      if (i < set_w) parity = parity ^ set[i];
+    end
+    set[0] = parity;
+    return set;
+  endfunction
+
+endpackage
