@@ -9,85 +9,85 @@ package bdz_pkg;
   // ===========================================================================
 
   // host and far AXI
-  localparam int ADDR_W         = 44;
-  localparam int DATA_W         = 256;
-  localparam int STRB_W         = DATA_W / 8;
-  localparam int ID_W           = 8;
-  localparam int PART_W         = 4;
-  localparam int CACHE_W        = 4;
-  localparam int LEN_W          = 8;
-  localparam int FAR_ID_W       = 6;
-  localparam int NUM_PORTS      = 4;
-  localparam int PORT_W         = 2;
-  localparam int NUM_FAR        = 2;
+  localparam int ADDR_W = 44;
+  localparam int DATA_W = 256;
+  localparam int STRB_W = DATA_W / 8;
+  localparam int ID_W = 8;
+  localparam int PART_W = 4;
+  localparam int CACHE_W = 4;
+  localparam int LEN_W = 8;
+  localparam int FAR_ID_W = 6;
+  localparam int NUM_PORTS = 4;
+  localparam int PORT_W = 2;
+  localparam int NUM_FAR = 2;
 
   // outstanding limits
-  localparam int HOST_RD_OUT    = 32;
-  localparam int HOST_WR_OUT    = 32;
-  localparam int FAR_RD_OUT     = 64;
-  localparam int FAR_WR_OUT     = 32;
-  localparam int FAR_BURST_MAX  = 4;
+  localparam int HOST_RD_OUT = 32;
+  localparam int HOST_WR_OUT = 32;
+  localparam int FAR_RD_OUT = 64;
+  localparam int FAR_WR_OUT = 32;
+  localparam int FAR_BURST_MAX = 4;
 
   // cache geometry
-  localparam int NUM_SLICES     = 2;
-  localparam int SLICE_W        = 1;
-  localparam int NUM_WAYS       = 4;
-  localparam int WAY_W          = 2;
-  localparam int SB_W           = 33;
-  localparam int SECTOR_IDX_W   = 5;
-  localparam int SECTORS        = 32;
-  localparam int SADDR_W        = SB_W + SECTOR_IDX_W;
-  localparam int SET_W_MAX      = 14;
-  localparam int SET_W_MIN      = 5;
-  localparam int TAG_W_MAX      = SB_W - 1 - SET_W_MIN;
-  localparam int NUM_PARTS      = 16;
+  localparam int NUM_SLICES = 2;
+  localparam int SLICE_W = 1;
+  localparam int NUM_WAYS = 4;
+  localparam int WAY_W = 2;
+  localparam int SB_W = 33;
+  localparam int SECTOR_IDX_W = 5;
+  localparam int SECTORS = 32;
+  localparam int SADDR_W = SB_W + SECTOR_IDX_W;
+  localparam int SET_W_MAX = 14;
+  localparam int SET_W_MIN = 5;
+  localparam int TAG_W_MAX = SB_W - 1 - SET_W_MIN;
+  localparam int NUM_PARTS = 16;
 
   // sector data
-  localparam int BEATS          = 2;
-  localparam int SECTOR_BITS    = BEATS * DATA_W;
-  localparam int SECTOR_STRB_W  = SECTOR_BITS / 8;
-  localparam int WORD_W         = 64;
+  localparam int BEATS = 2;
+  localparam int SECTOR_BITS = BEATS * DATA_W;
+  localparam int SECTOR_STRB_W = SECTOR_BITS / 8;
+  localparam int WORD_W = 64;
   localparam int WORDS_PER_BEAT = DATA_W / WORD_W;
-  localparam int WORDS          = BEATS * WORDS_PER_BEAT;
-  localparam int CHECK_W        = 8;
-  localparam int BEAT_CHECK_W   = WORDS_PER_BEAT * CHECK_W;
+  localparam int WORDS = BEATS * WORDS_PER_BEAT;
+  localparam int CHECK_W = 8;
+  localparam int BEAT_CHECK_W = WORDS_PER_BEAT * CHECK_W;
   localparam int SECTOR_CHECK_W = WORDS * CHECK_W;
 
   // stacked DRAM
-  localparam int NUM_CHANNELS   = 4;
-  localparam int CHAN_W         = 2;
-  localparam int CH_PER_SLICE   = 2;
-  localparam int NUM_BANKS      = 16;
-  localparam int BANK_W         = 4;
-  localparam int ROW_W          = 11;
-  localparam int COL_W          = 5;
-  localparam int CMD_W          = 4;
+  localparam int NUM_CHANNELS = 4;
+  localparam int CHAN_W = 2;
+  localparam int CH_PER_SLICE = 2;
+  localparam int NUM_BANKS = 16;
+  localparam int BANK_W = 4;
+  localparam int ROW_W = 11;
+  localparam int COL_W = 5;
+  localparam int CMD_W = 4;
 
   // slice resources
-  localparam int RSLOT_W        = 7;
-  localparam int WTAG_W         = 5;
-  localparam int WSLOTS         = 64;
-  localparam int WSLOT_W        = 6;
-  localparam int MT_ENTRIES     = 64;
-  localparam int MT_W           = 6;
-  localparam int WAIT_ENTRIES   = 128;
-  localparam int FILL_SLOTS     = 64;
-  localparam int CHQ_DEPTH      = 8;
-  localparam int FARQ_DEPTH     = 16;
-  localparam int CH_RTAG_W      = 24;
+  localparam int RSLOT_W = 7;
+  localparam int WTAG_W = 5;
+  localparam int WSLOTS = 64;
+  localparam int WSLOT_W = 6;
+  localparam int MT_ENTRIES = 64;
+  localparam int MT_W = 6;
+  localparam int WAIT_ENTRIES = 128;
+  localparam int FILL_SLOTS = 64;
+  localparam int CHQ_DEPTH = 8;
+  localparam int FARQ_DEPTH = 16;
+  localparam int CH_RTAG_W = 24;
 
   // APB
-  localparam int APB_ADDR_W     = 12;
-  localparam int APB_DATA_W     = 32;
+  localparam int APB_ADDR_W = 12;
+  localparam int APB_DATA_W = 32;
 
   // AXI response codes
-  localparam logic [1:0] RESP_OKAY   = 2'b00;
+  localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
 
   // AXI burst types
   localparam logic [1:0] BURST_FIXED = 2'b00;
-  localparam logic [1:0] BURST_INCR  = 2'b01;
-  localparam logic [1:0] BURST_WRAP  = 2'b10;
+  localparam logic [1:0] BURST_INCR = 2'b01;
+  localparam logic [1:0] BURST_WRAP = 2'b10;
 
   // poison pattern on the check bits of one word
   localparam logic [CHECK_W-1:0] POISON_CHECK = 8'b0000_0011;
@@ -139,26 +139,26 @@ package bdz_pkg;
   } dram_timing_t;
 
   localparam dram_timing_t DRAM_TIMING_DEFAULT = '{
-    t_rcd   : 6'd7,
-    t_rp    : 6'd7,
-    t_ras   : 6'd15,
-    t_rc    : 7'd22,
-    t_rl    : 5'd8,
-    t_wl    : 5'd3,
-    t_ccd   : 4'd2,
-    t_rrd   : 4'd2,
-    t_faw   : 6'd12,
-    t_wr    : 6'd7,
-    t_rtp   : 5'd3,
-    t_wtr   : 5'd4,
-    t_rtw   : 5'd8,
-    t_refi  : 12'd1755,
-    t_rfcab : 9'd160,
-    t_rfcpb : 8'd72,
-    t_xp    : 5'd4,
-    t_xs    : 9'd170,
-    t_cke   : 4'd3,
-    t_init  : 10'd64
+      t_rcd   : 6'd7,
+      t_rp    : 6'd7,
+      t_ras   : 6'd15,
+      t_rc    : 7'd22,
+      t_rl    : 5'd8,
+      t_wl    : 5'd3,
+      t_ccd   : 4'd2,
+      t_rrd   : 4'd2,
+      t_faw   : 6'd12,
+      t_wr    : 6'd7,
+      t_rtp   : 5'd3,
+      t_wtr   : 5'd4,
+      t_rtw   : 5'd8,
+      t_refi  : 12'd1755,
+      t_rfcab : 9'd160,
+      t_rfcpb : 8'd72,
+      t_xp    : 5'd4,
+      t_xs    : 9'd170,
+      t_cke   : 4'd3,
+      t_init  : 10'd64
   };
 
   typedef struct packed {
@@ -236,10 +236,10 @@ package bdz_pkg;
 
   // near location of one sector
   typedef struct packed {
-    logic               ch;
-    logic [BANK_W-1:0]  bank;
-    logic [ROW_W-1:0]   row;
-    logic [COL_W-1:0]   col;
+    logic              ch;
+    logic [BANK_W-1:0] bank;
+    logic [ROW_W-1:0]  row;
+    logic [COL_W-1:0]  col;
   } near_addr_t;
 
   // channel queue entry from the action stage
@@ -336,11 +336,11 @@ package bdz_pkg;
 
   // one maintenance lookup: by set and way, or by superblock
   typedef struct packed {
-    maint_op_e               op;
-    logic                    by_sb;
-    logic [SET_W_MAX-1:0]    set;
-    logic [WAY_W-1:0]        way;
-    logic [SB_W-1:0]         sb;
+    maint_op_e            op;
+    logic                 by_sb;
+    logic [SET_W_MAX-1:0] set;
+    logic [WAY_W-1:0]     way;
+    logic [SB_W-1:0]      sb;
   } maint_req_t;
 
   // ===========================================================================
@@ -460,8 +460,8 @@ package bdz_pkg;
 
   // superblock rebuilt from tag, set and slice
   function automatic logic [SB_W-1:0] sb_from(input logic [TAG_W_MAX-1:0] tag,
-                                              input logic [SET_W_MAX-1:0] set,
-                                              input logic slice, input int set_w);
+                                              input logic [SET_W_MAX-1:0] set, input logic slice,
+                                              input int set_w);
     logic [SB_W-1:0] sb;
     sb = '0;
     for (int i = 0; i < TAG_W_MAX; i++) begin
@@ -472,6 +472,40 @@ package bdz_pkg;
     end
     sb[0] = slice ^ (^sb[SB_W-1:1]);
     return sb;
+  endfunction
+
+  // ===========================================================================
+  // SECDED code
+  // ===========================================================================
+
+  localparam int SECDED_CHECK_MAX = 8;
+
+  // check bits of a Hsiao code over data_w bits
+  function automatic int secded_check_w(input int data_w);
+    int width;
+    width = 4;
+    while (((1 << (width - 1)) - width) < data_w) begin
+      width++;
+    end
+    return width;
+  endfunction
+
+  // Column index of the parity-check matrix is the index-th vector of odd
+  // weight three or more, in order of weight and then value.
+  function automatic logic [SECDED_CHECK_MAX-1:0] secded_column(input int index, input int check_w);
+    int column;
+    column = 0;
+    for (int weight = 3; weight <= check_w; weight += 2) begin
+      for (int value = 0; value < (1 << check_w); value++) begin
+        if ($countones(value) == weight) begin
+          if (column == index) begin
+            return SECDED_CHECK_MAX'(value);
+          end
+          column++;
+        end
+      end
+    end
+    return '0;
   endfunction
 
 endpackage

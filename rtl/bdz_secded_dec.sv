@@ -2,7 +2,10 @@
 // bdz_secded_dec.sv : Hsiao SECDED checker and corrector
 // =============================================================================
 
-module bdz_secded_dec #(
+module bdz_secded_dec
+  import bdz_pkg::secded_check_w;
+  import bdz_pkg::secded_column;
+#(
     parameter  int DATA_W  = 64,
     localparam int CHECK_W = secded_check_w(DATA_W)
 ) (
@@ -12,35 +15,6 @@ module bdz_secded_dec #(
     output logic               o_check_err_single,
     output logic               o_check_err_double
 );
-
-  // ===========================================================================
-  // Code
-  // ===========================================================================
-  // Both functions must match bdz_secded_enc.
-  function automatic int secded_check_w(int data_w);
-    int width;
-    width = 4;
-    while (((1 << (width - 1)) - width) < data_w) begin
-      width++;
-    end
-    return width;
-  endfunction
-
-  function automatic logic [CHECK_W-1:0] secded_column(int index);
-    int column;
-    column = 0;
-    for (int weight = 3; weight <= CHECK_W; weight += 2) begin
-      for (int value = 0; value < (1 << CHECK_W); value++) begin
-        if ($countones(value) == weight) begin
-          if (column == index) begin
-            return CHECK_W'(value);
-          end
-          column++;
-        end
-      end
-    end
-    return '0;
-  endfunction
 
   // ===========================================================================
   // Syndrome
@@ -64,7 +38,7 @@ module bdz_secded_dec #(
   logic [CHECK_W-1:0] check_hit;
 
   for (genvar i = 0; i < DATA_W; i++) begin : g_data_bit
-    localparam logic [CHECK_W-1:0] COLUMN = secded_column(i);
+    localparam logic [CHECK_W-1:0] COLUMN = CHECK_W'(secded_column(i, CHECK_W));
     assign flip[i] = (syndrome == COLUMN);
   end
 

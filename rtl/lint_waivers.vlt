@@ -12,4 +12,4 @@ lint_off -rule UNUSEDSIGNAL -file "*/bdz_pkg.sv" -match "*function variable*sadd
 
 // The field name near is a keyword only of old segmented-memory C++ dialects;
 // the generated model compiles with it.
-lint_off -rule SYMRSVDWORD -file "*/bdz_pkg.sv" -match "*near*"
+lint_off -rule SYMRSVDWORD -file "*/bdz_*pkg.sv" -match "*near*"
