@@ -1,0 +1,231 @@
+// =============================================================================
+// bdz_host_port.sv : AXI4 host port, sector split and responses
+// =============================================================================
+
+module bdz_host_port
+  import bdz_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_init_done,
+
+    // AXI write address
+    input  logic               i_awvalid,
+    output logic               o_awready,
+    input  logic [   ID_W-1:0] i_awid,
+    input  logic [ ADDR_W-1:0] i_awaddr,
+    input  logic [  LEN_W-1:0] i_awlen,
+    input  logic [        2:0] i_awsize,
+    input  logic [        1:0] i_awburst,
+    input  logic               i_awlock,
+    input  logic [CACHE_W-1:0] i_awcache,
+    input  logic [ PART_W-1:0] i_awuser,
+
+    // AXI write data
+    input  logic              i_wvalid,
+    output logic              o_wready,
+    input  logic [DATA_W-1:0] i_wdata,
+    input  logic [STRB_W-1:0] i_wstrb,
+    input  logic              i_wlast,
+
+    // AXI write response
+    output logic            o_bvalid,
+    input  logic            i_bready,
+    output logic [ID_W-1:0] o_bid,
+    output logic [     1:0] o_bresp,
+
+    // AXI read address
+    input  logic               i_arvalid,
+    output logic               o_arready,
+    input  logic [   ID_W-1:0] i_arid,
+    input  logic [ ADDR_W-1:0] i_araddr,
+    input  logic [  LEN_W-1:0] i_arlen,
+    input  logic [        2:0] i_arsize,
+    input  logic [        1:0] i_arburst,
+    input  logic               i_arlock,
+    input  logic [CACHE_W-1:0] i_arcache,
+    input  logic [ PART_W-1:0] i_aruser,
+
+    // AXI read data
+    output logic              o_rvalid,
+    input  logic              i_rready,
+    output logic [  ID_W-1:0] o_rid,
+    output logic [DATA_W-1:0] o_rdata,
+    output logic [       1:0] o_rresp,
+    output logic              o_rlast,
+
+    // sector requests to the router
+    output logic                      o_req_valid,
+    input  logic                      i_req_ready,
+    output sreq_t                     o_req,
+    output logic  [  SECTOR_BITS-1:0] o_req_data,
+    output logic  [SECTOR_STRB_W-1:0] o_req_strb,
+
+    // read beats into the return buffer, never refused
+    input logic   i_rbeat_valid,
+    input rbeat_t i_rbeat,
+
+    // write sectors past lookup, one lane per slice
+    input logic   [NUM_SLICES-1:0] i_wdone_valid,
+    input wdone_t [NUM_SLICES-1:0] i_wdone
+);
+
+  // ===========================================================================
+  // Declarations
+  // ===========================================================================
+
+  logic                      run_r;
+  logic                      rd_valid;
+  sreq_t                     rd_req;
+  logic                      wr_valid;
+  sreq_t                     wr_req;
+  logic  [  SECTOR_BITS-1:0] wr_data;
+  logic  [SECTOR_STRB_W-1:0] wr_strb;
+  logic                      pick_write;
+  logic                      hold_r;
+  logic                      hold_write_r;
+  logic                      prefer_write_r;
+  logic                      take;
+
+  // Transfers start one cycle after the slices report their tags written.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_r <= 1'b0;
+    end else begin
+      run_r <= i_init_done;
+    end
+  end
+
+  // ===========================================================================
+  // Reads
+  // ===========================================================================
+
+  bdz_host_read u_read (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_run        (run_r),
+      .i_arvalid    (i_arvalid),
+      .o_arready    (o_arready),
+      .i_arid       (i_arid),
+      .i_araddr     (i_araddr),
+      .i_arlen      (i_arlen),
+      .i_arsize     (i_arsize),
+      .i_arburst    (i_arburst),
+      .i_aralloc    (i_arcache[2]),
+      .i_aruser     (i_aruser),
+      .o_rvalid     (o_rvalid),
+      .i_rready     (i_rready),
+      .o_rid        (o_rid),
+      .o_rdata      (o_rdata),
+      .o_rresp      (o_rresp),
+      .o_rlast      (o_rlast),
+      .o_lane_valid (rd_valid),
+      .o_lane_req   (rd_req),
+      .i_lane_take  (take && !pick_write),
+      .i_rbeat_valid(i_rbeat_valid),
+      .i_rbeat      (i_rbeat)
+  );
+
+  // ===========================================================================
+  // Writes
+  // ===========================================================================
+
+  bdz_host_write u_write (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_run        (run_r),
+      .i_awvalid    (i_awvalid),
+      .o_awready    (o_awready),
+      .i_awid       (i_awid),
+      .i_awaddr     (i_awaddr),
+      .i_awlen      (i_awlen),
+      .i_awsize     (i_awsize),
+      .i_awburst    (i_awburst),
+      .i_awalloc    (i_awcache[3]),
+      .i_awuser     (i_awuser),
+      .i_wvalid     (i_wvalid),
+      .o_wready     (o_wready),
+      .i_wdata      (i_wdata),
+      .i_wstrb      (i_wstrb),
+      .i_wlast      (i_wlast),
+      .o_bvalid     (o_bvalid),
+      .i_bready     (i_bready),
+      .o_bid        (o_bid),
+      .o_bresp      (o_bresp),
+      .o_lane_valid (wr_valid),
+      .o_lane_req   (wr_req),
+      .o_lane_data  (wr_data),
+      .o_lane_strb  (wr_strb),
+      .i_lane_take  (take && pick_write),
+      .i_wdone_valid(i_wdone_valid),
+      .i_wdone      (i_wdone)
+  );
+
+  // ===========================================================================
+  // Request lane
+  // ===========================================================================
+
+  // A request left waiting keeps the lane, so the router sees a stable one.
+  always_comb begin
+    if (hold_r) begin
+      pick_write = hold_write_r;
+    end else if (rd_valid && wr_valid) begin
+      pick_write = prefer_write_r;
+    end else begin
+      pick_write = wr_valid;
+    end
+  end
+
+  assign o_req_valid = rd_valid || wr_valid;
+  assign take        = o_req_valid && i_req_ready;
+  assign o_req       = !o_req_valid ? '0 : (pick_write ? wr_req : rd_req);
+  assign o_req_data  = (o_req_valid && pick_write) ? wr_data : '0;
+  assign o_req_strb  = (o_req_valid && pick_write) ? wr_strb : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_r         <= 1'b0;
+      hold_write_r   <= 1'b0;
+      prefer_write_r <= 1'b0;
+    end else begin
+      hold_r       <= o_req_valid && !i_req_ready;
+      hold_write_r <= pick_write;
+      if (take) begin
+        prefer_write_r <= !pick_write;
+      end
+    end
+  end
+
+  // Exclusive accesses are performed as normal ones and answered OKAY, and
+  // only the allocate bit of AxCACHE matters to the cache.
+  logic unused_attr;
+  assign unused_attr = ^{i_awlock, i_arlock, i_awcache[2:0], i_arcache[3], i_arcache[1:0]};
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  a_req_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_req_valid && !i_req_ready) |=> (o_req_valid && $stable(
+      {o_req, o_req_data, o_req_strb}
+  )));
+
+  a_held_side_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      hold_r |-> (hold_write_r ? wr_valid : rd_valid));
+
+  a_aw_stable_in :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n) (i_awvalid && !o_awready) |=> i_awvalid);
+
+  a_ar_stable_in :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n) (i_arvalid && !o_arready) |=> i_arvalid);
+
+  a_no_ready_in_reset :
+  assert property (@(posedge i_clk) (!i_rst_n && $past(
+      !i_rst_n
+  )) |-> !(o_arready || o_awready || o_wready || o_rvalid || o_bvalid || o_req_valid));
+`endif
+
+endmodule

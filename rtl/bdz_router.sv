@@ -1,0 +1,427 @@
+// =============================================================================
+// bdz_router.sv : slice routing, hazard tables and response network
+// =============================================================================
+
+module bdz_router
+  import bdz_pkg::*;
+#(
+    parameter int NUM_SETS = 16384
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // sector requests from the host ports
+    input  logic  [NUM_PORTS-1:0]                    i_req_valid,
+    output logic  [NUM_PORTS-1:0]                    o_req_ready,
+    input  sreq_t [NUM_PORTS-1:0]                    i_req,
+    input  logic  [NUM_PORTS-1:0][  SECTOR_BITS-1:0] i_req_data,
+    input  logic  [NUM_PORTS-1:0][SECTOR_STRB_W-1:0] i_req_strb,
+
+    // responses to the host ports
+    output logic   [NUM_PORTS-1:0]                 o_rbeat_valid,
+    output rbeat_t [NUM_PORTS-1:0]                 o_rbeat,
+    output logic   [NUM_PORTS-1:0][NUM_SLICES-1:0] o_wdone_valid,
+    output wdone_t [NUM_PORTS-1:0][NUM_SLICES-1:0] o_wdone,
+
+    // admission into the slices
+    output logic  [NUM_SLICES-1:0]                  o_slc_valid,
+    input  logic  [NUM_SLICES-1:0]                  i_slc_ready,
+    output lreq_t [NUM_SLICES-1:0]                  o_slc_req,
+    output logic  [NUM_SLICES-1:0][SECTOR_BITS-1:0] o_slc_data,
+
+    // credits returned by the slices
+    input logic [NUM_SLICES-1:0][CH_PER_SLICE-1:0][1:0] i_chq_credit,
+    input logic [NUM_SLICES-1:0][             1:0]      i_farq_credit,
+
+    // responses from the slices, two lanes each
+    input  logic   [NUM_SLICES-1:0][1:0] i_rsp_valid,
+    output logic   [NUM_SLICES-1:0][1:0] o_rsp_ready,
+    input  rbeat_t [NUM_SLICES-1:0][1:0] i_rsp,
+    input  logic   [NUM_SLICES-1:0]      i_wdone_valid,
+    input  wdone_t [NUM_SLICES-1:0]      i_wdone,
+
+    // hazard release
+    input logic [NUM_CHANNELS-1:0]              i_chan_rel_valid,
+    input logic [NUM_CHANNELS-1:0][WSLOT_W-1:0] i_chan_rel_wslot,
+    input logic [  NUM_SLICES-1:0][ WSLOTS-1:0] i_slc_rel_mask,
+
+    // prefetch probe, answered one cycle later
+    input  logic [NUM_SLICES-1:0]              i_probe_valid,
+    input  logic [NUM_SLICES-1:0][SADDR_W-1:0] i_probe_saddr,
+    output logic [NUM_SLICES-1:0]              o_probe_hit,
+
+    // hazard occupancy for the maintenance snapshot
+    output logic [NUM_SLICES-1:0][WSLOTS-1:0] o_haz_busy,
+
+    // power-down exit hint per channel
+    output logic [NUM_CHANNELS-1:0] o_chan_wake
+);
+
+  // ===========================================================================
+  // Declarations
+  // ===========================================================================
+
+  localparam int SET_W = $clog2(NUM_SETS);
+  localparam int QDEPTH = 2;
+  localparam int QIDX_W = 1;
+  localparam int WAITERS = NUM_PORTS * QDEPTH;
+  localparam int CHQ_CNT_W = $clog2(CHQ_DEPTH + 1);
+  localparam int FARQ_CNT_W = $clog2(FARQ_DEPTH + 1);
+
+  // queued request; write data is kept beside it
+  typedef struct packed {
+    sreq_t                    req;
+    logic                     ch;
+    logic [SECTOR_STRB_W-1:0] strb;
+  } qent_t;
+
+  logic                                                                     run_r;
+
+  // incoming requests
+  logic  [ NUM_PORTS-1:0]                                                   in_slice;
+  logic  [ NUM_PORTS-1:0]                                                   in_ch;
+  logic  [ NUM_PORTS-1:0]                                                   push;
+  logic  [ NUM_PORTS-1:0][      WSLOTS-1:0]                                 in_vec;
+  logic  [ NUM_PORTS-1:0][     WAITERS-1:0]                                 in_dep;
+
+  // queues per port and slice
+  logic  [ NUM_PORTS-1:0][  NUM_SLICES-1:0][   QDEPTH-1:0]                  q_valid_r;
+  qent_t [ NUM_PORTS-1:0][  NUM_SLICES-1:0][   QDEPTH-1:0]                  q_ent_r;
+  logic  [ NUM_PORTS-1:0][  NUM_SLICES-1:0][   QDEPTH-1:0][SECTOR_BITS-1:0] q_data_r;
+  logic  [ NUM_PORTS-1:0][  NUM_SLICES-1:0][   QDEPTH-1:0][     WSLOTS-1:0] q_vec_r;
+  logic  [ NUM_PORTS-1:0][  NUM_SLICES-1:0][   QDEPTH-1:0][    WAITERS-1:0] q_dep_r;
+  logic  [ NUM_PORTS-1:0][  NUM_SLICES-1:0][   QIDX_W-1:0]                  q_head_r;
+  logic  [ NUM_PORTS-1:0][  NUM_SLICES-1:0][   QIDX_W-1:0]                  q_tail_r;
+  logic  [ NUM_PORTS-1:0][  NUM_SLICES-1:0]                                 pop;
+
+  // hazard tables
+  logic  [NUM_SLICES-1:0]                                                   haz_free_ok;
+  logic  [NUM_SLICES-1:0][     WSLOT_W-1:0]                                 haz_free_idx;
+  logic  [NUM_SLICES-1:0][      WSLOTS-1:0]                                 haz_busy;
+  logic  [NUM_SLICES-1:0][      WSLOTS-1:0]                                 haz_rel;
+  logic  [NUM_SLICES-1:0][      WSLOTS-1:0][  SADDR_W-1:0]                  haz_saddr;
+
+  // admission per slice
+  logic  [NUM_SLICES-1:0][   NUM_PORTS-1:0]                                 cand;
+  logic  [NUM_SLICES-1:0][   NUM_PORTS-1:0]                                 arb_req;
+  logic  [NUM_SLICES-1:0][   NUM_PORTS-1:0]                                 arb_grant;
+  logic  [NUM_SLICES-1:0][      PORT_W-1:0]                                 adm_port;
+  logic  [NUM_SLICES-1:0]                                                   adm;
+  logic  [NUM_SLICES-1:0]                                                   adm_write;
+  qent_t [NUM_SLICES-1:0]                                                   adm_ent;
+  logic  [NUM_SLICES-1:0][     WSLOT_W-1:0]                                 adm_wslot;
+  logic  [NUM_SLICES-1:0][     WAITERS-1:0]                                 adm_mask;
+  logic  [NUM_SLICES-1:0]                                                   hold_r;
+  logic  [NUM_SLICES-1:0][      PORT_W-1:0]                                 hold_port_r;
+  logic  [NUM_SLICES-1:0][     WSLOT_W-1:0]                                 hold_wslot_r;
+
+  // credits
+  logic  [NUM_SLICES-1:0][CH_PER_SLICE-1:0][CHQ_CNT_W-1:0]                  chq_cnt_r;
+  logic  [NUM_SLICES-1:0][  FARQ_CNT_W-1:0]                                 farq_cnt_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_r <= 1'b0;
+    end else begin
+      run_r <= 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Incoming requests
+  // ===========================================================================
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      in_slice[p]    = slice_of(sb_of(i_req[p].saddr));
+      in_ch[p]       = chan_of(set_of(sb_of(i_req[p].saddr), SET_W), SET_W);
+      o_req_ready[p] = run_r && !(&q_valid_r[p][in_slice[p]]);
+      push[p]        = i_req_valid[p] && o_req_ready[p];
+    end
+  end
+
+  // Hazard match, computed as the request is queued and kept up to date, so
+  // that arbitration reads it from a flop.
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int k = 0; k < WSLOTS; k++) begin
+        in_vec[p][k] = haz_busy[in_slice[p]][k] && !haz_rel[in_slice[p]][k] &&
+                       (haz_saddr[in_slice[p]][k] == i_req[p].saddr);
+      end
+      if (adm_write[in_slice[p]] && (adm_ent[in_slice[p]].req.saddr == i_req[p].saddr)) begin
+        in_vec[p][adm_wslot[in_slice[p]]] = 1'b1;
+      end
+    end
+  end
+
+  // Older requests to the same sector from other ports; simultaneous arrivals
+  // count the lower port as older.
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      in_dep[p] = '0;
+      for (int o = 0; o < NUM_PORTS; o++) begin
+        for (int j = 0; j < QDEPTH; j++) begin
+          if (o != p) begin
+            if (q_valid_r[o][in_slice[p]][j] &&
+                !(pop[o][in_slice[p]] && (q_head_r[o][in_slice[p]] == QIDX_W'(j))) &&
+                (q_ent_r[o][in_slice[p]][j].req.saddr == i_req[p].saddr)) begin
+              in_dep[p][o*QDEPTH+j] = 1'b1;
+            end
+            if ((o < p) && push[o] && (in_slice[o] == in_slice[p]) &&
+                (q_tail_r[o][in_slice[p]] == QIDX_W'(j)) &&
+                (i_req[o].saddr == i_req[p].saddr)) begin
+              in_dep[p][o*QDEPTH+j] = 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Queues
+  // ===========================================================================
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      q_valid_r <= '0;
+      q_head_r  <= '0;
+      q_tail_r  <= '0;
+      q_vec_r   <= '0;
+      q_dep_r   <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        for (int s = 0; s < NUM_SLICES; s++) begin
+          for (int j = 0; j < QDEPTH; j++) begin
+            if (push[p] && (in_slice[p] == 1'(s)) && (q_tail_r[p][s] == QIDX_W'(j))) begin
+              q_valid_r[p][s][j] <= 1'b1;
+              q_vec_r[p][s][j]   <= in_vec[p];
+              q_dep_r[p][s][j]   <= in_dep[p];
+            end else begin
+              if (pop[p][s] && (q_head_r[p][s] == QIDX_W'(j))) begin
+                q_valid_r[p][s][j] <= 1'b0;
+              end
+              q_vec_r[p][s][j] <= q_vec_r[p][s][j] & ~haz_rel[s];
+              if (adm_write[s] && (adm_ent[s].req.saddr == q_ent_r[p][s][j].req.saddr)) begin
+                q_vec_r[p][s][j][adm_wslot[s]] <= 1'b1;
+              end
+              q_dep_r[p][s][j] <= q_dep_r[p][s][j] & ~adm_mask[s];
+            end
+          end
+          q_head_r[p][s] <= q_head_r[p][s] + QIDX_W'(pop[p][s]);
+          q_tail_r[p][s] <= q_tail_r[p][s] + QIDX_W'(push[p] && (in_slice[p] == 1'(s)));
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        for (int j = 0; j < QDEPTH; j++) begin
+          if (push[p] && (in_slice[p] == 1'(s)) && (q_tail_r[p][s] == QIDX_W'(j))) begin
+            q_ent_r[p][s][j].req  <= i_req[p];
+            q_ent_r[p][s][j].ch   <= in_ch[p];
+            q_ent_r[p][s][j].strb <= i_req_strb[p];
+            q_data_r[p][s][j]     <= i_req_data[p];
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Hazard tables
+  // ===========================================================================
+
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_hazard
+    bdz_router_hazard u_hazard (
+        .i_clk           (i_clk),
+        .i_rst_n         (i_rst_n),
+        .i_alloc         (adm_write[s]),
+        .i_alloc_idx     (adm_wslot[s]),
+        .i_alloc_saddr   (adm_ent[s].req.saddr),
+        .o_free_ok       (haz_free_ok[s]),
+        .o_free_idx      (haz_free_idx[s]),
+        .i_chan_rel_valid(i_chan_rel_valid[s*CH_PER_SLICE+:CH_PER_SLICE]),
+        .i_chan_rel_wslot(i_chan_rel_wslot[s*CH_PER_SLICE+:CH_PER_SLICE]),
+        .i_slc_rel_mask  (i_slc_rel_mask[s]),
+        .o_busy          (haz_busy[s]),
+        .o_rel           (haz_rel[s]),
+        .o_saddr         (haz_saddr[s]),
+        .i_probe_valid   (i_probe_valid[s]),
+        .i_probe_saddr   (i_probe_saddr[s]),
+        .o_probe_hit     (o_probe_hit[s])
+    );
+  end
+
+  assign o_haz_busy = haz_busy;
+
+  // ===========================================================================
+  // Admission
+  // ===========================================================================
+
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_admit
+    // queue heads that may go this cycle
+    always_comb begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        logic [QIDX_W-1:0] h;
+        h = q_head_r[p][s];
+        cand[s][p] = q_valid_r[p][s][h] && !(|q_vec_r[p][s][h]) && !(|q_dep_r[p][s][h]) &&
+                     (chq_cnt_r[s][q_ent_r[p][s][h].ch] != '0) && (farq_cnt_r[s] != '0) &&
+                     (!q_ent_r[p][s][h].req.write || haz_free_ok[s]);
+      end
+    end
+
+    // A request offered to a slice that was not ready stays offered, with the
+    // same write slot.
+    assign arb_req[s] = hold_r[s] ? (cand[s] & (NUM_PORTS'(1) << hold_port_r[s])) : cand[s];
+
+    bdz_rr_arb #(
+        .N(NUM_PORTS)
+    ) u_arb (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_req      (arb_req[s]),
+        .i_ack      (adm[s]),
+        .o_grant    (arb_grant[s]),
+        .o_grant_idx(adm_port[s])
+    );
+
+    assign o_slc_valid[s] = |arb_req[s];
+    assign adm[s]         = o_slc_valid[s] && i_slc_ready[s];
+    assign adm_ent[s]     = q_ent_r[adm_port[s]][s][q_head_r[adm_port[s]][s]];
+    assign adm_write[s]   = adm[s] && adm_ent[s].req.write;
+    assign adm_wslot[s]   = hold_r[s] ? hold_wslot_r[s] : haz_free_idx[s];
+
+    always_comb begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        pop[p][s] = adm[s] && arb_grant[s][p];
+      end
+      adm_mask[s] = '0;
+      adm_mask[s][adm_port[s]*QDEPTH+int'(q_head_r[adm_port[s]][s])] = adm[s];
+    end
+
+    always_comb begin
+      o_slc_req[s]       = '0;
+      o_slc_req[s].req   = adm_ent[s].req;
+      o_slc_req[s].port  = adm_port[s];
+      o_slc_req[s].wslot = adm_ent[s].req.write ? adm_wslot[s] : '0;
+      o_slc_req[s].strb  = adm_ent[s].strb;
+    end
+
+    assign o_slc_data[s] = q_data_r[adm_port[s]][s][q_head_r[adm_port[s]][s]];
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        hold_r[s]       <= 1'b0;
+        hold_port_r[s]  <= '0;
+        hold_wslot_r[s] <= '0;
+      end else begin
+        hold_r[s]       <= o_slc_valid[s] && !i_slc_ready[s];
+        hold_port_r[s]  <= adm_port[s];
+        hold_wslot_r[s] <= adm_wslot[s];
+      end
+    end
+
+    // power-down exit starts with the admission
+    for (genvar c = 0; c < CH_PER_SLICE; c++) begin : g_wake
+      assign o_chan_wake[s*CH_PER_SLICE+c] = adm[s] && (adm_ent[s].ch == 1'(c));
+    end
+  end
+
+  // ===========================================================================
+  // Credits
+  // ===========================================================================
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        for (int c = 0; c < CH_PER_SLICE; c++) begin
+          chq_cnt_r[s][c] <= CHQ_CNT_W'(CHQ_DEPTH);
+        end
+        farq_cnt_r[s] <= FARQ_CNT_W'(FARQ_DEPTH);
+      end
+    end else begin
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        for (int c = 0; c < CH_PER_SLICE; c++) begin
+          chq_cnt_r[s][c] <= chq_cnt_r[s][c] + CHQ_CNT_W'(i_chq_credit[s][c]) -
+                             CHQ_CNT_W'(adm[s] && (adm_ent[s].ch == 1'(c)));
+        end
+        farq_cnt_r[s] <= farq_cnt_r[s] + FARQ_CNT_W'(i_farq_credit[s]) - FARQ_CNT_W'(adm[s]);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Responses
+  // ===========================================================================
+
+  bdz_router_rsp u_rsp (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_rsp_valid  (i_rsp_valid),
+      .o_rsp_ready  (o_rsp_ready),
+      .i_rsp        (i_rsp),
+      .i_wdone_valid(i_wdone_valid),
+      .i_wdone      (i_wdone),
+      .o_rbeat_valid(o_rbeat_valid),
+      .o_rbeat      (o_rbeat),
+      .o_wdone_valid(o_wdone_valid),
+      .o_wdone      (o_wdone)
+  );
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_check
+    for (genvar c = 0; c < CH_PER_SLICE; c++) begin : g_chq
+      a_chq_credit_bound :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          chq_cnt_r[s][c] <= CHQ_CNT_W'(CHQ_DEPTH));
+    end
+
+    a_farq_credit_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        farq_cnt_r[s] <= FARQ_CNT_W'(FARQ_DEPTH));
+
+    a_one_admission :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(arb_grant[s]));
+
+    a_admitted_unblocked :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) adm[s] |-> cand[s][adm_port[s]]);
+
+    a_held_still_eligible :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        hold_r[s] |-> (cand[s][hold_port_r[s]] && (!adm_ent[s].req.write ||
+                                                    !haz_busy[s][hold_wslot_r[s]])));
+
+    a_offer_stable :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (o_slc_valid[s] && !i_slc_ready[s]) |=>
+        (o_slc_valid[s] && $stable(
+        o_slc_req[s]
+    ) && $stable(
+        o_slc_data[s]
+    )));
+
+    a_write_slot_free :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        adm_write[s] |-> !haz_busy[s][adm_wslot[s]]);
+
+    a_admitted_right_slice :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) adm[s] |-> (slice_of(
+        sb_of(adm_ent[s].req.saddr)
+    ) == 1'(s)));
+  end
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_check
+    a_req_stable_in :
+    assume property (@(posedge i_clk) disable iff (!i_rst_n)
+        (i_req_valid[p] && !o_req_ready[p]) |=> i_req_valid[p]);
+  end
+`endif
+
+endmodule

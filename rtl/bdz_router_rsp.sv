@@ -1,0 +1,149 @@
+// =============================================================================
+// bdz_router_rsp.sv : response network from slices to host ports
+// =============================================================================
+
+module bdz_router_rsp
+  import bdz_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // read beats, two lanes per slice
+    input  logic   [NUM_SLICES-1:0][1:0] i_rsp_valid,
+    output logic   [NUM_SLICES-1:0][1:0] o_rsp_ready,
+    input  rbeat_t [NUM_SLICES-1:0][1:0] i_rsp,
+
+    // write sectors past lookup, one lane per slice
+    input logic   [NUM_SLICES-1:0] i_wdone_valid,
+    input wdone_t [NUM_SLICES-1:0] i_wdone,
+
+    // to the host ports
+    output logic   [NUM_PORTS-1:0]                 o_rbeat_valid,
+    output rbeat_t [NUM_PORTS-1:0]                 o_rbeat,
+    output logic   [NUM_PORTS-1:0][NUM_SLICES-1:0] o_wdone_valid,
+    output wdone_t [NUM_PORTS-1:0][NUM_SLICES-1:0] o_wdone
+);
+
+  // ===========================================================================
+  // Declarations
+  // ===========================================================================
+
+  localparam int LANES = 2 * NUM_SLICES;
+  localparam int LANE_W = $clog2(LANES);
+
+  logic   [     LANES-1:0]                 lane_valid;
+  rbeat_t [     LANES-1:0]                 lane_beat;
+  logic   [ NUM_PORTS-1:0][     LANES-1:0] want;
+  logic   [ NUM_PORTS-1:0][     LANES-1:0] grant;
+  logic   [ NUM_PORTS-1:0][    LANE_W-1:0] grant_idx;
+  logic   [ NUM_PORTS-1:0]                 any;
+  logic   [     LANES-1:0]                 lane_ready;
+  logic   [ NUM_PORTS-1:0]                 beat_valid_r;
+  rbeat_t [ NUM_PORTS-1:0]                 beat_r;
+  logic   [ NUM_PORTS-1:0][NUM_SLICES-1:0] wdone_valid_r;
+  wdone_t [NUM_SLICES-1:0]                 wdone_r;
+
+  assign lane_valid = i_rsp_valid;
+  assign lane_beat  = i_rsp;
+
+  // ===========================================================================
+  // Read beats
+  // ===========================================================================
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    always_comb begin
+      for (int l = 0; l < LANES; l++) begin
+        want[p][l] = lane_valid[l] && (lane_beat[l].port == PORT_W'(p));
+      end
+    end
+
+    assign any[p] = |want[p];
+
+    bdz_rr_arb #(
+        .N(LANES)
+    ) u_arb (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_req      (want[p]),
+        .i_ack      (any[p]),
+        .o_grant    (grant[p]),
+        .o_grant_idx(grant_idx[p])
+    );
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        beat_valid_r[p] <= 1'b0;
+      end else begin
+        beat_valid_r[p] <= any[p];
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (any[p]) begin
+        beat_r[p] <= lane_beat[grant_idx[p]];
+      end
+    end
+  end
+
+  always_comb begin
+    lane_ready = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      lane_ready = lane_ready | grant[p];
+    end
+  end
+
+  assign o_rsp_ready   = lane_ready;
+  assign o_rbeat_valid = beat_valid_r;
+  assign o_rbeat       = beat_r;
+
+  // ===========================================================================
+  // Write completions
+  // ===========================================================================
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wdone_valid_r <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        for (int s = 0; s < NUM_SLICES; s++) begin
+          wdone_valid_r[p][s] <= i_wdone_valid[s] && (i_wdone[s].port == PORT_W'(p));
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    wdone_r <= i_wdone;
+  end
+
+  assign o_wdone_valid = wdone_valid_r;
+  assign o_wdone       = {NUM_PORTS{wdone_r}};
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  for (genvar l = 0; l < LANES; l++) begin : g_lane_check
+    logic [NUM_PORTS-1:0] takers;
+    always_comb begin
+      for (int p = 0; p < NUM_PORTS; p++) takers[p] = grant[p][l];
+    end
+
+    a_one_port_per_beat :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(takers));
+
+    a_lane_stable :
+    assume property (@(posedge i_clk) disable iff (!i_rst_n)
+        (lane_valid[l] && !lane_ready[l]) |=> (lane_valid[l] && $stable(
+        lane_beat[l]
+    )));
+  end
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_check
+    a_one_beat_per_port :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(grant[p]));
+  end
+`endif
+
+endmodule
