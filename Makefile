@@ -4,6 +4,7 @@
 
 BUILD   ?= build
 SEED    ?= 1
+ONLY    ?=
 JOBS    ?= $(shell nproc)
 
 include tools/tools.mk
@@ -42,7 +43,7 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 # =============================================================================
 
 test:
-	$(PYTHON) dv/run_tests.py --build $(BUILD)/test --seed $(SEED) --jobs $(JOBS)
+	$(PYTHON) dv/run_tests.py --build $(BUILD)/test --seed $(SEED) --jobs $(JOBS) --only "$(ONLY)"
 
 # =============================================================================
 # Elaboration by synthesis

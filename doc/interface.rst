@@ -1132,7 +1132,8 @@ Offset  Field     Bits  Default  Rule
 ======  ========  ====  =======  ==========================================
 
 The register names are the field names in upper case (T_RCD to T_INIT).
-Software must keep t_ccd at least 2 and the other timings at least 1.
+Software must keep t_ccd and t_wl at least 2 and the other timings at least
+1.
 
 11.4 Rules
 ----------
@@ -1186,17 +1187,21 @@ The channel refreshes as follows.
 
 - When no request is queued for the channel, every bank is precharged, no
   bank owes less than zero and one bank owes at least one refresh, it issues
-  REFAB.
+  REFAB. A bank that owed nothing then owes -1.
 - Otherwise it issues REFPB to the next bank in rotation order (bank 0 to
   bank 15) that owes a refresh, is precharged and has no queued request.
 - A bank may postpone up to P = min(ref_postpone, 8) refreshes. Before a tick
   would take a bank's debt above P + 1, the channel closes the bank's row and
   refreshes it ahead of any request.
-- Apart from REFAB, the channel does not refresh a bank that owes nothing,
-  so no debt falls below -1.
+- The channel counts its own ticks up to four cycles ahead of the DRAM's, so
+  a refresh it issues just before a tick may leave a bank at -1 for those
+  cycles. A bank whose row is held open (i_row_hold) keeps postponing until it
+  is forced, while the other banks are refreshed, so after a long hold the
+  debts of the banks differ. Every debt stays within the DRAM's limits of -8
+  and 9.
 
-CH_POSTPONE counts, at each tick, the banks that owed at least one refresh
-just before the tick.
+CH_POSTPONE counts the ticks at which at least one bank already owed a
+refresh. Ticks in self-refresh are not counted.
 
 11.6 Power-down and self-refresh
 --------------------------------
@@ -1548,8 +1553,8 @@ Offset  Name         Counts
 0x08    CH_WR        WR commands
 0x0C    CH_REFAB     REFAB commands
 0x10    CH_REFPB     REFPB commands
-0x14    CH_POSTPONE  refresh intervals at which a bank already owed a
-                     refresh, summed over the 16 banks (section 11.5)
+0x14    CH_POSTPONE  refresh ticks at which at least one bank already
+                     owed a refresh (section 11.5)
 0x18    CH_IDLE      cycles powered up with no request for the channel
                      queued and no command in flight
 0x1C    CH_PD        cycles in power-down, from the cycle after PDE to the

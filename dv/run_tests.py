@@ -92,8 +92,8 @@ def run(command, log, timeout, cwd=ROOT):
 def build_harness(name, spec, build):
     folder = os.path.join(build, "harness_" + name)
     os.makedirs(folder, exist_ok=True)
-    command = shlex.split(os.environ.get("SIM_CXX", "poppy verilate"))
-    command += shlex.split(os.environ.get("SIM_CXX_FLAGS", ""))
+    command = shlex.split(os.environ["SIM_CXX"])
+    command += shlex.split(os.environ["SIM_CXX_FLAGS"])
     command += ["-f", spec["flist"], "--top-module", spec["top"], "--Mdir", folder,
                 "-o", "sim", "-CFLAGS", "-I" + os.path.join(ROOT, "dv")]
     command += spec["flags"] + spec["sources"]
@@ -106,7 +106,7 @@ def run_test(test, harness_ok, build, seed):
     kind, args = test["kind"], test["args"]
     if kind == "sv":
         flist, top = args[0], args[1]
-        command = shlex.split(os.environ.get("SIM_SV", "poppy sim"))
+        command = shlex.split(os.environ["SIM_SV"])
         command += shlex.split(os.environ.get("SIM_SV_FLAGS", ""))
         command += ["-f", flist, "--top", top, "--seed", str(seed)] + args[2:]
     elif kind == "run":
@@ -142,6 +142,9 @@ def main():
     parser.add_argument("--only", default="", help="regular expression on test names")
     options = parser.parse_args()
 
+    for name in ("SIM_SV", "SIM_CXX", "SIM_CXX_FLAGS"):
+        if name not in os.environ:
+            sys.exit(f"{name} is not set: run the tests through make, which reads tools/tools.mk")
     build = os.path.abspath(options.build)
     os.makedirs(build, exist_ok=True)
     os.environ["BDZ_BUILD"] = build
