@@ -14,8 +14,6 @@ package bdz_dp_pkg;
   localparam int MERGE_SLOTS = 4;
   localparam int MERGE_W = 2;
   localparam int CH_OUT_DEPTH = 2;
-  localparam int ROWWR_DEPTH = 4;
-  localparam int EVQ_DEPTH = 2;
   localparam int ERRRSP_DEPTH = 8;
   localparam int EV_RING = 32;
   localparam int RING_W = 5;

@@ -75,6 +75,8 @@ package bdz_pkg;
   localparam int CHQ_DEPTH = 8;
   localparam int FARQ_DEPTH = 16;
   localparam int CH_RTAG_W = 24;
+  localparam int EVQ_DEPTH = 2;
+  localparam int ROWWR_DEPTH = 4;
 
   // APB
   localparam int APB_ADDR_W = 12;

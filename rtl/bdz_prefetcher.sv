@@ -1,0 +1,289 @@
+// =============================================================================
+// bdz_prefetcher.sv : stride or next-hole sector prefetch with throttle
+// =============================================================================
+
+module bdz_prefetcher
+  import bdz_pkg::*;
+  import bdz_tag_pkg::*;
+(
+    input logic       i_clk,
+    input logic       i_rst_n,
+    input logic       i_pf_enable,
+    input logic [3:0] i_pf_threshold,
+
+    // compare stage
+    input  logic               i_q_valid,
+    input  logic [SADDR_W-1:0] i_q_saddr,
+    input  logic               i_q_resident,
+    input  logic [SECTORS-1:0] i_q_present,
+    output logic               o_probe_valid,
+    output logic [SADDR_W-1:0] o_probe_saddr,
+
+    // action stage
+    output logic                    o_cand_valid,
+    output logic [SECTOR_IDX_W-1:0] o_cand_sector,
+    output logic                    o_allow,
+    input  logic                    i_s3_access,
+    input  logic                    i_s3_pf_ok,
+    input  logic                    i_s3_issue,
+    output logic                    o_throttled
+);
+
+  localparam int STRIDE_IDX_W = $clog2(STRIDE_ENTRIES);
+  localparam int PF_IDX_W = $clog2(PF_ENTRIES);
+  localparam int JUDGED = 16;
+
+  typedef struct packed {
+    logic                    valid;
+    logic [SB_W-1:0]         sb;
+    logic [SECTOR_IDX_W-1:0] last;
+    logic [SECTOR_IDX_W-1:0] prev;
+    logic                    two;
+  } stride_t;
+
+  // ===========================================================================
+  // Stride tracker
+  // ===========================================================================
+
+  stride_t [STRIDE_ENTRIES-1:0] stride_r;
+  logic    [  STRIDE_IDX_W-1:0] stride_ptr_r;
+
+  logic    [          SB_W-1:0] q_sb;
+  logic    [  SECTOR_IDX_W-1:0] q_sector;
+  logic                         q_match;
+  logic    [  STRIDE_IDX_W-1:0] q_idx;
+  stride_t                      q_entry;
+
+  // action-stage copy
+  logic                         s3_valid_r;
+  logic    [          SB_W-1:0] s3_sb_r;
+  logic    [  SECTOR_IDX_W-1:0] s3_sector_r;
+  logic                         s3_match_r;
+  logic    [  STRIDE_IDX_W-1:0] s3_idx_r;
+  stride_t                      s3_entry_r;
+  stride_t                      s3_update;
+  logic    [  STRIDE_IDX_W-1:0] s3_slot;
+
+  assign q_sb     = sb_of(i_q_saddr);
+  assign q_sector = sector_of(i_q_saddr);
+
+  // entry after the access in the action stage
+  always_comb begin
+    s3_update       = s3_entry_r;
+    s3_update.valid = 1'b1;
+    s3_update.sb    = s3_sb_r;
+    s3_update.last  = s3_sector_r;
+    s3_update.prev  = s3_entry_r.last;
+    s3_update.two   = s3_match_r;
+    s3_slot         = s3_match_r ? s3_idx_r : stride_ptr_r;
+  end
+
+  // lookup, with the access one stage ahead forwarded
+  always_comb begin
+    q_match = 1'b0;
+    q_idx   = '0;
+    q_entry = '0;
+    for (int i = 0; i < STRIDE_ENTRIES; i++) begin
+      if (stride_r[i].valid && (stride_r[i].sb == q_sb)) begin
+        q_match = 1'b1;
+        q_idx   = STRIDE_IDX_W'(i);
+        q_entry = stride_r[i];
+      end
+    end
+    if (s3_valid_r && (s3_sb_r == q_sb)) begin
+      q_match = 1'b1;
+      q_idx   = s3_slot;
+      q_entry = s3_update;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s3_valid_r <= 1'b0;
+    end else begin
+      s3_valid_r <= i_q_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s3_sb_r     <= q_sb;
+    s3_sector_r <= q_sector;
+    s3_match_r  <= q_match;
+    s3_idx_r    <= q_idx;
+    s3_entry_r  <= q_entry;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stride_r     <= '0;
+      stride_ptr_r <= '0;
+    end else if (s3_valid_r && i_s3_access) begin
+      stride_r[s3_slot] <= s3_update;
+      if (!s3_match_r) stride_ptr_r <= stride_ptr_r + STRIDE_IDX_W'(1);
+    end
+  end
+
+  // ===========================================================================
+  // Candidate
+  // ===========================================================================
+
+  logic signed [  SECTOR_IDX_W:0] step_old;
+  logic signed [  SECTOR_IDX_W:0] step_new;
+  logic signed [SECTOR_IDX_W+1:0] stride_target;
+  logic                           stride_ok;
+  logic        [     SECTORS-1:0] holes;
+  logic        [     SECTORS-1:0] rotated;
+  logic                           hole_found;
+  logic        [SECTOR_IDX_W-1:0] hole_offset;
+  logic        [SECTOR_IDX_W-1:0] hole_sector;
+  logic                           cand_valid;
+  logic        [SECTOR_IDX_W-1:0] cand_sector;
+
+  assign step_old = $signed({1'b0, q_entry.last}) - $signed({1'b0, q_entry.prev});
+  assign step_new = $signed({1'b0, q_sector}) - $signed({1'b0, q_entry.last});
+  assign stride_target = $signed({2'b00, q_sector}) + step_new;
+  assign stride_ok = q_match && q_entry.two && (step_old == step_new) && (step_new != 0)
+      && (stride_target >= 0) && (stride_target < $signed(
+      (SECTOR_IDX_W + 2)'(SECTORS)
+  ));
+
+  // next absent sector after the demand one, wrapping
+  always_comb begin
+    holes = i_q_resident ? ~i_q_present : '1;
+    holes[q_sector] = 1'b0;
+    rotated = (holes >> q_sector) | (holes << (SECTORS - int'(q_sector)));
+    hole_found = |rotated;
+    hole_offset = '0;
+    for (int i = SECTORS - 1; i > 0; i--) begin
+      if (rotated[i]) hole_offset = SECTOR_IDX_W'(i);
+    end
+    hole_sector = q_sector + hole_offset;
+  end
+
+  always_comb begin
+    cand_valid  = 1'b0;
+    cand_sector = hole_sector;
+    if (stride_ok) begin
+      cand_valid  = 1'b1;
+      cand_sector = SECTOR_IDX_W'(stride_target);
+    end else if (hole_found) begin
+      cand_valid = 1'b1;
+    end
+  end
+
+  assign o_probe_valid = i_q_valid && cand_valid && i_pf_enable;
+  assign o_probe_saddr = {q_sb, cand_sector};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_cand_valid <= 1'b0;
+    end else begin
+      o_cand_valid <= i_q_valid && cand_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_cand_sector <= cand_sector;
+  end
+
+  // ===========================================================================
+  // Recent prefetches
+  // ===========================================================================
+
+  logic [PF_ENTRIES-1:0]                pf_valid_r;
+  logic [PF_ENTRIES-1:0][PF_HASH_W-1:0] pf_hash_r;
+  logic [  PF_IDX_W-1:0]                pf_ptr_r;
+  logic [ PF_HASH_W-1:0]                q_hash;
+  logic                                 q_pf_hit;
+  logic [  PF_IDX_W-1:0]                q_pf_idx;
+  logic                                 s3_pf_hit_r;
+  logic [  PF_IDX_W-1:0]                s3_pf_idx_r;
+  logic [ PF_HASH_W-1:0]                s3_hash_r;
+  logic                                 useful;
+  logic                                 wasted;
+
+  assign q_hash = pf_hash(i_q_saddr);
+
+  always_comb begin
+    q_pf_hit = 1'b0;
+    q_pf_idx = '0;
+    for (int i = 0; i < PF_ENTRIES; i++) begin
+      if (pf_valid_r[i] && (pf_hash_r[i] == q_hash)) begin
+        q_pf_hit = 1'b1;
+        q_pf_idx = PF_IDX_W'(i);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s3_pf_hit_r <= q_pf_hit;
+    s3_pf_idx_r <= q_pf_idx;
+    s3_hash_r   <= q_hash;
+  end
+
+  // the entry may have been replaced since the compare stage
+  assign useful = s3_valid_r && i_s3_access && s3_pf_hit_r && pf_valid_r[s3_pf_idx_r]
+      && (pf_hash_r[s3_pf_idx_r] == s3_hash_r);
+  assign wasted = i_s3_issue && pf_valid_r[pf_ptr_r] && !(useful && (s3_pf_idx_r == pf_ptr_r));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pf_valid_r <= '0;
+      pf_ptr_r   <= '0;
+    end else begin
+      if (useful) pf_valid_r[s3_pf_idx_r] <= 1'b0;
+      if (i_s3_issue) begin
+        pf_valid_r[pf_ptr_r] <= 1'b1;
+        pf_ptr_r             <= pf_ptr_r + PF_IDX_W'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_s3_issue) pf_hash_r[pf_ptr_r] <= pf_hash({s3_sb_r, o_cand_sector});
+  end
+
+  // ===========================================================================
+  // Accuracy throttle
+  // ===========================================================================
+
+  // Outcomes of the last 16 judged prefetches, one bit each, all useful
+  // after reset. A cycle can judge two, one useful and one replaced.
+  logic [JUDGED-1:0] judged_r;
+  logic [JUDGED-1:0] judged_nxt;
+  logic              throttled;
+  logic [       3:0] skip_r;
+
+  always_comb begin
+    judged_nxt = judged_r;
+    if (useful) judged_nxt = {judged_nxt[JUDGED-2:0], 1'b1};
+    if (wasted) judged_nxt = {judged_nxt[JUDGED-2:0], 1'b0};
+  end
+
+  assign throttled = $countones(judged_r) < int'(i_pf_threshold);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      judged_r <= '1;
+      skip_r   <= '0;
+    end else begin
+      judged_r <= judged_nxt;
+      if (!throttled) skip_r <= '0;
+      else if (i_s3_pf_ok) skip_r <= skip_r + 4'd1;
+    end
+  end
+
+  // every 16th candidate goes out while throttled
+  assign o_allow     = i_pf_enable && (!throttled || (skip_r == 4'd15));
+  assign o_throttled = i_s3_pf_ok && i_pf_enable && !o_allow;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+  a_issue_allowed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_s3_issue |-> (o_allow && o_cand_valid));
+
+`endif
+
+endmodule

@@ -1,0 +1,646 @@
+// =============================================================================
+// bdz_tag_action.sv : action-stage outcome of one lookup
+// =============================================================================
+
+module bdz_tag_action
+  import bdz_pkg::*;
+  import bdz_tag_pkg::*;
+#(
+    parameter int NUM_SETS = 16384,
+    parameter int SLICE_ID = 0
+) (
+    // clock and reset serve the assertions only
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // lookup and its forwarded view of the set
+    input logic                       i_valid,
+    input lookup_t                    i_lk,
+    input tag_entry_t [ NUM_WAYS-1:0] i_view,
+    input logic       [ NUM_WAYS-1:0] i_ce,
+    input logic       [ NUM_WAYS-1:0] i_ue,
+    input logic       [ NUM_WAYS-1:0] i_hit_vec,
+    input logic       [ NUM_WAYS-1:0] i_en,
+    input logic       [TAG_W_MAX-1:0] i_tag,
+    input logic       [   PLRU_W-1:0] i_plru_bits,
+    input logic                       i_touched,
+    input logic                       i_retry_match,
+    input logic                       i_evict_ok,
+    input logic                       i_rowwr_ok,
+    // the prefetch threshold is read by the prefetcher
+    /* verilator lint_off UNUSEDSIGNAL */
+    input slice_cfg_t                 i_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic       [ NUM_WAYS-1:0] i_way_alloc_en,
+    input logic                       i_farq_pf_space,
+
+    // miss tracker
+    input  logic                                i_own_hit,
+    input  logic       [    MT_W-1:0]           i_own_id,
+    input  logic       [NUM_WAYS-1:0]           i_owned_ways,
+    // the set and way of the entry are not needed here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  mt_state_t                           i_sel,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic       [         1:0]           i_free_ok,
+    input  logic       [         1:0][MT_W-1:0] i_free_id,
+    input  logic                                i_node_ok,
+    output logic                                o_alloc_valid,
+    output mt_alloc_t                           o_alloc,
+    output logic                                o_victim_valid,
+    output mt_alloc_t                           o_victim,
+    output logic                                o_merge_valid,
+    output logic       [    MT_W-1:0]           o_merge_id,
+    output logic       [ SECTORS-1:0]           o_merge_mask,
+    output logic                                o_join_valid,
+    output logic       [    MT_W-1:0]           o_join_id,
+    output wait_word_t                          o_join_word,
+
+    // prefetcher
+    input  logic                    i_pf_cand_valid,
+    input  logic [SECTOR_IDX_W-1:0] i_pf_cand_sector,
+    input  logic                    i_pf_allow,
+    input  logic                    i_probe_hit,
+    output logic                    o_pf_access,
+    output logic                    o_pf_ok,
+    output logic                    o_pf_issue,
+
+    // tag and pseudo-LRU updates
+    output logic                       o_tag_wr_valid,
+    output logic       [SET_W_MAX-1:0] o_tag_wr_set,
+    output logic       [    WAY_W-1:0] o_tag_wr_way,
+    output tag_entry_t                 o_tag_wr_entry,
+    output logic                       o_plru_hit,
+    output logic       [    WAY_W-1:0] o_plru_way,
+
+    // commands
+    output logic                  o_chq_valid,
+    output chq_t                  o_chq,
+    output logic    [        1:0] o_farq_valid,
+    output farq_t   [        1:0] o_farq,
+    output logic                  o_rowwr_valid,
+    output rowwr_t                o_rowwr,
+    output logic                  o_evict_valid,
+    output evict_t                o_evict,
+    output logic                  o_errrsp_valid,
+    output errrsp_t               o_errrsp,
+    output logic                  o_drop_valid,
+    output logic    [WSLOT_W-1:0] o_drop_wslot,
+    output logic                  o_touch_upd_valid,
+    output logic    [   SB_W-1:0] o_touch_upd_sb,
+
+    // outcome summary
+    output logic       o_cancel,
+    output logic       o_is_req,
+    output logic       o_ch,
+    output logic       o_used_chq,
+    output logic       o_used_farq,
+    output logic       o_wdone,
+    output logic       o_wdone_err,
+    output logic       o_ev_lookup,
+    output logic       o_ev_hit,
+    output logic       o_ev_miss,
+    output logic       o_ev_alloc,
+    output logic       o_ev_evict,
+    output err_event_t o_err_event
+);
+
+  localparam int SET_W = $clog2(NUM_SETS);
+
+
+  typedef enum logic [4:0] {
+    A_NONE,
+    A_CANCEL,
+    A_UE,
+    A_CE,
+    A_JOIN,
+    A_READ_HIT,
+    A_WRITE_HIT,
+    A_RMW,
+    A_WRITE_DIRECT,
+    A_FILL,
+    A_MERGE,
+    A_ALLOC,
+    A_BYPASS,
+    A_AROUND,
+    A_M_INIT,
+    A_M_CLEAN,
+    A_M_INV,
+    A_FIX
+  } action_e;
+
+  // lookup fields
+  logic                          is_req;
+  logic       [SECTOR_IDX_W-1:0] sector;
+  logic       [     SECTORS-1:0] sector_bit;
+  logic                          wr;
+  logic                          full_sector;
+  logic                          whole;
+  logic                          ch;
+  logic                          hit_any;
+  logic       [       WAY_W-1:0] hit_way;
+  tag_entry_t                    cur;
+  logic                          ue_any;
+  logic       [       WAY_W-1:0] ue_way;
+  logic                          ce_any;
+  logic       [       WAY_W-1:0] ce_way;
+  logic                          replay_ok;
+  logic                          fix_ok;
+  logic                          owned;
+  logic                          alloc_ok;
+  logic       [    NUM_WAYS-1:0] allowed;
+  logic       [    NUM_WAYS-1:0] invalid_allowed;
+  logic       [       WAY_W-1:0] victim_way;
+  // present bits of the victim are dropped with it
+  /* verilator lint_off UNUSEDSIGNAL */
+  tag_entry_t                    victim;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic       [       WAY_W-1:0] maint_way;
+  tag_entry_t                    maint_entry;
+  logic       [        SB_W-1:0] maint_sb;
+  logic       [        SB_W-1:0] victim_sb;
+
+  always_comb begin
+    is_req      = i_lk.kind == LK_REQ;
+    sector      = sector_of(i_lk.req.req.saddr);
+    sector_bit  = SECTORS'(1) << sector;
+    wr          = i_lk.req.req.write;
+    full_sector = &i_lk.req.strb;
+    whole       = whole_words(i_lk.req.strb);
+    ch          = chan_of(i_lk.set, SET_W);
+
+    hit_any     = |i_hit_vec;
+    hit_way     = '0;
+    ue_any      = |i_ue;
+    ue_way      = '0;
+    ce_any      = |i_ce;
+    ce_way      = '0;
+    for (int w = NUM_WAYS - 1; w >= 0; w--) begin
+      if (i_hit_vec[w]) hit_way = WAY_W'(w);
+      if (i_ue[w]) ue_way = WAY_W'(w);
+      if (i_ce[w]) ce_way = WAY_W'(w);
+    end
+    cur = i_view[hit_way];
+
+    // A replay stays at the head of its list until it passes here. Replays
+    // behind one that was cancelled are cancelled too, to keep arrival order.
+    replay_ok = i_sel.valid && i_sel.done && !i_sel.fixup && !i_sel.list_empty
+        && (i_sel.head == i_lk.node);
+    fix_ok = i_sel.valid && i_sel.done && i_sel.fixup;
+    // A replay is only issued once its owner is done, so it acts as if the
+    // superblock were free. If it needs an entry it takes its own owner back.
+    owned = i_own_hit && !i_lk.from_replay;
+
+    // allocation choice
+    alloc_ok = (i_lk.req.req.alloc && i_cfg.alloc_on_hint) || (i_cfg.alloc_on_touch && i_touched);
+    allowed = i_cfg.part_mask[i_lk.req.req.part] & i_way_alloc_en & i_en & ~i_owned_ways;
+    for (int w = 0; w < NUM_WAYS; w++) invalid_allowed[w] = allowed[w] && !i_view[w].valid;
+    victim_way = plru_victim(i_plru_bits, allowed);
+    for (int w = NUM_WAYS - 1; w >= 0; w--) begin
+      if (invalid_allowed[w]) victim_way = WAY_W'(w);
+    end
+    victim    = i_view[victim_way];
+    victim_sb = sb_from(victim.tag, i_lk.set, 1'(SLICE_ID), SET_W);
+
+    // maintenance target
+    maint_way   = i_lk.by_way ? i_lk.way : hit_way;
+    maint_entry = i_view[maint_way];
+    maint_sb    = sb_from(maint_entry.tag, i_lk.set, 1'(SLICE_ID), SET_W);
+  end
+
+  // ===========================================================================
+  // Outcome
+  // ===========================================================================
+
+  action_e action;
+
+  always_comb begin
+    action = A_NONE;
+    if (i_valid) begin
+      unique case (i_lk.kind)
+        LK_REQ: begin
+          if (i_lk.from_replay && !replay_ok) action = A_CANCEL;
+          else if (!i_lk.from_replay && !i_lk.from_retry && i_retry_match) action = A_CANCEL;
+          else if (ue_any) action = A_UE;
+          else if (ce_any) action = A_CE;
+          else if (owned) begin
+            if (i_sel.done) action = A_JOIN;
+            else if (!wr && hit_any && cur.present[sector] && !i_sel.pending[sector]
+                     && !i_sel.err[sector]) begin
+              action = A_READ_HIT;
+            end else if (!wr && hit_any && !cur.present[sector] && (i_sel.kind == MT_FILL)
+                         && i_sel.has_way && (i_sel.way == hit_way)) begin
+              action = A_MERGE;
+            end else begin
+              action = A_JOIN;
+            end
+          end else if (hit_any) begin
+            if (!wr) action = cur.present[sector] ? A_READ_HIT : A_FILL;
+            else if (cur.present[sector]) action = whole ? A_WRITE_HIT : A_RMW;
+            else action = full_sector ? A_WRITE_DIRECT : A_FILL;
+          end else if (alloc_ok && (allowed != '0)) begin
+            action = A_ALLOC;
+          end else begin
+            action = wr ? A_AROUND : A_BYPASS;
+          end
+        end
+        LK_MAINT: begin
+          if (i_lk.from_replay && !replay_ok) action = A_CANCEL;
+          else if (i_lk.maint.op == MOP_INIT) action = A_M_INIT;
+          else if (ue_any) action = A_UE;
+          else if (ce_any) action = A_CE;
+          else if (owned) action = A_JOIN;
+          else if (!i_lk.by_way && !hit_any) action = A_NONE;
+          else if (!i_en[maint_way] || !maint_entry.valid) action = A_NONE;
+          else if (maint_entry.dirty != '0) action = A_M_CLEAN;
+          else if (i_lk.maint.op == MOP_CLEAN_INV) action = A_M_INV;
+          else action = A_NONE;
+        end
+        LK_FIXUP: begin
+          if (!fix_ok) action = A_CANCEL;
+          else if (ue_any) action = A_UE;
+          else if (ce_any) action = A_CE;
+          else action = A_FIX;
+        end
+        default: action = A_NONE;
+      endcase
+    end
+  end
+
+  // ===========================================================================
+  // Resources
+  // ===========================================================================
+
+  logic [SB_W-1:0] own_sb;
+  logic            rearm;
+  logic [MT_W-1:0] new_id;
+  logic            new_ok;
+  logic [MT_W-1:0] vic_id;
+  logic            vic_ok;
+  logic            evict_ok;
+  logic            rowwr_ok;
+  logic            short;
+
+  always_comb begin
+    own_sb   = (action == A_M_CLEAN) ? maint_sb : i_lk.sb;
+    rearm    = i_lk.from_replay && i_sel.valid && (i_sel.sb == own_sb);
+    new_id   = rearm ? i_lk.rp_entry : i_free_id[0];
+    new_ok   = rearm || i_free_ok[0];
+    vic_id   = rearm ? i_free_id[0] : i_free_id[1];
+    vic_ok   = rearm ? i_free_ok[0] : i_free_ok[1];
+    evict_ok = i_evict_ok;
+    rowwr_ok = i_rowwr_ok;
+    unique case (action)
+      A_JOIN: short = !i_node_ok;
+      A_RMW, A_FILL: short = !new_ok;
+      A_ALLOC:
+      short = !new_ok || (victim.valid && (!vic_ok || !evict_ok))
+                           || (wr && full_sector && !rowwr_ok);
+      A_M_CLEAN: short = !new_ok || !evict_ok;
+      default: short = 1'b0;
+    endcase
+    o_cancel = (action == A_CANCEL) || (action == A_CE) || short || ((action == A_UE) && !is_req);
+  end
+
+  // ===========================================================================
+  // Prefetch choice
+  // ===========================================================================
+
+  logic               pf_demand;
+  logic [SECTORS-1:0] pf_present;
+  logic [  WAY_W-1:0] pf_way;
+  logic [   MT_W-1:0] pf_entry;
+  logic               pf_ok;
+  logic               pf_issue;
+  logic [SECTORS-1:0] pf_bit;
+
+  always_comb begin
+    pf_demand  = 1'b0;
+    pf_present = cur.present | sector_bit;
+    pf_way     = hit_way;
+    pf_entry   = new_id;
+    unique case (action)
+      A_FILL:  pf_demand = 1'b1;
+      A_MERGE: begin
+        pf_demand = 1'b1;
+        pf_entry  = i_own_id;
+      end
+      A_ALLOC: begin
+        pf_demand  = !(wr && full_sector);
+        pf_present = sector_bit;
+        pf_way     = victim_way;
+      end
+      default: pf_demand = 1'b0;
+    endcase
+    pf_ok = !short && pf_demand && i_pf_cand_valid && i_cfg.pf_enable && i_farq_pf_space
+        && !pf_present[i_pf_cand_sector] && !i_probe_hit;
+    pf_issue = pf_ok && i_pf_allow;
+    pf_bit = pf_issue ? (SECTORS'(1) << i_pf_cand_sector) : '0;
+  end
+
+  assign o_pf_access = i_valid && is_req && !o_cancel && (action != A_UE);
+  assign o_pf_ok     = pf_ok;
+  assign o_pf_issue  = pf_issue;
+
+  // ===========================================================================
+  // Effects
+  // ===========================================================================
+
+  // Present bits are set when a fill is issued, not when it lands. The
+  // superblock stays owned until then, and reads of a sector still pending
+  // wait in the owner's list.
+  tag_entry_t new_entry;
+
+  always_comb begin
+    o_tag_wr_valid         = 1'b0;
+    o_tag_wr_set           = i_lk.set;
+    o_tag_wr_way           = hit_way;
+    o_tag_wr_entry         = cur;
+    o_plru_hit             = 1'b0;
+    o_plru_way             = hit_way;
+    o_chq_valid            = 1'b0;
+    o_chq                  = '0;
+    o_farq_valid           = '0;
+    o_farq                 = '0;
+    o_rowwr_valid          = 1'b0;
+    o_rowwr                = '0;
+    o_evict_valid          = 1'b0;
+    o_evict                = '0;
+    o_errrsp_valid         = 1'b0;
+    o_errrsp               = '0;
+    o_alloc_valid          = 1'b0;
+    o_alloc                = '0;
+    o_victim_valid         = 1'b0;
+    o_victim               = '0;
+    o_merge_valid          = 1'b0;
+    o_merge_id             = i_own_id;
+    o_merge_mask           = sector_bit | pf_bit;
+    o_join_valid           = 1'b0;
+    o_join_id              = i_own_id;
+    o_join_word            = '{is_maint: i_lk.kind == LK_MAINT, req: i_lk.req, maint: i_lk.maint};
+    o_drop_valid           = 1'b0;
+    o_drop_wslot           = i_lk.req.wslot;
+    o_used_chq             = 1'b0;
+    o_used_farq            = 1'b0;
+    o_wdone                = 1'b0;
+    o_wdone_err            = 1'b0;
+    o_ev_alloc             = 1'b0;
+    o_touch_upd_valid      = 1'b0;
+    o_touch_upd_sb         = i_lk.sb;
+    o_err_event            = '0;
+    o_err_event.set        = i_lk.set;
+    o_err_event.saddr      = i_lk.req.req.saddr;
+    new_entry              = cur;
+
+    // common command fields
+    o_chq.near             = near_of(i_lk.set, hit_way, sector, SET_W);
+    o_chq.wslot            = i_lk.req.wslot;
+    o_chq.port             = i_lk.req.port;
+    o_chq.rslot            = i_lk.req.req.rslot;
+    o_chq.dest             = DEST_HOST;
+    o_farq[0].saddr        = i_lk.req.req.saddr;
+    o_farq[0].near         = near_of(i_lk.set, hit_way, sector, SET_W);
+    o_farq[0].mt_entry     = new_id;
+    o_farq[0].demand_read  = !wr;
+    o_farq[0].demand_write = wr;
+    o_farq[0].port         = i_lk.req.port;
+    o_farq[0].rslot        = i_lk.req.req.rslot;
+    o_farq[0].wslot        = i_lk.req.wslot;
+    o_farq[0].kind         = FAR_FILL;
+    o_farq[1].kind         = FAR_PREFETCH;
+    o_farq[1].saddr        = {i_lk.sb, i_pf_cand_sector};
+    o_farq[1].near         = near_of(i_lk.set, pf_way, i_pf_cand_sector, SET_W);
+    o_farq[1].mt_entry     = pf_entry;
+
+    // tracker entry for a fill or merge on a resident superblock
+    o_alloc.id             = new_id;
+    o_alloc.rearm          = rearm;
+    o_alloc.kind           = MT_FILL;
+    o_alloc.sb             = i_lk.sb;
+    o_alloc.set            = i_lk.set;
+    o_alloc.way            = hit_way;
+    o_alloc.has_way        = 1'b1;
+    o_alloc.pending        = sector_bit | pf_bit;
+    o_alloc.row_ok         = 1'b1;
+    o_alloc.wb_wait        = 1'b0;
+    o_alloc.ch             = ch;
+    o_alloc.bank           = bank_of(i_lk.set, hit_way, SET_W);
+
+    if (!o_cancel || (action == A_CE) || (action == A_UE)) begin
+      unique case (action)
+        A_UE: begin
+          o_tag_wr_valid    = 1'b1;
+          o_tag_wr_way      = ue_way;
+          o_tag_wr_entry    = '0;
+          o_err_event.valid = 1'b1;
+          o_err_event.kind  = ERR_TAG_UE;
+          o_err_event.way   = ue_way;
+          if (is_req && !wr) begin
+            o_errrsp_valid = 1'b1;
+            o_errrsp.port  = i_lk.req.port;
+            o_errrsp.rslot = i_lk.req.req.rslot;
+          end
+          if (is_req && wr) begin
+            o_drop_valid = 1'b1;
+            o_wdone      = 1'b1;
+            o_wdone_err  = 1'b1;
+          end
+        end
+        A_CE: begin
+          o_tag_wr_valid    = 1'b1;
+          o_tag_wr_way      = ce_way;
+          o_tag_wr_entry    = i_view[ce_way];
+          o_err_event.valid = 1'b1;
+          o_err_event.kind  = ERR_TAG_CE;
+          o_err_event.way   = ce_way;
+        end
+        A_JOIN: begin
+          o_join_valid = 1'b1;
+        end
+        A_READ_HIT: begin
+          o_chq_valid = 1'b1;
+          o_used_chq  = 1'b1;
+          o_plru_hit  = 1'b1;
+        end
+        A_WRITE_HIT: begin
+          o_chq_valid     = 1'b1;
+          o_chq.write     = 1'b1;
+          o_used_chq      = 1'b1;
+          o_plru_hit      = 1'b1;
+          o_wdone         = 1'b1;
+          new_entry.dirty = cur.dirty | sector_bit;
+          o_tag_wr_valid  = !cur.dirty[sector];
+          o_tag_wr_entry  = new_entry;
+        end
+        A_RMW: begin
+          o_chq_valid     = 1'b1;
+          o_chq.dest      = DEST_MERGE;
+          o_chq.mt_entry  = new_id;
+          o_used_chq      = 1'b1;
+          o_alloc_valid   = 1'b1;
+          o_alloc.kind    = MT_RMW;
+          o_alloc.pending = sector_bit;
+          o_plru_hit      = 1'b1;
+          o_wdone         = 1'b1;
+          new_entry.dirty = cur.dirty | sector_bit;
+          o_tag_wr_valid  = !cur.dirty[sector];
+          o_tag_wr_entry  = new_entry;
+        end
+        A_WRITE_DIRECT: begin
+          o_chq_valid       = 1'b1;
+          o_chq.write       = 1'b1;
+          o_used_chq        = 1'b1;
+          o_plru_hit        = 1'b1;
+          o_wdone           = 1'b1;
+          new_entry.present = cur.present | sector_bit;
+          new_entry.dirty   = cur.dirty | sector_bit;
+          o_tag_wr_valid    = 1'b1;
+          o_tag_wr_entry    = new_entry;
+        end
+        A_FILL: begin
+          o_farq_valid[0]   = 1'b1;
+          o_used_farq       = 1'b1;
+          o_alloc_valid     = 1'b1;
+          o_plru_hit        = 1'b1;
+          o_wdone           = wr;
+          new_entry.present = cur.present | sector_bit | pf_bit;
+          new_entry.dirty   = wr ? (cur.dirty | sector_bit) : cur.dirty;
+          o_tag_wr_valid    = 1'b1;
+          o_tag_wr_entry    = new_entry;
+        end
+        A_MERGE: begin
+          o_farq_valid[0]    = 1'b1;
+          o_farq[0].mt_entry = i_own_id;
+          o_used_farq        = 1'b1;
+          o_merge_valid      = 1'b1;
+          new_entry.present  = cur.present | sector_bit | pf_bit;
+          o_tag_wr_valid     = 1'b1;
+          o_tag_wr_entry     = new_entry;
+        end
+        A_ALLOC: begin
+          o_plru_hit        = 1'b1;
+          o_plru_way        = victim_way;
+          o_ev_alloc        = 1'b1;
+          o_wdone           = wr;
+          new_entry.tag     = i_tag;
+          new_entry.valid   = 1'b1;
+          new_entry.present = sector_bit | pf_bit;
+          new_entry.dirty   = wr ? sector_bit : '0;
+          o_tag_wr_valid    = 1'b1;
+          o_tag_wr_way      = victim_way;
+          o_tag_wr_entry    = new_entry;
+          o_alloc_valid     = 1'b1;
+          o_alloc.way       = victim_way;
+          o_alloc.bank      = bank_of(i_lk.set, victim_way, SET_W);
+          o_alloc.row_ok    = !victim.valid;
+          o_farq[0].near    = near_of(i_lk.set, victim_way, sector, SET_W);
+          if (wr && full_sector) begin
+            o_alloc.pending  = sector_bit;
+            o_rowwr_valid    = 1'b1;
+            o_rowwr.near     = near_of(i_lk.set, victim_way, sector, SET_W);
+            o_rowwr.mt_entry = new_id;
+            o_rowwr.wslot    = i_lk.req.wslot;
+          end else begin
+            o_farq_valid[0] = 1'b1;
+            o_used_farq     = 1'b1;
+          end
+          if (victim.valid) begin
+            o_victim_valid    = 1'b1;
+            o_victim.id       = vic_id;
+            o_victim.kind     = MT_VICTIM;
+            o_victim.sb       = victim_sb;
+            o_victim.set      = i_lk.set;
+            o_victim.way      = victim_way;
+            o_victim.wb_wait  = 1'b1;
+            o_victim.ch       = ch;
+            o_victim.bank     = bank_of(i_lk.set, victim_way, SET_W);
+            o_evict_valid     = 1'b1;
+            o_evict.sb        = victim_sb;
+            o_evict.near      = near_of(i_lk.set, victim_way, '0, SET_W);
+            o_evict.dirty     = victim.dirty;
+            o_evict.owner     = vic_id;
+            o_evict.row_entry = new_id;
+          end
+        end
+        A_BYPASS: begin
+          o_farq_valid[0]   = 1'b1;
+          o_farq[0].kind    = FAR_BYPASS;
+          o_used_farq       = 1'b1;
+          o_touch_upd_valid = i_cfg.alloc_on_touch;
+        end
+        A_AROUND: begin
+          o_farq_valid[0]   = 1'b1;
+          o_farq[0].kind    = FAR_AROUND;
+          o_used_farq       = 1'b1;
+          o_wdone           = 1'b1;
+          o_touch_upd_valid = i_cfg.alloc_on_touch;
+        end
+        A_M_INIT: begin
+          o_tag_wr_valid = 1'b1;
+          o_tag_wr_way   = i_lk.way;
+          o_tag_wr_entry = '0;
+        end
+        A_M_CLEAN: begin
+          new_entry       = maint_entry;
+          new_entry.dirty = '0;
+          if (i_lk.maint.op == MOP_CLEAN_INV) new_entry = '0;
+          o_tag_wr_valid    = 1'b1;
+          o_tag_wr_way      = maint_way;
+          o_tag_wr_entry    = new_entry;
+          o_alloc_valid     = 1'b1;
+          o_alloc.kind      = MT_CLEAN;
+          o_alloc.sb        = maint_sb;
+          o_alloc.way       = maint_way;
+          o_alloc.pending   = '0;
+          o_alloc.wb_wait   = 1'b1;
+          o_alloc.bank      = bank_of(i_lk.set, maint_way, SET_W);
+          o_evict_valid     = 1'b1;
+          o_evict.sb        = maint_sb;
+          o_evict.near      = near_of(i_lk.set, maint_way, '0, SET_W);
+          o_evict.dirty     = maint_entry.dirty;
+          o_evict.owner     = new_id;
+          o_evict.row_entry = new_id;
+        end
+        A_M_INV: begin
+          o_tag_wr_valid = 1'b1;
+          o_tag_wr_way   = maint_way;
+          o_tag_wr_entry = '0;
+        end
+        A_FIX: begin
+          new_entry         = i_view[i_lk.way];
+          new_entry.present = new_entry.present & ~i_sel.err;
+          new_entry.dirty   = new_entry.dirty & ~i_sel.err;
+          o_tag_wr_way      = i_lk.way;
+          o_tag_wr_entry    = new_entry;
+          o_tag_wr_valid    = i_view[i_lk.way].valid && (i_view[i_lk.way].tag == i_tag);
+        end
+        default: ;
+      endcase
+    end
+    o_farq_valid[1] = pf_issue;
+  end
+
+  // host lookups count once each pass, by the state of the sector they found
+  assign o_ev_lookup = i_valid && is_req && !o_cancel;
+  assign o_ev_hit    = o_ev_lookup && (action != A_UE) && hit_any && cur.present[sector];
+  assign o_ev_miss   = o_ev_lookup && (action != A_UE) && !(hit_any && cur.present[sector]);
+  assign o_ev_evict  = o_ev_alloc && victim.valid;
+
+  assign o_is_req    = is_req;
+  assign o_ch        = ch;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+  a_replay_one_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_valid && i_lk.from_replay && (i_lk.kind != LK_FIXUP) && replay_ok && i_own_hit)
+      |-> (i_own_id == i_lk.rp_entry));
+
+  a_alloc_outside_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_valid && (action == A_ALLOC) && !o_cancel) |-> !i_owned_ways[victim_way]);
+`endif
+
+endmodule

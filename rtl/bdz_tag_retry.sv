@@ -1,0 +1,103 @@
+// =============================================================================
+// bdz_tag_retry.sv : retry queue for lookups short of a resource
+// =============================================================================
+
+module bdz_tag_retry
+  import bdz_pkg::*;
+  import bdz_tag_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic    i_push,
+    input lookup_t i_push_lookup,
+
+    // head into the arbitration stage, one retry in flight at a time
+    output logic    o_head_valid,
+    output lookup_t o_head,
+    input  logic    i_issue,
+    input  logic    i_retire,
+    input  logic    i_retire_pop,
+
+    // superblock match for the action stage
+    input  logic [SB_W-1:0] i_match_sb,
+    output logic            o_match,
+
+    output logic o_empty,
+    output logic o_empty_nxt,
+    output logic o_has_maint
+);
+
+  localparam int IDX_W = $clog2(RETRY_DEPTH);
+  localparam int COUNT_W = $clog2(RETRY_DEPTH + 1);
+
+  lookup_t [RETRY_DEPTH-1:0] entry_r;
+  logic    [      IDX_W-1:0] head_r;
+  logic    [      IDX_W-1:0] tail_r;
+  logic    [    COUNT_W-1:0] count_r;
+  logic    [    COUNT_W-1:0] count_nxt;
+  logic                      inflight_r;
+  logic                      pop;
+
+  assign pop = i_retire && i_retire_pop;
+
+  always_comb begin
+    count_nxt = count_r + COUNT_W'(i_push) - COUNT_W'(pop);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_r     <= '0;
+      tail_r     <= '0;
+      count_r    <= '0;
+      inflight_r <= 1'b0;
+    end else begin
+      count_r <= count_nxt;
+      if (i_push) tail_r <= tail_r + IDX_W'(1);
+      if (pop) head_r <= head_r + IDX_W'(1);
+      if (i_issue) inflight_r <= 1'b1;
+      else if (i_retire) inflight_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_push) begin
+      entry_r[tail_r]             <= i_push_lookup;
+      entry_r[tail_r].from_replay <= 1'b0;
+      entry_r[tail_r].from_retry  <= 1'b1;
+    end
+  end
+
+  assign o_head_valid = (count_r != '0) && !inflight_r;
+  assign o_head       = entry_r[head_r];
+  assign o_empty      = (count_r == '0);
+  assign o_empty_nxt  = (count_nxt == '0);
+
+  // younger lookups of a parked superblock queue behind it
+  always_comb begin
+    o_match     = 1'b0;
+    o_has_maint = 1'b0;
+    for (int i = 0; i < RETRY_DEPTH; i++) begin
+      if (IDX_W'(i - int'(head_r)) < count_r[IDX_W-1:0] || (count_r == COUNT_W'(RETRY_DEPTH))) begin
+        if (!entry_r[i].by_way && (entry_r[i].sb == i_match_sb)) o_match = 1'b1;
+        if (entry_r[i].kind == LK_MAINT) o_has_maint = 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+  a_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_push |-> (int'(count_r) < RETRY_DEPTH));
+
+  a_issue_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue |-> o_head_valid);
+
+  a_retire_inflight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_retire |-> inflight_r);
+`endif
+
+endmodule
