@@ -1,0 +1,724 @@
+// =============================================================================
+// env.cpp : top-level testbench environment around bdz_top
+// =============================================================================
+
+#include "tb/env.h"
+
+#include <cstdlib>
+#include <cstring>
+#include <set>
+
+#include "tb/bits.h"
+
+namespace bdz {
+
+Options parse_options(int argc, char** argv) {
+  Options options;
+  for (int index = 1; index < argc; ++index) {
+    const char* text = argv[index];
+    auto value = [&](const char* name) -> const char* {
+      const size_t length = std::strlen(name);
+      return std::strncmp(text, name, length) == 0 ? text + length : nullptr;
+    };
+    if (const char* v = value("+test=")) options.test = v;
+    if (const char* v = value("+seed=")) options.seed = std::strtoull(v, nullptr, 0);
+    if (const char* v = value("+txns=")) options.txns = std::strtoul(v, nullptr, 0);
+    if (const char* v = value("+watchdog=")) options.watchdog = std::strtoll(v, nullptr, 0);
+    if (const char* v = value("+limit=")) options.limit = std::strtoll(v, nullptr, 0);
+    if (std::strcmp(text, "+verbose") == 0) options.verbose = true;
+    if (std::strcmp(text, "+trace_dram") == 0) options.trace_dram = true;
+  }
+  return options;
+}
+
+// =============================================================================
+// Construction
+// =============================================================================
+
+Env::Env(const Options& options, VerilatedContext* context)
+    : options_(options),
+      context_(context),
+      dut_(new Vbdz_top(context)),
+      checker_(&cycle_),
+      random_(options.seed * 0x9E3779B97F4A7C15ull + 1),
+      ref_([this](uint64_t sector) { return image_.read(sector); }),
+      apb_(checker_) {
+  for (unsigned port = 0; port < HOST_PORTS; ++port) {
+    hosts_[port] = std::make_unique<HostPort>(port, checker_, cycle_, random_());
+    hosts_[port]->on_address  = [this](AxiTxn& txn) { address_done(txn); };
+    hosts_[port]->on_complete = [this](AxiTxn& txn) { txn_done(txn); };
+  }
+  for (unsigned port = 0; port < FAR_PORTS; ++port) {
+    fars_[port] = std::make_unique<FarMemory>(port, image_, checker_, cycle_, random_());
+    fars_[port]->on_write = [this, port](uint64_t sector, const Sector& data, uint64_t mask,
+                                         bool poison) {
+      far_written(port, sector, data, mask, poison);
+    };
+  }
+  dut_->i_clk   = 0;
+  dut_->i_rst_n = 0;
+}
+
+Env::~Env() {
+  dut_->final();
+  delete dut_;
+}
+
+// =============================================================================
+// Pins
+// =============================================================================
+
+void Env::drive_inputs() {
+  dut_->i_rst_n = !in_reset_;
+
+  for (unsigned p = 0; p < HOST_PORTS; ++p) {
+    const HostDrive& d = hosts_[p]->drive();
+    set_bits(dut_->i_host_awvalid, p, 1, d.awvalid);
+    set_bits(dut_->i_host_awid, 8 * p, 8, d.awid);
+    set_bits(dut_->i_host_awaddr, 44 * p, 44, d.awaddr);
+    set_bits(dut_->i_host_awlen, 8 * p, 8, d.awlen);
+    set_bits(dut_->i_host_awsize, 3 * p, 3, d.awsize);
+    set_bits(dut_->i_host_awburst, 2 * p, 2, d.awburst);
+    set_bits(dut_->i_host_awlock, p, 1, d.awlock);
+    set_bits(dut_->i_host_awcache, 4 * p, 4, d.awcache);
+    set_bits(dut_->i_host_awuser, 4 * p, 4, d.awuser);
+    set_bits(dut_->i_host_wvalid, p, 1, d.wvalid);
+    set_beat(dut_->i_host_wdata, 256 * p, d.wdata.data());
+    set_bits(dut_->i_host_wstrb, 32 * p, 32, d.wstrb);
+    set_bits(dut_->i_host_wlast, p, 1, d.wlast);
+    set_bits(dut_->i_host_bready, p, 1, d.bready);
+    set_bits(dut_->i_host_arvalid, p, 1, d.arvalid);
+    set_bits(dut_->i_host_arid, 8 * p, 8, d.arid);
+    set_bits(dut_->i_host_araddr, 44 * p, 44, d.araddr);
+    set_bits(dut_->i_host_arlen, 8 * p, 8, d.arlen);
+    set_bits(dut_->i_host_arsize, 3 * p, 3, d.arsize);
+    set_bits(dut_->i_host_arburst, 2 * p, 2, d.arburst);
+    set_bits(dut_->i_host_arlock, p, 1, d.arlock);
+    set_bits(dut_->i_host_arcache, 4 * p, 4, d.arcache);
+    set_bits(dut_->i_host_aruser, 4 * p, 4, d.aruser);
+    set_bits(dut_->i_host_rready, p, 1, d.rready);
+  }
+
+  for (unsigned m = 0; m < FAR_PORTS; ++m) {
+    const FarDrive& d = fars_[m]->drive();
+    set_bits(dut_->i_far_awready, m, 1, d.awready);
+    set_bits(dut_->i_far_wready, m, 1, d.wready);
+    set_bits(dut_->i_far_bvalid, m, 1, d.bvalid);
+    set_bits(dut_->i_far_bid, 6 * m, 6, d.bid);
+    set_bits(dut_->i_far_bresp, 2 * m, 2, d.bresp);
+    set_bits(dut_->i_far_arready, m, 1, d.arready);
+    set_bits(dut_->i_far_rvalid, m, 1, d.rvalid);
+    set_bits(dut_->i_far_rid, 6 * m, 6, d.rid);
+    set_beat(dut_->i_far_rdata, 256 * m, d.rdata.data());
+    set_bits(dut_->i_far_rresp, 2 * m, 2, d.rresp);
+    set_bits(dut_->i_far_rlast, m, 1, d.rlast);
+    set_bits(dut_->i_far_ruser, m, 1, d.ruser);
+  }
+
+  for (unsigned c = 0; c < CHANNELS; ++c) {
+    const DramRead& d = dram_reads_[c];
+    set_bits(dut_->i_dram_rvalid, c, 1, d.rvalid);
+    for (unsigned word = 0; word < DRAM_WORDS; ++word) {
+      set_bits(dut_->i_dram_rdata, 256 * c + 64 * word, 64, d.rdata[word]);
+      set_bits(dut_->i_dram_rcheck, 32 * c + 8 * word, 8, d.rcheck[word]);
+    }
+  }
+
+  const ApbDrive& a  = apb_.drive();
+  dut_->i_apb_psel    = a.psel;
+  dut_->i_apb_penable = a.penable;
+  dut_->i_apb_pwrite  = a.pwrite;
+  dut_->i_apb_paddr   = a.paddr;
+  dut_->i_apb_pwdata  = a.pwdata;
+  dut_->i_apb_pstrb   = a.pstrb;
+}
+
+void Env::sense_outputs() {
+  for (unsigned p = 0; p < HOST_PORTS; ++p) {
+    HostSense& s = host_sense_[p];
+    s.awready = get_bits(dut_->o_host_awready, p, 1);
+    s.wready  = get_bits(dut_->o_host_wready, p, 1);
+    s.bvalid  = get_bits(dut_->o_host_bvalid, p, 1);
+    s.bid     = get_bits(dut_->o_host_bid, 8 * p, 8);
+    s.bresp   = get_bits(dut_->o_host_bresp, 2 * p, 2);
+    s.arready = get_bits(dut_->o_host_arready, p, 1);
+    s.rvalid  = get_bits(dut_->o_host_rvalid, p, 1);
+    s.rid     = get_bits(dut_->o_host_rid, 8 * p, 8);
+    get_beat(dut_->o_host_rdata, 256 * p, s.rdata.data());
+    s.rresp = get_bits(dut_->o_host_rresp, 2 * p, 2);
+    s.rlast = get_bits(dut_->o_host_rlast, p, 1);
+  }
+
+  for (unsigned m = 0; m < FAR_PORTS; ++m) {
+    FarSense& s = far_sense_[m];
+    s.awvalid = get_bits(dut_->o_far_awvalid, m, 1);
+    s.awid    = get_bits(dut_->o_far_awid, 6 * m, 6);
+    s.awaddr  = get_bits(dut_->o_far_awaddr, 44 * m, 44);
+    s.awlen   = get_bits(dut_->o_far_awlen, 8 * m, 8);
+    s.awsize  = get_bits(dut_->o_far_awsize, 3 * m, 3);
+    s.awburst = get_bits(dut_->o_far_awburst, 2 * m, 2);
+    s.wvalid  = get_bits(dut_->o_far_wvalid, m, 1);
+    get_beat(dut_->o_far_wdata, 256 * m, s.wdata.data());
+    s.wstrb   = get_bits(dut_->o_far_wstrb, 32 * m, 32);
+    s.wlast   = get_bits(dut_->o_far_wlast, m, 1);
+    s.wuser   = get_bits(dut_->o_far_wuser, m, 1);
+    s.bready  = get_bits(dut_->o_far_bready, m, 1);
+    s.arvalid = get_bits(dut_->o_far_arvalid, m, 1);
+    s.arid    = get_bits(dut_->o_far_arid, 6 * m, 6);
+    s.araddr  = get_bits(dut_->o_far_araddr, 44 * m, 44);
+    s.arlen   = get_bits(dut_->o_far_arlen, 8 * m, 8);
+    s.arsize  = get_bits(dut_->o_far_arsize, 3 * m, 3);
+    s.arburst = get_bits(dut_->o_far_arburst, 2 * m, 2);
+    s.rready  = get_bits(dut_->o_far_rready, m, 1);
+  }
+
+  for (unsigned c = 0; c < CHANNELS; ++c) {
+    DramPins& s = dram_pins_[c];
+    s.rst_n  = get_bits(dut_->o_dram_rst_n, c, 1);
+    s.cmd    = get_bits(dut_->o_dram_cmd, 4 * c, 4);
+    s.bank   = get_bits(dut_->o_dram_bank, 4 * c, 4);
+    s.row    = get_bits(dut_->o_dram_row, 11 * c, 11);
+    s.col    = get_bits(dut_->o_dram_col, 5 * c, 5);
+    s.wvalid = get_bits(dut_->o_dram_wvalid, c, 1);
+    s.wmask  = get_bits(dut_->o_dram_wmask, 4 * c, 4);
+    for (unsigned word = 0; word < DRAM_WORDS; ++word) {
+      s.wdata[word]  = get_bits(dut_->o_dram_wdata, 256 * c + 64 * word, 64);
+      s.wcheck[word] = get_bits(dut_->o_dram_wcheck, 32 * c + 8 * word, 8);
+    }
+  }
+
+  apb_sense_.pready  = dut_->o_apb_pready;
+  apb_sense_.prdata  = dut_->o_apb_prdata;
+  apb_sense_.pslverr = dut_->o_apb_pslverr;
+}
+
+// =============================================================================
+// Clock and reset
+// =============================================================================
+
+void Env::step(unsigned cycles) {
+  for (unsigned count = 0; count < cycles; ++count) {
+    drive_inputs();
+    dut_->i_clk = 0;
+    dut_->eval();
+    sense_outputs();
+
+    if (in_reset_) {
+      if (reset_cycles_ >= 1) check_reset_outputs();
+      if (powered_)
+        for (unsigned c = 0; c < CHANNELS; ++c) dram_reads_[c] = drams_[c].edge(dram_pins_[c]);
+      ++reset_cycles_;
+      powered_ = true;
+    } else {
+      for (unsigned p = 0; p < HOST_PORTS; ++p) {
+        const HostSense& s = host_sense_[p];
+        if (first_ready_cycle_ < 0 && (s.awready || s.wready || s.arready))
+          first_ready_cycle_ = cycle_;
+        const HostDrive& d = hosts_[p]->drive();
+        if (s.rvalid && d.rready) ++read_beats_[p];
+        if ((s.rvalid && d.rready) || (s.bvalid && d.bready)) last_progress_ = cycle_;
+        if (!d.rready) ++stall_cycles_[p];
+        if (!d.bready) ++stall_cycles_[p];
+      }
+      for (unsigned m = 0; m < FAR_PORTS; ++m) {
+        const FarDrive& d = fars_[m]->drive();
+        if (!d.arready || !d.awready || !d.wready) ++far_stall_cycles_;
+      }
+      check_running_outputs();
+      for (unsigned p = 0; p < HOST_PORTS; ++p) hosts_[p]->edge(host_sense_[p]);
+      for (unsigned m = 0; m < FAR_PORTS; ++m) fars_[m]->edge(far_sense_[m]);
+      for (unsigned c = 0; c < CHANNELS; ++c) {
+        const DramPins& pins = dram_pins_[c];
+        if (pins.cmd == DRAM_REFAB || pins.cmd == DRAM_REFPB || pins.cmd == DRAM_SRX)
+          last_refresh_[c] = cycle_;
+        if (options_.trace_dram && pins.cmd != DRAM_NOP)
+          std::printf("[%8lld] channel %u cmd %u bank %u row 0x%03x col %u\n",
+                      static_cast<long long>(cycle_), c, pins.cmd, pins.bank, pins.row, pins.col);
+        dram_reads_[c] = drams_[c].edge(pins);
+      }
+      apb_.edge(apb_sense_);
+    }
+
+    dut_->i_clk = 1;
+    dut_->eval();
+    ++cycle_;
+    context_->time(cycle_);
+
+    check_drams();
+    if (!in_reset_ && cycle_ % 256 == 0) check_watchdog();
+    if (on_cycle) on_cycle();
+    if (cycle_ > options_.limit) {
+      checker_.check(false, "run limit of %lld cycles reached",
+                     static_cast<long long>(options_.limit));
+      std::printf("%s: %llu passed, %llu failed\n", options_.test.c_str(),
+                  static_cast<unsigned long long>(checker_.passed()),
+                  static_cast<unsigned long long>(checker_.failed()));
+      std::exit(1);
+    }
+  }
+}
+
+// While i_rst_n is low every READY and VALID output, PREADY and the DRAM
+// reset are low, and every channel drives NOP.
+void Env::check_reset_outputs() {
+  bool quiet = !apb_sense_.pready && !dut_->o_irq;
+  for (const HostSense& s : host_sense_)
+    quiet = quiet && !s.awready && !s.wready && !s.arready && !s.bvalid && !s.rvalid;
+  for (const FarSense& s : far_sense_)
+    quiet = quiet && !s.awvalid && !s.wvalid && !s.arvalid && !s.bready && !s.rready;
+  checker_.check(quiet, "an AXI READY or VALID output, PREADY or o_irq is high during reset");
+  bool dram_held = true;
+  for (const DramPins& s : dram_pins_)
+    dram_held = dram_held && !s.rst_n && s.cmd == DRAM_NOP && !s.wvalid;
+  checker_.check(dram_held, "a channel drives o_dram_rst_n high or a command during reset");
+}
+
+// From cycle 1 after reset both far managers take every response at once, and
+// the DRAM reset is high. Cycle 0 still shows the reset values of section 9.1.
+// Only failures are counted here.
+void Env::check_running_outputs() {
+  if (cycle_ == release_cycle_) return;
+  for (unsigned m = 0; m < FAR_PORTS; ++m)
+    if (!far_sense_[m].rready || !far_sense_[m].bready)
+      checker_.check(false, "far %u: RREADY or BREADY low outside reset", m);
+  if (cycle_ == release_cycle_ + 1) {
+    bool raised = true;
+    for (const DramPins& s : dram_pins_) raised = raised && s.rst_n;
+    checker_.check(raised, "o_dram_rst_n not high in the first cycle after reset");
+  }
+}
+
+void Env::reset(unsigned cycles) {
+  in_reset_     = true;
+  reset_cycles_ = 0;
+  for (auto& host : hosts_) host->reset();
+  for (auto& far : fars_) far->reset();
+  apb_.reset();
+  ref_.reset();
+  locks_.clear();
+  dram_reads_ = {};
+  step(cycles);
+  in_reset_          = false;
+  release_cycle_     = cycle_;
+  first_ready_cycle_ = -1;
+  last_progress_     = cycle_;
+}
+
+bool Env::run_until(const std::function<bool()>& done, int64_t limit, const char* what) {
+  const int64_t start = cycle_;
+  while (!done()) {
+    if (cycle_ - start > limit) {
+      checker_.check(false, "timed out after %lld cycles waiting for %s",
+                     static_cast<long long>(limit), what);
+      return false;
+    }
+    step();
+  }
+  return true;
+}
+
+// Identity, build size and the end of the cache initialization
+bool Env::wait_ready() {
+  const uint32_t id = apb_read(reg::ID);
+  checker_.check(id == reg::ID_VALUE, "ID reads 0x%08x, expected 0x%08x", id, reg::ID_VALUE);
+  const uint32_t config = apb_read(reg::CONFIG);
+  set_w_       = config & 31;
+  set_w_known_ = set_w_ >= 5 && set_w_ <= 14;
+  checker_.check(set_w_known_, "CONFIG.set_w reads %u", set_w_);
+  if (!set_w_known_) set_w_ = 5;
+
+  // initialization is done by cycle NUM_SETS + 16 after reset
+  int64_t init_seen = cycle_;
+  const int64_t deadline = release_cycle_ + int64_t(num_sets()) + 16;
+  while (true) {
+    const int64_t asked = cycle_;
+    const uint32_t status = apb_read(reg::MAINT_STATUS);
+    if (!(status & reg::MAINT_INIT)) break;
+    init_seen = asked;
+    if (asked > deadline) {
+      checker_.check(false, "MAINT_STATUS.init still set %lld cycles after reset",
+                     static_cast<long long>(asked - release_cycle_));
+      if (asked > deadline + 100000) return false;
+    }
+  }
+  const int64_t init_cycles = init_seen - release_cycle_;
+  checker_.note("initialization: init bit last seen %lld cycles after reset, first host READY "
+                "after %lld",
+                static_cast<long long>(init_cycles),
+                static_cast<long long>(first_ready_cycle_ < 0 ? -1
+                                                              : first_ready_cycle_ - release_cycle_));
+  checker_.check(first_ready_cycle_ < 0 || first_ready_cycle_ > init_seen,
+                 "a host READY rose %lld cycles after reset, before initialization ended",
+                 static_cast<long long>(first_ready_cycle_ - release_cycle_));
+  return true;
+}
+
+// =============================================================================
+// Registers
+// =============================================================================
+
+uint32_t Env::apb_read(uint16_t addr, bool* slverr) {
+  apb_.start(false, addr, 0);
+  run_until([this] { return !apb_.busy(); }, 64, "an APB read");
+  if (slverr) *slverr = apb_.slverr();
+  return apb_.rdata();
+}
+
+bool Env::apb_write(uint16_t addr, uint32_t data, uint8_t strb) {
+  apb_.start(true, addr, data, strb);
+  run_until([this] { return !apb_.busy(); }, 64, "an APB write");
+  return !apb_.slverr();
+}
+
+// =============================================================================
+// Traffic
+// =============================================================================
+
+namespace {
+
+std::set<uint64_t> sectors_of(const AxiTxn& txn) {
+  std::set<uint64_t> sectors;
+  for (unsigned beat = 0; beat < txn.beats(); ++beat)
+    for_each_byte(txn, beat, beat_lanes(txn, beat),
+                  [&](uint64_t address, unsigned) { sectors.insert(sector_base(address)); });
+  return sectors;
+}
+
+// A burst is split into sector requests: consecutive beats in one sector form
+// one request, so a WRAP burst can meet its first sector twice.
+struct SectorPiece {
+  uint64_t sector;
+  Sector   data{};
+  uint64_t mask  = 0;
+  bool     error = false;
+};
+
+std::vector<SectorPiece> sector_pieces(const AxiTxn& txn) {
+  std::vector<SectorPiece> pieces;
+  for (unsigned beat = 0; beat < txn.beats(); ++beat) {
+    const uint64_t sector = sector_base(beat_address(txn, beat));
+    if (pieces.empty() || pieces.back().sector != sector) pieces.push_back(SectorPiece{sector});
+    SectorPiece& piece = pieces.back();
+    if (txn.write) {
+      for_each_byte(txn, beat, beat_lanes(txn, beat) & txn.wstrb[beat],
+                    [&](uint64_t address, unsigned lane) {
+                      piece.data[address & 63] = txn.wdata[beat][lane];
+                      piece.mask |= 1ull << (address & 63);
+                    });
+    } else {
+      piece.error = piece.error || txn.rresp[beat] != RESP_OKAY;
+      for_each_byte(txn, beat, 0xFFFFFFFFu, [&](uint64_t address, unsigned lane) {
+        piece.data[address & 63] = txn.rdata[beat][lane];
+        piece.mask |= 1ull << (address & 63);
+      });
+    }
+  }
+  return pieces;
+}
+
+}  // namespace
+
+// A write is queued only if no other port has an open write to any of its
+// sectors. Writes of one port to a sector take effect in AW order, so the
+// order of the writes to every sector is known.
+bool Env::submit(unsigned port, const TxnPtr& txn) {
+  if (txn->write) {
+    const unsigned owner = port;
+    const std::set<uint64_t> sectors = sectors_of(*txn);
+    for (uint64_t sector : sectors) {
+      auto found = locks_.find(sector);
+      if (found != locks_.end() && found->second.owner != owner) return false;
+    }
+    for (uint64_t sector : sectors) {
+      Lock& lock = locks_.emplace(sector, Lock{owner, 0}).first->second;
+      ++lock.count;
+    }
+  }
+  hosts_[port]->queue(txn);
+  return true;
+}
+
+void Env::release_locks(const AxiTxn& txn) {
+  for (uint64_t sector : sectors_of(txn)) {
+    auto found = locks_.find(sector);
+    if (found != locks_.end() && --found->second.count == 0) locks_.erase(found);
+  }
+}
+
+bool Env::drain(int64_t limit) {
+  return run_until(
+      [this] {
+        for (auto& host : hosts_)
+          if (!host->idle()) return false;
+        return true;
+      },
+      limit, "the host ports to drain");
+}
+
+void Env::prime_hosts() {
+  for (auto& host : hosts_) host->prepare();
+}
+
+// The write's sectors become new versions at its AW handshake
+void Env::address_done(AxiTxn& txn) {
+  txn.stall_base = stall_cycles_[txn.port] + far_stall_cycles_;
+  if (!txn.write) {
+    unsigned earlier = 0;
+    hosts_[txn.port]->for_each_open([&](const AxiTxn& other) {
+      if (!other.write && other.serial != txn.serial) earlier += sectors_of(other).size();
+    });
+    txn.bound_sectors = earlier + sectors_of(txn).size();
+    return;
+  }
+  for (const SectorPiece& piece : sector_pieces(txn)) {
+    if (piece.mask == 0) continue;
+    txn.versions.emplace_back(piece.sector,
+                              ref_.host_write(piece.sector, piece.data, piece.mask, txn.addr_cycle));
+  }
+}
+
+void Env::txn_done(AxiTxn& txn) {
+  if (options_.verbose)
+    checker_.note("host %u %s id 0x%02x addr 0x%011llx len %u size %u burst %u done after %lld",
+                  txn.port, txn.write ? "write" : "read", txn.id,
+                  static_cast<unsigned long long>(txn.addr), txn.len, txn.size, txn.burst,
+                  static_cast<long long>(txn.done_cycle - txn.addr_cycle));
+
+  if (txn.write) {
+    if (!expect_errors)
+      checker_.check(txn.bresp == RESP_OKAY,
+                     "host %u: BRESP %u for write ID 0x%02x at 0x%llx", txn.port, txn.bresp,
+                     txn.id, static_cast<unsigned long long>(txn.addr));
+    for (const auto& [sector, version] : txn.versions)
+      ref_.host_write_done(sector, version, txn.done_cycle);
+    release_locks(txn);
+    if (txn.on_done) txn.on_done(txn);
+    return;
+  }
+
+  bool okay = true;
+  for (uint8_t resp : txn.rresp) okay = okay && resp == RESP_OKAY;
+  if (!expect_errors)
+    checker_.check(okay, "host %u: RRESP not OKAY for read ID 0x%02x at 0x%llx", txn.port, txn.id,
+                   static_cast<unsigned long long>(txn.addr));
+
+  // every R beat carries its whole 32-byte word, and every sector request of
+  // the read returns one version of its sector
+  for (const SectorPiece& piece : sector_pieces(txn)) {
+    if (piece.error) continue;
+    std::string why;
+    const bool good = ref_.check_read(piece.sector, piece.data, piece.mask, txn.addr_cycle,
+                                      txn.done_cycle, &why);
+    checker_.check(good, "host %u: read ID 0x%02x at 0x%llx (AR at %lld) returned data of no "
+                   "allowed version: %s",
+                   txn.port, txn.id, static_cast<unsigned long long>(txn.addr),
+                   static_cast<long long>(txn.addr_cycle), why.c_str());
+  }
+
+  // a FIXED burst reads its sector once and repeats the data on every beat
+  if (txn.burst == BURST_FIXED) {
+    bool same = true;
+    for (unsigned beat = 1; beat < txn.beats(); ++beat)
+      same = same && txn.rdata[beat] == txn.rdata[0] && txn.rresp[beat] == txn.rresp[0];
+    checker_.check(same, "host %u: FIXED read ID 0x%02x at 0x%llx returned differing beats",
+                   txn.port, txn.id, static_cast<unsigned long long>(txn.addr));
+  }
+  if (txn.on_done) txn.on_done(txn);
+}
+
+void Env::far_written(unsigned port, uint64_t sector, const Sector& data, uint64_t mask,
+                      bool poison) {
+  if (!expect_errors)
+    checker_.check(!poison, "far %u: write of 0x%llx carries poison", port,
+                   static_cast<unsigned long long>(sector));
+  if (mask == 0) return;
+  std::string why;
+  const bool good = ref_.far_write(sector, data, mask, &why);
+  checker_.check(good, "far %u: write not justified by a host write: %s", port, why.c_str());
+}
+
+// =============================================================================
+// Continuous checks
+// =============================================================================
+
+void Env::check_drams() {
+  for (unsigned c = 0; c < CHANNELS; ++c) {
+    const DramChannel& dram = drams_[c];
+    if (dram.violation_count() == dram_violations_seen_[c]) continue;
+    const auto& list = dram.violations();
+    for (size_t index = dram_violations_seen_[c]; index < dram.violation_count(); ++index) {
+      if (index < list.size()) {
+        checker_.check(false, "channel %u: DRAM rule %s at DRAM cycle %llu: %s", c,
+                       list[index].rule.c_str(),
+                       static_cast<unsigned long long>(list[index].cycle),
+                       list[index].detail.c_str());
+      } else {
+        checker_.check(false, "channel %u: DRAM rule violation (not listed)", c);
+      }
+    }
+    dram_violations_seen_[c] = dram.violation_count();
+  }
+}
+
+// Completion bound of the specification (section 10) for the default
+// registers, with L_far the far model's worst round trip including queueing
+void Env::compute_bounds() {
+  const DramTiming t;
+  const int64_t age_cap = 256, postpone = 8;
+  const int64_t q_pq = 4, w_s = 128, r_q = 64, m = 64, q_ch = 64, q_f = 64, f_r = 64, f_w = 32,
+                e = 32;
+  int64_t l_far = 0;
+  for (auto& far : fars_) l_far = std::max<int64_t>(l_far, far->settings().latency_max + 2 * 64);
+  auto ceil_div = [](int64_t a, int64_t b) { return (a + b - 1) / b; };
+
+  const int64_t c_cmd = std::max<int64_t>(t.t_rc, t.t_rcd + t.t_wl + 2 + t.t_wr + t.t_rp) +
+                        std::max<int64_t>(t.t_rtw, t.t_wl + 2 + t.t_wtr);
+  const int64_t t_ch  = ceil_div((age_cap + q_ch * c_cmd + t.t_cke + t.t_xs) * t.t_refi,
+                                 t.t_refi - t.t_rfcab) + (postpone + 1) * t.t_rfcab;
+  const int64_t t_ro  = ceil_div(32 * m, f_w) * (l_far + 8) + t_ch + 64;
+  const int64_t t_fr  = t_ro + ceil_div(q_f + 1, f_r) * (l_far + 2);
+  const int64_t t_fw  = t_fr + ceil_div(q_f + e, f_w) * (l_far + 8);
+  const int64_t t_own = t_ro + t_fw;
+  const int64_t t_slot = ceil_div(16 * (w_s + r_q + 4), 7);
+  const int64_t t_rel = 4 + 2 * t_own + t_fr + t_ch;
+  const int64_t t_adm = q_pq * t_slot + t_rel;
+  const int64_t t_0   = t_adm + 4 + 2 * t_own + t_fr + 2 * t_ch + t.t_rl + 12;
+  const int64_t t_h   = t_adm + t_rel;
+  bound_sector_ = t_0 + 16 * t_h;
+  bound_write_  = 16 * t_h + t_adm + 4 + 2 * t_own + 32;
+}
+
+int64_t Env::read_bound(const AxiTxn& txn) const {
+  return (int64_t(txn.bound_sectors) + 127) / 128 * (bound_sector_ + 256);
+}
+
+// Every request must complete within the specification's bound, plus the
+// cycles in which the testbench held a ready low. A run with no host response
+// at all for PROGRESS_LIMIT cycles is stopped as a hang.
+void Env::check_watchdog() {
+  compute_bounds();
+  int64_t oldest_read = cycle_;
+  bool open = false;
+  for (unsigned port = 0; port < HOST_PORTS; ++port) {
+    hosts_[port]->for_each_open([&](const AxiTxn& txn) {
+      open = true;
+      if (!txn.write) oldest_read = std::min(oldest_read, txn.addr_cycle);
+      const int64_t stalls = stall_cycles_[port] + far_stall_cycles_ - txn.stall_base;
+      int64_t limit, since;
+      if (txn.write) {
+        if (txn.last_w_cycle < 0) return;
+        limit = bound_write_ + stalls;
+        since = txn.last_w_cycle;
+      } else {
+        limit = read_bound(txn) + stalls;
+        since = txn.addr_cycle;
+      }
+      if (cycle_ - since <= limit) return;
+      const uint64_t key = (uint64_t(txn.port) << 60) | txn.serial;
+      if (reported_.count(key)) return;
+      reported_.insert(key);
+      checker_.check(false,
+                     "host %u: %s ID 0x%02x at 0x%llx open for more than its bound of %lld "
+                     "cycles (address handshake at %lld)",
+                     txn.port, txn.write ? "write" : "read", txn.id,
+                     static_cast<unsigned long long>(txn.addr), static_cast<long long>(limit),
+                     static_cast<long long>(txn.addr_cycle));
+    });
+  }
+  ref_.set_oldest_open_read(oldest_read);
+
+  if (!open) last_progress_ = cycle_;
+  if (cycle_ - last_progress_ > options_.watchdog) {
+    checker_.check(false, "no host response for %lld cycles with requests open, stopping",
+                   static_cast<long long>(cycle_ - last_progress_));
+    std::printf("%s: %llu passed, %llu failed\n", options_.test.c_str(),
+                static_cast<unsigned long long>(checker_.passed()),
+                static_cast<unsigned long long>(checker_.failed()));
+    std::exit(1);
+  }
+}
+
+// =============================================================================
+// End of test
+// =============================================================================
+
+bool Env::clean_and_compare() {
+  if (!drain()) return false;
+
+  checker_.check(apb_write(reg::MAINT_CMD, 0x1), "MAINT_CMD clean refused");
+  const int64_t start = cycle_;
+  uint32_t status = 0;
+  const int64_t limit = 64 * int64_t(num_sets()) * 8 + 200000;
+  do {
+    status = apb_read(reg::MAINT_STATUS);
+    if (cycle_ - start > limit) {
+      checker_.check(false, "whole-cache clean not done after %lld cycles",
+                     static_cast<long long>(limit));
+      return false;
+    }
+  } while ((status & reg::MAINT_BUSY) || !(status & reg::MAINT_DONE));
+  checker_.note("whole-cache clean took %lld cycles", static_cast<long long>(cycle_ - start));
+
+  // completion interrupt
+  const uint32_t irq = apb_read(reg::IRQ_STATUS);
+  checker_.check(irq & reg::IRQ_MAINT_DONE, "IRQ_STATUS.maint_done not set after the clean");
+  checker_.check(dut_->o_irq, "o_irq low with IRQ_STATUS.maint_done set and enabled");
+  apb_write(reg::IRQ_STATUS, irq);
+  step(2);
+  checker_.check(apb_read(reg::IRQ_STATUS) == 0, "IRQ_STATUS not cleared by writing 1");
+
+  // every write acknowledged before the command is in far memory now
+  uint64_t compared = 0, wrong = 0;
+  ref_.for_each_sector([&](uint64_t sector, const Sector& expected) {
+    ++compared;
+    const Sector seen = image_.read(sector);
+    if (seen == expected) return;
+    ++wrong;
+    checker_.check(false, "far image of sector 0x%llx differs after the clean\n    far      %s\n"
+                   "    model    %s",
+                   static_cast<unsigned long long>(sector), hex_bytes(seen, ~0ull).c_str(),
+                   hex_bytes(expected, ~0ull).c_str());
+  });
+  checker_.check(wrong == 0, "%llu of %llu sectors differ in far memory",
+                 static_cast<unsigned long long>(wrong),
+                 static_cast<unsigned long long>(compared));
+  checker_.note("far image compared: %llu sectors, %llu host sector writes, %llu far sector writes",
+                static_cast<unsigned long long>(compared),
+                static_cast<unsigned long long>(ref_.host_writes()),
+                static_cast<unsigned long long>(ref_.far_writes()));
+  return wrong == 0;
+}
+
+int Env::finish() {
+  check_drams();
+  for (unsigned c = 0; c < CHANNELS; ++c) {
+    const DramStats& stats = drams_[c].stats();
+    checker_.check(stats.uninitialized_reads == 0,
+                   "channel %u: %llu reads of DRAM locations never written", c,
+                   static_cast<unsigned long long>(stats.uninitialized_reads));
+    checker_.note("channel %u: ACT %llu RD %llu WR %llu REFAB %llu REFPB %llu PD %llu SR %llu", c,
+                  static_cast<unsigned long long>(stats.activates),
+                  static_cast<unsigned long long>(stats.reads),
+                  static_cast<unsigned long long>(stats.writes),
+                  static_cast<unsigned long long>(stats.refreshes_all_bank),
+                  static_cast<unsigned long long>(stats.refreshes_per_bank),
+                  static_cast<unsigned long long>(stats.power_down_cycles),
+                  static_cast<unsigned long long>(stats.self_refresh_cycles));
+  }
+  for (unsigned m = 0; m < FAR_PORTS; ++m) {
+    const FarStats& stats = fars_[m]->stats();
+    checker_.note("far %u: %llu reads, %llu write bursts, %llu sectors written, peak %u reads "
+                  "and %u writes open",
+                  m, static_cast<unsigned long long>(stats.reads),
+                  static_cast<unsigned long long>(stats.write_bursts),
+                  static_cast<unsigned long long>(stats.write_sectors), stats.peak_reads,
+                  stats.peak_writes);
+  }
+  checker_.check(checker_.passed() > 0, "the test made no checks");
+  std::printf("%s: %llu passed, %llu failed\n", options_.test.c_str(),
+              static_cast<unsigned long long>(checker_.passed()),
+              static_cast<unsigned long long>(checker_.failed()));
+  return checker_.failed() == 0 ? 0 : 1;
+}
+
+}  // namespace bdz

@@ -1,0 +1,228 @@
+// =============================================================================
+// env.h : top-level testbench environment around bdz_top
+// =============================================================================
+
+#pragma once
+
+#include <array>
+#include <functional>
+#include <map>
+#include <memory>
+#include <random>
+#include <set>
+#include <string>
+
+#include "Vbdz_top.h"
+#include "models/dram_model.h"
+#include "models/placement.h"
+#include "models/ref_model.h"
+#include "tb/apb_driver.h"
+#include "tb/checker.h"
+#include "tb/far_memory.h"
+#include "tb/host_port.h"
+#include "verilated.h"
+
+namespace bdz {
+
+constexpr unsigned HOST_PORTS   = 4;
+constexpr unsigned FAR_PORTS    = 2;
+constexpr unsigned CHANNELS     = 4;
+
+// =============================================================================
+// Register offsets
+// =============================================================================
+
+namespace reg {
+constexpr uint16_t ID             = 0x000;
+constexpr uint16_t CONFIG         = 0x004;
+constexpr uint16_t CACHE_CTRL     = 0x010;
+constexpr uint16_t PD_CTRL        = 0x02C;
+constexpr uint16_t SR_CTRL        = 0x030;
+constexpr uint16_t MAINT_CMD      = 0x040;
+constexpr uint16_t MAINT_STATUS   = 0x044;
+constexpr uint16_t IRQ_STATUS     = 0x080;
+constexpr uint16_t IRQ_ENABLE     = 0x084;
+constexpr uint16_t ERR_LOG_INFO   = 0x0C0;
+constexpr uint16_t T_RCD          = 0x100;
+constexpr uint16_t CHANNEL_BASE   = 0x200;
+constexpr uint16_t SLICE_BASE     = 0x300;
+constexpr uint16_t CH_ACT         = 0x00;
+constexpr uint16_t CH_RD          = 0x04;
+constexpr uint16_t CH_WR          = 0x08;
+constexpr uint16_t CH_REFAB       = 0x0C;
+constexpr uint16_t CH_REFPB       = 0x10;
+constexpr uint16_t SL_LOOKUP      = 0x00;
+constexpr uint16_t SL_HIT         = 0x04;
+constexpr uint16_t SL_ROW_HIT     = 0x08;
+constexpr uint16_t SL_MISS        = 0x0C;
+constexpr uint16_t SL_ALLOC       = 0x10;
+constexpr uint16_t SL_EVICT       = 0x14;
+constexpr uint16_t SL_FAR_DMD     = 0x18;
+constexpr uint16_t SL_FAR_PF      = 0x1C;
+constexpr uint16_t SL_FAR_WR      = 0x20;
+constexpr uint16_t SL_PF_DROP     = 0x24;
+
+constexpr uint32_t ID_VALUE          = 0x42445A01;
+constexpr uint32_t MAINT_BUSY        = 1u << 0;
+constexpr uint32_t MAINT_DONE        = 1u << 1;
+constexpr uint32_t MAINT_INIT        = 1u << 2;
+constexpr uint32_t IRQ_MAINT_DONE    = 1u << 0;
+}  // namespace reg
+
+// =============================================================================
+// Options
+// =============================================================================
+
+struct Options {
+  std::string test;
+  uint64_t    seed         = 1;
+  unsigned    txns         = 0;       // per port, 0 takes the test's own count
+  int64_t     watchdog     = 100000;  // cycles with requests open and no host response
+  int64_t     limit        = 4000000; // cycles of the whole run
+  bool        verbose      = false;
+  bool        trace_dram   = false;
+};
+
+Options parse_options(int argc, char** argv);
+
+// =============================================================================
+// Environment
+// =============================================================================
+
+class Env {
+ public:
+  Env(const Options& options, VerilatedContext* context);
+  ~Env();
+
+  // Clock and reset
+  void step(unsigned cycles = 1);
+  void reset(unsigned cycles = 8);
+  bool run_until(const std::function<bool()>& done, int64_t limit, const char* what);
+  bool wait_ready();
+
+  // Registers
+  uint32_t apb_read(uint16_t addr, bool* slverr = nullptr);
+  bool apb_write(uint16_t addr, uint32_t data, uint8_t strb = 0xF);
+  void apb_start(bool write, uint16_t addr, uint32_t data) { apb_.start(write, addr, data); }
+  bool apb_busy() const { return apb_.busy(); }
+  uint32_t apb_result() const { return apb_.rdata(); }
+  uint32_t channel_counter(unsigned channel, uint16_t offset) {
+    return apb_read(reg::CHANNEL_BASE + 0x40 * channel + offset);
+  }
+  uint32_t slice_counter(unsigned slice, uint16_t offset) {
+    return apb_read(reg::SLICE_BASE + 0x40 * slice + offset);
+  }
+
+  // Traffic
+  bool submit(unsigned port, const TxnPtr& txn);
+  bool drain(int64_t limit = 200000);
+  void prime_hosts();
+
+  // End of test
+  bool clean_and_compare();
+  int finish();
+
+  Checker& checker() { return checker_; }
+  RefModel& ref() { return ref_; }
+  FarImage& image() { return image_; }
+  HostPort& host(unsigned port) { return *hosts_[port]; }
+  FarMemory& far(unsigned port) { return *fars_[port]; }
+  DramChannel& dram(unsigned channel) { return drams_[channel]; }
+  const Options& options() const { return options_; }
+  std::mt19937_64& random() { return random_; }
+  int64_t cycle() const { return cycle_; }
+  unsigned set_w() const { return set_w_; }
+  unsigned num_sets() const { return 1u << set_w_; }
+  bool expect_errors = false;
+
+  // Hooks called every cycle after the edge
+  std::function<void()> on_cycle;
+
+  // Beats seen on the host R channels, for bandwidth figures
+  uint64_t read_beats(unsigned port) const { return read_beats_[port]; }
+  int64_t last_reset_release() const { return release_cycle_; }
+  int64_t first_host_ready() const { return first_ready_cycle_; }
+  int64_t last_refresh(unsigned channel) const { return last_refresh_[channel]; }
+
+ private:
+  void drive_inputs();
+  void sense_outputs();
+  void check_reset_outputs();
+  void check_drams();
+  void check_watchdog();
+  void check_running_outputs();
+  void compute_bounds();
+  int64_t read_bound(const AxiTxn& txn) const;
+  void address_done(AxiTxn& txn);
+  void txn_done(AxiTxn& txn);
+  void far_written(unsigned port, uint64_t sector, const Sector& data, uint64_t mask, bool poison);
+  void release_locks(const AxiTxn& txn);
+
+  Options            options_;
+  VerilatedContext*  context_;
+  Vbdz_top*          dut_;
+  int64_t            cycle_ = 0;
+  Checker            checker_;
+  std::mt19937_64    random_;
+  FarImage           image_;
+  RefModel           ref_;
+  ApbDriver          apb_;
+  std::array<std::unique_ptr<HostPort>, HOST_PORTS>  hosts_;
+  std::array<std::unique_ptr<FarMemory>, FAR_PORTS>  fars_;
+  std::array<DramChannel, CHANNELS>                  drams_;
+  std::array<DramRead, CHANNELS>                     dram_reads_{};
+  std::array<uint64_t, CHANNELS>                     dram_violations_seen_{};
+  std::array<HostSense, HOST_PORTS>                  host_sense_{};
+  std::array<FarSense, FAR_PORTS>                    far_sense_{};
+  std::array<DramPins, CHANNELS>                     dram_pins_{};
+  ApbSense                                           apb_sense_{};
+  std::array<uint64_t, HOST_PORTS>                   read_beats_{};
+
+  // write ownership of sectors, so that writers never race on one sector
+  struct Lock {
+    unsigned owner;
+    unsigned count;
+  };
+  std::map<uint64_t, Lock> locks_;
+  std::set<uint64_t>       reported_;
+
+  bool     in_reset_          = true;
+  bool     powered_           = false;
+  unsigned reset_cycles_      = 0;
+  int64_t  release_cycle_     = -1;
+  int64_t  first_ready_cycle_ = -1;
+  unsigned set_w_             = 5;
+  bool     set_w_known_       = false;
+  int64_t  last_progress_     = 0;
+  int64_t  far_stall_cycles_  = 0;
+  int64_t  bound_sector_      = 0;
+  int64_t  bound_write_       = 0;
+  std::array<int64_t, HOST_PORTS> stall_cycles_{};
+  std::array<int64_t, CHANNELS>   last_refresh_{-1000000, -1000000, -1000000, -1000000};
+};
+
+// =============================================================================
+// Transactions
+// =============================================================================
+
+struct TrafficProfile {
+  double   read_share    = 0.5;
+  double   incr_share    = 0.6;
+  double   wrap_share    = 0.2;   // FIXED takes the rest
+  unsigned max_len       = 15;
+  double   narrow_share  = 0.3;
+  double   unaligned     = 0.3;
+  double   sparse_strobe = 0.2;
+  double   alloc_hint    = 0.5;
+  double   lock_share    = 0.05;
+  unsigned ids           = 8;
+  std::vector<uint64_t> superblocks;
+};
+
+TxnPtr make_txn(std::mt19937_64& random, const TrafficProfile& profile, bool write);
+TxnPtr make_write(uint64_t addr, unsigned len, unsigned size, uint8_t burst, uint8_t id,
+                  uint8_t cache, std::mt19937_64& random);
+TxnPtr make_read(uint64_t addr, unsigned len, unsigned size, uint8_t burst, uint8_t id,
+                 uint8_t cache);
+
+}  // namespace bdz

@@ -1,0 +1,20 @@
+// =============================================================================
+// tests.h : registry of the top-level tests
+// =============================================================================
+
+#pragma once
+
+#include <vector>
+
+#include "tb/env.h"
+
+namespace bdz {
+
+struct TestEntry {
+  const char* name;
+  int (*run)(Env& env);
+};
+
+const std::vector<TestEntry>& test_list();
+
+}  // namespace bdz
