@@ -24,7 +24,7 @@ PYTHON       ?= python3
 
 export SIM_SV SIM_SV_FLAGS SIM_CXX SIM_CXX_FLAGS BUILD SEED JOBS
 
-.PHONY: all lint test elab model clean $(addprefix lint-,$(BUILDS))
+.PHONY: all lint test elab model mutants clean $(addprefix lint-,$(BUILDS))
 
 all: lint test elab
 
@@ -52,6 +52,13 @@ test:
 elab:
 	@mkdir -p $(BUILD)/elab
 	$(ELAB) $(ELAB_FLAGS) --top bdz_top -f rtl/top.f
+
+# =============================================================================
+# Mutants: deliberate test bugs applied to copies
+# =============================================================================
+
+mutants:
+	$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --seed $(SEED) --jobs $(JOBS)
 
 # =============================================================================
 # Protocol models
