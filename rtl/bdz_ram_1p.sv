@@ -18,10 +18,14 @@ module bdz_ram_1p #(
   // ===========================================================================
   // Build selection
   // ===========================================================================
+  typedef enum int {
+    KIND_FLOP,
+    KIND_2048X39,
+    KIND_256X34,
+    KIND_NONE
+  } kind_e;
+
   localparam longint FLOP_MAX_BITS = 4096;
-  localparam int MACRO_DEPTH = 2048;
-  localparam int MACRO_WIDTH = 39;
-  localparam int MACRO_ADDR_W = 11;
   localparam longint ARRAY_BITS = longint'(DEPTH) * longint'(WIDTH);
 
 `ifdef BDZ_ASAP7_MACROS
@@ -30,14 +34,30 @@ module bdz_ram_1p #(
   localparam bit MACRO_BUILD = 1'b0;
 `endif
 
-  localparam bit USE_MACRO = MACRO_BUILD && (ARRAY_BITS > FLOP_MAX_BITS);
-  localparam bit MACRO_FITS = ((DEPTH % MACRO_DEPTH) == 0);
+  // Deepest macro that divides the depth
+  function automatic kind_e pick_kind();
+    if (!MACRO_BUILD || ARRAY_BITS <= FLOP_MAX_BITS) begin
+      return KIND_FLOP;
+    end
+    if (DEPTH % 2048 == 0) begin
+      return KIND_2048X39;
+    end
+    if (DEPTH % 256 == 0) begin
+      return KIND_256X34;
+    end
+    return KIND_NONE;
+  endfunction
+
+  localparam kind_e KIND = pick_kind();
+  localparam int MACRO_DEPTH = (KIND == KIND_2048X39) ? 2048 : 256;
+  localparam int MACRO_WIDTH = (KIND == KIND_2048X39) ? 39 : 34;
+  localparam int MACRO_ADDR_W = $clog2(MACRO_DEPTH);
   localparam bit POW2_DEPTH = (DEPTH == (1 << ADDR_W));
 
-  if (USE_MACRO && !MACRO_FITS) begin : g_no_macro
+  if (KIND == KIND_NONE) begin : g_no_macro
     $fatal(1, "bdz_ram_1p: %0d x %0d has no macro mapping", DEPTH, WIDTH);
 
-  end else if (USE_MACRO) begin : g_macro
+  end else if (KIND != KIND_FLOP) begin : g_macro
     // =========================================================================
     // Macro array
     // =========================================================================
@@ -49,7 +69,7 @@ module bdz_ram_1p #(
     logic [ PAD_W-1:0] pad_wdata;
     logic [BANK_W-1:0] bank;
     logic [BANK_W-1:0] read_bank_r;
-    logic [ PAD_W-1:0] bank_rdata  [BANKS];
+    logic [ PAD_W-1:0] bank_rdata  [1 << BANK_W];
     logic [ WIDTH-1:0] hold_r;
     logic              read_r;
 
@@ -61,16 +81,33 @@ module bdz_ram_1p #(
       assign bank = '0;
     end
 
+    // Slots past the last bank are tied off so the read mux has no index
+    // past the end of the array.
+    for (genvar b = BANKS; b < (1 << BANK_W); b++) begin : g_unused
+      assign bank_rdata[b] = '0;
+    end
+
     for (genvar b = 0; b < BANKS; b++) begin : g_bank
       for (genvar c = 0; c < COLS; c++) begin : g_col
-        fakeram7_2048x39 u_macro (
-            .clk    (i_clk),
-            .ce_in  (i_en && (bank == BANK_W'(b))),
-            .we_in  (i_we),
-            .addr_in(i_addr[MACRO_ADDR_W-1:0]),
-            .wd_in  (pad_wdata[c*MACRO_WIDTH+:MACRO_WIDTH]),
-            .rd_out (bank_rdata[b][c*MACRO_WIDTH+:MACRO_WIDTH])
-        );
+        if (KIND == KIND_2048X39) begin : g_2048x39
+          fakeram7_2048x39 u_macro (
+              .clk    (i_clk),
+              .ce_in  (i_en && (bank == BANK_W'(b))),
+              .we_in  (i_we),
+              .addr_in(i_addr[MACRO_ADDR_W-1:0]),
+              .wd_in  (pad_wdata[c*MACRO_WIDTH+:MACRO_WIDTH]),
+              .rd_out (bank_rdata[b][c*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end else begin : g_256x34
+          fakeram7_256x34 u_macro (
+              .clk    (i_clk),
+              .ce_in  (i_en && (bank == BANK_W'(b))),
+              .we_in  (i_we),
+              .addr_in(i_addr[MACRO_ADDR_W-1:0]),
+              .wd_in  (pad_wdata[c*MACRO_WIDTH+:MACRO_WIDTH]),
+              .rd_out (bank_rdata[b][c*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end
       end
     end
 

@@ -19,10 +19,14 @@ module bdz_ram_1r1w #(
   // ===========================================================================
   // Build selection
   // ===========================================================================
+  typedef enum int {
+    KIND_FLOP,
+    KIND_128X64,
+    KIND_64X64,
+    KIND_NONE
+  } kind_e;
+
   localparam longint FLOP_MAX_BITS = 4096;
-  localparam int MACRO_DEPTH = 128;
-  localparam int MACRO_WIDTH = 64;
-  localparam int MACRO_ADDR_W = 7;
   localparam longint ARRAY_BITS = longint'(DEPTH) * longint'(WIDTH);
 
 `ifdef BDZ_ASAP7_MACROS
@@ -31,14 +35,30 @@ module bdz_ram_1r1w #(
   localparam bit MACRO_BUILD = 1'b0;
 `endif
 
-  localparam bit USE_MACRO = MACRO_BUILD && (ARRAY_BITS > FLOP_MAX_BITS);
-  localparam bit MACRO_FITS = ((DEPTH % MACRO_DEPTH) == 0);
+  // Deepest register file that divides the depth
+  function automatic kind_e pick_kind();
+    if (!MACRO_BUILD || ARRAY_BITS <= FLOP_MAX_BITS) begin
+      return KIND_FLOP;
+    end
+    if (DEPTH % 128 == 0) begin
+      return KIND_128X64;
+    end
+    if (DEPTH % 64 == 0) begin
+      return KIND_64X64;
+    end
+    return KIND_NONE;
+  endfunction
+
+  localparam kind_e KIND = pick_kind();
+  localparam int MACRO_DEPTH = (KIND == KIND_128X64) ? 128 : 64;
+  localparam int MACRO_WIDTH = 64;
+  localparam int MACRO_ADDR_W = $clog2(MACRO_DEPTH);
   localparam bit POW2_DEPTH = (DEPTH == (1 << ADDR_W));
 
-  if (USE_MACRO && !MACRO_FITS) begin : g_no_macro
+  if (KIND == KIND_NONE) begin : g_no_macro
     $fatal(1, "bdz_ram_1r1w: %0d x %0d has no macro mapping", DEPTH, WIDTH);
 
-  end else if (USE_MACRO) begin : g_macro
+  end else if (KIND != KIND_FLOP) begin : g_macro
     // =========================================================================
     // Macro array
     // =========================================================================
@@ -51,7 +71,7 @@ module bdz_ram_1r1w #(
     logic [BANK_W-1:0] read_bank;
     logic [BANK_W-1:0] write_bank;
     logic [BANK_W-1:0] read_bank_r;
-    logic [ PAD_W-1:0] bank_rdata  [BANKS];
+    logic [ PAD_W-1:0] bank_rdata  [1 << BANK_W];
     logic [ WIDTH-1:0] hold_r;
     logic              read_r;
 
@@ -65,19 +85,39 @@ module bdz_ram_1r1w #(
       assign write_bank = '0;
     end
 
+    // Slots past the last bank are tied off so the read mux has no index
+    // past the end of the array.
+    for (genvar b = BANKS; b < (1 << BANK_W); b++) begin : g_unused
+      assign bank_rdata[b] = '0;
+    end
+
     for (genvar b = 0; b < BANKS; b++) begin : g_bank
       for (genvar c = 0; c < COLS; c++) begin : g_col
-        fakeregfile_128x64 u_macro (
-            .rclk     (i_clk),
-            .ren_in   (i_re && (read_bank == BANK_W'(b))),
-            .raddr_in (i_raddr[MACRO_ADDR_W-1:0]),
-            .rdata_out(bank_rdata[b][c*MACRO_WIDTH+:MACRO_WIDTH]),
-            .wclk     (i_clk),
-            .wen_in   (i_we && (write_bank == BANK_W'(b))),
-            .waddr_in (i_waddr[MACRO_ADDR_W-1:0]),
-            .wdata_in (pad_wdata[c*MACRO_WIDTH+:MACRO_WIDTH]),
-            .wmask_in ({MACRO_WIDTH{1'b1}})
-        );
+        if (KIND == KIND_128X64) begin : g_128x64
+          fakeregfile_128x64 u_macro (
+              .rclk     (i_clk),
+              .ren_in   (i_re && (read_bank == BANK_W'(b))),
+              .raddr_in (i_raddr[MACRO_ADDR_W-1:0]),
+              .rdata_out(bank_rdata[b][c*MACRO_WIDTH+:MACRO_WIDTH]),
+              .wclk     (i_clk),
+              .wen_in   (i_we && (write_bank == BANK_W'(b))),
+              .waddr_in (i_waddr[MACRO_ADDR_W-1:0]),
+              .wdata_in (pad_wdata[c*MACRO_WIDTH+:MACRO_WIDTH]),
+              .wmask_in ({MACRO_WIDTH{1'b1}})
+          );
+        end else begin : g_64x64
+          fakeregfile_64x64 u_macro (
+              .rclk     (i_clk),
+              .ren_in   (i_re && (read_bank == BANK_W'(b))),
+              .raddr_in (i_raddr[MACRO_ADDR_W-1:0]),
+              .rdata_out(bank_rdata[b][c*MACRO_WIDTH+:MACRO_WIDTH]),
+              .wclk     (i_clk),
+              .wen_in   (i_we && (write_bank == BANK_W'(b))),
+              .waddr_in (i_waddr[MACRO_ADDR_W-1:0]),
+              .wdata_in (pad_wdata[c*MACRO_WIDTH+:MACRO_WIDTH]),
+              .wmask_in ({MACRO_WIDTH{1'b1}})
+          );
+        end
       end
     end
 

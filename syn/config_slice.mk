@@ -1,0 +1,15 @@
+# =============================================================================
+# config_slice.mk : layout of one slice at 256 sets
+# =============================================================================
+
+export DESIGN_NAME     = bdz_slice
+export DESIGN_NICKNAME = slice
+
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x34.lef \
+                         $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef \
+                         $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x34.lib \
+                         $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib \
+                         $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib
+
+include $(dir $(DESIGN_CONFIG))config.mk
