@@ -8,6 +8,7 @@ ONLY    ?=
 JOBS    ?= $(shell nproc)
 
 include tools/tools.mk
+include tools/synth.mk
 
 # shipped builds: file list and top
 BUILDS       := top slice chan
