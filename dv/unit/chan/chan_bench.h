@@ -1,0 +1,293 @@
+// =============================================================================
+// chan_bench.h : channel scheduler bench and scoreboard
+// =============================================================================
+
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <map>
+#include <memory>
+#include <random>
+#include <set>
+#include <string>
+#include <unordered_map>
+#include <vector>
+
+#include "Vtb_chan_sched.h"
+#include "models/dram_model.h"
+#include "tb/checker.h"
+#include "verilated.h"
+
+namespace bdz {
+
+// =============================================================================
+// Settings and requests
+// =============================================================================
+
+constexpr unsigned CHAN_WSLOTS  = 64;
+constexpr unsigned CHAN_QUEUE   = 64;  // Q_CH, the largest channel queue
+constexpr unsigned RSP_PIPE     = 4;   // read beat capture to o_rsp_valid
+constexpr unsigned REL_LATE     = 4;   // hazard release after its WR
+constexpr unsigned WAKE_EXIT    = 6;   // i_wake to PDX or SRX
+constexpr unsigned TICK_LEAD    = 4;   // channel refresh tick ahead of the DRAM's
+constexpr unsigned SECTOR_WORDS = 8;
+
+struct ChanSettings {
+  DramTiming timing;
+  unsigned   age_cap      = 256;
+  unsigned   row_idle     = 32;
+  unsigned   wr_hi        = 24;
+  unsigned   wr_lo        = 8;
+  unsigned   ref_postpone = 8;
+  bool       pd_enable    = true;
+  unsigned   pd_idle      = 64;
+  bool       sr_enable    = true;
+  unsigned   sr_idle      = 4096;
+
+  unsigned    postpone() const { return ref_postpone > 8 ? 8 : ref_postpone; }
+  uint64_t    channel_bound() const;
+  std::string describe() const;
+};
+
+struct ChanRequest {
+  bool     write               = false;
+  unsigned bank                = 0;
+  unsigned row                 = 0;
+  unsigned col                 = 0;
+  uint8_t  wmask               = 0;
+  bool     hz_valid            = false;
+  unsigned wslot               = 0;
+  uint64_t data[SECTOR_WORDS]  = {};
+  uint8_t  check[SECTOR_WORDS] = {};
+};
+
+enum class Backpressure { NONE, RANDOM, LONG };
+
+// Command trace window, from +trace=FIRST:LAST
+extern int64_t chan_trace_first;
+extern int64_t chan_trace_last;
+
+// =============================================================================
+// Bench
+// =============================================================================
+
+class ChanBench {
+ public:
+  ChanBench(Checker& checker, int64_t* clock, uint64_t seed, const ChanSettings& settings);
+  ~ChanBench();
+
+  // Stimulus
+  void reset(unsigned cycles);
+  void push(const ChanRequest& request, unsigned lead = 3);
+  int  take_wslot();
+  void set_backpressure(Backpressure mode, unsigned percent = 90);
+  void set_row_hold(uint16_t banks) { row_hold_ = banks; }
+  void inject_next_write(bool double_bit);
+  void fill_random(ChanRequest& request);
+
+  // Time
+  void step();
+  void run(uint64_t cycles);
+  bool drain(uint64_t limit);
+  void finish();
+
+  // State
+  uint64_t            cycle() const { return static_cast<uint64_t>(cycle_); }
+  size_t              staged() const { return staged_.size(); }
+  size_t              open_requests() const { return open_.size(); }
+  size_t              unissued() const { return unissued_; }
+  DramChannel&        dram() { return dram_; }
+  const ChanSettings& settings() const { return settings_; }
+  std::mt19937_64&    rng() { return rng_; }
+  bool                dram_started() const { return dram_started_; }
+  uint64_t            refused_beats() const { return stall_total_; }
+
+  // Results
+  struct Stats {
+    uint64_t                         accepted     = 0;
+    uint64_t                         reads_done   = 0;
+    uint64_t                         writes_done  = 0;
+    uint64_t                         raw_pairs    = 0;
+    uint64_t                         war_pairs    = 0;
+    uint64_t                         waw_pairs    = 0;
+    uint64_t                         max_issue    = 0;
+    uint64_t                         max_complete = 0;
+    uint64_t                         max_queued   = 0;
+    uint64_t                         pde          = 0;
+    uint64_t                         sre          = 0;
+    uint64_t                         pdx          = 0;
+    uint64_t                         srx          = 0;
+    uint64_t                         injected     = 0;
+    std::array<uint64_t, DRAM_BANKS> refpb{};
+    std::array<uint64_t, DRAM_BANKS> acts{};
+  };
+  const Stats& stats() const { return stats_; }
+  void         print_summary(const char* label) const;
+
+ private:
+  struct Open {
+    uint64_t    id;
+    ChanRequest request;
+    uint32_t    rtag;
+    int64_t     accepted;
+    uint64_t    stall_at_accept;
+    uint64_t    owed_at_accept;
+    int64_t     issued                     = -1;
+    uint8_t     beats                      = 0;
+    bool        released                   = false;
+    uint64_t    expect[SECTOR_WORDS]       = {};
+    uint8_t     expect_check[SECTOR_WORDS] = {};
+  };
+
+  struct Staged {
+    ChanRequest request;
+    int64_t     ready;
+  };
+
+  struct WriteBeat {
+    int64_t  edge;
+    uint64_t id;
+    unsigned beat;
+  };
+
+  struct Release {
+    uint64_t id;
+    int64_t  issued;
+  };
+
+  struct Sector {
+    uint64_t data[SECTOR_WORDS];
+    uint8_t  check[SECTOR_WORDS];
+  };
+
+  static uint32_t key_of(unsigned bank, unsigned row, unsigned col) {
+    return (row << 9) | (bank << 5) | col;
+  }
+
+  void     drive_inputs();
+  void     sample_edge();
+  void     apply_read();
+  void     on_command(const DramPins& pins);
+  void     on_write_beat(const DramPins& pins);
+  void     on_response();
+  void     on_release(unsigned wslot);
+  void     on_accept();
+  void     sweep_releases();
+  void     free_wslot(unsigned wslot);
+  void     count_tick(DramPower power_before, const DramPins& pins);
+  void     check_refresh();
+  void     check_refresh_rule(const DramPins& pins);
+  int64_t  next_tick(int64_t edge) const;
+  void     settle_ticks();
+  void     check_power();
+  void     complete(Open& open);
+  uint64_t bound_for(const Open& open) const;
+  Sector&  expected_at(uint32_t key);
+  void     abandon_all();
+  void     apply_settings();
+  DramPins pins_now() const;
+
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vtb_chan_sched>   dut_;
+  Checker&                          check_;
+  int64_t*                          clock_;
+  uint64_t                          failed_at_start_;
+  std::mt19937_64                   rng_;
+  ChanSettings                      settings_;
+  DramChannel                       dram_;
+  uint64_t                          channel_bound_;
+
+  int64_t  cycle_            = 0;
+  bool     rst_n_            = false;
+  bool     dram_started_     = false;
+  int64_t  last_low_         = -10;
+  bool     seen_reset_       = false;
+  int64_t  dram_rise_        = -1;
+  bool     rst_low_reported_ = false;
+  bool     read_beat_due_    = false;
+  DramRead next_read_;
+
+  // stimulus
+  std::deque<Staged>            staged_;
+  bool                          presenting_ = false;
+  ChanRequest                   present_;
+  uint32_t                      present_rtag_  = 0;
+  uint32_t                      next_rtag_     = 1;
+  uint64_t                      next_id_       = 1;
+  Backpressure                  bp_mode_       = Backpressure::NONE;
+  unsigned                      bp_percent_    = 90;
+  bool                          bp_low_        = false;
+  int64_t                       bp_until_      = 0;
+  bool                          rsp_ready_     = true;
+  uint16_t                      row_hold_      = 0;
+  bool                          wake_          = false;
+  int                           inject_state_  = 0;  // 0 none, 1 pulse pending, 2 awaiting write
+  bool                          inject_double_ = false;
+  std::array<bool, CHAN_WSLOTS> wslot_busy_{};
+
+  // scoreboard
+  std::unordered_map<uint64_t, Open>                 open_;
+  std::unordered_map<uint32_t, uint64_t>             by_rtag_;
+  std::map<unsigned, uint64_t>                       by_wslot_;
+  std::unordered_map<uint32_t, std::deque<uint64_t>> by_key_;
+  std::unordered_map<uint32_t, Sector>               memory_;
+  std::unordered_map<uint32_t, bool>                 last_was_write_;
+  std::deque<WriteBeat>                              write_beats_;
+  std::map<unsigned, Release>                        releases_;
+  std::map<unsigned, int64_t>                        early_releases_;
+  std::set<uint32_t>                                 dead_rtags_;
+  std::set<unsigned>                                 dead_wslots_;
+  size_t                                             unissued_    = 0;
+  uint64_t                                           owed_beats_  = 0;
+  uint64_t                                           stall_total_ = 0;
+  std::array<int, DRAM_BANKS>                        open_row_{};
+
+  // response stability
+  bool     rsp_held_     = false;
+  uint32_t held_rtag_    = 0;
+  bool     held_beat_    = false;
+  uint32_t held_check_   = 0;
+  uint64_t held_data_[4] = {};
+
+  // power and refresh
+  int64_t                     last_activity_ = 0;
+  int64_t                     last_refresh_  = 0;
+  int64_t                     last_exit_     = 0;
+  int64_t                     last_wake_     = -1;
+  int64_t                     power_entry_   = 0;
+  bool                        idle_reported_ = false;
+  int64_t                     idle_mark_     = 0;
+  bool                        exit_reported_ = false;
+  std::array<int, DRAM_BANKS> debt_high_seen_{};
+  std::array<int, DRAM_BANKS> debt_before_{};
+  uint64_t                    early_refresh_       = 0;
+  int64_t                     early_refresh_first_ = 0;
+  uint32_t                    early_refresh_banks_ = 0;
+  uint64_t                    overdue_             = 0;
+  int64_t                     overdue_first_       = 0;
+  uint32_t                    overdue_banks_       = 0;
+  int                         debt_lowest_         = 0;
+
+  // Edges around a tick at which the channel may have counted it
+  struct TickEdge {
+    int64_t edge;
+    bool    owing;
+    bool    self_refresh;
+    bool    power_change;
+  };
+  std::deque<TickEdge> tick_edges_;
+
+  // events against pins
+  std::array<uint64_t, 10> events_{};
+  std::array<uint64_t, 5>  commands_{};
+  uint64_t                 postpone_low_      = 0;
+  uint64_t                 postpone_high_     = 0;
+  uint64_t                 pd_cycles_         = 0;
+  uint64_t                 sr_cycles_         = 0;
+
+  Stats stats_;
+};
+
+}  // namespace bdz

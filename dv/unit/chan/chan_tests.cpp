@@ -1,0 +1,634 @@
+// =============================================================================
+// chan_tests.cpp : channel scheduler unit tests
+// =============================================================================
+
+#include <algorithm>
+#include <array>
+#include <cinttypes>
+#include <climits>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "chan_bench.h"
+
+namespace bdz {
+namespace {
+
+// =============================================================================
+// Traffic
+// =============================================================================
+
+struct Traffic {
+  std::vector<unsigned> banks;
+  unsigned              rows      = 4;
+  unsigned              cols      = 32;
+  unsigned              write_pct = 35;
+  unsigned              mask_pct  = 25;
+  unsigned              hz_pct    = 60;
+  unsigned              busy_min  = 200;
+  unsigned              busy_max  = 3000;
+  unsigned              gap_max   = 600;
+  unsigned              long_gap  = 0;  // occasional gap beyond the idle thresholds
+  unsigned              long_pct  = 0;
+  unsigned              backlog   = 4;
+};
+
+std::vector<unsigned> all_banks() {
+  std::vector<unsigned> banks;
+  for (unsigned bank = 0; bank < DRAM_BANKS; ++bank) banks.push_back(bank);
+  return banks;
+}
+
+unsigned pick(std::mt19937_64& rng, unsigned low, unsigned high) {
+  return low + static_cast<unsigned>(rng() % (high - low + 1));
+}
+
+// Rows of a bank are spread over the whole row range
+unsigned row_of(unsigned bank, unsigned index) {
+  return (bank * 131 + index * 517 + 3) % DRAM_ROWS;
+}
+
+ChanRequest random_request(ChanBench& bench, const Traffic& traffic) {
+  std::mt19937_64& rng = bench.rng();
+  ChanRequest      request;
+  request.bank  = traffic.banks[rng() % traffic.banks.size()];
+  request.row   = row_of(request.bank, rng() % traffic.rows);
+  request.col   = rng() % traffic.cols;
+  request.write = rng() % 100 < traffic.write_pct;
+  if (request.write) {
+    if (rng() % 100 < traffic.mask_pct) {
+      request.wmask = static_cast<uint8_t>(rng());
+      if (request.wmask == 0xff) request.wmask = 0x7e;
+    }
+    if (rng() % 100 < traffic.hz_pct) {
+      const int slot = bench.take_wslot();
+      if (slot >= 0) {
+        request.hz_valid = true;
+        request.wslot    = static_cast<unsigned>(slot);
+      }
+    }
+  }
+  bench.fill_random(request);
+  return request;
+}
+
+// Bursts of requests at a random rate, separated by idle gaps
+void run_traffic(ChanBench& bench, const Traffic& traffic, uint64_t cycles) {
+  std::mt19937_64& rng = bench.rng();
+  const uint64_t   end = bench.cycle() + cycles;
+  while (bench.cycle() < end) {
+    const uint64_t busy_end = bench.cycle() + pick(rng, traffic.busy_min, traffic.busy_max);
+    const unsigned rate     = pick(rng, 10, 100);
+    while (bench.cycle() < busy_end && bench.cycle() < end) {
+      if (bench.staged() < traffic.backlog && rng() % 100 < rate)
+        bench.push(random_request(bench, traffic), pick(rng, 3, 6));
+      bench.step();
+    }
+    unsigned gap = pick(rng, 0, traffic.gap_max);
+    if (traffic.long_gap && rng() % 100 < traffic.long_pct)
+      gap = pick(rng, traffic.long_gap, traffic.long_gap * 3 / 2);
+    bench.run(gap);
+  }
+}
+
+ChanSettings random_settings(std::mt19937_64& rng) {
+  ChanSettings settings;
+  DramTiming&  t = settings.timing;
+  t.t_rcd        = pick(rng, 1, 14);
+  t.t_rp         = pick(rng, 1, 14);
+  t.t_ras        = pick(rng, 1, 30);
+  t.t_rc         = pick(rng, 1, 44);
+  t.t_rl         = pick(rng, 1, 16);
+  t.t_wl         = pick(rng, 2, 6);
+  t.t_ccd        = pick(rng, 2, 4);
+  t.t_rrd        = pick(rng, 1, 4);
+  t.t_faw        = pick(rng, 1, 24);
+  t.t_wr         = pick(rng, 1, 14);
+  t.t_rtp        = pick(rng, 1, 6);
+  t.t_wtr        = pick(rng, 1, 8);
+  t.t_rtw        = pick(rng, 1, 16);
+  t.t_rfcab      = pick(rng, 1, 320);
+  t.t_rfcpb      = pick(rng, 1, 144);
+  t.t_refi       = pick(rng, std::max(400u, 3 * t.t_rfcab), 3510);
+  t.t_xp         = pick(rng, 1, 8);
+  t.t_xs         = pick(rng, 1, 340);
+  t.t_cke        = pick(rng, 1, 6);
+
+  settings.age_cap      = pick(rng, 0, 512);
+  settings.row_idle     = pick(rng, 1, 64);
+  settings.wr_hi        = pick(rng, 2, 40);
+  settings.wr_lo        = pick(rng, 0, settings.wr_hi - 1);
+  settings.ref_postpone = pick(rng, 0, 10);
+  settings.pd_enable    = rng() & 1;
+  settings.pd_idle      = pick(rng, 8, 200);
+  settings.sr_enable    = rng() & 1;
+  settings.sr_idle      = pick(rng, 300, 3000);
+  return settings;
+}
+
+// =============================================================================
+// Test context
+// =============================================================================
+
+struct Context {
+  uint64_t seed;
+  int      only_run;
+  Checker* checker;
+  int64_t* clock;
+
+  std::unique_ptr<ChanBench> bench(const ChanSettings& settings, uint64_t salt = 0) {
+    auto made = std::make_unique<ChanBench>(*checker, clock, seed * 7919 + salt, settings);
+    made->reset(pick(made->rng(), 2, 8));
+    return made;
+  }
+};
+
+void close(ChanBench& bench, const char* label, uint64_t drain_limit = 0) {
+  if (drain_limit == 0) drain_limit = 2 * bench.settings().channel_bound() + 20000;
+  bench.drain(drain_limit);
+  bench.finish();
+  bench.print_summary(label);
+}
+
+// =============================================================================
+// Tests
+// =============================================================================
+
+void chan_rand_default(Context& context) {
+  ChanSettings settings;
+  auto         bench = context.bench(settings);
+  Traffic      traffic;
+  traffic.banks        = all_banks();
+  traffic.long_gap     = 4600;
+  traffic.long_pct     = 8;
+  std::mt19937_64& rng = bench->rng();
+  for (unsigned phase = 0; phase < 8; ++phase) {
+    bench->set_row_hold(static_cast<uint16_t>(rng() & rng()));
+    bench->set_backpressure(phase % 2 ? Backpressure::RANDOM : Backpressure::NONE, 85);
+    run_traffic(*bench, traffic, 25000);
+  }
+  bench->set_row_hold(0);
+  close(*bench, "chan_rand_default");
+  context.checker->check(bench->stats().accepted > 5000, "only %" PRIu64 " requests",
+                         bench->stats().accepted);
+}
+
+void chan_rand_timings(Context& context) {
+  for (unsigned run = 0; run < 8; ++run) {
+    if (context.only_run >= 0 && static_cast<unsigned>(context.only_run) != run) continue;
+    std::mt19937_64    rng(context.seed * 104729 + 17 * run);
+    const ChanSettings settings = random_settings(rng);
+    std::printf("chan_rand_timings: run %u: %s\n", run, settings.describe().c_str());
+    auto    bench = context.bench(settings, run + 1);
+    Traffic traffic;
+    traffic.banks    = all_banks();
+    traffic.rows     = 1 + run % 6;
+    traffic.long_gap = settings.sr_idle + 200;
+    traffic.long_pct = 5;
+    for (unsigned phase = 0; phase < 5; ++phase) {
+      bench->set_row_hold(static_cast<uint16_t>(rng() & rng() & rng()));
+      bench->set_backpressure(phase % 2 ? Backpressure::RANDOM : Backpressure::NONE, 80);
+      run_traffic(*bench, traffic, 8000);
+    }
+    bench->set_row_hold(0);
+    char label[48];
+    std::snprintf(label, sizeof label, "chan_rand_timings run %u", run);
+    close(*bench, label);
+  }
+}
+
+// One bank streams row hits while refresh falls due under it
+void chan_row_hit_refresh(Context& context) {
+  const unsigned bank = 5;
+  const unsigned row  = 100;
+  for (unsigned postpone : {8u, 3u, 1u}) {
+    ChanSettings settings;
+    settings.ref_postpone  = postpone;
+    auto             bench = context.bench(settings, postpone);
+    std::mt19937_64& rng   = bench->rng();
+    const unsigned   ticks = postpone + 5;
+    const uint64_t   start = bench->cycle();
+    const uint64_t   end   = start + settings.timing.t_init + ticks * settings.timing.t_refi;
+    unsigned         col   = 0;
+    while (bench->cycle() < end) {
+      if (bench->staged() < 3) {
+        ChanRequest request;
+        request.bank  = bank;
+        request.row   = row;
+        request.col   = col++ % DRAM_COLUMNS;
+        request.write = rng() % 100 < 20;
+        bench->fill_random(request);
+        bench->push(request, 3);
+      }
+      bench->step();
+    }
+    char label[48];
+    std::snprintf(label, sizeof label, "chan_row_hit_refresh P=%u", postpone);
+    close(*bench, label);
+
+    const DramStats& dram    = bench->dram().stats();
+    const int        most    = dram.max_refresh_debt[bank];
+    const uint64_t   refresh = bench->stats().refpb[bank] + dram.refreshes_all_bank;
+    std::printf("%s: bank %u owed at most %d, refreshed %" PRIu64 " times, %" PRIu64 " activates\n",
+                label, bank, most, refresh, bench->stats().acts[bank]);
+    context.checker->check(most <= static_cast<int>(postpone) + 1, "%s: bank %u owed %d refreshes",
+                           label, bank, most);
+    if (postpone >= 1)
+      context.checker->check(most >= 2, "%s: the stream bank never postponed a refresh", label);
+    context.checker->check(refresh + postpone + 2 >= ticks,
+                           "%s: bank %u refreshed %" PRIu64 " times in %u intervals", label, bank,
+                           refresh, ticks);
+    context.checker->check(bench->stats().acts[bank] >= 2,
+                           "%s: the stream never reopened its row after a refresh", label);
+  }
+}
+
+// Few columns, many collisions, reordering encouraged by the settings
+void chan_same_column_order(Context& context) {
+  for (unsigned variant = 0; variant < 2; ++variant) {
+    ChanSettings settings;
+    if (variant == 1) {
+      settings.age_cap  = 8;
+      settings.row_idle = 4;
+      settings.wr_hi    = 4;
+      settings.wr_lo    = 1;
+    }
+    auto             bench = context.bench(settings, variant + 1);
+    std::mt19937_64& rng   = bench->rng();
+    Traffic          traffic;
+    traffic.banks     = {2, 9};
+    traffic.rows      = 2;
+    traffic.cols      = 4;
+    traffic.write_pct = 50;
+    traffic.mask_pct  = 50;
+    traffic.gap_max   = 40;
+    traffic.backlog   = 8;
+    run_traffic(*bench, traffic, 40000);
+
+    // Directed: write, read, masked write, read of one column, with a row
+    // conflict in the same bank between them
+    for (unsigned round = 0; round < 200; ++round) {
+      const unsigned col = rng() % 4;
+      for (unsigned step = 0; step < 5; ++step) {
+        ChanRequest request;
+        request.bank  = 2;
+        request.row   = row_of(2, step == 2 ? 1 : 0);
+        request.col   = col;
+        request.write = step == 0 || step == 3;
+        if (step == 3) request.wmask = static_cast<uint8_t>(0x5a ^ (rng() & 0x0f));
+        bench->fill_random(request);
+        bench->push(request, 1);
+      }
+      bench->run(pick(rng, 0, 12));
+    }
+    char label[48];
+    std::snprintf(label, sizeof label, "chan_same_column_order variant %u", variant);
+    close(*bench, label);
+    const auto& stats = bench->stats();
+    context.checker->check(stats.raw_pairs > 500 && stats.war_pairs > 500 && stats.waw_pairs > 500,
+                           "%s: too few same-column pairs", label);
+  }
+}
+
+void chan_backpressure(Context& context) {
+  ChanSettings settings;
+  auto         bench = context.bench(settings);
+  Traffic      traffic;
+  traffic.banks     = all_banks();
+  traffic.write_pct = 25;
+  traffic.gap_max   = 200;
+  traffic.backlog   = 8;
+  bench->set_backpressure(Backpressure::LONG);
+  run_traffic(*bench, traffic, 60000);
+  bench->set_backpressure(Backpressure::NONE);
+  close(*bench, "chan_backpressure");
+  context.checker->check(bench->refused_beats() > 10000 && bench->stats().reads_done > 2000,
+                         "read return held off for %" PRIu64 " cycles over %" PRIu64 " reads",
+                         bench->refused_beats(), bench->stats().reads_done);
+}
+
+// Idle channel, then idle after traffic with rows held open
+void chan_idle_refresh(Context& context) {
+  ChanSettings settings;
+  settings.pd_enable      = false;
+  settings.sr_enable      = false;
+  auto              bench = context.bench(settings);
+  const DramTiming& t     = settings.timing;
+
+  const unsigned ticks = 12;
+  bench->run(t.t_init + ticks * t.t_refi + 300);
+  const DramStats& dram = bench->dram().stats();
+  int              most = 0;
+  for (unsigned bank = 0; bank < DRAM_BANKS; ++bank)
+    most = std::max(most, dram.max_refresh_debt[bank]);
+  std::printf("chan_idle_refresh: idle %u intervals: REFAB %" PRIu64 ", REFPB %" PRIu64
+              ", debt at most %d\n",
+              ticks, dram.refreshes_all_bank, dram.refreshes_per_bank, most);
+  context.checker->check(dram.refreshes_all_bank + 1 >= ticks && dram.refreshes_all_bank <= ticks,
+                         "idle: %" PRIu64 " REFAB in %u intervals", dram.refreshes_all_bank, ticks);
+  context.checker->check(dram.refreshes_per_bank == 0, "idle: %" PRIu64 " REFPB",
+                         dram.refreshes_per_bank);
+  context.checker->check(most <= 1, "idle: a bank owed %d refreshes", most);
+
+  // Rows held open after traffic: the held banks postpone until forced while
+  // the other banks are refreshed
+  const uint16_t held     = 0x0482;
+  const unsigned postpone = settings.postpone();
+  Traffic        traffic;
+  traffic.banks = all_banks();
+  bench->set_row_hold(held);
+  run_traffic(*bench, traffic, 6000);
+  bench->drain(2 * settings.channel_bound());
+  uint16_t held_open = 0;
+  for (unsigned bank = 0; bank < DRAM_BANKS; ++bank)
+    if ((held >> bank & 1) && bench->dram().bank_open(bank)) held_open |= 1u << bank;
+  context.checker->check(held_open != 0, "held: no held row open after traffic");
+
+  std::array<int, DRAM_BANKS> held_most;
+  held_most.fill(INT_MIN);
+  for (uint64_t i = 0; i < (postpone + 6) * uint64_t(t.t_refi); ++i) {
+    bench->step();
+    for (unsigned bank = 0; bank < DRAM_BANKS; ++bank)
+      held_most[bank] = std::max(held_most[bank], bench->dram().refresh_debt(bank));
+  }
+  int held_final = 0;
+  for (unsigned bank = 0; bank < DRAM_BANKS; ++bank) {
+    held_final = std::max(held_final, bench->dram().refresh_debt(bank));
+    if (held_open >> bank & 1)
+      context.checker->check(held_most[bank] >= static_cast<int>(postpone) + 1,
+                             "held: bank %u owed at most %d with its row held, P + 1 = %u", bank,
+                             held_most[bank], postpone + 1);
+  }
+  std::printf("chan_idle_refresh: rows held in banks %04x, open %04x, debt at most", held,
+              held_open);
+  for (unsigned bank = 0; bank < DRAM_BANKS; ++bank) std::printf(" %d", held_most[bank]);
+  std::printf("\n");
+  context.checker->check(held_final <= 1, "held: a bank owes %d refreshes after the forced refresh",
+                         held_final);
+
+  // Hold released: all-bank refresh again
+  bench->set_row_hold(0);
+  const uint64_t before = dram.refreshes_all_bank;
+  bench->run(10 * t.t_refi);
+  int final_most = 0;
+  for (unsigned bank = 0; bank < DRAM_BANKS; ++bank)
+    final_most = std::max(final_most, bench->dram().refresh_debt(bank));
+  context.checker->check(dram.refreshes_all_bank >= before + 7,
+                         "idle after the hold: %" PRIu64 " REFAB in 10 intervals",
+                         dram.refreshes_all_bank - before);
+  context.checker->check(final_most <= 1, "idle after the hold: a bank owes %d refreshes",
+                         final_most);
+  close(*bench, "chan_idle_refresh");
+}
+
+// Row hits over four banks, a new row every 32 sectors
+void chan_stream_util(Context& context) {
+  ChanSettings          settings;
+  auto                  bench   = context.bench(settings);
+  const unsigned        banks[] = {0, 5, 10, 15};
+  std::vector<unsigned> rows    = {7, 300, 900, 1500};
+  unsigned              next    = 0;
+  const auto            feed    = [&](bool write) {
+    if (bench->staged() >= 4) return;
+    const unsigned lane = next % 4;
+    const unsigned col  = (next / 4) % DRAM_COLUMNS;
+    ChanRequest    request;
+    request.bank  = banks[lane];
+    request.row   = rows[lane];
+    request.col   = col;
+    request.write = write;
+    bench->fill_random(request);
+    bench->push(request, 3);
+    ++next;
+    if (col == DRAM_COLUMNS - 1 && lane == 3)
+      for (unsigned& row : rows) row = (row + 1) % DRAM_ROWS;
+  };
+
+  double utilization[2] = {};
+  for (unsigned pass = 0; pass < 2; ++pass) {
+    const bool     write  = pass == 1;
+    const unsigned warm   = 3000;
+    const unsigned window = 40000;
+    for (unsigned i = 0; i < warm; ++i) {
+      feed(write);
+      bench->step();
+    }
+    const uint64_t beats = bench->dram().stats().bus_busy_beats;
+    const uint64_t acts  = bench->dram().stats().activates;
+    const uint64_t refs  = bench->dram().stats().refreshes_per_bank;
+    for (unsigned i = 0; i < window; ++i) {
+      feed(write);
+      bench->step();
+    }
+    const DramStats& dram = bench->dram().stats();
+    utilization[pass]     = 100.0 * static_cast<double>(dram.bus_busy_beats - beats) / window;
+    std::printf(
+        "chan_stream_util: %s stream data-bus utilization %.1f%% over %u cycles "
+        "(%" PRIu64 " ACT, %" PRIu64 " REFPB), target 85%%\n",
+        write ? "write" : "read", utilization[pass], window, dram.activates - acts,
+        dram.refreshes_per_bank - refs);
+    bench->drain(2 * settings.channel_bound());
+  }
+  close(*bench, "chan_stream_util");
+  context.checker->check(utilization[0] >= 85.0, "read stream utilization %.1f%% below 85%%",
+                         utilization[0]);
+}
+
+void chan_power_states(Context& context) {
+  struct Variant {
+    bool     pd;
+    bool     sr;
+    unsigned pd_idle;
+    unsigned sr_idle;
+    unsigned postpone;
+    unsigned refi;
+  };
+  const Variant variants[] = {
+      {true, false, 40, 4096, 2, 700},
+      {true, true, 30, 800, 8, 1755},
+      {false, true, 64, 500, 8, 1755},
+  };
+  unsigned index = 0;
+  for (const Variant& variant : variants) {
+    ChanSettings settings;
+    settings.pd_enable     = variant.pd;
+    settings.sr_enable     = variant.sr;
+    settings.pd_idle       = variant.pd_idle;
+    settings.sr_idle       = variant.sr_idle;
+    settings.ref_postpone  = variant.postpone;
+    settings.timing.t_refi = variant.refi;
+    auto             bench = context.bench(settings, ++index);
+    std::mt19937_64& rng   = bench->rng();
+    char             label[48];
+    std::snprintf(label, sizeof label, "chan_power_states variant %u", index);
+
+    // A held row stays open across power-down
+    if (variant.pd) {
+      bench->run(settings.timing.t_init + 20);
+      bench->set_row_hold(1u << 3);
+      ChanRequest request;
+      request.bank = 3;
+      request.row  = 77;
+      bench->fill_random(request);
+      bench->push(request);
+      bench->drain(settings.channel_bound());
+      const uint64_t refreshes = bench->dram().stats().refreshes_all_bank;
+      for (unsigned i = 0; i < 2000 && bench->dram().power() == DramPower::UP; ++i) bench->step();
+      const bool down = bench->dram().power() == DramPower::POWER_DOWN;
+      context.checker->check(down, "%s: no power-down with one row held", label);
+      if (down && bench->dram().stats().refreshes_all_bank == refreshes)
+        context.checker->check(bench->dram().bank_open(3) && bench->dram().open_row(3) == 77,
+                               "%s: held row of bank 3 closed before power-down", label);
+      bench->set_row_hold(0);
+    }
+
+    Traffic traffic;
+    traffic.banks    = all_banks();
+    traffic.busy_min = 20;
+    traffic.busy_max = 400;
+    traffic.gap_max  = 3 * settings.pd_idle;
+    traffic.long_gap = (variant.sr ? variant.sr_idle : 2000) + 400;
+    traffic.long_pct = 30;
+    for (unsigned phase = 0; phase < 4; ++phase) {
+      bench->set_row_hold(static_cast<uint16_t>(rng() & rng()));
+      run_traffic(*bench, traffic, 12000);
+    }
+    // Long idle stretch, in which refresh must still be served
+    bench->set_row_hold(0);
+    bench->drain(2 * settings.channel_bound());
+    bench->run(6 * variant.refi);
+    close(*bench, label);
+
+    const auto& stats = bench->stats();
+    std::printf("%s: PDE %" PRIu64 " PDX %" PRIu64 " SRE %" PRIu64 " SRX %" PRIu64 "\n", label,
+                stats.pde, stats.pdx, stats.sre, stats.srx);
+    if (variant.pd)
+      context.checker->check(stats.pde >= 10 && stats.pdx >= 5,
+                             "%s: power-down entered %" PRIu64 " times, left %" PRIu64 " times",
+                             label, stats.pde, stats.pdx);
+    if (variant.sr)
+      context.checker->check(stats.sre >= 3 && stats.srx >= 2,
+                             "%s: self-refresh entered %" PRIu64 " times, left %" PRIu64 " times",
+                             label, stats.sre, stats.srx);
+  }
+}
+
+// Resets in mid-traffic, each followed by a request in its first cycle
+void chan_reset_traffic(Context& context) {
+  ChanSettings     settings;
+  auto             bench = context.bench(settings);
+  std::mt19937_64& rng   = bench->rng();
+  Traffic          traffic;
+  traffic.banks   = all_banks();
+  traffic.gap_max = 100;
+  for (unsigned round = 0; round < 4; ++round) {
+    run_traffic(*bench, traffic, pick(rng, 2000, 8000));
+    bench->reset(pick(rng, 1, 8));
+    ChanRequest first = random_request(*bench, traffic);
+    first.write       = round % 2;
+    bench->fill_random(first);
+    bench->push(first, 0);
+    ChanRequest again = first;
+    again.write       = !first.write;
+    bench->push(again, 0);
+  }
+  run_traffic(*bench, traffic, 4000);
+  close(*bench, "chan_reset_traffic");
+}
+
+// Injected flips reach exactly the next WR
+void chan_inject(Context& context) {
+  ChanSettings settings;
+  settings.pd_enable = false;
+  settings.sr_enable = false;
+  auto bench         = context.bench(settings);
+  bench->run(settings.timing.t_init + 10);
+  for (unsigned round = 0; round < 4; ++round) {
+    const bool double_bit = round % 2;
+    bench->inject_next_write(double_bit);
+    bench->run(4);
+    for (unsigned col = 0; col < 2; ++col) {
+      ChanRequest write;
+      write.bank  = 4 + round;
+      write.row   = 9;
+      write.col   = col;
+      write.write = true;
+      bench->fill_random(write);
+      bench->push(write);
+      bench->drain(settings.channel_bound());
+      ChanRequest read = write;
+      read.write       = false;
+      bench->push(read);
+      bench->drain(settings.channel_bound());
+    }
+  }
+  close(*bench, "chan_inject");
+  context.checker->check(bench->stats().injected == 4, "%" PRIu64 " writes injected",
+                         bench->stats().injected);
+}
+
+// =============================================================================
+// Table
+// =============================================================================
+
+struct TestEntry {
+  const char* name;
+  void (*run)(Context&);
+};
+
+const TestEntry TESTS[] = {
+    {"chan_rand_default", chan_rand_default},
+    {"chan_rand_timings", chan_rand_timings},
+    {"chan_row_hit_refresh", chan_row_hit_refresh},
+    {"chan_same_column_order", chan_same_column_order},
+    {"chan_backpressure", chan_backpressure},
+    {"chan_idle_refresh", chan_idle_refresh},
+    {"chan_stream_util", chan_stream_util},
+    {"chan_power_states", chan_power_states},
+    {"chan_reset_traffic", chan_reset_traffic},
+    {"chan_inject", chan_inject},
+};
+
+}  // namespace
+}  // namespace bdz
+
+double sc_time_stamp() { return 0; }
+
+int main(int argc, char** argv) {
+  std::string test;
+  uint64_t    seed     = 1;
+  int         only_run = -1;
+  for (int i = 1; i < argc; ++i) {
+    if (std::strncmp(argv[i], "+seed=", 6) == 0) {
+      seed = std::strtoull(argv[i] + 6, nullptr, 0);
+    } else if (std::strncmp(argv[i], "+run=", 5) == 0) {
+      only_run = std::atoi(argv[i] + 5);
+    } else if (std::strncmp(argv[i], "+trace=", 7) == 0) {
+      char* rest            = nullptr;
+      bdz::chan_trace_first = std::strtoll(argv[i] + 7, &rest, 0);
+      bdz::chan_trace_last  = *rest == ':' ? std::strtoll(rest + 1, nullptr, 0) : INT64_MAX;
+    } else if (argv[i][0] != '+') {
+      test = argv[i];
+    }
+  }
+
+  for (const bdz::TestEntry& entry : bdz::TESTS) {
+    if (test != entry.name) continue;
+    int64_t      clock = 0;
+    bdz::Checker checker(&clock);
+    bdz::Context run{seed, only_run, &checker, &clock};
+    std::printf("%s: seed %" PRIu64 "\n", entry.name, seed);
+    entry.run(run);
+    std::printf("%s: %" PRIu64 " passed, %" PRIu64 " failed\n", entry.name, checker.passed(),
+                checker.failed());
+    return checker.failed() == 0 && checker.passed() > 0 ? 0 : 1;
+  }
+  std::printf("unknown test '%s'; tests are:", test.c_str());
+  for (const bdz::TestEntry& entry : bdz::TESTS) std::printf(" %s", entry.name);
+  std::printf("\n");
+  return 2;
+}
