@@ -37,10 +37,11 @@ Host manager        4      AXI4 manager with INCR, WRAP and FIXED bursts, narrow
                            allocation hints, partition IDs and exclusive accesses
 Far memory          2      AXI4 subordinate over one shared sparse byte image of DDR5.
                            Latency is drawn per request (60 to 180 cycles in the loaded
-                           tests), every READY and the R and B VALIDs can be held back,
-                           reads complete out of order and their beats interleave. Read
-                           SLVERR, read poison and write SLVERR can be injected, and
-                           poison written with WUSER is stored and returned on RUSER
+                           tests) or set per sector, every READY and the R and B VALIDs
+                           can be held back, reads complete out of order and their beats
+                           interleave. Read SLVERR, read poison and write SLVERR can be
+                           injected at random or for one named sector, and poison
+                           written with WUSER is stored per beat and returned on RUSER
 Stacked DRAM        4      DramChannel of dv/models/dram_model.h, which holds the data
                            and fails on every timing, refresh, power or reset rule
 APB requester       1      one transfer at a time, for settings, maintenance, counters
@@ -82,6 +83,16 @@ and far memory holds a later one.
 A reset discards the chains, because any reset discards the cache contents
 (section 9). The far image is then the new version 0.
 
+Errors change the chain in two ways. A word that a test has corrupted with a
+double-bit near injection is marked unknown in the newest version, and it
+stays unknown in later versions until a write covers all eight of its bytes
+(section 7.2, E5). A read that returns OKAY may not match a version with an
+unknown byte in its sector, and a far write of such a version must carry
+WUSER on exactly the beats that hold an unknown byte. When an uncorrectable
+tag error drops dirty data (E2), the test appends a version equal to the one
+last written to far memory, and a far write of the dropped data then fails
+the far-write check.
+
 2. Checks
 =========
 
@@ -93,13 +104,18 @@ Check                  Rule
 =====================  ======================================================================
 Read data              each read sector request returns one allowed version (1.2)
 FIXED reads            every beat of a FIXED read repeats the first (section 3.2)
-Far writes             each carries a newer version of its sector, and no WUSER poison
-                       unless errors are injected
+Far writes             each carries a newer version of its sector, with WUSER exactly on
+                       the beats that hold a poisoned word of that version
 Final image            after a whole-cache clean, far memory equals the model on every
-                       sector touched
+                       sector touched, and holds poison on every beat with an unknown
+                       word
+Clean guarantee        in the directed clean tests, at completion far memory holds, for
+                       every sector in scope, the newest version whose B came before
+                       the command or a later one (section 8.3)
 Host protocol          R and B hold VALID and payload until READY, RID and BID match an
                        open burst, read data per ID in AR order, RLAST on the last beat
                        only, B only after the last W handshake, RRESP and BRESP OKAY
+                       unless the test expects an error and checks the code itself
 Far protocol           AR, AW and W hold until READY. Reads are one sector (ARLEN 1,
                        ARSIZE 5, INCR, aligned) with an ID not open, at most 64 open.
                        Writes are 1 to 4 sectors inside one superblock (AWLEN 1, 3, 5
@@ -168,6 +184,109 @@ overlaps a refresh or a self-refresh exit on its channel. At least four
 samples must remain. The streaming tests warm up for 3,000 cycles and measure
 over 30,000.
 
+3.1 Directed tests
+------------------
+
+The directed tests run on top_small with quiet host and far timing unless
+stated. Each one keeps every check of section 2 live and ends with the
+whole-cache clean and far image comparison. Partition 1 is given the way mask
+0x1 where a test needs one allowed way. The review cases are named after
+their rows in doc/design_review.rst.
+
+=============================  =========================================================
+Test                           Covers
+=============================  =========================================================
+dr01_victim_new_row_write      one allowed way, 16 allocations that each write sectors
+                               k to k+3 of a new superblock while the victim holds
+                               dirty sectors k to k+3, half of them issued without
+                               waiting for the previous B. The victim is read back from
+                               far memory after each round (C9)
+dr02_rmw_victim_race           24 partial-word write hits, each with an allocating read
+                               miss to the same set from another port at -3 to +7
+                               cycles, one allowed way (C11), then a read ordered after
+                               the B of the write
+dr02_rmw_clean_race            16 partial-word write hits with a range clean or
+                               clean-invalidate of the superblock at -2 to +5 cycles.
+                               Checks the clean guarantee (C15)
+dr03_retry_queue_order         slice 0 filled with dirty data, 24 to 62 allocating
+                               misses with far reads slowed to 1,200 cycles and far
+                               writes held, then an allocating read and a write-around
+                               of one sector from two ports. Reads after the write's B
+                               must return it (C25)
+dr04_hazard_reader_starvation  port 0 rewrites one sector with full and sparse writes
+                               while port 1 reads it, three times. The read must
+                               return a version whose AW came no later than 32 cycles
+                               after its AR, because newer writes are admitted after
+                               it (C20)
+dr06_poison_partial_write      double-bit near injection, partial write into the bad
+                               word (OKAY, word stays poisoned), reads of the other
+                               bytes of the word and of the sector (SLVERR), eviction
+                               with WUSER on beat 0 only, far read of the poisoned
+                               sector (SLVERR), and a whole write that heals it.
+                               Checks ERR_CNT_NEAR_UE, ERR_CNT_FAR_RD, the error log
+                               with its overflow bit and near_ue
+dr07_clean_waits_write_around  write-around with far AWREADY held low, then a range
+                               clean and a whole-cache clean. Each must stay busy for
+                               3,000 cycles and complete only after the far B (C13)
+dr15_clean_snapshot_wait_list  one allowed way, an eviction of 32 dirty sectors with far
+                               writes held, a full write into a new superblock whose
+                               victim is dirty, and a whole-cache clean issued after its
+                               B. Checks the clean guarantee
+dr16_poison_pattern            each of the eight words of a sector poisoned by
+                               injection in turn, rewritten partly six times with
+                               random data and read after each write (SLVERR), then
+                               healed. Checks the DRAM copy of each injection and
+                               ERR_CNT_NEAR_UE
+dr17_bypass_read_order         40 pairs of same-ID bypass reads with a write-around of
+                               the sector between them, far latency 30 to 400 cycles.
+                               The second read may not return an older version (C7)
+dr18_maint_share               four ports reading resident data, 4,000 cycles without
+                               and 4,000 cycles with back-to-back whole-cache cleans.
+                               Host lookups and R beats per cycle must keep 80% of their
+                               rate, and at least two cleans must complete (C17)
+dr19_tag_ue_write_release      double-bit tag injection, a write whose lookup finds it
+                               (BRESP SLVERR, dirty data of the way lost), then a write
+                               and reads of the sector, which must complete. Checks
+                               ERR_CNT_TAG_UE, the error log and tag_ue
+sparse_write_absent_read       31 sparse-strobe writes to absent sectors of a resident
+                               superblock, each with a read of the sector from another
+                               port at -3 to +5 cycles (C6)
+evict_prefetch_outstanding     one allowed way, a demand fill whose prefetch is held
+                               for 3,000 cycles, then an allocating write to the same
+                               set, and in a second round a clean-invalidate of the
+                               superblock as well (C10)
+tag_ue_dirty_set               four ways with dirty sectors, a double-bit tag error in
+                               way 2 found by a read (SLVERR). The dirty sectors of way
+                               2 are lost and those of the other ways survive (E2)
+way_shutdown_under_alloc       random allocating traffic on four ports while the cache
+                               shrinks to two ways, to one way and grows back to four.
+                               From 2,000 cycles after each shrink completes, no ACT may
+                               open a row of a removed way. Checks WAY_PWR_STATUS and
+                               pwr_done
+err_tag_ce                     single-bit tag injection, corrected with no host error,
+                               ERR_CNT_TAG_CE of 1, nothing logged, ce set but o_irq low
+                               until ce is enabled
+err_tag_ue                     double-bit tag injection found by a read (SLVERR), the
+                               superblock allocated again afterwards
+err_near_ce                    single-bit near injection, two reads corrected, each
+                               counted because DRAM keeps the error
+err_near_ue                    double-bit near injection, two reads with SLVERR, healed
+                               by a whole write
+err_far_read                   failed demand fill (SLVERR, not installed, fetched
+                               again), poisoned bypass read, and a partial write whose
+                               fetch fails and goes around (E7)
+err_far_write                  far SLVERR on a write-around and on a write-back, logged
+                               with the burst address, far_wr_err (E8)
+=============================  =========================================================
+
+Every error test checks the response codes, the counter of its kind, the
+first-error log (kind, unit, way, set, address) and the interrupt. Where a
+test injects a near error, it first checks in the DRAM model that exactly
+the expected data bits of the expected word were flipped (section 13.8).
+
+3.2 Plusargs
+------------
+
 Plusargs of the harness are listed below.
 
 ==============  ===========================================================
@@ -204,8 +323,7 @@ power-down exit on a read            lat_closed_bank_hit (checked)
 reset with bursts open               reset_mid_traffic
 ===================================  ==========================================
 
-Cover points other than those marked as checked are not yet measured, and
-the corner cases of the requirements (sparse write to an absent sector while
-another port reads it, eviction with a prefetch outstanding, uncorrectable tag
-error with dirty sectors, refresh inside a long row-hit stream, way shutdown
-under allocation) have no directed test yet.
+Cover points other than those marked as checked are not yet measured. The
+corner cases of the requirements have the directed tests of section 3.1,
+except refresh falling due inside a long row-hit stream, which only the
+channel testbench covers (chan_row_hit_refresh).

@@ -11,6 +11,7 @@
 #include <limits>
 #include <string>
 #include <unordered_map>
+#include <vector>
 
 namespace bdz {
 
@@ -41,13 +42,22 @@ class RefModel {
                   int64_t ar_cycle, int64_t last_cycle, std::string* why);
 
   // Far side
-  bool far_write(uint64_t sector_addr, const Sector& data, uint64_t mask,
+  bool far_write(uint64_t sector_addr, const Sector& data, uint64_t mask, uint8_t poison_beats,
                  std::string* why);
+
+  // Errors
+  void poison(uint64_t sector_addr, uint64_t byte_mask);
+  void lose(uint64_t sector_addr, int64_t cycle);
+  std::vector<uint64_t> matching(uint64_t sector_addr, const Sector& data, uint64_t mask);
+  int64_t version_aw(uint64_t sector_addr, uint64_t index);
+  bool far_covers(uint64_t sector_addr, const Sector& image, uint8_t image_poison,
+                  int64_t command_cycle, std::string* why);
 
   // Image
   Sector latest(uint64_t sector_addr);
   bool pending_far(uint64_t sector_addr) const;
-  void for_each_sector(const std::function<void(uint64_t, const Sector&)>& visit) const;
+  void for_each_sector(
+      const std::function<void(uint64_t, const Sector&, uint64_t unknown)>& visit) const;
   size_t sectors() const { return chains_.size(); }
   uint64_t host_writes() const { return host_writes_; }
   uint64_t far_writes() const { return far_writes_; }
@@ -56,10 +66,12 @@ class RefModel {
   void reset() { chains_.clear(); }
 
  private:
+  // unknown marks the bytes of poisoned words, whose value is undefined
   struct Version {
-    int64_t aw_cycle;
-    int64_t b_cycle;
-    Sector  bytes;
+    int64_t  aw_cycle;
+    int64_t  b_cycle;
+    Sector   bytes;
+    uint64_t unknown = 0;
   };
 
   struct Chain {
@@ -82,5 +94,6 @@ class RefModel {
 };
 
 std::string hex_bytes(const Sector& data, uint64_t mask);
+uint8_t beats_of(uint64_t byte_mask);
 
 }  // namespace bdz

@@ -60,6 +60,7 @@ struct AxiTxn {
   unsigned bound_sectors = 0;
   int64_t  stall_base   = 0;
   bool     done         = false;
+  bool     may_fail     = false;  // an error response is checked by the test itself
   std::vector<std::pair<uint64_t, uint64_t>> versions;
 
   std::function<void(AxiTxn&)> on_done;

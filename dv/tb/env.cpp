@@ -51,7 +51,7 @@ Env::Env(const Options& options, VerilatedContext* context)
   for (unsigned port = 0; port < FAR_PORTS; ++port) {
     fars_[port] = std::make_unique<FarMemory>(port, image_, checker_, cycle_, random_());
     fars_[port]->on_write = [this, port](uint64_t sector, const Sector& data, uint64_t mask,
-                                         bool poison) {
+                                         uint8_t poison) {
       far_written(port, sector, data, mask, poison);
     };
   }
@@ -485,7 +485,7 @@ void Env::txn_done(AxiTxn& txn) {
                   static_cast<long long>(txn.done_cycle - txn.addr_cycle));
 
   if (txn.write) {
-    if (!expect_errors)
+    if (!expect_errors && !txn.may_fail)
       checker_.check(txn.bresp == RESP_OKAY,
                      "host %u: BRESP %u for write ID 0x%02x at 0x%llx", txn.port, txn.bresp,
                      txn.id, static_cast<unsigned long long>(txn.addr));
@@ -498,7 +498,7 @@ void Env::txn_done(AxiTxn& txn) {
 
   bool okay = true;
   for (uint8_t resp : txn.rresp) okay = okay && resp == RESP_OKAY;
-  if (!expect_errors)
+  if (!expect_errors && !txn.may_fail)
     checker_.check(okay, "host %u: RRESP not OKAY for read ID 0x%02x at 0x%llx", txn.port, txn.id,
                    static_cast<unsigned long long>(txn.addr));
 
@@ -526,14 +526,13 @@ void Env::txn_done(AxiTxn& txn) {
   if (txn.on_done) txn.on_done(txn);
 }
 
+// A far write must carry a newer version, with WUSER exactly on the beats
+// that hold a poisoned word of that version
 void Env::far_written(unsigned port, uint64_t sector, const Sector& data, uint64_t mask,
-                      bool poison) {
-  if (!expect_errors)
-    checker_.check(!poison, "far %u: write of 0x%llx carries poison", port,
-                   static_cast<unsigned long long>(sector));
+                      uint8_t poison) {
   if (mask == 0) return;
   std::string why;
-  const bool good = ref_.far_write(sector, data, mask, &why);
+  const bool good = ref_.far_write(sector, data, mask, poison, &why);
   checker_.check(good, "far %u: write not justified by a host write: %s", port, why.c_str());
 }
 
@@ -642,6 +641,50 @@ void Env::check_watchdog() {
 // End of test
 // =============================================================================
 
+void Env::maint_range(uint64_t first_sb, uint64_t last_sb) {
+  apb_write(reg::MAINT_START_LO, uint32_t(first_sb));
+  apb_write(reg::MAINT_START_HI, uint32_t(first_sb >> 32) & 1);
+  apb_write(reg::MAINT_END_LO, uint32_t(last_sb));
+  apb_write(reg::MAINT_END_HI, uint32_t(last_sb >> 32) & 1);
+}
+
+int64_t Env::maint_start(bool invalidate, bool range) {
+  const int64_t issued = cycle_;
+  const uint32_t command = 1u | (invalidate ? 2u : 0u) | (range ? 4u : 0u);
+  if (!checker_.check(apb_write(reg::MAINT_CMD, command), "MAINT_CMD 0x%x refused", command))
+    return -1;
+  return issued;
+}
+
+bool Env::maint_wait(int64_t limit) {
+  const int64_t start = cycle_;
+  while (true) {
+    const uint32_t status = apb_read(reg::MAINT_STATUS);
+    if (!(status & reg::MAINT_BUSY) && (status & reg::MAINT_DONE)) return true;
+    if (cycle_ - start > limit)
+      return checker_.check(false, "maintenance command not done after %lld cycles",
+                            static_cast<long long>(limit));
+  }
+}
+
+// Every write whose B came before the command must be in far memory
+bool Env::clean_covers(int64_t command_cycle, const std::function<bool(uint64_t)>& in_scope) {
+  std::vector<uint64_t> sectors;
+  ref_.for_each_sector([&](uint64_t sector, const Sector&, uint64_t) {
+    if (in_scope(sector)) sectors.push_back(sector);
+  });
+  bool good = true;
+  for (uint64_t sector : sectors) {
+    const uint8_t poison = uint8_t(image_.poisoned(sector, 0) | (image_.poisoned(sector, 1) << 1));
+    std::string why;
+    good = checker_.check(ref_.far_covers(sector, image_.read(sector), poison, command_cycle, &why),
+                          "clean completed without a write acknowledged before it: %s",
+                          why.c_str()) &&
+           good;
+  }
+  return good;
+}
+
 bool Env::clean_and_compare() {
   if (!drain()) return false;
 
@@ -669,15 +712,21 @@ bool Env::clean_and_compare() {
 
   // every write acknowledged before the command is in far memory now
   uint64_t compared = 0, wrong = 0;
-  ref_.for_each_sector([&](uint64_t sector, const Sector& expected) {
+  // poisoned words are compared by their poison bit only
+  ref_.for_each_sector([&](uint64_t sector, const Sector& expected, uint64_t unknown) {
     ++compared;
     const Sector seen = image_.read(sector);
-    if (seen == expected) return;
+    bool same = true;
+    for (unsigned index = 0; index < 64; ++index)
+      same = same && (((unknown >> index) & 1) || seen[index] == expected[index]);
+    for (unsigned beat = 0; beat < 2; ++beat)
+      if ((beats_of(unknown) >> beat) & 1) same = same && image_.poisoned(sector, beat);
+    if (same) return;
     ++wrong;
     checker_.check(false, "far image of sector 0x%llx differs after the clean\n    far      %s\n"
                    "    model    %s",
                    static_cast<unsigned long long>(sector), hex_bytes(seen, ~0ull).c_str(),
-                   hex_bytes(expected, ~0ull).c_str());
+                   hex_bytes(expected, ~unknown).c_str());
   });
   checker_.check(wrong == 0, "%llu of %llu sectors differ in far memory",
                  static_cast<unsigned long long>(wrong),

@@ -24,49 +24,81 @@
 
 namespace bdz {
 
-constexpr unsigned HOST_PORTS   = 4;
-constexpr unsigned FAR_PORTS    = 2;
-constexpr unsigned CHANNELS     = 4;
+constexpr unsigned HOST_PORTS      = 4;
+constexpr unsigned FAR_PORTS       = 2;
+constexpr unsigned CHANNELS        = 4;
 
 // =============================================================================
 // Register offsets
 // =============================================================================
 
 namespace reg {
-constexpr uint16_t ID             = 0x000;
-constexpr uint16_t CONFIG         = 0x004;
-constexpr uint16_t CACHE_CTRL     = 0x010;
-constexpr uint16_t PD_CTRL        = 0x02C;
-constexpr uint16_t SR_CTRL        = 0x030;
-constexpr uint16_t MAINT_CMD      = 0x040;
-constexpr uint16_t MAINT_STATUS   = 0x044;
-constexpr uint16_t IRQ_STATUS     = 0x080;
-constexpr uint16_t IRQ_ENABLE     = 0x084;
-constexpr uint16_t ERR_LOG_INFO   = 0x0C0;
-constexpr uint16_t T_RCD          = 0x100;
-constexpr uint16_t CHANNEL_BASE   = 0x200;
-constexpr uint16_t SLICE_BASE     = 0x300;
-constexpr uint16_t CH_ACT         = 0x00;
-constexpr uint16_t CH_RD          = 0x04;
-constexpr uint16_t CH_WR          = 0x08;
-constexpr uint16_t CH_REFAB       = 0x0C;
-constexpr uint16_t CH_REFPB       = 0x10;
-constexpr uint16_t SL_LOOKUP      = 0x00;
-constexpr uint16_t SL_HIT         = 0x04;
-constexpr uint16_t SL_ROW_HIT     = 0x08;
-constexpr uint16_t SL_MISS        = 0x0C;
-constexpr uint16_t SL_ALLOC       = 0x10;
-constexpr uint16_t SL_EVICT       = 0x14;
-constexpr uint16_t SL_FAR_DMD     = 0x18;
-constexpr uint16_t SL_FAR_PF      = 0x1C;
-constexpr uint16_t SL_FAR_WR      = 0x20;
-constexpr uint16_t SL_PF_DROP     = 0x24;
+constexpr uint16_t ID              = 0x000;
+constexpr uint16_t CONFIG          = 0x004;
+constexpr uint16_t CACHE_CTRL      = 0x010;
+constexpr uint16_t WAY_MASK0       = 0x018;
+constexpr uint16_t WAY_MASK1       = 0x01C;
+constexpr uint16_t PD_CTRL         = 0x02C;
+constexpr uint16_t SR_CTRL         = 0x030;
+constexpr uint16_t MAINT_CMD       = 0x040;
+constexpr uint16_t MAINT_STATUS    = 0x044;
+constexpr uint16_t MAINT_START_LO  = 0x048;
+constexpr uint16_t MAINT_START_HI  = 0x04C;
+constexpr uint16_t MAINT_END_LO    = 0x050;
+constexpr uint16_t MAINT_END_HI    = 0x054;
+constexpr uint16_t WAY_PWR_CMD     = 0x060;
+constexpr uint16_t WAY_PWR_STATUS  = 0x064;
+constexpr uint16_t IRQ_STATUS      = 0x080;
+constexpr uint16_t IRQ_ENABLE      = 0x084;
+constexpr uint16_t ERR_INJ_TAG     = 0x0A0;
+constexpr uint16_t ERR_INJ_NEAR    = 0x0A4;
+constexpr uint16_t ERR_LOG_INFO    = 0x0C0;
+constexpr uint16_t ERR_LOG_SET     = 0x0C4;
+constexpr uint16_t ERR_LOG_ADDR_LO = 0x0C8;
+constexpr uint16_t ERR_LOG_ADDR_HI = 0x0CC;
+constexpr uint16_t ERR_CNT_TAG_CE  = 0x0E0;
+constexpr uint16_t ERR_CNT_TAG_UE  = 0x0E4;
+constexpr uint16_t ERR_CNT_NEAR_CE = 0x0E8;
+constexpr uint16_t ERR_CNT_NEAR_UE = 0x0EC;
+constexpr uint16_t ERR_CNT_FAR_RD  = 0x0F0;
+constexpr uint16_t ERR_CNT_FAR_WR  = 0x0F4;
+constexpr uint16_t T_RCD           = 0x100;
+constexpr uint16_t CHANNEL_BASE    = 0x200;
+constexpr uint16_t SLICE_BASE      = 0x300;
+constexpr uint16_t CH_ACT          = 0x00;
+constexpr uint16_t CH_RD           = 0x04;
+constexpr uint16_t CH_WR           = 0x08;
+constexpr uint16_t CH_REFAB        = 0x0C;
+constexpr uint16_t CH_REFPB        = 0x10;
+constexpr uint16_t SL_LOOKUP       = 0x00;
+constexpr uint16_t SL_HIT          = 0x04;
+constexpr uint16_t SL_ROW_HIT      = 0x08;
+constexpr uint16_t SL_MISS         = 0x0C;
+constexpr uint16_t SL_ALLOC        = 0x10;
+constexpr uint16_t SL_EVICT        = 0x14;
+constexpr uint16_t SL_FAR_DMD      = 0x18;
+constexpr uint16_t SL_FAR_PF       = 0x1C;
+constexpr uint16_t SL_FAR_WR       = 0x20;
+constexpr uint16_t SL_PF_DROP      = 0x24;
 
-constexpr uint32_t ID_VALUE          = 0x42445A01;
-constexpr uint32_t MAINT_BUSY        = 1u << 0;
-constexpr uint32_t MAINT_DONE        = 1u << 1;
-constexpr uint32_t MAINT_INIT        = 1u << 2;
-constexpr uint32_t IRQ_MAINT_DONE    = 1u << 0;
+constexpr uint32_t ID_VALUE        = 0x42445A01;
+constexpr uint32_t MAINT_BUSY      = 1u << 0;
+constexpr uint32_t MAINT_DONE      = 1u << 1;
+constexpr uint32_t MAINT_INIT      = 1u << 2;
+constexpr uint32_t IRQ_MAINT_DONE  = 1u << 0;
+constexpr uint32_t IRQ_PWR_DONE    = 1u << 1;
+constexpr uint32_t IRQ_TAG_UE      = 1u << 2;
+constexpr uint32_t IRQ_NEAR_UE     = 1u << 3;
+constexpr uint32_t IRQ_FAR_RD_ERR  = 1u << 4;
+constexpr uint32_t IRQ_FAR_WR_ERR  = 1u << 5;
+constexpr uint32_t IRQ_CE          = 1u << 6;
+constexpr uint32_t WAY_PWR_BUSY    = 1u << 8;
+
+// error log kinds
+constexpr unsigned ERR_TAG         = 1;
+constexpr unsigned ERR_NEAR        = 2;
+constexpr unsigned ERR_FAR_READ    = 3;
+constexpr unsigned ERR_FAR_WRITE   = 4;
 }  // namespace reg
 
 // =============================================================================
@@ -118,6 +150,13 @@ class Env {
   bool drain(int64_t limit = 200000);
   void prime_hosts();
 
+  // Maintenance: returns the cycle of the accepting write, or -1
+  void maint_range(uint64_t first_sb, uint64_t last_sb);
+  int64_t maint_start(bool invalidate, bool range);
+  bool maint_wait(int64_t limit);
+  bool clean_covers(int64_t command_cycle, const std::function<bool(uint64_t)>& in_scope);
+  bool irq() const { return dut_->o_irq; }
+
   // End of test
   bool clean_and_compare();
   int finish();
@@ -128,6 +167,7 @@ class Env {
   HostPort& host(unsigned port) { return *hosts_[port]; }
   FarMemory& far(unsigned port) { return *fars_[port]; }
   DramChannel& dram(unsigned channel) { return drams_[channel]; }
+  const DramPins& dram_pins(unsigned channel) const { return dram_pins_[channel]; }
   const Options& options() const { return options_; }
   std::mt19937_64& random() { return random_; }
   int64_t cycle() const { return cycle_; }
@@ -155,7 +195,8 @@ class Env {
   int64_t read_bound(const AxiTxn& txn) const;
   void address_done(AxiTxn& txn);
   void txn_done(AxiTxn& txn);
-  void far_written(unsigned port, uint64_t sector, const Sector& data, uint64_t mask, bool poison);
+  void far_written(unsigned port, uint64_t sector, const Sector& data, uint64_t mask,
+                   uint8_t poison);
   void release_locks(const AxiTxn& txn);
 
   Options            options_;

@@ -154,10 +154,16 @@ void FarMemory::accept_read(const FarSense& sense) {
                    static_cast<unsigned long long>(sector), write.id);
   }
 
-  Read read{sense.arid, sector, cycle_ + latency()};
+  const unsigned fixed = read_latency ? read_latency(sector) : 0;
+  Read read{sense.arid, sector, cycle_ + (fixed ? fixed : latency())};
   std::uniform_real_distribution<double> chance(0.0, 1.0);
   read.error  = chance(random_) < settings_.read_slverr;
   read.poison = chance(random_) < settings_.read_poison;
+  auto failing = failing_reads_.find(sector);
+  if (failing != failing_reads_.end()) {
+    (failing->second ? read.poison : read.error) = true;
+    failing_reads_.erase(failing);
+  }
   reads_[sense.arid] = read;
   ++stats_.reads;
   stats_.peak_reads = std::max<unsigned>(stats_.peak_reads, reads_.size());
@@ -210,20 +216,29 @@ void FarMemory::attach_beats() {
   }
 }
 
-void FarMemory::finish_write(Write& write) {
+bool FarMemory::read_open(uint64_t sector_addr) const {
+  for (const auto& [id, read] : reads_)
+    if (read.addr == sector_addr) return true;
+  return false;
+}
+
+// Returns true when the burst meets a sector set to fail
+bool FarMemory::finish_write(Write& write) {
+  bool failed = false;
   for (unsigned sector = 0; sector < write.beats / 2; ++sector) {
     Sector data{};
     uint64_t mask = 0;
-    bool poison = false;
+    uint8_t poison = 0;
     for (unsigned half = 0; half < 2; ++half) {
       const unsigned beat = 2 * sector + half;
       for (unsigned lane = 0; lane < BEAT_BYTES; ++lane) {
         data[32 * half + lane] = write.data[beat][lane];
         if ((write.strb[beat] >> lane) & 1) mask |= 1ull << (32 * half + lane);
       }
-      poison = poison || write.poison[beat];
+      if (write.poison[beat]) poison |= 1u << half;
     }
     const uint64_t address = write.addr + 64ull * sector;
+    if (failing_writes_.erase(address)) failed = true;
     if (on_write) on_write(address, data, mask, poison);
     image_.write(address, data, mask);
     for (unsigned half = 0; half < 2; ++half)
@@ -231,6 +246,7 @@ void FarMemory::finish_write(Write& write) {
         image_.set_poison(address, half, write.poison[2 * sector + half]);
     ++stats_.write_sectors;
   }
+  return failed;
 }
 
 // =============================================================================
@@ -278,11 +294,12 @@ void FarMemory::advance() {
     if (!ready.empty() && chance(random_) < settings_.bvalid_rate) {
       std::uniform_int_distribution<size_t> pick(0, ready.size() - 1);
       Write& write = writes_[ready[pick(random_)]];
-      finish_write(write);
+      const bool failed = finish_write(write);
       b_current_    = write.id;
       drive_.bvalid = true;
       drive_.bid    = write.id;
-      drive_.bresp  = chance(random_) < settings_.write_slverr ? RESP_SLVERR : RESP_OKAY;
+      drive_.bresp  = failed || chance(random_) < settings_.write_slverr ? RESP_SLVERR : RESP_OKAY;
+      if (on_response) on_response(write.addr, write.beats, drive_.bresp);
     }
   }
 }

@@ -125,9 +125,18 @@ class FarMemory {
   bool idle() const { return reads_.empty() && writes_.empty() && w_beats_.empty(); }
   size_t open_writes() const { return writes_.size(); }
 
-  // called once per sector when a write burst takes effect
-  std::function<void(uint64_t sector_addr, const Sector& data, uint64_t mask, bool poison)>
+  // called once per sector when a write burst takes effect, poison one bit per beat
+  std::function<void(uint64_t sector_addr, const Sector& data, uint64_t mask, uint8_t poison)>
       on_write;
+  // called when the B of a burst is presented
+  std::function<void(uint64_t addr, unsigned beats, uint8_t resp)> on_response;
+  // latency of a read of this sector, or 0 for a random one
+  std::function<unsigned(uint64_t sector_addr)> read_latency;
+
+  // Directed errors, each used by the next access that meets the sector
+  void fail_read(uint64_t sector_addr, bool poison) { failing_reads_[sector_addr] = poison; }
+  void fail_write(uint64_t sector_addr) { failing_writes_.insert(sector_addr); }
+  bool read_open(uint64_t sector_addr) const;
   // called for every far read address handshake
   std::function<void(uint64_t sector_addr)> on_read;
 
@@ -164,7 +173,7 @@ class FarMemory {
   void accept_read(const FarSense& sense);
   void accept_write(const FarSense& sense);
   void attach_beats();
-  void finish_write(Write& write);
+  bool finish_write(Write& write);
   void advance();
   unsigned latency();
 
@@ -178,6 +187,8 @@ class FarMemory {
   FarDrive        drive_;
 
   std::map<uint8_t, Read>  reads_;
+  std::map<uint64_t, bool> failing_reads_;
+  std::set<uint64_t>       failing_writes_;
   std::deque<Write>        writes_;
   std::set<uint8_t>        write_ids_;
   std::deque<WBeat>        w_beats_;

@@ -433,7 +433,7 @@ int stream_pow2_spacing(Env& env) { return stream_regions(env, 1024 * 1024, true
 // =============================================================================
 
 const std::vector<TestEntry>& test_list() {
-  static const std::vector<TestEntry> list = {
+  static std::vector<TestEntry> list = {
       {"smoke_write_read", smoke_write_read},
       {"rand_small_mixed", rand_small_mixed},
       {"rand_bursts", rand_bursts},
@@ -443,6 +443,11 @@ const std::vector<TestEntry>& test_list() {
       {"stream_resident_4port", stream_resident_4port},
       {"stream_pow2_spacing", stream_pow2_spacing},
   };
+  static const bool joined = [] {
+    for (const TestEntry& entry : directed_tests()) list.push_back(entry);
+    return true;
+  }();
+  (void)joined;
   return list;
 }
 

@@ -16,5 +16,6 @@ struct TestEntry {
 };
 
 const std::vector<TestEntry>& test_list();
+const std::vector<TestEntry>& directed_tests();
 
 }  // namespace bdz
