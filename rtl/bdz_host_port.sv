@@ -222,10 +222,11 @@ module bdz_host_port
   a_ar_stable_in :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) (i_arvalid && !o_arready) |=> i_arvalid);
 
+  // The outputs are defined from the first edge that samples reset low, so
+  // each attempt starts at such an edge and checks the following one.
   a_no_ready_in_reset :
-  assert property (@(posedge i_clk) (!i_rst_n && $past(
-      !i_rst_n
-  )) |-> !(o_arready || o_awready || o_wready || o_rvalid || o_bvalid || o_req_valid));
+  assert property (@(posedge i_clk) (!i_rst_n ##1 !i_rst_n) |->
+      !(o_arready || o_awready || o_wready || o_rvalid || o_bvalid || o_req_valid));
 `endif
 
 endmodule

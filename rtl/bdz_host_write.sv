@@ -97,6 +97,8 @@ module bdz_host_write
   logic       [       STRB_W-1:0]                   lanes;
   logic       [  SECTOR_BITS-1:0]                   merged_data;
   logic       [SECTOR_STRB_W-1:0]                   merged_strb;
+  logic                                             sector_empty;
+  logic                                             skip_last;
 
   // sector waiting for the lane
   logic                                             send_valid_r;
@@ -265,10 +267,15 @@ module bdz_host_write
   // Sector send
   // ===========================================================================
 
+  // A sector with no strobe set is done at once and never reaches a slice,
+  // because a lookup would allocate or dirty it for nothing.
+  assign sector_empty = (merged_strb == '0);
+  assign skip_last    = w_hs && closes_r && sector_empty && beat_last;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       send_valid_r <= 1'b0;
-    end else if (w_hs && closes_r) begin
+    end else if (w_hs && closes_r && !sector_empty) begin
       send_valid_r <= 1'b1;
     end else if (i_lane_take) begin
       send_valid_r <= 1'b0;
@@ -276,7 +283,7 @@ module bdz_host_write
   end
 
   always_ff @(posedge i_clk) begin
-    if (w_hs && closes_r) begin
+    if (w_hs && closes_r && !sector_empty) begin
       send_saddr_r <= {hi_r, addr_r[PAGE_W-1:6]};
       send_entry_r <= entry_r;
       send_last_r  <= beat_last;
@@ -333,6 +340,9 @@ module bdz_host_write
           pend_r[e] <= pend_r[e] - done_count[e] +
                        SECT_COUNT_W'(i_lane_take && (send_entry_r == BURST_W'(e)));
           if (i_lane_take && (send_entry_r == BURST_W'(e)) && send_last_r) begin
+            issued_r[e] <= 1'b1;
+          end
+          if (skip_last && (entry_r == BURST_W'(e))) begin
             issued_r[e] <= 1'b1;
           end
           if (done_err[e]) begin
@@ -412,8 +422,10 @@ module bdz_host_write
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_bvalid |-> (id_outstanding[o_bid] != 0));
 
-  a_wlast_matches_len :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) w_hs |-> (i_wlast == beat_last));
+  // WLAST is not used, since the burst ends after AWLEN + 1 beats wherever the
+  // manager puts it.
+  c_wlast_misplaced :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) w_hs && (i_wlast != beat_last));
 
   a_count_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= COUNT_W'(BURSTS));
@@ -427,6 +439,9 @@ module bdz_host_write
       (o_lane_valid && $stable(
       {o_lane_req, o_lane_data, o_lane_strb}
   )));
+
+  a_no_empty_sector :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lane_valid |-> (o_lane_strb != '0));
 
   a_take_needs_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_lane_take |-> o_lane_valid);

@@ -80,9 +80,13 @@ module bdz_router
   // incoming requests
   logic  [ NUM_PORTS-1:0]                                                   in_slice;
   logic  [ NUM_PORTS-1:0]                                                   in_ch;
+  logic  [ NUM_PORTS-1:0]                                                   arrive;
   logic  [ NUM_PORTS-1:0]                                                   push;
+  logic  [ NUM_PORTS-1:0][      WSLOTS-1:0]                                 table_hit;
   logic  [ NUM_PORTS-1:0][      WSLOTS-1:0]                                 in_vec;
   logic  [ NUM_PORTS-1:0][     WAITERS-1:0]                                 in_dep;
+  logic  [ NUM_PORTS-1:0]                                                   in_older;
+  qent_t [ NUM_PORTS-1:0]                                                   in_ent;
 
   // queues per port and slice
   logic  [ NUM_PORTS-1:0][  NUM_SLICES-1:0][   QDEPTH-1:0]                  q_valid_r;
@@ -92,7 +96,10 @@ module bdz_router
   logic  [ NUM_PORTS-1:0][  NUM_SLICES-1:0][   QDEPTH-1:0][    WAITERS-1:0] q_dep_r;
   logic  [ NUM_PORTS-1:0][  NUM_SLICES-1:0][   QIDX_W-1:0]                  q_head_r;
   logic  [ NUM_PORTS-1:0][  NUM_SLICES-1:0][   QIDX_W-1:0]                  q_tail_r;
+  logic  [ NUM_PORTS-1:0][  NUM_SLICES-1:0]                                 q_empty;
   logic  [ NUM_PORTS-1:0][  NUM_SLICES-1:0]                                 pop;
+  logic  [ NUM_PORTS-1:0][  NUM_SLICES-1:0]                                 pop_queue;
+  logic  [ NUM_PORTS-1:0]                                                   bypass_take;
 
   // hazard tables
   logic  [NUM_SLICES-1:0]                                                   haz_free_ok;
@@ -103,6 +110,11 @@ module bdz_router
 
   // admission per slice
   logic  [NUM_SLICES-1:0][   NUM_PORTS-1:0]                                 cand;
+  logic  [NUM_SLICES-1:0][   NUM_PORTS-1:0]                                 bypass_cand;
+  logic  [NUM_SLICES-1:0]                                                   adm_bypass;
+  qent_t [NUM_SLICES-1:0][   NUM_PORTS-1:0]                                 src_ent;
+  logic  [ NUM_PORTS-1:0][  NUM_SLICES-1:0]                                 in_adm_hit;
+  logic  [ NUM_PORTS-1:0][  NUM_SLICES-1:0][   QDEPTH-1:0]                  q_adm_hit;
   logic  [NUM_SLICES-1:0][   NUM_PORTS-1:0]                                 arb_req;
   logic  [NUM_SLICES-1:0][   NUM_PORTS-1:0]                                 arb_grant;
   logic  [NUM_SLICES-1:0][      PORT_W-1:0]                                 adm_port;
@@ -131,24 +143,38 @@ module bdz_router
   // Incoming requests
   // ===========================================================================
 
+  // A request admitted straight from the port is not queued.
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       in_slice[p]    = slice_of(sb_of(i_req[p].saddr));
       in_ch[p]       = chan_of(set_of(sb_of(i_req[p].saddr), SET_W), SET_W);
       o_req_ready[p] = run_r && !(&q_valid_r[p][in_slice[p]]);
-      push[p]        = i_req_valid[p] && o_req_ready[p];
+      arrive[p]      = i_req_valid[p] && o_req_ready[p];
+      push[p]        = arrive[p] && !bypass_take[p];
+      in_ent[p]      = '{req: i_req[p], ch: in_ch[p], strb: i_req_strb[p]};
     end
   end
 
-  // Hazard match, computed as the request is queued and kept up to date, so
-  // that arbitration reads it from a flop.
+  // Both tables are compared, because an entry can only match a request of
+  // its own slice, which keeps the slice hash out of the compare path.
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int k = 0; k < WSLOTS; k++) begin
-        in_vec[p][k] = haz_busy[in_slice[p]][k] && !haz_rel[in_slice[p]][k] &&
-                       (haz_saddr[in_slice[p]][k] == i_req[p].saddr);
+        table_hit[p][k] = 1'b0;
+        for (int s = 0; s < NUM_SLICES; s++) begin
+          table_hit[p][k] |= haz_busy[s][k] && !haz_rel[s][k] &&
+                             (haz_saddr[s][k] == i_req[p].saddr);
+        end
       end
-      if (adm_write[in_slice[p]] && (adm_ent[in_slice[p]].req.saddr == i_req[p].saddr)) begin
+    end
+  end
+
+  // Hazard match of a queued request, kept up to date so that arbitration
+  // reads it from a flop
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      in_vec[p] = table_hit[p];
+      if (in_adm_hit[p][in_slice[p]]) begin
         in_vec[p][adm_wslot[in_slice[p]]] = 1'b1;
       end
     end
@@ -167,12 +193,33 @@ module bdz_router
                 (q_ent_r[o][in_slice[p]][j].req.saddr == i_req[p].saddr)) begin
               in_dep[p][o*QDEPTH+j] = 1'b1;
             end
-            if ((o < p) && push[o] && (in_slice[o] == in_slice[p]) &&
+            if ((o < p) && arrive[o] && (in_slice[o] == in_slice[p]) &&
                 (q_tail_r[o][in_slice[p]] == QIDX_W'(j)) &&
                 (i_req[o].saddr == i_req[p].saddr)) begin
               in_dep[p][o*QDEPTH+j] = 1'b1;
             end
           end
+        end
+      end
+    end
+  end
+
+  // Any older request to the sector, popped this cycle or not, keeps the new
+  // one from going straight to the slice. Leaving out the pop keeps the
+  // arbitration out of this term.
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      in_older[p] = 1'b0;
+      for (int o = 0; o < NUM_PORTS; o++) begin
+        for (int j = 0; j < QDEPTH; j++) begin
+          if (o != p) begin
+            in_older[p] |= q_valid_r[o][in_slice[p]][j] &&
+                           (q_ent_r[o][in_slice[p]][j].req.saddr == i_req[p].saddr);
+          end
+        end
+        if (o < p) begin
+          in_older[p] |= arrive[o] && (in_slice[o] == in_slice[p]) &&
+                         (i_req[o].saddr == i_req[p].saddr);
         end
       end
     end
@@ -196,19 +243,19 @@ module bdz_router
             if (push[p] && (in_slice[p] == 1'(s)) && (q_tail_r[p][s] == QIDX_W'(j))) begin
               q_valid_r[p][s][j] <= 1'b1;
               q_vec_r[p][s][j]   <= in_vec[p];
-              q_dep_r[p][s][j]   <= in_dep[p];
+              q_dep_r[p][s][j]   <= in_dep[p] & ~adm_mask[s];
             end else begin
-              if (pop[p][s] && (q_head_r[p][s] == QIDX_W'(j))) begin
+              if (pop_queue[p][s] && (q_head_r[p][s] == QIDX_W'(j))) begin
                 q_valid_r[p][s][j] <= 1'b0;
               end
               q_vec_r[p][s][j] <= q_vec_r[p][s][j] & ~haz_rel[s];
-              if (adm_write[s] && (adm_ent[s].req.saddr == q_ent_r[p][s][j].req.saddr)) begin
+              if (q_adm_hit[p][s][j]) begin
                 q_vec_r[p][s][j][adm_wslot[s]] <= 1'b1;
               end
               q_dep_r[p][s][j] <= q_dep_r[p][s][j] & ~adm_mask[s];
             end
           end
-          q_head_r[p][s] <= q_head_r[p][s] + QIDX_W'(pop[p][s]);
+          q_head_r[p][s] <= q_head_r[p][s] + QIDX_W'(pop_queue[p][s]);
           q_tail_r[p][s] <= q_tail_r[p][s] + QIDX_W'(push[p] && (in_slice[p] == 1'(s)));
         end
       end
@@ -273,9 +320,22 @@ module bdz_router
       end
     end
 
+    // A request that finds its queue empty competes in the same cycle. If the
+    // slice does not take it, it is queued and offered again from there.
+    always_comb begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        q_empty[p][s] = !q_valid_r[p][s][q_head_r[p][s]];
+        bypass_cand[s][p] = arrive[p] && (in_slice[p] == 1'(s)) && q_empty[p][s] &&
+                            !(|table_hit[p]) && !in_older[p] &&
+                            (chq_cnt_r[s][in_ch[p]] != '0) && (farq_cnt_r[s] != '0) &&
+                            (!i_req[p].write || haz_free_ok[s]);
+      end
+    end
+
     // A request offered to a slice that was not ready stays offered, with the
     // same write slot.
-    assign arb_req[s] = hold_r[s] ? (cand[s] & (NUM_PORTS'(1) << hold_port_r[s])) : cand[s];
+    assign arb_req[s] = hold_r[s] ? (cand[s] & (NUM_PORTS'(1) << hold_port_r[s])) :
+                                    (cand[s] | bypass_cand[s]);
 
     bdz_rr_arb #(
         .N(NUM_PORTS)
@@ -289,14 +349,42 @@ module bdz_router
     );
 
     assign o_slc_valid[s] = |arb_req[s];
-    assign adm[s]         = o_slc_valid[s] && i_slc_ready[s];
-    assign adm_ent[s]     = q_ent_r[adm_port[s]][s][q_head_r[adm_port[s]][s]];
-    assign adm_write[s]   = adm[s] && adm_ent[s].req.write;
-    assign adm_wslot[s]   = hold_r[s] ? hold_wslot_r[s] : haz_free_idx[s];
+    assign adm[s] = o_slc_valid[s] && i_slc_ready[s];
+    // offered entry of each port
+    always_comb begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        src_ent[s][p] = q_empty[p][s] ? in_ent[p] : q_ent_r[p][s][q_head_r[p][s]];
+      end
+    end
+
+    assign adm_bypass[s] = q_empty[adm_port[s]][s];
+    assign adm_ent[s] = src_ent[s][adm_port[s]];
+
+    // The admitted write is matched against waiting requests port by port and
+    // only then qualified by the grant, to keep the arbiter off the compares.
+    always_comb begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        in_adm_hit[p][s] = 1'b0;
+        for (int j = 0; j < QDEPTH; j++) begin
+          q_adm_hit[p][s][j] = 1'b0;
+        end
+        for (int o = 0; o < NUM_PORTS; o++) begin
+          in_adm_hit[p][s] |= pop[o][s] && src_ent[s][o].req.write &&
+                              (src_ent[s][o].req.saddr == i_req[p].saddr);
+          for (int j = 0; j < QDEPTH; j++) begin
+            q_adm_hit[p][s][j] |= pop[o][s] && src_ent[s][o].req.write &&
+                                  (src_ent[s][o].req.saddr == q_ent_r[p][s][j].req.saddr);
+          end
+        end
+      end
+    end
+    assign adm_write[s] = adm[s] && adm_ent[s].req.write;
+    assign adm_wslot[s] = hold_r[s] ? hold_wslot_r[s] : haz_free_idx[s];
 
     always_comb begin
       for (int p = 0; p < NUM_PORTS; p++) begin
-        pop[p][s] = adm[s] && arb_grant[s][p];
+        pop[p][s]       = adm[s] && arb_grant[s][p];
+        pop_queue[p][s] = pop[p][s] && !q_empty[p][s];
       end
       adm_mask[s] = '0;
       adm_mask[s][adm_port[s]*QDEPTH+int'(q_head_r[adm_port[s]][s])] = adm[s];
@@ -310,7 +398,8 @@ module bdz_router
       o_slc_req[s].strb  = adm_ent[s].strb;
     end
 
-    assign o_slc_data[s] = q_data_r[adm_port[s]][s][q_head_r[adm_port[s]][s]];
+    assign o_slc_data[s] = adm_bypass[s] ? i_req_data[adm_port[s]] :
+                                           q_data_r[adm_port[s]][s][q_head_r[adm_port[s]][s]];
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -327,6 +416,15 @@ module bdz_router
     // power-down exit starts with the admission
     for (genvar c = 0; c < CH_PER_SLICE; c++) begin : g_wake
       assign o_chan_wake[s*CH_PER_SLICE+c] = adm[s] && (adm_ent[s].ch == 1'(c));
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      bypass_take[p] = 1'b0;
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        bypass_take[p] |= pop[p][s] && q_empty[p][s];
+      end
     end
   end
 
@@ -391,7 +489,12 @@ module bdz_router
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(arb_grant[s]));
 
     a_admitted_unblocked :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) adm[s] |-> cand[s][adm_port[s]]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        adm[s] |-> (adm_bypass[s] ? bypass_cand[s][adm_port[s]] : cand[s][adm_port[s]]));
+
+    a_bypass_not_queued :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (adm[s] && adm_bypass[s]) |-> (arrive[adm_port[s]] && !push[adm_port[s]]));
 
     a_held_still_eligible :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
