@@ -1,0 +1,589 @@
+.. =============================================================================
+.. miss_tracker.rst : miss tracker unit specification
+.. =============================================================================
+
+==========================
+Badajoz-MSC Miss Tracker
+==========================
+
+1. Design
+=========
+
+Each slice has one miss tracker (``bdz_miss_tracker``) inside its control
+side. It records which superblocks, and which set and way pairs, are owned by
+operations in progress, parks the requests that meet an owned superblock, and
+hands them back to the tag pipeline in arrival order once their owner is done.
+
+The tracker holds 64 entries. An entry is allocated by the action stage (S3)
+of the tag pipeline, owns one superblock, and for any kind but a victim also
+owns one set and way. It counts the sectors still to be written to DRAM and
+waits for eviction write-backs where the kind needs them. The four kinds are
+listed below.
+
+=========  ======================================  ===================================
+Kind       Created by                              Done when
+=========  ======================================  ===================================
+MT_FILL    demand fill of a resident superblock    all pending sectors have completed
+           (with its prefetch), or allocation of   (fill, merged or full-sector WR
+           a new superblock                        accepted by the channel, or error)
+MT_RMW     read-merge-write of a present sector    the merged WR is accepted
+MT_VICTIM  valid victim of an allocation           far memory has acknowledged all
+                                                   write-backs of the old superblock
+MT_CLEAN   maintenance clean of a dirty            far memory has acknowledged all
+           superblock                              write-backs
+=========  ======================================  ===================================
+
+Requests and maintenance lookups that must wait for an owner are stored in a
+shared wait store of 128 nodes. Each entry keeps a linked list of its nodes,
+so one entry can hold any number of waiters up to the size of the store. When
+an entry is done, a replay engine reads its list from the head and sends each
+waiter back to the arbitration stage (S0) as a new lookup. A waiter leaves the
+list only when its replay passes the action stage. An entry is released once
+it is done, its list is empty and no far-read error remains to be cleaned up.
+
+The tracker also tells the data side when the row of a new superblock may be
+written, asks the channels to keep rows open while sectors are pending, and
+reports whether maintenance work in this slice is unfinished.
+
+1.1 Sizes
+---------
+
+The tracker has no parameters of its own. It takes its sizes from
+``bdz_pkg`` and ``bdz_tag_pkg``, which give the values below.
+
+=============  =====  ==================================================
+Constant       Value  Meaning
+=============  =====  ==================================================
+MT_ENTRIES     64     tracker entries per slice (MT_W = 6 bits of index)
+WAIT_ENTRIES   128    wait store nodes per slice (NODE_W = 7)
+ADMIT_ENTRIES  10     free entries needed for admission
+ADMIT_NODES    6      free nodes needed for admission
+SECTORS        32     sectors per superblock
+NUM_WAYS       4      ways per set
+SB_W           33     superblock number width
+SET_W_MAX      14     set field width (the low log2(NUM_SETS) bits are used)
+CH_PER_SLICE   2      channels per slice
+NUM_BANKS      16     banks per channel
+=============  =====  ==================================================
+
+1.2 Clock, reset and timing convention
+--------------------------------------
+
+The tracker runs on ``i_clk`` and is reset by the synchronous active-low
+``i_rst_n``. Reset clears all entries, frees all nodes, empties the replay
+engine and sets both admission counts to their full values, so ``o_admit_ok``
+is high in the first cycle after reset. Entry fields other than the status
+bits, the list pointers and the wait store contents are not reset and are
+never read while their entry or node is free.
+
+In this document, cycle t is the clock period that begins at rising edge t.
+An input driven in cycle t is sampled at edge t+1, and its effect on the
+entry state is seen from cycle t+1. Outputs marked combinational depend on
+the state of cycle t and on inputs of cycle t.
+
+2. Ports
+========
+
+The structures named below are defined in ``bdz_pkg.sv`` and
+``bdz_tag_pkg.sv``. Widths are at the package sizes.
+
+2.1 Ownership query and answer
+------------------------------
+
+The query is driven by the compare stage (S2) and answered one cycle later in
+the action stage (S3). Its ports are listed below.
+
+===============  ===  =====  ==================================================
+Port             Dir  Width  Description
+===============  ===  =====  ==================================================
+i_q_valid        in   1      a query is presented this cycle
+i_q_by_way       in   1      1 asks for the owner of (i_q_set, i_q_way), 0 for
+                             the owner of i_q_sb
+i_q_sb           in   33     superblock of a by-superblock query
+i_q_set          in   14     set of the query. Also used for o_owned_ways in
+                             both modes, so it must be the set of i_q_sb in a
+                             by-superblock query
+i_q_way          in   2      way of a by-way query
+o_own_hit        out  1      the queried superblock or set and way is owned
+o_own_id         out  6      the owning entry, valid when o_own_hit is high
+o_owned_ways     out  4      bit w is set when way w of i_q_set is owned
+i_sel_replay     in   1      select the entry i_sel_entry for o_sel, instead of
+                             o_own_id
+i_sel_entry      in   6      entry selected while i_sel_replay is high
+o_sel            out  127    ``mt_state_t`` of the selected entry
+                             (combinational)
+===============  ===  =====  ==================================================
+
+2.2 Free resources
+------------------
+
+The free-resource outputs are listed below. All of them describe the state of
+the current cycle except ``o_admit_ok``.
+
+===========  ===  =====  =====================================================
+Port         Dir  Width  Description
+===========  ===  =====  =====================================================
+o_free_ok    out  2      bit i is high when o_free_id[i] names a free entry
+o_free_id    out  2x6    two distinct free entries ([0] is used for a new
+                         owner, [1] for the victim of the same allocation)
+o_node_ok    out  1      at least one wait store node is free
+o_admit_ok   out  1      at least 10 entries and 6 nodes were free in the
+                         previous cycle (registered counts)
+===========  ===  =====  =====================================================
+
+2.3 Updates from the action stage
+---------------------------------
+
+The action stage drives at most one of each update below per cycle.
+
+================  ===  =====  ================================================
+Port              Dir  Width  Description
+================  ===  =====  ================================================
+i_alloc_valid     in   1      allocate or re-arm the entry i_alloc.id
+i_alloc           in   98     ``mt_alloc_t`` of a FILL, RMW or CLEAN entry
+i_victim_valid    in   1      allocate the victim entry i_victim.id
+i_victim          in   98     ``mt_alloc_t`` of a VICTIM entry
+i_merge_valid     in   1      add sectors to the pending set of i_merge_id
+i_merge_id        in   6      entry of the merge
+i_merge_mask      in   32     sectors added (demand sector and any prefetch)
+i_join_valid      in   1      append i_join_word to the list of i_join_id
+i_join_id         in   6      entry of the join
+i_join_word       in   181    ``wait_word_t`` (host request or maintenance
+                              lookup)
+i_pop_valid       in   1      remove the head node of the list of i_pop_id
+i_pop_id          in   6      entry of the pop
+i_pop_maint       in   1      the popped word is a maintenance lookup
+i_retire_valid    in   1      a replay taken from o_rp reached the action
+                              stage
+i_retire_squash   in   1      that replay was cancelled
+i_retire_id       in   6      rp_entry of that replay
+i_fix_done_valid  in   1      the fix-up lookup of i_fix_done_id passed
+i_fix_done_id     in   6      entry of the fix-up
+================  ===  =====  ================================================
+
+2.4 Completions from the data side
+----------------------------------
+
+The data side reports sector and eviction progress on the ports below. Both
+``mt_done`` lanes may be valid in one cycle.
+
+=====================  ===  =====  ===========================================
+Port                   Dir  Width  Description
+=====================  ===  =====  ===========================================
+i_mt_done_valid        in   2      lane l carries a sector completion
+i_mt_done              in   2x12   ``mt_done_t``: mt_entry, sector, err
+i_evict_readout_valid  in   1      all dirty sectors of an eviction are in
+                                   the eviction buffer
+i_evict_readout_entry  in   6      row_entry of that eviction
+i_evict_wb_valid       in   1      far memory has acknowledged all
+                                   write-backs of an eviction
+i_evict_wb_entry       in   6      owner of that eviction
+=====================  ===  =====  ===========================================
+
+2.5 Replay, rows and maintenance
+--------------------------------
+
+The remaining ports are listed below.
+
+============  ===  =====  ====================================================
+Port          Dir  Width  Description
+============  ===  =====  ====================================================
+o_rp_valid    out  1      a replay lookup is offered (from a flop)
+o_rp          out  247    ``lookup_t`` of the replay
+i_rp_take     in   1      S0 takes the offered replay this cycle
+o_row_ready   out  64     bit e is high when entry e may write its row
+                          (from a flop)
+o_row_hold    out  2x16   [c][b] asks channel c of the slice to keep bank b
+                          open (from a flop)
+i_maint_mark  in   1      a maintenance lookup is in flight in this slice
+o_maint_busy  out  1      maintenance work held by the tracker is unfinished
+============  ===  =====  ====================================================
+
+2.6 Structure fields
+--------------------
+
+The fields of ``mt_alloc_t`` are read as follows.
+
+=======  =====  ===========================================================
+Field    Width  Meaning
+=======  =====  ===========================================================
+id       6      entry to allocate
+rearm    1      re-arm a done entry and keep its wait list (i_alloc only)
+kind     2      MT_FILL 0, MT_RMW 1, MT_VICTIM 2, MT_CLEAN 3
+sb       33     owned superblock
+set      14     owned set
+way      2      owned way
+has_way  1      the entry owns (set, way)
+pending  32     sectors to be completed by i_mt_done
+row_ok   1      initial value of o_row_ready for the entry
+wb_wait  1      the entry waits for i_evict_wb
+ch       1      channel within the slice of the owned row
+bank     4      bank of the owned row
+=======  =====  ===========================================================
+
+The fields of ``mt_state_t`` on ``o_sel`` are valid, done, kind, sb, set,
+way, has_way, pending and err (one bit per sector that completed with an
+error) as stored, fixup (a fix-up is still owed), list_empty (the wait list
+has no node) and head (the head node, meaningful only when list_empty is 0).
+
+A replay on ``o_rp`` has from_replay = 1, from_retry = 0, node = the node
+replayed and rp_entry = the entry it waited on. The other fields depend on the
+kind of replay, as shown below. Fields not named are zero.
+
+========  =======================================================================
+Kind      Fields
+========  =======================================================================
+LK_REQ    req = the stored ``lreq_t``, sb = sb_of(req.req.saddr). set, way and
+          by_way are zero, so S0 derives the set from sb
+LK_MAINT  maint = the stored ``maint_req_t``, sb, set and way from it,
+          by_way = not maint.by_sb
+LK_FIXUP  sb, set and way of the entry, by_way = 1. The node is not meaningful
+========  =======================================================================
+
+3. Entries
+==========
+
+3.1 Allocation
+--------------
+
+An allocation presented in cycle t makes entry ``id`` valid from cycle t+1,
+with done, fixup and err cleared and pending, row_ok and wb_wait taken from
+the structure. One ``i_alloc`` and one ``i_victim`` may be presented in the
+same cycle for two different entries. An allocation with rearm = 1 reloads a
+valid, done entry in the same way but leaves its wait list in place. The slice
+re-arms an entry when the replay at the head of its list needs an owner for
+the same superblock, and pops that replay in the same cycle.
+
+The slice drives the fields below for each kind.
+
+================  =======  ==================  =======  ==============  ==========
+Kind              has_way  pending             wb_wait  row_ok          way
+================  =======  ==================  =======  ==============  ==========
+FILL, resident    1        demand, prefetch    0        1               hit way
+FILL, allocation  1        demand, prefetch    0        1 if no valid   victim way
+                           (1)                          victim, else 0
+RMW               1        demand              0        1               hit way
+VICTIM            0        none                1        0               old way
+CLEAN             1        none                1        1               walked way
+================  =======  ==================  =======  ==============  ==========
+
+(1) A full-sector write into a new superblock has only its own sector
+pending, because its data comes from the write buffer and starts no fetch.
+
+3.2 Merge and completion
+------------------------
+
+A merge presented in cycle t adds ``i_merge_mask`` to the pending set of the
+entry from cycle t+1. The slice merges a read of an absent sector into a FILL
+entry that owns the hit way and is not done, and the mask then holds the
+demand sector and any prefetch issued with it.
+
+A completion on either lane clears the pending bit of (mt_entry, sector) and,
+when err is 1, sets the err bit of that sector. Both lanes and a merge may
+update one entry in the same cycle, and a merge wins over a completion of the
+same bit.
+
+An entry becomes done at the edge at which its pending set becomes empty and
+no write-back is awaited. A completion or write-back acknowledgement in cycle
+t that empties the entry therefore shows ``done`` in cycle t+1. An entry with
+nothing pending at allocation is done one cycle after it becomes valid, unless
+wb_wait is set. When an entry becomes done with any err bit set, it also
+enters fix-up (3.4).
+
+3.3 Eviction
+------------
+
+An eviction read-out reported in cycle t sets ``o_row_ready`` of
+``i_evict_readout_entry`` from cycle t+1. The slice names the new owner of the
+row, so fills, merged writes and full-sector writes into the new superblock
+are released to the channel only once the victim's dirty sectors are in the
+eviction buffer. An entry allocated with row_ok = 1 is ready at once.
+A CLEAN entry names itself as row entry, which changes nothing.
+
+A write-back acknowledgement in cycle t clears wb_wait of
+``i_evict_wb_entry``, and the entry becomes done in cycle t+1 when nothing is
+pending. VICTIM and CLEAN entries are completed this way.
+
+3.4 Fix-up after a far error
+----------------------------
+
+A fill whose far read failed installs nothing, but the tag already shows the
+sector present (and dirty for a partial write). An entry that becomes done
+with err bits set keeps fixup high. The replay engine then sends one
+LK_FIXUP lookup for the entry before its waiters. When that lookup passes,
+the action stage clears the present and dirty bits of the err sectors in the
+tag, if the tag still holds the entry's superblock, and drives
+``i_fix_done``, which clears err and fixup from the next cycle. If the
+fix-up lookup is cancelled, fixup stays high and the engine sends it again
+on a later run.
+
+3.5 Release
+-----------
+
+An entry is released when it is valid, done, its list is empty, fixup is low,
+and it is not referenced in the current cycle. It is referenced when a query
+was presented in the previous cycle and the entry is either ``o_own_id`` or
+the entry selected for ``o_sel``. A release in cycle t makes the entry free
+from cycle t+1, so an entry with no waiters and no fix-up is valid and done
+for exactly one cycle unless it is referenced. ``o_row_ready`` of a free
+entry keeps its last value.
+
+4. Ownership lookups
+====================
+
+A query presented in cycle t is compared with all valid entries in cycle t
+and registered. The answer is shown in cycle t+1 and is corrected in that
+cycle as follows.
+
+- An owner released at edge t+1 is not reported.
+- An allocation presented in cycle t is reported. For a by-superblock query
+  both ``i_alloc`` and ``i_victim`` are compared on sb. For a by-way query and
+  for ``o_owned_ways``, ``i_alloc`` is compared on set and way when has_way
+  is 1.
+
+The answer in cycle t+1 therefore equals a comparison against the entries
+valid in cycle t+1. One exception is an entry re-armed in cycle t with a new
+set or way. The answer may then still report its old set and way as owned,
+which only withholds that way from allocation for one lookup. A
+by-superblock query compares sb with the valid entries of all kinds. A by-way
+query and ``o_owned_ways`` compare set and way with the valid entries that have
+has_way = 1, so a VICTIM entry owns no way. ``o_own_id``, ``o_owned_ways``
+and ``o_sel`` (with i_sel_replay low) are defined only in a cycle that follows
+a cycle with i_q_valid high.
+
+``o_sel`` is combinational and shows the stored state of the selected entry
+in the current cycle. The slice drives ``i_sel_replay`` and ``i_sel_entry``
+from the lookup in its action stage, so a replay sees the state of the entry
+it waited on and any other lookup sees the state of its owner.
+
+5. Wait lists and replay
+========================
+
+5.1 Join
+--------
+
+A join presented in cycle t writes ``i_join_word`` into a free node,
+appends the node to the tail of the entry's list and takes effect from cycle
+t+1. The slice joins a lookup that meets an owned superblock and cannot be
+served at once (MT-2 in section 13 lists the reads that are served). A lookup
+that finds its owner done, while older waiters are still replaying, also
+joins, so a new request lands behind the waiters already in the list.
+Replays do not join.
+
+5.2 Replay engine
+-----------------
+
+An entry is eligible for replay while it is valid, done and either has
+waiters or owes a fix-up. The engine serves one entry at a time. It starts a
+run when it is idle, no replay it issued is still in the pipeline and the
+output register is empty, and it picks among eligible entries in round-robin
+order.
+
+In a run, the engine first emits the fix-up lookup if one is owed, then reads
+the list from the head, one node per cycle, and follows the next pointers.
+Each emitted lookup is placed in the output register and shown on ``o_rp``
+in the next cycle. A new lookup is emitted only in a cycle in which the
+register is empty or taken by ``i_rp_take``, so replays of one entry can
+follow each other in consecutive cycles. The run ends after the node that was
+the tail when it was emitted, and it is stopped early when the entry is no
+longer done or valid, or when a replay of the entry is retired with squash.
+Waiters joined after the run read the tail are replayed in a later run.
+
+An entry that becomes done in cycle d, with the engine idle, shows its first
+replay on ``o_rp`` in cycle d+2.
+
+5.3 Retire and pop
+------------------
+
+Every replay taken from ``o_rp`` must be retired once with ``i_retire_valid``
+and its rp_entry. The slice retires it in its action stage, three cycles after
+it is taken. A replay is cancelled (retired with squash) when the entry is not
+done, owes a fix-up (for a waiter), has a different head node, or the lookup
+lacks a resource. A cancelled waiter stays at the head of its list, and the
+later replays of the same run are then cancelled too, because their nodes are
+not the head. A waiter whose replay passes is popped in the same cycle, which
+frees its node from the next cycle. The fix-up lookup is not popped and
+drives ``i_fix_done`` instead.
+
+6. Row control
+==============
+
+``o_row_ready`` holds one flop per entry. It is loaded from row_ok when the
+entry is allocated and set by an eviction read-out (3.3).
+
+``o_row_hold[c][b]`` is high in cycle t+1 when, in cycle t, a valid entry with
+has_way = 1 and a non-empty pending set has ch = c and bank = b. The hold
+covers fills, prefetches, read-merge-writes and full-sector writes into new
+rows. It drops in the second cycle after the completion of the last such
+sector of the bank.
+
+7. Free counts and admission
+============================
+
+``o_free_id[0]`` and ``o_free_id[1]`` name two distinct free entries of the
+current cycle, and ``o_node_ok`` says whether a node is free. The slice takes
+the new owner from index 0 and its victim from index 1, or the victim from
+index 0 when the owner is re-armed. A lookup that lacks an entry or a node is
+cancelled and retried, so these outputs do not stall the pipeline.
+
+``o_admit_ok`` is computed from counts registered one cycle earlier. It is
+high in cycle t when at least 10 entries and at least 6 nodes were free in
+cycle t-1. The slice stops taking new requests from the router while it is
+low. The margin is meant for the lookups already admitted, each of which
+needs at most two entries or one node, and a lookup that still finds too few
+is cancelled and retried as above.
+
+8. Maintenance completion
+=========================
+
+``o_maint_busy`` is high while any of the following holds.
+
+- A maintenance lookup is parked in a wait list. The count rises on a join
+  with is_maint = 1 and falls on a pop with ``i_pop_maint`` high.
+- A CLEAN entry is valid.
+- A marked VICTIM entry is not yet done.
+
+A VICTIM entry is marked when it is valid and not done in a cycle in which
+``i_maint_mark`` is high, and the mark is seen from the next cycle. The slice
+holds ``i_maint_mark`` high while a maintenance lookup is being handed over
+or is in its pipeline or retry queue. The mark makes a command wait for
+victims whose write-backs may hold data written before the command, because
+a walk no longer finds such a superblock in the tags. The mark is cleared
+when the victim is done.
+
+9. Timing summary
+=================
+
+The table below gives the cycle in which each effect is first seen, for an
+input presented in cycle t.
+
+================================  ======================================  =====
+Input in cycle t                  Effect                                  Cycle
+================================  ======================================  =====
+i_q_valid                         o_own_hit, o_own_id, o_owned_ways       t+1
+i_alloc or i_victim               entry valid, o_free_id updated          t+1
+i_alloc or i_victim               o_row_hold for its bank                 t+2
+last i_mt_done or i_evict_wb      pending or wb_wait cleared, done        t+1
+last i_mt_done or i_evict_wb,     entry free                              t+2
+no waiters, no error
+last i_mt_done or i_evict_wb,     first o_rp_valid (engine idle)          t+3
+with waiters or an error
+i_merge                           pending set extended                    t+1
+i_evict_readout                   o_row_ready[row_entry]                  t+1
+i_join                            node taken, list extended               t+1
+i_pop                             node free, next node at head            t+1
+i_fix_done                        err and fixup cleared                   t+1
+i_maint_mark                      victims marked, seen in o_maint_busy    t+1
+free entry and node counts        o_admit_ok                              t+1
+================================  ======================================  =====
+
+10. Guarantees
+==============
+
+Given inputs that keep the rules of section 11, the tracker guarantees the
+following.
+
+- An ownership answer is exact as defined in section 4.
+- An entry named by ``o_own_id`` or selected for ``o_sel`` in the cycle after
+  a query is not released at the end of that cycle, so a join to it is safe.
+- No valid superblock has two entries (asserted in the tracker). The slice
+  keeps this by allocating only a superblock that the answer reports free,
+  or re-arming its owner.
+- No set and way pair is owned by two entries with has_way = 1. The slice
+  keeps this by choosing a new way only outside ``o_owned_ways``. The
+  tracker does not assert it, and a testbench should check it.
+- Each wait store node is either free or in exactly one list, and the sum of
+  list lengths and free nodes is always 128 (asserted).
+- A list is replayed in the order of its joins. A node is never in flight
+  twice, and a new run starts only after every replay of the previous run has
+  retired.
+- A replay is emitted only while its entry is valid and done, and a waiter is
+  emitted after the fix-up lookup of the same run.
+- An entry is released only when it is done, its list is empty and it owes no
+  fix-up. A waiter leaves its list only by a pop.
+- An entry that stays eligible is started within 64 runs.
+
+11. Rules for the user
+======================
+
+The action stage and the data side must keep the rules below. The first
+seven are asserted in the tracker.
+
+1. ``i_alloc`` with rearm = 0 and ``i_victim`` name free entries, and not
+   the same entry in one cycle.
+2. ``i_alloc`` with rearm = 1 names a valid, done entry.
+3. ``i_join`` is driven only while ``o_node_ok`` is high, and names a valid
+   entry that is not released in that cycle (section 10).
+4. ``i_pop`` names an entry with a non-empty list.
+5. ``i_merge`` names a valid entry that is not done.
+6. Each ``i_mt_done`` lane names a valid entry and one of its pending
+   sectors. The two lanes do not name the same entry and sector.
+7. ``i_evict_wb`` names a valid entry with wb_wait set.
+8. ``i_join`` and ``i_pop`` never name the same entry in one cycle. The
+   slice does not drive both in one cycle, because a join comes from a new
+   lookup and a pop from a replay.
+9. ``i_pop`` is driven only with the retire of a waiter's replay that was the
+   head of its list and passed, and ``i_pop_maint`` equals is_maint of that
+   word.
+10. ``i_rp_take`` is driven only while ``o_rp_valid`` is high. Each taken
+    replay is retired once, no more than five are in flight, and no
+    retire is driven without a take.
+11. The user cancels a waiter's replay when its entry is not done, owes a
+    fix-up or has another head node, and a fix-up lookup when the entry is
+    not done or owes none.
+12. ``i_fix_done`` follows only a fix-up lookup that passed.
+13. No completion, merge or read-out names an entry in the cycle in which it
+    is allocated, and a merge adds no sector that is already pending.
+14. ``i_evict_readout`` names an entry whose allocation has taken effect.
+
+12. Left unspecified
+====================
+
+The following are free, and a testbench must not depend on them.
+
+- Which free entries ``o_free_id`` names and which free node a join takes.
+  The two offered entries are distinct and free.
+- The order in which different eligible entries are replayed, beyond the
+  bound of section 10, and the gap between two runs.
+- ``o_own_id`` when ``o_own_hit`` is low, the answer outputs in a cycle that
+  does not follow a query, ``o_sel`` fields other than valid for a free entry,
+  ``o_sel.head`` when the list is empty, ``o_row_ready`` of a free entry, and
+  all ``o_rp`` fields while ``o_rp_valid`` is low.
+- The contents of ``o_rp.req`` and ``o_rp.maint`` of a fix-up lookup.
+
+13. Open points
+===============
+
+The points below are where the RTL seems to differ from the architecture
+(architecture.rst, sections 2.3 and 2.4) or the specification
+(interface.rst). They are listed for decision and are not described above as
+intended behaviour.
+
+====  ==========================================================================
+ID    Point
+====  ==========================================================================
+MT-1  A FILL entry that allocated over a dirty victim can be released before
+      the victim's read-out, when all its pending sectors complete with a far
+      error (the far manager reports such a completion without waiting for
+      o_row_ready). The read-out then arrives for a free entry index, which
+      may by then be reused by a new allocation with row_ok = 0, and sets its
+      o_row_ready early. Its fill or write could then reach column k before
+      the new victim's dirty sector k is read out, which case C9 of
+      interface.rst and finding DR-01 forbid. Holding the entry until row_ok
+      is set, or clearing row_ok at release and ignoring read-outs for free
+      entries, would close it.
+MT-2  Section 5.1 of interface.rst and section 2.4 of architecture.rst say
+      that requests meeting an owned superblock wait and replay. The action
+      stage serves a read of a present sector that is neither pending nor
+      failed at once, and merges a read of an absent sector into a FILL owner
+      of the hit way. Only writes, reads of pending or failed sectors, and
+      requests to done owners join. The specification should state these
+      exceptions, or the RTL should join them.
+MT-3  Section 2.3 of architecture.rst places the owner search in S1. The RTL
+      takes the query from S2 and answers in S3 from a register, with
+      allocations of the previous cycle patched in (section 4).
+MT-4  Section 11 of interface.rst keeps open the row of a superblock that has
+      fills outstanding. o_row_hold is per bank, so the channel keeps
+      whichever row of the bank is open, and it is also raised by pending
+      read-merge-writes and full-sector writes into new rows.
+====  ==========================================================================
