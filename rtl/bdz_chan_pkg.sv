@@ -31,9 +31,11 @@ package bdz_chan_pkg;
   // DRAM fails a bank that owes ten.
   localparam int POSTPONE_MAX = 8;
 
-  // Own refresh tick runs this many cycles ahead of the DRAM's, so the owed
-  // count seen here never falls below the DRAM's own.
-  localparam int REFI_LEAD = 5;
+  // The first refresh interval is shortened by this much so the owed counts
+  // here change one cycle ahead of the DRAM's, as they do for a refresh
+  // command that still has to pass the pin register. Both counts then agree
+  // at every edge, and SRX can clear them alike.
+  localparam int REFI_LEAD = 2;
 
   // ===========================================================================
   // Types

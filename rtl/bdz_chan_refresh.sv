@@ -49,8 +49,7 @@ module bdz_chan_refresh
 
   assign tick = i_init_done && (refi_r == '0);
 
-  // The first interval is shortened by the lead so every tick lands a few
-  // cycles before the DRAM's own.
+  // first interval shortened by the lead
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       refi_r <= '0;
@@ -70,7 +69,7 @@ module bdz_chan_refresh
   localparam logic signed [OWED_W-1:0] OWED_ZERO = '0;
   localparam logic signed [OWED_W-1:0] OWED_ONE = OWED_W'(1);
   localparam logic signed [OWED_W-1:0] OWED_CEIL = OWED_W'(POSTPONE_MAX + 1);
-  localparam logic signed [OWED_W-1:0] OWED_FLOOR = -OWED_W'(2);
+  localparam logic signed [OWED_W-1:0] OWED_FLOOR = -OWED_W'(1);
 
   logic signed [   OWED_W-1:0] owed_r    [NUM_BANKS];
   logic signed [   OWED_W-1:0] limit;
@@ -82,8 +81,6 @@ module bdz_chan_refresh
       OWED_W'(i_ref_postpone);
   assign grow = tick && !i_self_refresh;
 
-  // After self-refresh every bank is counted as owing one. The DRAM clears
-  // its debt at exit, but a tick of its own may follow within the lead.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int b = 0; b < NUM_BANKS; b++) begin
@@ -94,7 +91,7 @@ module bdz_chan_refresh
         logic signed [OWED_W-1:0] next;
         next = owed_r[b];
         if (i_issue_cmd == CMD_SRX) begin
-          next = OWED_ONE;
+          next = OWED_ZERO;
         end else begin
           if (grow) begin
             next = next + OWED_ONE;
@@ -161,7 +158,7 @@ module bdz_chan_refresh
   // A row held open keeps its refresh owed until it is forced
   assign o_refab_ok = (|owes) && (&not_ahead);
   assign o_needed   = |(owes & (o_forced | ~held));
-  assign o_postpone = tick && (|owes);
+  assign o_postpone = grow && (|owes);
 
   // ===========================================================================
   // Assertions

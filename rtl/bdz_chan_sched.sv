@@ -74,10 +74,17 @@ module bdz_chan_sched
   logic [CHAN_CNT_W-1:0] init_count_r;
   logic                  init_done_r;
 
+  logic                  dram_rvalid;
+
   // The DRAM reset follows the block's own reset one cycle later
   always_ff @(posedge i_clk) begin
     dram_rst_n_r <= i_rst_n;
   end
+
+  // A read beat sampled while the DRAM reset is still low belongs to a RD
+  // issued before the reset, so it is dropped. A one-cycle reset leaves
+  // exactly one such beat.
+  assign dram_rvalid = i_dram_rvalid && dram_rst_n_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -166,6 +173,7 @@ module bdz_chan_sched
   logic        [     BANK_W-1:0]            opp_pre_bank;
   logic                                     refab_ok;
   logic                                     refresh_needed;
+  logic                                     refresh_forced;
   logic                                     held_open;
   logic                                     postpone;
 
@@ -288,7 +296,7 @@ module bdz_chan_sched
       .i_rst_n      (i_rst_n),
       .i_issue      (issue.cmd == CMD_RD),
       .i_issue_rtag (col_entry.rtag),
-      .i_dram_rvalid(i_dram_rvalid),
+      .i_dram_rvalid(dram_rvalid),
       .i_dram_rdata (i_dram_rdata),
       .i_dram_rcheck(i_dram_rcheck),
       .o_rsp_valid  (o_rsp_valid),
@@ -330,6 +338,7 @@ module bdz_chan_sched
   assign idle_close_bank = lowest_bank(idle_close);
 
   assign all_closed = (bank_open == '0);
+  assign refresh_forced = (forced != '0);
   assign held_open = ((bank_open & i_row_hold) != '0);
   assign sr_want = cfg_r.sr_enable && !activity && (idle_r >= cfg_r.sr_idle);
   assign pd_want    = cfg_r.pd_enable && !activity && !sr_want && !refresh_needed &&
@@ -348,7 +357,7 @@ module bdz_chan_sched
     if (!init_done_r) begin
       issue.cmd = CMD_NOP;
     end else if (power_r == PWR_PD) begin
-      if (cke_ok && (activity || refresh_needed || sr_want)) begin
+      if (cke_ok && (activity || refresh_forced || sr_want)) begin
         issue.cmd = CMD_PDX;
       end
     end else if (power_r == PWR_SR) begin
@@ -386,9 +395,10 @@ module bdz_chan_sched
         if ((bank_act_ok == '1) && refpb_ok) begin
           issue.cmd = CMD_REFAB;
         end
-      end else if (opp_ref_valid && (activity || held_open)) begin
-        // An idle channel waits for its rows to close and refreshes every
-        // bank at once, unless a held row keeps one open.
+      end else if (opp_ref_valid && (activity || held_open || all_closed)) begin
+        // An idle channel lets its rows close and then refreshes every bank
+        // at once. Per-bank refresh serves a held row, and banks that owe more
+        // than the rest, which REFAB would take below zero.
         issue.cmd  = CMD_REFPB;
         issue.bank = opp_ref_bank;
         opp_take   = 1'b1;
@@ -501,7 +511,7 @@ module bdz_chan_sched
   end
 
   a_read_beats_at_rl :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_dram_rvalid == read_expect_r[0]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) dram_rvalid == read_expect_r[0]);
 
   a_col_row_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
