@@ -470,9 +470,13 @@ L9    Superblock miss, write, not   write-around: the data is written to far mem
 ====  ============================  ==========================================================
 
 While a read-merge-write is in progress, its superblock is owned by the miss
-tracker until the merged write is queued to the channel. Requests that meet
-an owned superblock wait and are looked up again (replayed) in arrival order
-when the owner is done. Each hit and each allocation updates the
+tracker until the merged write is queued to the channel. Writes that meet an
+owned superblock wait and are looked up again (replayed) in arrival order
+when the owner is done. Two kinds of read do not wait: a read of a sector
+that is present and has no fill or merge outstanding is served at once (L1),
+and a read of an absent sector of a superblock whose owner is filling it
+adds its sector to that owner's fills (L6). Every other read that meets an
+owned superblock waits like a write. Each hit and each allocation updates the
 pseudo-LRU state of the set for the way used. Maintenance lookups change no
 pseudo-LRU state.
 
@@ -1193,9 +1197,8 @@ The channel refreshes as follows.
 - A bank may postpone up to P = min(ref_postpone, 8) refreshes. Before a tick
   would take a bank's debt above P + 1, the channel closes the bank's row and
   refreshes it ahead of any request.
-- The channel counts its own ticks up to four cycles ahead of the DRAM's, so
-  a refresh it issues just before a tick may leave a bank at -1 for those
-  cycles. A bank whose row is held open (i_row_hold) keeps postponing until it
+- The channel's count of each bank follows the DRAM's debt one cycle ahead,
+  with the lag of any command. A bank whose row is held open (i_row_hold) keeps postponing until it
   is forced, while the other banks are refreshed, so after a long hold the
   debts of the banks differ. Every debt stays within the DRAM's limits of -8
   and 9.
@@ -1206,8 +1209,9 @@ refresh. Ticks in self-refresh are not counted.
 11.6 Power-down and self-refresh
 --------------------------------
 
-A channel is idle when no request is queued for it, no command is in flight
-and no refresh is forced. After pd_idle consecutive idle cycles, with
+A channel is idle when no request is queued for it and no command is in
+flight. A refresh does not restart the idle count, so power-down can follow a
+forced refresh sooner than pd_idle cycles after it. After pd_idle consecutive idle cycles, with
 pd_enable set, it issues PDE and leaves its rows open. It issues PDX when the
 slice admits a request for the channel, before the lookup of the request ends, or
 when a refresh is forced. Refresh ticks keep adding debt during power-down.
