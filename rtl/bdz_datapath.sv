@@ -30,6 +30,7 @@ module bdz_datapath
     output logic     [             1:0] o_mt_done_valid,
     output mt_done_t [             1:0] o_mt_done,
     output logic                        o_rowwr_credit,
+    output logic                        o_errrsp_credit,
     output logic     [CH_PER_SLICE-1:0] o_chq_pop,
     output logic     [             1:0] o_rsp_valid,
     input  logic     [             1:0] i_rsp_ready,
@@ -388,15 +389,19 @@ module bdz_datapath
   logic                   x_free;
   logic [SECTOR_BITS-1:0] x_data;
 
-  assign x_data     = x_pending_r ? fbuf_rdata : x_data_r;
-  assign x_avail    = x_valid_r ? ~x_sent_r : '0;
-  assign x_done     = x_valid_r && (&(x_sent_r | x_send));
-  assign x_free     = !x_valid_r || x_done;
+  assign x_data          = x_pending_r ? fbuf_rdata : x_data_r;
+  assign x_avail         = x_valid_r ? ~x_sent_r : '0;
+  assign x_done          = x_valid_r && (&(x_sent_r | x_send));
+  assign x_free          = !x_valid_r || x_done;
 
   // Far and error responses take turns
-  assign o_fr_ready = x_free && (!x_far_last_r || er_empty);
-  assign fr_accept  = i_fr_valid && o_fr_ready;
-  assign er_pop     = !er_empty && x_free && !fr_accept;
+  assign o_fr_ready      = x_free && (!x_far_last_r || er_empty);
+  assign fr_accept       = i_fr_valid && o_fr_ready;
+  assign er_pop          = !er_empty && x_free && !fr_accept;
+
+  // An error response holds the far credit of its request until it leaves
+  // the queue, so the queue never takes more than FARQ_DEPTH entries.
+  assign o_errrsp_credit = er_pop;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -415,9 +415,10 @@ module bdz_dp_chan
   crsp_t  cap_r;
   rdest_e cap_dest;
   logic   cap_move;
+  logic   host_go;
 
   assign cap_dest     = rdest_e'(cap_r.rtag[RTAG_DEST_LSB+:2]);
-  assign cap_move     = cap_valid_r && ((cap_dest != DEST_HOST) || i_host_ready);
+  assign cap_move     = cap_valid_r && ((cap_dest != DEST_HOST) || (i_host_ready && host_go));
   assign o_crsp_ready = !cap_valid_r || cap_move;
 
   always_ff @(posedge i_clk) begin
@@ -457,12 +458,54 @@ module bdz_dp_chan
 
   assign cap_ms = cap_r.rtag[MERGE_W-1:0];
 
+  // A bad word in either beat fails both beats of a host sector. Beat 0 waits
+  // until beat 1 is offered and is checked against it, which costs no cycle
+  // while the channel returns the two beats back to back.
+  logic [WORDS_PER_BEAT-1:0] next_ue;
+  logic                      next_here;
+  logic                      host_ue_r;
+  logic                      pair_open_r;
+  logic [     CH_RTAG_W-1:0] pair_rtag_r;
+
+  for (genvar w = 0; w < WORDS_PER_BEAT; w++) begin : g_next_dec
+    // verilator lint_off PINCONNECTEMPTY
+    bdz_secded_dec #(
+        .DATA_W(WORD_W)
+    ) u_dec (
+        .i_data            (i_crsp.data[WORD_W*w+:WORD_W]),
+        .i_check           (i_crsp.check[CHECK_W*w+:CHECK_W]),
+        .o_data            (),
+        .o_check_err_single(),
+        .o_check_err_double(next_ue[w])
+    );
+    // verilator lint_on PINCONNECTEMPTY
+  end
+
+  assign next_here = i_crsp_valid && i_crsp.beat;
+  assign host_go   = cap_r.beat || next_here;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      host_ue_r   <= 1'b0;
+      pair_open_r <= 1'b0;
+    end else if (cap_move) begin
+      host_ue_r   <= (cap_dest == DEST_HOST) && !cap_r.beat && (|fix_ue);
+      pair_open_r <= !cap_r.beat;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (cap_move) begin
+      pair_rtag_r <= cap_r.rtag;
+    end
+  end
+
   always_comb begin
-    o_host_valid = cap_valid_r && (cap_dest == DEST_HOST);
+    o_host_valid = cap_valid_r && (cap_dest == DEST_HOST) && host_go;
     o_host.port  = cap_r.rtag[RSLOT_W+:PORT_W];
     o_host.rslot = cap_r.rtag[RSLOT_W-1:0];
     o_host.beat  = cap_r.beat;
-    o_host.err   = |fix_ue;
+    o_host.err   = (|fix_ue) || (cap_r.beat ? host_ue_r : (|next_ue));
     o_host.data  = fix_data;
 
     o_evb_valid = cap_valid_r && (cap_dest == DEST_EVICT);
@@ -525,6 +568,10 @@ module bdz_dp_chan
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  a_beats_paired :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cap_valid_r |-> (pair_open_r ? (cap_r.beat && (cap_r.rtag == pair_rtag_r)) : !cap_r.beat));
+
   a_chq_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_chq_valid |-> !chq_full);
 

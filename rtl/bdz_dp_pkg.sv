@@ -14,7 +14,7 @@ package bdz_dp_pkg;
   localparam int MERGE_SLOTS = 4;
   localparam int MERGE_W = 2;
   localparam int CH_OUT_DEPTH = 2;
-  localparam int ERRRSP_DEPTH = 8;
+  localparam int ERRRSP_DEPTH = FARQ_DEPTH;
   localparam int EV_RING = 32;
   localparam int RING_W = 5;
   localparam int EV_TRACK = 4;

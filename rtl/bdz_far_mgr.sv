@@ -14,6 +14,7 @@ module bdz_far_mgr
     input  farq_t [           1:0] i_farq,
     output logic                   o_farq_pf_space,
     output logic                   o_farq_pop,
+    input  logic                   i_errrsp_credit,
     input  logic  [MT_ENTRIES-1:0] i_row_ready,
 
     // fill writes and failed fills
@@ -570,7 +571,7 @@ module bdz_far_mgr
     if (!i_rst_n) begin
       owed_r <= '0;
     end else begin
-      owed_r <= owed_r + OWED_W'(dq_pop_n) - OWED_W'(owed_r != '0);
+      owed_r <= owed_r + OWED_W'(dq_pop_n) + OWED_W'(i_errrsp_credit) - OWED_W'(owed_r != '0);
     end
   end
 
@@ -729,6 +730,9 @@ module bdz_far_mgr
 
   a_reset_quiet :
   assert property (@(posedge i_clk) !i_rst_n |=> !o_far_rready && !o_far_bready);
+
+  a_owed_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(owed_r) <= FARQ_DEPTH);
 `endif
 
 endmodule

@@ -65,6 +65,7 @@ module bdz_miss_tracker
 
     output logic [  MT_ENTRIES-1:0]                o_row_ready,
     output logic [CH_PER_SLICE-1:0][NUM_BANKS-1:0] o_row_hold,
+    input  logic                                   i_maint_mark,
     output logic                                   o_maint_busy
 );
 
@@ -568,14 +569,36 @@ module bdz_miss_tracker
     end
   end
 
-  assign o_rp_valid   = rp_valid_r;
-  assign o_maint_busy = (maint_wait_r != '0) || (|(valid_r & kind_is_clean()));
+  assign o_rp_valid = rp_valid_r;
 
-  function automatic logic [MT_ENTRIES-1:0] kind_is_clean();
-    logic [MT_ENTRIES-1:0] v;
-    for (int e = 0; e < MT_ENTRIES; e++) v[e] = (kind_r[e] == MT_CLEAN);
-    return v;
-  endfunction
+  // ===========================================================================
+  // Maintenance completion
+  // ===========================================================================
+
+  // Victims still writing back whenever a maintenance lookup is in flight are
+  // marked, and the command waits for them too. A victim may hold a write
+  // acknowledged before the command, and the walk no longer finds it in the
+  // tags.
+  logic [MT_ENTRIES-1:0] clean_open;
+  logic [MT_ENTRIES-1:0] victim_open;
+  logic [MT_ENTRIES-1:0] marked_r;
+
+  always_comb begin
+    for (int e = 0; e < MT_ENTRIES; e++) begin
+      clean_open[e]  = valid_r[e] && (kind_r[e] == MT_CLEAN);
+      victim_open[e] = valid_r[e] && !done_r[e] && (kind_r[e] == MT_VICTIM);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      marked_r <= '0;
+    end else begin
+      marked_r <= (marked_r | (i_maint_mark ? victim_open : '0)) & victim_open;
+    end
+  end
+
+  assign o_maint_busy = (maint_wait_r != '0) || (|clean_open) || (|(marked_r & victim_open));
 
   // ===========================================================================
   // Assertions
@@ -644,6 +667,9 @@ module bdz_miss_tracker
 
   a_inflight_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) inflight_r <= 3'd5);
+
+  a_marked_victims :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (marked_r & ~valid_r) == '0);
 
   a_merge_active :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -122,6 +122,7 @@ module bdz_slice_ctrl
   logic                                      rp_take;
   logic                                      pipe_maint_busy;
   logic                                      mt_maint_busy;
+  logic                                      maint_mark;
 
   // ===========================================================================
   // Pipeline to filter and prefetcher
@@ -298,6 +299,7 @@ module bdz_slice_ctrl
       .i_rp_take            (rp_take),
       .o_row_ready          (o_row_ready),
       .o_row_hold           (o_row_hold),
+      .i_maint_mark         (maint_mark),
       .o_maint_busy         (mt_maint_busy)
   );
 
@@ -343,6 +345,7 @@ module bdz_slice_ctrl
   // Status and events
   // ===========================================================================
 
+  assign maint_mark      = (i_maint_valid && o_maint_ready) || pipe_maint_busy;
   assign o_maint_pending = pipe_maint_busy || mt_maint_busy;
 
   always_comb begin

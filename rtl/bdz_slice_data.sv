@@ -126,6 +126,7 @@ module bdz_slice_data
   logic                           errdone_valid;
   mt_done_t                       errdone;
   logic                           errdone_take;
+  logic                           errrsp_credit;
   logic                           ev_rd_valid;
   ev_rd_t                         ev_rd;
   logic                           ev_rd_take;
@@ -171,6 +172,7 @@ module bdz_slice_data
       .o_mt_done_valid  (o_mt_done_valid),
       .o_mt_done        (o_mt_done),
       .o_rowwr_credit   (o_rowwr_credit),
+      .o_errrsp_credit  (errrsp_credit),
       .o_chq_pop        (o_chq_pop),
       .o_rsp_valid      (o_rsp_valid),
       .i_rsp_ready      (i_rsp_ready),
@@ -256,6 +258,7 @@ module bdz_slice_data
       .i_farq           (i_farq),
       .o_farq_pf_space  (o_farq_pf_space),
       .o_farq_pop       (o_farq_pop),
+      .i_errrsp_credit  (errrsp_credit),
       .i_row_ready      (i_row_ready),
       .o_fill_cand_valid(fill_cand_valid),
       .o_fill_cand      (fill_cand),

@@ -437,6 +437,7 @@ module bdz_tag_action
           o_err_event.way   = ue_way;
           if (is_req && !wr) begin
             o_errrsp_valid = 1'b1;
+            o_used_farq    = 1'b1;
             o_errrsp.port  = i_lk.req.port;
             o_errrsp.rslot = i_lk.req.req.rslot;
           end

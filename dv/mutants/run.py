@@ -78,10 +78,13 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--all", action="store_true", help="also rows not yet in CI")
+    parser.add_argument("--test", default="", help="only rows caught by this test")
     options = parser.parse_args()
     build = os.path.abspath(options.build)
     os.makedirs(build, exist_ok=True)
     rows = [r for r in read_table() if options.all or r["ci"] == "yes"]
+    if options.test:
+        rows = [r for r in rows if r["test"] == options.test]
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
         results = list(pool.map(lambda r: run_row(r, build, options.seed), rows))
     killed = survived = 0
