@@ -253,6 +253,7 @@ package bdz_pkg;
     logic [PORT_W-1:0]  port;
     logic [RSLOT_W-1:0] rslot;
     logic [MT_W-1:0]    mt_entry;
+    logic [SADDR_W-1:0] saddr;
   } chq_t;
 
   typedef enum logic [1:0] {

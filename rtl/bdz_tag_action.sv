@@ -398,6 +398,7 @@ module bdz_tag_action
     o_chq.port             = i_lk.req.port;
     o_chq.rslot            = i_lk.req.req.rslot;
     o_chq.dest             = DEST_HOST;
+    o_chq.saddr            = i_lk.req.req.saddr;
     o_farq[0].saddr        = i_lk.req.req.saddr;
     o_farq[0].near         = near_of(i_lk.set, hit_way, sector, SET_W);
     o_farq[0].mt_entry     = new_id;
