@@ -327,3 +327,252 @@ Cover points other than those marked as checked are not yet measured. The
 corner cases of the requirements have the directed tests of section 3.1,
 except refresh falling due inside a long row-hit stream, which only the
 channel testbench covers (chan_row_hit_refresh).
+
+5. Host port unit testbench
+===========================
+
+The host port has a SystemVerilog testbench of its own, tb_host
+(dv/unit/host/tb_host.sv with dv/unit/host/tb_host_pkg.sv, file list
+dv/unit/host/host.f). It runs under the simulator and under Verilator 5.052
+(``--binary --timing --assert``), which gives the same checks and the same
+stimulus for one seed, because the testbench draws its numbers from its own
+xorshift generator. The expected values come from the AXI4 address rules and
+from sections 3, 6.1, 7.3 and 9 of doc/interface.rst, never from the design.
+
+Inputs change one time unit after the rising edge and outputs are read just
+before the next one, so each handshake is judged on settled values.
+
+5.1 Models
+----------
+
+The testbench plays the host on the AXI side and the router on the sector
+side.
+
+============  ===============================================================
+Model         Behaviour
+============  ===============================================================
+Host          INCR, WRAP and FIXED bursts of 1 to 256 beats, sizes 1 to 32
+              bytes and the unusual requests X3 to X12, 8-bit IDs, AxLOCK,
+              AxCACHE and AxUSER at random, W data that may lead its AW,
+              random gaps on AR, AW and W, random RREADY and BREADY with long
+              stalls
+Router        random back-pressure on i_req_ready, a sparse memory of
+              sectors, both beats of each read sector returned after a random
+              delay in any order (beat 1 may come first, and sectors of
+              younger bursts may come first), write completions on a random
+              slice lane after a random delay, sometimes on both lanes in one
+              cycle, and SLVERR on a few sectors of each kind
+============  ===============================================================
+
+5.2 Checks
+----------
+
+Every check below runs on every cycle of every test.
+
+======================  =====================================================
+Item                    Rule checked
+======================  =====================================================
+Sector requests         one per run of consecutive beats in a sector, in
+                        burst order, with saddr, alloc (ARCACHE[2] or
+                        AWCACHE[3]) and part (AxUSER) exact
+Write sectors           sent only after their last beat is accepted, with
+                        strobes equal to the merged WSTRB of the active lanes
+                        and data exact on every strobed byte
+Return slots            never reused before both beats of the sector were
+                        returned, nor while more than two of its R beats
+                        remain unless it is the sector being sent
+Write tags              one per burst, never taken while another burst still
+                        waits on it
+R channel               data of the whole 32-byte word, RRESP per beat from
+                        its sector, RLAST, AR order per ID, no beat before
+                        its sector data was returned
+B channel               AW order per ID, only after every sector with strobes
+                        is done, SLVERR if any sector had an error
+Flow control            no AR or AW handshake at 32 bursts outstanding, no W
+                        handshake ahead of its AW
+Reset                   every READY, VALID and o_req_valid low from the second
+                        reset edge through cycle 0, and READY low while
+                        i_init_done is low
+Stability               R, B and the sector request held with a stable
+                        payload until their READY
+Progress                a burst outstanding for 40,000 cycles, or traffic not
+                        drained in time, fails the test
+======================  =====================================================
+
+5.3 Tests
+---------
+
+Each test prints a closing line with its number of passed and failed checks
+and fails if any cover point that it names was not reached.
+
+======================  =====================================================
+Test                    Stimulus
+======================  =====================================================
+host_rand               ten rounds of 300 mixed bursts with new rates each
+                        round (also as host_rand_s2 and host_rand_s3)
+host_narrow_unaligned   narrow and unaligned bursts, sparse and empty
+                        strobes, INCR bursts past the 4 KiB page
+host_wrap_fixed         WRAP, FIXED, reserved bursts and sizes above 5, read
+                        after write of each shape, then WLAST on wrong beats
+host_id_order           a younger ID completing while an older one is held,
+                        same-ID bursts returned in reverse, many IDs with
+                        scattered delays
+host_backpressure       32 reads and 32 writes outstanding, the 128-sector
+                        return buffer filled, 129-sector reads, W ahead of AW,
+                        heavy back-pressure on every channel
+host_reset_mid_traffic  20 resets of 1 to 8 cycles under traffic, with AR,
+                        AW and W offered in cycle 0 after each
+======================  =====================================================
+
+5.4 Results
+-----------
+
+All eight tests pass under the simulator with seed 1 (2 and 3 for the
+host_rand copies), measured by make test with ONLY='^host_'. In an earlier
+Verilator run with line and branch coverage, the host port files reached
+100% of their lines and branches over the eight tests.
+
+5.5 Limits
+----------
+
+The testbench accepts a write sector without strobes whether the port sends
+it or completes it at once. The port completes it at once (section 7.3, X10),
+and the test prints how many such sectors it saw. The slot rule of 5.2 lets an
+output stage keep a sector it has started, so an early reuse is caught by the
+R data check rather than by the slot check.
+
+6. Channel scheduler unit testbench
+===================================
+
+The channel scheduler has a testbench of its own in dv/unit/chan/. A thin
+wrapper (tb_chan_sched.sv) flattens the ports of bdz_chan_sched, and a C++
+bench drives the slice side and one DramChannel model on the DRAM side. The
+slice side sends requests with random data and check bits, random masks and
+hazard slots, random gaps, random i_row_hold patterns and random read-return
+back-pressure. A scoreboard of its own holds the expected contents of every
+(bank, row, column) and follows every request from acceptance to its last
+data beat. Every test starts from random initial state seeded by the run.
+
+6.1 Checks
+----------
+
+The checks below run in every test and are reported at the end of each
+bench.
+
+=====================  ======================================================================
+Check                  Rule
+=====================  ======================================================================
+DRAM                   zero DramChannel violations, which include every timing, the debt
+                       limits of -8 and 9, the power states and the reset
+Read data              each beat carries the rtag of an open read, comes no earlier than
+                       t_rl after its RD and once only, and matches the scoreboard on data
+                       and check bits, with masked words of earlier writes kept
+Write data             both beats at t + t_wl and t + t_wl + 1 with the request's wmask,
+                       data and check bits
+Column order           every RD and WR is the oldest request queued to its column
+Hazard release         exactly one o_wr_rel pulse per hz_valid write, from one cycle before
+                       its WR to 4 cycles after it, and none for a write dropped by reset
+Completion bound       every command within T_CH of acceptance (6.2), every request done
+                       within T_CH plus its data tail
+Read return            a beat held back by i_rsp_ready keeps its payload (also an assertion)
+Queue                  at most 64 requests accepted and not yet issued
+Reset                  o_dram_rst_n low from the second reset cycle and in cycle 0 after
+                       reset, high in cycle 1, and no beat or release for an abandoned
+                       request
+Power                  PDE and SRE only with their enable set, after pd_idle or sr_idle
+                       quiet cycles and with nothing queued. The exit follows i_wake within
+                       6 cycles, or t_cke + 2 after the entry if that is later. An entry
+                       must come once the quiet time passes the threshold by the slack
+                       of 6.2
+Refresh ceiling        no bank owes more than P + 1, with P = min(ref_postpone, 8)
+Refresh preconditions  REFPB only to a bank that owes at least one refresh, and REFAB only
+                       when no bank owes less than zero and one bank owes at least one, both
+                       in the channel's count (6.2)
+Events                 ACT, RD, WR, REFAB and REFPB events equal the commands seen. PD and SR
+                       events are within one of the cycles in power-down and self-refresh.
+                       Postpone events lie between the low and high tick counts of 6.2
+Assertions             no assertion of the design fails
+=====================  ======================================================================
+
+6.2 Bounds and counts
+---------------------
+
+The completion bound is computed from the registers of the run as
+
+  T_CH = ceil(W x t_refi / (t_refi - t_rfcab)) + (P + 1) x t_rfcab
+
+with W = age_cap + 64 x (max(t_rc, t_rcd + t_wl + 2 + t_wr + t_rp) +
+max(t_rtw, t_wl + 2 + t_wtr)) + t_cke + t_xs. A request also gets one cycle
+for each read beat refused after its acceptance and for each read beat owed
+at its acceptance, and t_init + 2 if it was accepted before the DRAM was
+initialized. The data tail is t_rl + 6 cycles for a read and t_wl + 6 for a
+write.
+
+The channel takes its refresh tick up to four cycles ahead of the DRAM. The
+channel's count of a bank is therefore the DRAM debt, or the DRAM debt plus
+one for a command within four edges of the next DRAM tick. A refresh there
+may leave a bank at -1 until the tick, and REFAB leaves a bank that owed
+nothing at -1.
+
+For CH_POSTPONE each DRAM tick is compared with the five edges that end at
+it. The low count adds one when at every edge a bank owed a refresh, and the
+high count adds one when at some edge a bank did. Edges in self-refresh count
+nothing, and the edges of SRE and SRX may count either way. The run ends at
+least five cycles before the next tick and eight after the last one.
+
+A missing PDE or SRE is reported once the channel has been quiet for the
+threshold plus row_idle + 2 x t_rp + t_rfcpb + t_xp + t_cke + t_ras + t_wr +
+64 cycles. Quiet time starts after the last command or data beat, t_rfcab
+after the last refresh and max(t_xs, t_xp) after the last exit.
+
+6.3 Tests
+---------
+
+The tests are run lines of the "channel scheduler" block of dv/tests.list,
+each with a time-out of 120 seconds.
+
+======================  ==================================================================
+Test                    Covers
+======================  ==================================================================
+chan_rand_default       200,000 cycles of random traffic over all banks with default
+                        timings, held rows, long idle gaps and random back-pressure
+chan_rand_timings       eight runs of random registers, each timing from its minimum
+                        (2 for t_wl and t_ccd, 1 for the others) to about twice its
+                        default, with random scheduler, postpone and power settings
+chan_row_hit_refresh    one bank streaming row hits for P + 5 refresh intervals with P of
+                        8, 3 and 1. The bank must postpone to at least 2 and no more than
+                        P + 1, be refreshed, and reopen its row
+chan_same_column_order  two banks, four columns and half writes with masks, then 200
+                        write, read, conflict, masked write and read rounds on one column,
+                        once with default settings and once with age_cap 8, row_idle 4
+                        and watermarks of 4 and 1
+chan_backpressure       read return held off for 100 to 1,500 cycles at a time
+chan_idle_refresh       12 idle intervals with one REFAB each and no REFPB. Then rows held
+                        in banks 1, 7 and 10 after traffic, for P + 6 intervals. Each
+                        held open bank must reach P + 1 and be forced, and every debt must
+                        end at 1 or less. Then 10 intervals unheld with at least 7 REFAB
+chan_stream_util        row-hit reads and then writes over four banks with refresh
+                        running. Reads must reach 85% data-bus utilization
+chan_power_states       a held row kept open across power-down, then traffic with idle
+                        gaps for power-down alone, both states, and self-refresh alone
+chan_reset_traffic      four resets in mid-traffic, each followed by a write and a read of
+                        one column in the first cycle after reset
+chan_inject             one-bit and two-bit flips reach exactly the next WR
+======================  ==================================================================
+
+6.4 Results
+-----------
+
+The results of make test with ONLY='^chan_' are listed below.
+
+=========  =====  ======  ==========================================================
+Seeds      Tests  Passed  Notes
+=========  =====  ======  ==========================================================
+1 to 11    10     10      every test of every seed
+=========  =====  ======  ==========================================================
+
+The bench does not check the REFPB rotation order, the rule that REFAB is
+issued only with no request queued, or the five spacings that the DRAM
+model leaves unchecked (t_rp before a refresh or SRE, REFPB to one bank
+within t_rfcpb, REFAB or SRE within another bank's t_rfcpb, and SRE with a
+read beat due).
