@@ -106,6 +106,44 @@ package bdz_chan_pkg;
     return (cycles == 0) ? '0 : CHAN_CNT_W'(cycles - 1);
   endfunction
 
+  // every wait one cycle shorter, for a command applied a cycle after it issued
+  function automatic chan_waits_t sooner(input chan_waits_t waits);
+    logic [$bits(chan_waits_t)/CHAN_CNT_W-1:0][CHAN_CNT_W-1:0] fields;
+    fields = waits;
+    for (int f = 0; f < $bits(chan_waits_t) / CHAN_CNT_W; f++) begin
+      fields[f] = (fields[f] != '0) ? fields[f] - CHAN_CNT_W'(1) : '0;
+    end
+    return fields;
+  endfunction
+
+  // lowest set bit of a buffer slot vector, searched in groups of eight so
+  // that no carry chain crosses the whole vector
+  function automatic logic [WBUF_SLOT_W-1:0] lowest_slot(input logic [WBUF_SLOTS-1:0] slots);
+    localparam int GROUP = 8;
+    localparam int GROUPS = WBUF_SLOTS / GROUP;
+    logic [GROUPS-1:0] group_any;
+    logic [GROUP-1:0] members;
+    logic [$clog2(GROUPS)-1:0] group_index;
+    logic [$clog2(GROUP)-1:0] member_index;
+    for (int g = 0; g < GROUPS; g++) begin
+      group_any[g] = |slots[GROUP*g+:GROUP];
+    end
+    group_index = '0;
+    for (int g = GROUPS - 1; g >= 0; g--) begin
+      if (group_any[g]) begin
+        group_index = ($clog2(GROUPS))'(g);
+      end
+    end
+    members = slots[GROUP*group_index+:GROUP];
+    member_index = '0;
+    for (int m = GROUP - 1; m >= 0; m--) begin
+      if (members[m]) begin
+        member_index = ($clog2(GROUP))'(m);
+      end
+    end
+    return {group_index, member_index};
+  endfunction
+
   // lowest set bit of a bank vector
   function automatic logic [BANK_W-1:0] lowest_bank(input logic [NUM_BANKS-1:0] banks);
     logic [BANK_W-1:0] index;

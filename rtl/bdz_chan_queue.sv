@@ -18,6 +18,10 @@ module bdz_chan_queue
     output logic  o_req_ready,
     input  creq_t i_req,
 
+    // request sent to the pins directly instead of being queued
+    input  logic i_bypass,
+    output logic o_new_hit,
+
     // write buffer slot for the request in the input stage
     input logic [WBUF_SLOT_W-1:0] i_alloc_slot,
 
@@ -74,6 +78,7 @@ module bdz_chan_queue
   logic        [   AGE_W-1:0] age_r           [N];
   logic        [   AGE_W-1:0] age_nxt         [N];
 
+  logic                       taken;
   logic                       accept;
   logic        [       N-1:0] alloc_onehot;
   logic                       alloc_found;
@@ -87,7 +92,8 @@ module bdz_chan_queue
   // Admission
   // ===========================================================================
 
-  assign accept       = i_req_valid && ready_r;
+  assign taken        = i_req_valid && ready_r;
+  assign accept       = taken && !i_bypass;
   assign o_req_ready  = ready_r;
 
   assign free_entries = ~valid_r;
@@ -97,6 +103,7 @@ module bdz_chan_queue
   // The new request is compared with the bank state before this cycle's
   // command, which is then applied to it like to any other entry.
   assign new_hit      = i_bank_open[i_req.bank] && (i_open_row[i_req.bank] == i_req.row);
+  assign o_new_hit    = new_hit;
 
   always_comb begin
     new_entry          = '0;
@@ -153,7 +160,7 @@ module bdz_chan_queue
   end
 
   // Writes take two cycles of the buffer's write port, so the cycle after a
-  // write is accepted takes nothing.
+  // write is taken accepts nothing.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ready_r       <= 1'b0;
@@ -161,7 +168,7 @@ module bdz_chan_queue
       write_count_r <= '0;
       drain_r       <= 1'b0;
     end else begin
-      ready_r       <= i_init_done && (occupancy_nxt < QCOUNT_W'(N)) && !(accept && i_req.write);
+      ready_r       <= i_init_done && (occupancy_nxt < QCOUNT_W'(N)) && !(taken && i_req.write);
       occupancy_r   <= occupancy_nxt;
       write_count_r <= write_count_nxt;
       drain_r       <= drain_nxt;
@@ -178,15 +185,21 @@ module bdz_chan_queue
   always_comb begin
     for (int i = 0; i < N; i++) begin
       logic              is_new;
+      logic              is_slot;
       logic              hit;
       logic [BANK_W-1:0] bank;
       logic [ ROW_W-1:0] row;
 
+      // The free entry takes the payload and hit bit on every handshake, so
+      // that the bypass decision, which comes late from the input, only
+      // reaches the valid, order and age bits. The hit bit of an entry that
+      // stays free is never read.
       is_new       = accept && alloc_onehot[i];
+      is_slot      = taken && alloc_onehot[i];
       valid_nxt[i] = (valid_r[i] && !retire[i]) || is_new;
-      bank         = is_new ? i_req.bank : entry_r[i].bank;
-      row          = is_new ? i_req.row : entry_r[i].row;
-      hit          = is_new ? new_hit : hit_r[i];
+      bank         = is_slot ? i_req.bank : entry_r[i].bank;
+      row          = is_slot ? i_req.row : entry_r[i].row;
+      hit          = is_slot ? new_hit : hit_r[i];
 
       // row state change of this cycle
       if ((i_issue_cmd == CMD_ACT) && (i_issue_bank == bank)) begin
@@ -196,7 +209,7 @@ module bdz_chan_queue
       end else if (i_issue_cmd == CMD_PREA) begin
         hit = 1'b0;
       end
-      hit_nxt[i] = hit && valid_nxt[i];
+      hit_nxt[i] = hit && ((valid_r[i] && !retire[i]) || is_slot);
 
       // age order, dependencies and age counter
       if (is_new) begin
@@ -208,6 +221,28 @@ module bdz_chan_queue
         dep_nxt[i]   = dep_r[i] & ~retire;
         age_nxt[i]   = (age_r[i] != '0) ? age_r[i] - AGE_W'(1) : '0;
       end
+    end
+  end
+
+  // Requests over the age cap, found a cycle ahead to keep the zero compare
+  // and its reduction off the pick path
+  logic [N-1:0] aged_nxt;
+  logic [N-1:0] aged_r;
+  logic         cap_r;
+
+  always_comb begin
+    for (int i = 0; i < N; i++) begin
+      aged_nxt[i] = valid_nxt[i] && (age_nxt[i] == '0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aged_r <= '0;
+      cap_r  <= 1'b0;
+    end else begin
+      aged_r <= aged_nxt;
+      cap_r  <= |aged_nxt;
     end
   end
 
@@ -234,7 +269,7 @@ module bdz_chan_queue
   // Payload, not reset
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < N; i++) begin
-      if (accept && alloc_onehot[i]) begin
+      if (taken && alloc_onehot[i]) begin
         entry_r[i] <= new_entry;
       end
     end
@@ -258,7 +293,6 @@ module bdz_chan_queue
   always_comb begin
     for (int i = 0; i < N; i++) begin
       free_of_deps[i] = (dep_r[i] == '0);
-      aged[i] = valid_r[i] && (age_r[i] == '0);
       is_write[i] = entry_r[i].write;
       col_ready[i]    = i_bank_col_ready[entry_r[i].bank] &&
           (entry_r[i].write ? i_wr_ready : i_rd_ready);
@@ -270,7 +304,8 @@ module bdz_chan_queue
   assign any_read_free  = |(valid_r & ~is_write & free_of_deps);
   assign any_write_free = |(valid_r & is_write & free_of_deps);
   assign write_mode     = any_write_free && (drain_r || !any_read_free);
-  assign cap            = |aged;
+  assign cap            = cap_r;
+  assign aged           = aged_r;
   assign direction      = write_mode ? is_write : ~is_write;
 
   // ===========================================================================
@@ -399,7 +434,17 @@ module bdz_chan_queue
   )));
 
   a_no_write_back_to_back :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (accept && i_req.write) |=> !accept);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (taken && i_req.write) |=> !taken);
+
+  a_bypass_read_to_empty_queue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_bypass |-> (taken && !i_req.write && o_empty && !i_col_take && new_hit));
+
+  for (genvar i = 0; i < N; i++) begin : g_check
+    a_aged_matches :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        aged_r[i] == (valid_r[i] && (age_r[i] == '0)));
+  end
 
   a_take_needs_candidate :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_col_take |-> o_col_valid);

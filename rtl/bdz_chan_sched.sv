@@ -100,30 +100,39 @@ module bdz_chan_sched
   // Timer loads
   // ===========================================================================
 
+  chan_waits_t waits_nxt;
   chan_waits_t waits_r;
+  chan_waits_t waits_late_r;
+  chan_waits_t waits;
 
   // Registered so the sums stay off the pick path. The column gap is at
   // least two cycles, because the data beats of two commands would overlap.
+  always_comb begin
+    waits_nxt.rcd    = wait_of(int'(cfg_r.tm.t_rcd));
+    waits_nxt.rp     = wait_of(int'(cfg_r.tm.t_rp));
+    waits_nxt.ras    = wait_of(int'(cfg_r.tm.t_ras));
+    waits_nxt.rc     = wait_of(int'(cfg_r.tm.t_rc));
+    waits_nxt.ccd    = (cfg_r.tm.t_ccd < 4'd2) ? CHAN_CNT_W'(1) : wait_of(int'(cfg_r.tm.t_ccd));
+    waits_nxt.rrd    = wait_of(int'(cfg_r.tm.t_rrd));
+    waits_nxt.faw    = wait_of(int'(cfg_r.tm.t_faw));
+    waits_nxt.wr_pre = wait_of(int'(cfg_r.tm.t_wl) + 2 + int'(cfg_r.tm.t_wr));
+    waits_nxt.rtp    = wait_of(int'(cfg_r.tm.t_rtp));
+    waits_nxt.wr_rd  = wait_of(int'(cfg_r.tm.t_wl) + 2 + int'(cfg_r.tm.t_wtr));
+    waits_nxt.rtw    = wait_of(int'(cfg_r.tm.t_rtw));
+    waits_nxt.rfcab  = wait_of(int'(cfg_r.tm.t_rfcab));
+    waits_nxt.rfcpb  = wait_of(int'(cfg_r.tm.t_rfcpb));
+    waits_nxt.xp     = wait_of(int'(cfg_r.tm.t_xp));
+    waits_nxt.xs     = wait_of(int'(cfg_r.tm.t_xs));
+    waits_nxt.cke    = wait_of(int'(cfg_r.tm.t_cke));
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      waits_r <= '0;
+      waits_r      <= '0;
+      waits_late_r <= '0;
     end else begin
-      waits_r.rcd    <= wait_of(int'(cfg_r.tm.t_rcd));
-      waits_r.rp     <= wait_of(int'(cfg_r.tm.t_rp));
-      waits_r.ras    <= wait_of(int'(cfg_r.tm.t_ras));
-      waits_r.rc     <= wait_of(int'(cfg_r.tm.t_rc));
-      waits_r.ccd    <= (cfg_r.tm.t_ccd < 4'd2) ? CHAN_CNT_W'(1) : wait_of(int'(cfg_r.tm.t_ccd));
-      waits_r.rrd    <= wait_of(int'(cfg_r.tm.t_rrd));
-      waits_r.faw    <= wait_of(int'(cfg_r.tm.t_faw));
-      waits_r.wr_pre <= wait_of(int'(cfg_r.tm.t_wl) + 2 + int'(cfg_r.tm.t_wr));
-      waits_r.rtp    <= wait_of(int'(cfg_r.tm.t_rtp));
-      waits_r.wr_rd  <= wait_of(int'(cfg_r.tm.t_wl) + 2 + int'(cfg_r.tm.t_wtr));
-      waits_r.rtw    <= wait_of(int'(cfg_r.tm.t_rtw));
-      waits_r.rfcab  <= wait_of(int'(cfg_r.tm.t_rfcab));
-      waits_r.rfcpb  <= wait_of(int'(cfg_r.tm.t_rfcpb));
-      waits_r.xp     <= wait_of(int'(cfg_r.tm.t_xp));
-      waits_r.xs     <= wait_of(int'(cfg_r.tm.t_xs));
-      waits_r.cke    <= wait_of(int'(cfg_r.tm.t_cke));
+      waits_r      <= waits_nxt;
+      waits_late_r <= sooner(waits_nxt);
     end
   end
 
@@ -147,6 +156,12 @@ module bdz_chan_sched
   logic        [     BANK_W-1:0]            pre_bank;
   logic        [  NUM_BANKS-1:0]            bank_busy;
   logic                                     queue_empty;
+  logic                                     new_hit;
+  logic                                     bypass_read;
+  logic                                     bypass_act;
+  logic                                     late_r;
+  chan_issue_t                              late_issue_r;
+  logic        [  CH_RTAG_W-1:0]            late_rtag_r;
 
   logic        [  NUM_BANKS-1:0]            bank_open;
   logic        [  NUM_BANKS-1:0][ROW_W-1:0] open_row;
@@ -194,6 +209,8 @@ module bdz_chan_sched
       .i_req_valid     (i_req_valid),
       .o_req_ready     (o_req_ready),
       .i_req           (i_req),
+      .i_bypass        (bypass_read),
+      .o_new_hit       (new_hit),
       .i_alloc_slot    (alloc_slot),
       .i_bank_open     (bank_open),
       .i_open_row      (open_row),
@@ -220,7 +237,7 @@ module bdz_chan_sched
   bdz_chan_timing u_timing (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_waits      (waits_r),
+      .i_waits      (waits),
       .i_row_idle   (cfg_r.row_idle),
       .i_issue_cmd  (issue.cmd),
       .i_issue_bank (issue.bank),
@@ -295,7 +312,7 @@ module bdz_chan_sched
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_issue      (issue.cmd == CMD_RD),
-      .i_issue_rtag (col_entry.rtag),
+      .i_issue_rtag (late_r ? late_rtag_r : col_entry.rtag),
       .i_dram_rvalid(dram_rvalid),
       .i_dram_rdata (i_dram_rdata),
       .i_dram_rcheck(i_dram_rcheck),
@@ -345,14 +362,55 @@ module bdz_chan_sched
       (idle_r >= IDLE_W'(cfg_r.pd_idle));
 
   // ===========================================================================
+  // Empty-queue bypass
+  // ===========================================================================
+
+  logic bypass_window;
+  logic bypass_bank_ok;
+
+  // A read that meets an empty queue and an open row goes from the input
+  // straight to the pin register, and a request to a closed bank sends its
+  // ACT the same way and is queued as usual. The choice below stays NOP in
+  // such a cycle, since the window holds only when it has nothing to send.
+  assign bypass_window = queue_empty && !late_r && init_done_r && (power_r == PWR_UP) && nop_ok &&
+      !force_pre_valid && !force_ref_valid && !opp_ref_valid && !opp_pre_valid &&
+      !idle_close_found;
+
+  assign bypass_bank_ok = bypass_window && i_req_valid && o_req_ready && !forced[i_req.bank];
+
+  assign bypass_read = bypass_bank_ok && !i_req.write && new_hit && bank_col_ok[i_req.bank] &&
+      rd_ok && credit_ok;
+
+  assign bypass_act = bypass_bank_ok && bank_act_ok[i_req.bank] && act_ok;
+
+  // The bypassed command reaches the bank state, timers and queue a cycle
+  // late, which keeps the input off the pick path. That cycle sends nothing
+  // else, and its timers load one cycle short so every later command keeps
+  // its exact distance from the bypassed one.
+  assign waits = late_r ? waits_late_r : waits_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      late_r       <= 1'b0;
+      late_issue_r <= '0;
+      late_rtag_r  <= '0;
+    end else begin
+      late_r            <= bypass_read || bypass_act;
+      late_issue_r.cmd  <= bypass_read ? CMD_RD : CMD_ACT;
+      late_issue_r.bank <= i_req.bank;
+      late_issue_r.row  <= i_req.row;
+      late_issue_r.col  <= i_req.col;
+      late_rtag_r       <= i_req.rtag;
+    end
+  end
+
+  // ===========================================================================
   // Command choice
   // ===========================================================================
 
   always_comb begin
-    issue     = '0;
-    issue.cmd = CMD_NOP;
-    col_take  = 1'b0;
-    opp_take  = 1'b0;
+    issue    = late_r ? late_issue_r : '{cmd: CMD_NOP, default: '0};
+    col_take = 1'b0;
+    opp_take = 1'b0;
 
     if (!init_done_r) begin
       issue.cmd = CMD_NOP;
@@ -364,7 +422,7 @@ module bdz_chan_sched
       if (cke_ok && activity) begin
         issue.cmd = CMD_SRX;
       end
-    end else if (nop_ok) begin
+    end else if (nop_ok && !late_r) begin
       if (col_valid) begin
         issue.cmd  = col_entry.write ? CMD_WR : CMD_RD;
         issue.bank = col_entry.bank;
@@ -453,10 +511,19 @@ module bdz_chan_sched
       rel_wslot_r <= '0;
       event_r     <= '0;
     end else begin
-      cmd_r            <= issue.cmd;
-      bank_r           <= issue.bank;
-      row_r            <= issue.row;
-      col_r            <= issue.col;
+      if (bypass_read || bypass_act) begin
+        cmd_r  <= bypass_read ? CMD_RD : CMD_ACT;
+        bank_r <= i_req.bank;
+        row_r  <= i_req.row;
+        col_r  <= i_req.col;
+      end else if (late_r) begin
+        cmd_r <= CMD_NOP;
+      end else begin
+        cmd_r  <= issue.cmd;
+        bank_r <= issue.bank;
+        row_r  <= issue.row;
+        col_r  <= issue.col;
+      end
       rel_valid_r      <= (issue.cmd == CMD_WR) && col_entry.hz_valid;
       rel_wslot_r      <= col_entry.wslot;
 
@@ -466,10 +533,10 @@ module bdz_chan_sched
       event_r.refab    <= (issue.cmd == CMD_REFAB);
       event_r.refpb    <= (issue.cmd == CMD_REFPB);
       event_r.postpone <= postpone;
-      event_r.idle_up  <= init_done_r && (power_r == PWR_UP) && !activity;
+      event_r.idle_up  <= init_done_r && (power_r == PWR_UP) && !activity && !late_r;
       event_r.pd       <= (power_r == PWR_PD);
       event_r.sr       <= (power_r == PWR_SR);
-      event_r.row_hit  <= col_take && col_entry.opened;
+      event_r.row_hit  <= (col_take && col_entry.opened) || (late_r && (issue.cmd == CMD_RD));
     end
   end
 
@@ -548,10 +615,30 @@ module bdz_chan_sched
 
   a_col_bank_not_forced :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (issue.cmd inside {CMD_RD, CMD_WR, CMD_ACT}) |-> !forced[issue.bank]);
+      ((issue.cmd inside {CMD_RD, CMD_WR, CMD_ACT}) && !late_r) |-> !forced[issue.bank]);
+
+  a_bypass_one_command :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(bypass_read && bypass_act));
+
+  a_bypass_choice_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (bypass_read || bypass_act) |-> ((issue.cmd == CMD_NOP) && !col_take && !opp_take));
+
+  a_bypass_read_row_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      bypass_read |-> (bank_open[i_req.bank] && (open_row[i_req.bank] == i_req.row)));
+
+  a_late_sends_nothing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      late_r |-> ((issue == late_issue_r) && !col_take && !opp_take && !bypass_read && !bypass_act));
+
+  a_late_on_pins :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      late_r |-> ((o_dram_cmd == late_issue_r.cmd) && (o_dram_bank == late_issue_r.bank)));
 
   a_rd_has_credit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (issue.cmd == CMD_RD) |-> credit_ok);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((issue.cmd == CMD_RD) && !late_r) || bypass_read |-> credit_ok);
 
   a_release_only_on_wr :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

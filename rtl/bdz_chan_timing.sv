@@ -88,43 +88,36 @@ module bdz_chan_timing
     end else begin
       for (int b = 0; b < NUM_BANKS; b++) begin
         logic here;
-        logic act_load;
-        logic [W-1:0] act_value;
-        logic pre_load;
-        logic [W-1:0] pre_value;
 
         here = (i_issue_bank == BANK_W'(b));
 
+        // Each possible load is compared with the running count ahead of the
+        // command decode, so that only a select follows the pick.
+
         // ACT wait: tRC, tRP, tRFCpb
-        act_load = 1'b1;
-        act_value = '0;
         if (is_act && here) begin
-          act_value = i_waits.rc;
+          act_wait_r[b] <= wait_next(act_wait_r[b], 1'b1, i_waits.rc);
         end else if ((is_pre && here) || is_prea) begin
-          act_value = i_waits.rp;
+          act_wait_r[b] <= wait_next(act_wait_r[b], 1'b1, i_waits.rp);
         end else if (is_refpb && here) begin
-          act_value = i_waits.rfcpb;
+          act_wait_r[b] <= wait_next(act_wait_r[b], 1'b1, i_waits.rfcpb);
         end else begin
-          act_load = 1'b0;
+          act_wait_r[b] <= wait_next(act_wait_r[b], 1'b0, '0);
         end
-        act_wait_r[b] <= wait_next(act_wait_r[b], act_load, act_value);
 
         // column wait: tRCD
         col_wait_r[b] <= wait_next(col_wait_r[b], is_act && here, i_waits.rcd);
 
         // PRE wait: tRAS, tRTP, write recovery
-        pre_load  = 1'b1;
-        pre_value = '0;
         if (is_act && here) begin
-          pre_value = i_waits.ras;
+          pre_wait_r[b] <= wait_next(pre_wait_r[b], 1'b1, i_waits.ras);
         end else if (is_rd && here) begin
-          pre_value = i_waits.rtp;
+          pre_wait_r[b] <= wait_next(pre_wait_r[b], 1'b1, i_waits.rtp);
         end else if (is_wr && here) begin
-          pre_value = i_waits.wr_pre;
+          pre_wait_r[b] <= wait_next(pre_wait_r[b], 1'b1, i_waits.wr_pre);
         end else begin
-          pre_load = 1'b0;
+          pre_wait_r[b] <= wait_next(pre_wait_r[b], 1'b0, '0);
         end
-        pre_wait_r[b] <= wait_next(pre_wait_r[b], pre_load, pre_value);
 
         // open row
         if (is_act && here) begin
@@ -179,16 +172,6 @@ module bdz_chan_timing
   logic [W-1:0] cke_r;
   logic [W-1:0] faw_r     [4];
   logic [  1:0] faw_ptr_r;
-  logic [W-1:0] nop_value;
-
-  always_comb begin
-    nop_value = i_waits.rfcab;
-    if (is_pdx) begin
-      nop_value = i_waits.xp;
-    end else if (is_srx) begin
-      nop_value = i_waits.xs;
-    end
-  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -204,11 +187,17 @@ module bdz_chan_timing
         faw_r[k] <= '0;
       end
     end else begin
-      ccd_r   <= wait_next(ccd_r, is_rd || is_wr, i_waits.ccd);
-      wtr_r   <= wait_next(wtr_r, is_wr, i_waits.wr_rd);
-      rtw_r   <= wait_next(rtw_r, is_rd, i_waits.rtw);
-      rrd_r   <= wait_next(rrd_r, is_act || is_refpb, i_waits.rrd);
-      nop_r   <= wait_next(nop_r, is_refab || is_pdx || is_srx, nop_value);
+      ccd_r <= wait_next(ccd_r, is_rd || is_wr, i_waits.ccd);
+      wtr_r <= wait_next(wtr_r, is_wr, i_waits.wr_rd);
+      rtw_r <= wait_next(rtw_r, is_rd, i_waits.rtw);
+      rrd_r <= wait_next(rrd_r, is_act || is_refpb, i_waits.rrd);
+      if (is_pdx) begin
+        nop_r <= wait_next(nop_r, 1'b1, i_waits.xp);
+      end else if (is_srx) begin
+        nop_r <= wait_next(nop_r, 1'b1, i_waits.xs);
+      end else begin
+        nop_r <= wait_next(nop_r, is_refab, i_waits.rfcab);
+      end
       refpb_r <= wait_next(refpb_r, is_refpb, i_waits.rfcpb);
       cke_r   <= wait_next(cke_r, is_power_entry, i_waits.cke);
 

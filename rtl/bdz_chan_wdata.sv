@@ -35,7 +35,7 @@ module bdz_chan_wdata
 
   localparam int RAM_DEPTH = 2 * WBUF_SLOTS;
   localparam int RAM_ADDR_W = WBUF_SLOT_W + 1;
-  localparam int META_W = WBUF_SLOT_W + WORDS + 2;
+  localparam int META_W = WBUF_SLOT_W + 2 * WORDS + 1;
 
   // ===========================================================================
   // Buffer fill
@@ -44,30 +44,47 @@ module bdz_chan_wdata
   logic [      DATA_W-1:0] hold_data_r;
   logic [BEAT_CHECK_W-1:0] hold_check_r;
   logic [  WBUF_SLOTS-1:0] free_r;
-  logic                    free_found;
-  logic [ WBUF_SLOT_W-1:0] free_idx;
-  logic [  WBUF_SLOTS-1:0] free_onehot;
+  logic [  WBUF_SLOTS-1:0] free_nxt;
+  logic [  WBUF_SLOTS-1:0] free_kept;
+  logic [  WBUF_SLOTS-1:0] free_taken;
+  logic [ WBUF_SLOT_W-1:0] next_idx;
+  logic [ WBUF_SLOT_W-1:0] head_slot;
+  logic                    second_r;
+  logic                    free_found_r;
+  logic [ WBUF_SLOT_W-1:0] free_idx_r;
+  logic [  WBUF_SLOTS-1:0] free_onehot_r;
   logic                    fill_second_r;
   logic [ WBUF_SLOT_W-1:0] fill_slot_r;
   logic                    ram_we;
   logic [  RAM_ADDR_W-1:0] ram_waddr;
   logic [  WBUF_WIDTH-1:0] ram_wdata;
 
-  bdz_ffs #(
-      .N(WBUF_SLOTS)
-  ) u_free_slot (
-      .i_vec   (free_r),
-      .o_valid (free_found),
-      .o_idx   (free_idx),
-      .o_onehot(free_onehot)
-  );
+  // The next free slot is found a cycle ahead, so that the buffer address
+  // and the queue entry start from flops. Both outcomes of this cycle's
+  // allocation are searched from flops, and the late input only selects.
+  assign free_kept  = free_r | (second_r ? (WBUF_SLOTS'(1) << head_slot) : '0);
+  assign free_taken = free_kept & ~free_onehot_r;
+  assign free_nxt   = i_alloc ? free_taken : free_kept;
+  assign next_idx   = i_alloc ? lowest_slot(free_taken) : lowest_slot(free_kept);
 
-  assign o_slot = free_idx;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      free_found_r  <= 1'b1;
+      free_idx_r    <= '0;
+      free_onehot_r <= WBUF_SLOTS'(1);
+    end else begin
+      free_found_r  <= (free_nxt != '0);
+      free_idx_r    <= next_idx;
+      free_onehot_r <= WBUF_SLOTS'(1) << next_idx;
+    end
+  end
+
+  assign o_slot = free_idx_r;
 
   // Beat 0 goes in at acceptance, beat 1 from the hold register a cycle later
   always_comb begin
     ram_we    = i_alloc || fill_second_r;
-    ram_waddr = {free_idx, 1'b0};
+    ram_waddr = {free_idx_r, 1'b0};
     ram_wdata = {i_check[0+:BEAT_CHECK_W], i_data[0+:DATA_W]};
     if (fill_second_r) begin
       ram_waddr = {fill_slot_r, 1'b1};
@@ -89,7 +106,7 @@ module bdz_chan_wdata
     end else begin
       fill_second_r <= i_alloc;
       if (i_alloc) begin
-        fill_slot_r <= free_idx;
+        fill_slot_r <= free_idx_r;
       end
     end
   end
@@ -98,23 +115,25 @@ module bdz_chan_wdata
   // Issued writes
   // ===========================================================================
 
-  logic [     META_W-1:0] push_meta;
-  logic [     META_W-1:0] head_meta;
-  logic                   fifo_full;
-  logic                   fifo_empty;
-  logic [            4:0] fifo_count;
-  logic                   fifo_pop;
-  logic [WBUF_SLOT_W-1:0] head_slot;
-  logic [      WORDS-1:0] head_mask;
-  logic [            1:0] head_flip;
-  logic                   inj_pending_r;
-  logic                   inj_double_r;
-  logic [     WL_MAX-1:0] due_r;
-  logic [     WL_MAX-1:0] due_set;
-  logic                   second_r;
+  logic [META_W-1:0] push_meta;
+  logic [META_W-1:0] head_meta;
+  logic              fifo_full;
+  logic              fifo_empty;
+  logic [       4:0] fifo_count;
+  logic              fifo_pop;
+  logic [ WORDS-1:0] head_mask;
+  logic [ WORDS-1:0] head_flip;
+  logic              head_double;
+  logic [ WORDS-1:0] inj_word;
+  logic              inj_pending_r;
+  logic              inj_double_r;
+  logic [WL_MAX-1:0] due_r;
+  logic [WL_MAX-1:0] due_set;
 
-  // Injection is armed for the next WR issued after the request
-  assign push_meta = {i_issue_slot, i_issue_mask, inj_pending_r && inj_double_r, inj_pending_r};
+  // Injection is armed for the next WR issued after the request. It lands in
+  // the lowest word that WR writes, since a masked word never reaches the DRAM.
+  assign inj_word  = inj_pending_r ? (~i_issue_mask & (i_issue_mask + WORDS'(1))) : '0;
+  assign push_meta = {i_issue_slot, i_issue_mask, inj_word, inj_double_r};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -123,8 +142,8 @@ module bdz_chan_wdata
     end else if (i_inj_valid) begin
       inj_pending_r <= 1'b1;
       inj_double_r  <= i_inj_double;
-    end else if (i_issue) begin
-      inj_pending_r <= 1'b0;
+    end else begin
+      inj_pending_r <= inj_pending_r && !i_issue;
     end
   end
 
@@ -143,7 +162,7 @@ module bdz_chan_wdata
       .o_count(fifo_count)
   );
 
-  assign {head_slot, head_mask, head_flip} = head_meta;
+  assign {head_slot, head_mask, head_flip, head_double} = head_meta;
 
   // The buffer is read tWL - 1 cycles after the WR is chosen, so that its
   // registered beat meets the pins exactly tWL after the command.
@@ -175,7 +194,9 @@ module bdz_chan_wdata
   logic [    WBUF_WIDTH-1:0] ram_rdata;
   logic                      beat_valid_r;
   logic [WORDS_PER_BEAT-1:0] beat_mask_r;
-  logic [               1:0] beat_flip_r;
+  logic [WORDS_PER_BEAT-1:0] beat_flip_r;
+  logic                      beat_double_r;
+  logic [        DATA_W-1:0] flip_bits;
   logic                      wvalid_r;
   logic [        DATA_W-1:0] wdata_r;
   logic [  BEAT_CHECK_W-1:0] wcheck_r;
@@ -199,41 +220,52 @@ module bdz_chan_wdata
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      beat_valid_r <= 1'b0;
-      beat_mask_r  <= '0;
-      beat_flip_r  <= '0;
-      wvalid_r     <= 1'b0;
-      wdata_r      <= '0;
-      wcheck_r     <= '0;
-      wmask_r      <= '0;
+      beat_valid_r  <= 1'b0;
+      beat_mask_r   <= '0;
+      beat_flip_r   <= '0;
+      beat_double_r <= 1'b0;
+      wvalid_r      <= 1'b0;
+      wdata_r       <= '0;
+      wcheck_r      <= '0;
+      wmask_r       <= '0;
     end else begin
       beat_valid_r <= ram_re;
       beat_mask_r  <= second_r ? head_mask[WORDS_PER_BEAT+:WORDS_PER_BEAT] :
           head_mask[0+:WORDS_PER_BEAT];
-      beat_flip_r <= second_r ? 2'b00 : head_flip;
+      beat_flip_r <= second_r ? head_flip[WORDS_PER_BEAT+:WORDS_PER_BEAT] :
+          head_flip[0+:WORDS_PER_BEAT];
+      beat_double_r <= head_double;
 
       wvalid_r <= beat_valid_r;
       if (beat_valid_r) begin
-        wdata_r  <= ram_rdata[0+:DATA_W] ^ DATA_W'({beat_flip_r[1], beat_flip_r[0]});
+        wdata_r  <= ram_rdata[0+:DATA_W] ^ flip_bits;
         wcheck_r <= ram_rdata[DATA_W+:BEAT_CHECK_W];
         wmask_r  <= beat_mask_r;
       end
     end
   end
 
+  // data bit 0 of the flipped word, and bit 1 for a double flip
+  always_comb begin
+    flip_bits = '0;
+    for (int w = 0; w < WORDS_PER_BEAT; w++) begin
+      flip_bits[WORD_W*w]   = beat_flip_r[w];
+      flip_bits[WORD_W*w+1] = beat_flip_r[w] && beat_double_r;
+    end
+  end
+
   assign o_dram_wvalid = wvalid_r;
-  assign o_dram_wdata  = wdata_r;
+  assign o_dram_wdata = wdata_r;
   assign o_dram_wcheck = wcheck_r;
-  assign o_dram_wmask  = wmask_r;
-  assign o_busy        = !fifo_empty || beat_valid_r || wvalid_r;
+  assign o_dram_wmask = wmask_r;
+  assign o_busy = !fifo_empty || beat_valid_r || wvalid_r;
 
   // Slot free once both beats are read
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       free_r <= '1;
     end else begin
-      free_r <= (free_r & ~(i_alloc ? free_onehot : '0)) |
-          (second_r ? (WBUF_SLOTS'(1) << head_slot) : '0);
+      free_r <= free_nxt;
     end
   end
 
@@ -242,7 +274,11 @@ module bdz_chan_wdata
   // ===========================================================================
 `ifndef SYNTHESIS
   a_alloc_finds_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> free_found);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> free_found_r);
+
+  a_slot_ahead_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      free_found_r |-> (free_r[free_idx_r] && (free_onehot_r == (WBUF_SLOTS'(1) << free_idx_r))));
 
   a_one_fill_at_a_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> !fill_second_r);
@@ -252,6 +288,12 @@ module bdz_chan_wdata
 
   a_issued_slot_in_use :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue |-> !free_r[i_issue_slot]);
+
+  a_flip_one_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(inj_word));
+
+  a_flip_written_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (inj_word & i_issue_mask) == '0);
 
   a_beat_has_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) due_r[0] |-> !fifo_empty);
