@@ -384,6 +384,7 @@ void ChanBench::sample_edge() {
 
     check_refresh();
     check_power();
+    if (observer_) observer_->edge_done(cycle_);
   }
 
   next_read_     = read;
@@ -418,6 +419,9 @@ void ChanBench::on_command(const DramPins& pins) {
       std::printf(" %d", dram_.refresh_debt(other));
     std::printf("\n");
   }
+  const bool column = pins.cmd == DRAM_RD || pins.cmd == DRAM_WR;
+  if (observer_ && pins.cmd != DRAM_NOP && !column) observer_->command(pins, 0, cycle_);
+
   switch (pins.cmd) {
     case DRAM_NOP:
       return;
@@ -481,15 +485,20 @@ void ChanBench::on_command(const DramPins& pins) {
     default:
       return;
   }
+  const uint64_t served = serve_column(pins);
+  if (observer_) observer_->command(pins, served, cycle_);
+}
 
-  // Column command: oldest request queued to this column, which must be of
-  // the same kind
-  const bool write = pins.cmd == DRAM_WR;
+// Column command: oldest request queued to this column, which must be of
+// the same kind
+uint64_t ChanBench::serve_column(const DramPins& pins) {
+  const unsigned bank  = pins.bank % DRAM_BANKS;
+  const bool     write = pins.cmd == DRAM_WR;
   ++commands_[write ? 2 : 1];
   last_activity_ = cycle_;
   if (open_row_[bank] < 0) {
     check_.check(false, "%s to bank %u with no row open", write ? "WR" : "RD", bank);
-    return;
+    return 0;
   }
   const unsigned row   = static_cast<unsigned>(open_row_[bank]);
   const uint32_t key   = key_of(bank, row, pins.col);
@@ -497,7 +506,7 @@ void ChanBench::on_command(const DramPins& pins) {
   if (found == by_key_.end() || found->second.empty()) {
     check_.check(false, "%s to bank %u row %u col %u with no such request queued",
                  write ? "WR" : "RD", bank, row, unsigned(pins.col));
-    return;
+    return 0;
   }
   std::deque<uint64_t>& queue    = found->second;
   auto                  position = queue.begin();
@@ -509,9 +518,10 @@ void ChanBench::on_command(const DramPins& pins) {
                  write ? "WR" : "RD", bank, row, unsigned(pins.col),
                  oldest.request.write ? "write" : "read", oldest.accepted);
     while (position != queue.end() && open_.at(*position).request.write != write) ++position;
-    if (position == queue.end()) return;
+    if (position == queue.end()) return 0;
   }
-  Open& open = open_.at(*position);
+  Open&          open   = open_.at(*position);
+  const uint64_t served = open.id;
   queue.erase(position);
   if (queue.empty()) by_key_.erase(found);
 
@@ -526,7 +536,7 @@ void ChanBench::on_command(const DramPins& pins) {
 
   if (!write) {
     owed_beats_ += 2;
-    return;
+    return served;
   }
   const int64_t first = cycle_ + settings_.timing.t_wl;
   write_beats_.push_back({first, open.id, 0});
@@ -543,6 +553,7 @@ void ChanBench::on_command(const DramPins& pins) {
   } else {
     open.released = true;
   }
+  return served;
 }
 
 void ChanBench::on_write_beat(const DramPins& pins) {
@@ -733,6 +744,7 @@ void ChanBench::on_accept() {
   }
   by_key_[key].push_back(open.id);
   open_.emplace(open.id, open);
+  if (observer_) observer_->accepted(open.id, r, cycle_);
 }
 
 void ChanBench::complete(Open& open) {
@@ -782,6 +794,7 @@ void ChanBench::abandon_all() {
     if (open.request.write && open.request.hz_valid && !open.released)
       dead_wslots_.insert(open.request.wslot);
   }
+  if (observer_) observer_->abandoned();
   open_.clear();
   by_rtag_.clear();
   by_key_.clear();

@@ -65,6 +65,18 @@ struct ChanRequest {
 
 enum class Backpressure { NONE, RANDOM, LONG };
 
+// Sees every acceptance and command of a bench, for checks of the
+// scheduling policy. A column command carries the id of the request it
+// serves, or 0 when it matches none.
+class ChanObserver {
+ public:
+  virtual ~ChanObserver()                                                   = default;
+  virtual void accepted(uint64_t id, const ChanRequest& request, int64_t cycle) = 0;
+  virtual void command(const DramPins& pins, uint64_t id, int64_t cycle)        = 0;
+  virtual void edge_done(int64_t cycle)                                         = 0;
+  virtual void abandoned()                                                      = 0;
+};
+
 // Command trace window, from +trace=FIRST:LAST
 extern int64_t chan_trace_first;
 extern int64_t chan_trace_last;
@@ -84,6 +96,7 @@ class ChanBench {
   int  take_wslot();
   void set_backpressure(Backpressure mode, unsigned percent = 90);
   void set_row_hold(uint16_t banks) { row_hold_ = banks; }
+  void set_observer(ChanObserver* observer) { observer_ = observer; }
   void inject_next_write(bool double_bit);
   void fill_random(ChanRequest& request);
 
@@ -170,6 +183,7 @@ class ChanBench {
   void     sample_edge();
   void     apply_read();
   void     on_command(const DramPins& pins);
+  uint64_t serve_column(const DramPins& pins);
   void     on_write_beat(const DramPins& pins);
   void     on_response();
   void     on_release(unsigned wslot);
@@ -287,7 +301,8 @@ class ChanBench {
   uint64_t                 pd_cycles_         = 0;
   uint64_t                 sr_cycles_         = 0;
 
-  Stats stats_;
+  Stats         stats_;
+  ChanObserver* observer_ = nullptr;
 };
 
 }  // namespace bdz

@@ -14,6 +14,7 @@
 #include <vector>
 
 #include "chan_bench.h"
+#include "chan_policy.h"
 
 namespace bdz {
 namespace {
@@ -571,6 +572,216 @@ void chan_inject(Context& context) {
                          bench->stats().injected);
 }
 
+// Reads on banks 0 to 7 and writes on banks 8 to 15, with columns apart, so
+// that no read and write meet on a bank and only the policy orders them
+void chan_sched_policy(Context& context) {
+  struct Variant {
+    unsigned wr_hi;
+    unsigned wr_lo;
+    unsigned age_cap;
+    bool     watermarks;
+  };
+
+  // Writes held behind reads must stay below the cap in the watermark rounds
+  const Variant variants[] = {{12, 4, 1000, true}, {24, 8, 256, true}, {16, 6, 64, false}};
+  unsigned      index      = 0;
+  for (const Variant& variant : variants) {
+    ChanSettings settings;
+    settings.wr_hi     = variant.wr_hi;
+    settings.wr_lo     = variant.wr_lo;
+    settings.age_cap   = variant.age_cap;
+    settings.pd_enable = false;
+    settings.sr_enable = false;
+    auto              bench = context.bench(settings, ++index);
+    std::mt19937_64&  rng   = bench->rng();
+    const DramTiming& t     = settings.timing;
+    Checker&          check = *context.checker;
+    PolicyMonitor     monitor(check, settings);
+    bench->set_observer(&monitor);
+    char label[48];
+    std::snprintf(label, sizeof label, "chan_sched_policy variant %u", index);
+    std::printf("%s: %s\n", label, settings.describe().c_str());
+    bench->run(t.t_init + 20);
+
+    const auto request = [&](bool write, unsigned bank, unsigned row, unsigned col) {
+      ChanRequest made;
+      made.write = write;
+      made.bank  = bank;
+      made.row   = row;
+      made.col   = col;
+      bench->fill_random(made);
+      bench->push(made, 0);
+    };
+    const auto read_at  = [&](unsigned lane, unsigned col) {
+      request(false, lane % 4, row_of(lane % 4, 0), col % 16);
+    };
+    const auto write_at = [&](unsigned lane, unsigned col) {
+      request(true, 8 + lane % 4, row_of(8 + lane % 4, 0), 16 + col % 16);
+    };
+    const auto quiet    = [&]() {
+      bench->drain(settings.channel_bound());
+      bench->run(40);
+    };
+
+    // Writes held below wr_hi behind a steady read stream
+    for (unsigned round = 0; round < (variant.watermarks ? 4u : 0u); ++round) {
+      const int64_t start = static_cast<int64_t>(bench->cycle());
+      for (unsigned lane = 0; lane < 4; ++lane) read_at(lane, round);
+      unsigned writes = 0;
+      unsigned reads  = 4;
+      for (unsigned i = 0; i < 3 * settings.wr_hi + 20; ++i) {
+        if (bench->staged() < 2) {
+          if (i % 3 == 2 && writes + 1 < settings.wr_hi) {
+            write_at(writes, writes + round);
+            ++writes;
+          } else {
+            read_at(reads, reads / 4);
+            ++reads;
+          }
+        }
+        bench->step();
+      }
+      quiet();
+      int64_t last_read   = -1;
+      int64_t first_write = INT64_MAX;
+      for (unsigned bank = 0; bank < 12; ++bank) {
+        if (bank >= 4 && bank < 8) continue;
+        int64_t  accepted = start;
+        uint64_t id       = 0;
+        while ((id = monitor.find(bank, row_of(bank, 0), accepted, &accepted)) != 0) {
+          const int64_t issued = monitor.issued_at(id);
+          if (bank < 4) last_read = std::max(last_read, issued);
+          if (bank >= 8) first_write = std::min(first_write, issued);
+          ++accepted;
+        }
+      }
+      check.check(first_write > last_read,
+                  "%s: below wr_hi round %u: first WR at %" PRId64 " before the last RD at %" PRId64,
+                  label, round, first_write, last_read);
+    }
+
+    // Exactly wr_hi writes start a batch, which ends at wr_lo. In odd rounds
+    // the last writes come back to back once reads are waiting, so that the
+    // batch is sure to start before its first WR and more writes join it.
+    for (unsigned round = 0; round < (variant.watermarks ? 4u : 0u); ++round) {
+      const uint64_t batches = monitor.counts().batches;
+      const unsigned extra   = round % 2 ? (settings.wr_hi > 16 ? 3 : 6) : 0;
+      const unsigned backlog = round % 2 ? 5 : 6;
+      unsigned       writes  = 0;
+      unsigned       reads   = 0;
+      unsigned       after   = 0;
+      bool           burst   = false;
+      for (unsigned i = 0; i < 4000 && after < 40; ++i) {
+        if (bench->staged() == 0) {
+          const bool last = writes + 1 >= settings.wr_hi;
+          burst           = burst || (extra && last && monitor.queued_reads() >= 4);
+          if (writes < settings.wr_hi + extra &&
+              ((burst && monitor.queued_reads() >= 3) ||
+               ((!extra || !last) && (i % 2 == 1 || monitor.queued_reads() >= backlog)))) {
+            write_at(writes, writes + 5 * round);
+            ++writes;
+          } else if (monitor.queued_reads() < backlog) {
+            read_at(reads, reads / 4 + round);
+            ++reads;
+          }
+        }
+        if (monitor.counts().batches > batches && monitor.last_batch_closed()) ++after;
+        bench->step();
+      }
+      quiet();
+      const bool seen = monitor.counts().batches == batches + 1 && monitor.last_batch_closed();
+      check.check(seen, "%s: watermark round %u: %" PRIu64 " write batches, closed %d", label,
+                  round, monitor.counts().batches - batches, monitor.last_batch_closed());
+      if (seen)
+        check.check(monitor.last_batch_length() == settings.wr_hi + extra - settings.wr_lo,
+                    "%s: watermark round %u: batch of %u WR from %u writes down to %u", label,
+                    round, monitor.last_batch_length(), settings.wr_hi + extra, settings.wr_lo);
+    }
+
+    // Row hits ahead of two conflicts, which go oldest first at the age cap
+    for (unsigned round = 0; round < 2; ++round) {
+      const unsigned bank     = 5;
+      const unsigned hit_row  = row_of(bank, round);
+      const unsigned rows[2]  = {row_of(bank, 2 + round), row_of(bank, 3 + round)};
+      const int64_t  start    = static_cast<int64_t>(bench->cycle());
+      const uint64_t refresh  = monitor.refreshes(bank);
+      uint64_t       ids[2]   = {};
+      int64_t        taken[2] = {-1, -1};
+      unsigned       col      = 0;
+      const uint64_t limit    = 4 * settings.age_cap + 2000;
+      for (uint64_t i = 0; i < limit; ++i) {
+        if (i == 40) request(false, bank, rows[0], 3);
+        if (i == 50) request(false, bank, rows[1], 4);
+        for (unsigned k = 0; k < 2; ++k) {
+          int64_t accepted = 0;
+          if (!ids[k]) ids[k] = monitor.find(bank, rows[k], start, &accepted);
+          if (ids[k] && taken[k] < 0) taken[k] = monitor.issued_at(ids[k]);
+        }
+        if (taken[0] >= 0 && taken[1] >= 0 && bench->cycle() > static_cast<uint64_t>(taken[1]) + 40)
+          break;
+        if (bench->staged() == 0 && monitor.queued_reads() < 4) request(false, bank, hit_row, col++ % DRAM_COLUMNS);
+        bench->step();
+      }
+      quiet();
+
+      const bool    refreshed = monitor.refreshes(bank) != refresh;
+      const int64_t slack     = POLICY_SETTLE + t.t_ras + t.t_rtp + t.t_rp + t.t_rcd + 16 +
+                            (refreshed ? t.t_rfcab + t.t_rp : 0);
+      int64_t accepted[2] = {};
+      for (unsigned k = 0; k < 2; ++k) monitor.find(bank, rows[k], start, &accepted[k]);
+      if (!check.check(taken[0] >= 0 && taken[1] >= 0,
+                       "%s: age cap round %u: conflicts issued at %" PRId64 " and %" PRId64, label,
+                       round, taken[0], taken[1]))
+        continue;
+      const int64_t cap = settings.age_cap;
+      check.check(taken[0] >= accepted[0] + cap && taken[0] <= accepted[0] + cap + slack,
+                  "%s: age cap round %u: first conflict accepted at %" PRId64 " issued at %" PRId64
+                  ", expected %" PRId64 " to %" PRId64,
+                  label, round, accepted[0], taken[0], accepted[0] + cap, accepted[0] + cap + slack);
+      check.check(taken[1] > taken[0] && taken[1] <= accepted[1] + cap + 2 * slack,
+                  "%s: age cap round %u: second conflict accepted at %" PRId64 " issued at %" PRId64
+                  ", after %" PRId64 " and by %" PRId64,
+                  label, round, accepted[1], taken[1], taken[0], accepted[1] + cap + 2 * slack);
+      const unsigned hits = monitor.issued_between(bank, hit_row, accepted[0], taken[0]);
+      check.check(hits >= settings.age_cap / (4 * t.t_ccd),
+                  "%s: age cap round %u: only %u row hits served while the conflict waited %" PRId64
+                  " cycles",
+                  label, round, hits, taken[0] - accepted[0]);
+    }
+
+    // Mixed traffic in bursts, with row conflicts on both sides
+    for (unsigned burst = 0; burst < 12; ++burst) {
+      const unsigned length    = pick(rng, 300, 1500);
+      const unsigned rate      = pick(rng, 30, 100);
+      const unsigned write_pct = pick(rng, 10, 70);
+      for (unsigned i = 0; i < length; ++i) {
+        const size_t queued = monitor.queued_reads() + monitor.queued_writes();
+        if (bench->staged() < 2 && queued < 28 && rng() % 100 < rate) {
+          const bool     write = rng() % 100 < write_pct;
+          const unsigned bank  = (write ? 8 : 0) + rng() % 8;
+          const unsigned col   = (write ? 16 : 0) + rng() % 16;
+          request(write, bank, row_of(bank, rng() % 3), col);
+        }
+        bench->step();
+      }
+      bench->run(pick(rng, 0, 300));
+    }
+
+    close(*bench, label);
+    monitor.flush();
+    monitor.print(label);
+    const PolicyMonitor::Counts& counts = monitor.counts();
+    const unsigned rounds = variant.watermarks ? 4 : 0;
+    // The bench is sure of a batch only with wr_hi + 2 settled writes, which
+    // the channel often drains first, so the batch is bounded by its length
+    // in the watermark rounds and its RD rule is not required to arm
+    check.check(counts.read_armed >= 100 && counts.hit_armed >= 100 && counts.cap_armed >= 2 &&
+                    counts.batches >= rounds,
+                "%s: too few cycles in which the policy could be broken", label);
+    bench->set_observer(nullptr);
+  }
+}
+
 // =============================================================================
 // Table
 // =============================================================================
@@ -591,6 +802,7 @@ const TestEntry TESTS[] = {
     {"chan_power_states", chan_power_states},
     {"chan_reset_traffic", chan_reset_traffic},
     {"chan_inject", chan_inject},
+    {"chan_sched_policy", chan_sched_policy},
 };
 
 }  // namespace
