@@ -558,9 +558,57 @@ chan_power_states       a held row kept open across power-down, then traffic wit
 chan_reset_traffic      four resets in mid-traffic, each followed by a write and a read of
                         one column in the first cycle after reset
 chan_inject             one-bit and two-bit flips reach exactly the next WR
+chan_sched_policy       the scheduling rules of 6.4, with watermarks of 12 and 4 (age_cap
+                        1000) and 24 and 8 (age_cap 256), and age_cap 64 for the row-hit
+                        and mixed phases alone
 ======================  ==================================================================
 
-6.4 Results
+6.4 Scheduling policy
+---------------------
+
+A policy monitor follows the queue from the acceptances and the commands and
+checks the scheduling rules of the interface specification (section 11.8).
+Reads go to banks 0 to 7 and columns 0 to 15, and writes to banks 8 to 15 and
+columns 16 to 31, so that no read and write meet on a bank or column. Power-down
+and self-refresh are disabled. A request counts as seen by the channel 6 cycles
+after its acceptance, and up to two WRs may be chosen and not yet driven. A
+verdict is dropped when its bank is refreshed within t_rp + 16 cycles, because
+a forced refresh goes ahead of any request. The rules are listed below.
+
+=====================  ======================================================================
+Rule                   Check
+=====================  ======================================================================
+Read priority          no WR while fewer than wr_hi writes are queued and a read is ready,
+                       unless a batch may still be running (the queue last held wr_hi
+                       writes and has not fallen to wr_lo). A read is ready once seen
+                       and when no refresh holds its bank
+Write batch            no RD while a batch is sure to run, that is, from wr_hi + 2 seen
+                       writes until the seen writes fall to wr_lo + 2, while a write is
+                       ready
+Batch length           a queue raised to exactly wr_hi writes, or wr_hi plus 3 or 6 more
+                       arriving back to back, is served with exactly that many writes less
+                       wr_lo before the next RD, with reads waiting throughout
+Row hits               a row with a seen hit queued is closed only when a request has
+                       waited age_cap - 1 cycles or more, or for a refresh
+Age cap                an ACT to a bank with a request over the cap opens the row of the
+                       oldest of them. A conflict behind a stream of row hits is served no
+                       earlier than age_cap after acceptance and no later than age_cap +
+                       t_ras + t_rtp + t_rp + t_rcd + 22, with at least age_cap / (4 x
+                       t_ccd) hits served first, and a second conflict follows the first
+Requests over the cap  the read and write rules are suspended while any request has waited
+                       age_cap - 1 cycles or more
+=====================  ======================================================================
+
+The test runs four rounds with writes held below wr_hi behind reads (every WR
+must follow the last RD of the round), four rounds of watermark batches, two
+rounds of row hits with two conflicts, and 12 bursts of mixed traffic with row
+conflicts and at most 28 requests queued. It fails unless the read rule, the
+row-hit rule and the age-cap rule each had a chance to be broken. The write
+batch rule is not required to arm, because the channel usually starts the
+batch before the bench can be sure of it. The batch length check bounds it in
+every run. Reads and writes to one bank are not mixed in this test.
+
+6.5 Results
 -----------
 
 The results of make test with ONLY='^chan_' are listed below.
@@ -568,7 +616,8 @@ The results of make test with ONLY='^chan_' are listed below.
 =========  =====  ======  ==========================================================
 Seeds      Tests  Passed  Notes
 =========  =====  ======  ==========================================================
-1 to 11    10     10      every test of every seed
+1 to 11    10     10      every test but chan_sched_policy, every seed
+1 to 24    1      1       chan_sched_policy
 =========  =====  ======  ==========================================================
 
 The bench does not check the REFPB rotation order, the rule that REFAB is
