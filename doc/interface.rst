@@ -1238,7 +1238,12 @@ the rules below.
 
 - Row hits are served before requests that need another row.
 - Reads are served before writes until the write queue holds wr_hi writes.
-  Writes are then served until it holds wr_lo writes or fewer.
+  Writes are then served until it holds wr_lo writes or fewer. The write
+  queue counts the writes that the channel has accepted and not yet issued,
+  from one or two cycles after acceptance. Writes are also served when no
+  read can be served. The preference applies to column commands. Activates
+  and precharges for either kind may be issued while the other kind streams,
+  and within one bank a row hit of either kind goes before a conflict.
 - A request that has waited age_cap cycles or more makes the channel serve
   the requests over the cap oldest first, ahead of row hits and of the read
   and write preference.
@@ -1247,6 +1252,9 @@ the rules below.
 - A row is closed after row_idle cycles with no request for it, or when a
   request to another row of the bank is to be served. A row whose superblock
   has fills outstanding stays open past row_idle, but not against a conflict.
+  The hold is per bank (i_row_hold), so it keeps whichever row of the bank is
+  open. It is also raised for pending read-merge-writes and for full-sector
+  writes into new rows.
 
 12. Far-memory interface
 ========================
