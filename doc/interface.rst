@@ -1242,8 +1242,9 @@ the rules below.
   queue counts the writes that the channel has accepted and not yet issued,
   from one or two cycles after acceptance. Writes are also served when no
   read can be served. The preference applies to column commands. Activates
-  and precharges for either kind may be issued while the other kind streams,
-  and within one bank a row hit of either kind goes before a conflict.
+  and precharges for either kind may be issued while the other kind streams.
+  Within one bank, the order of a row hit of one kind and a conflict of the
+  other kind is free.
 - A request that has waited age_cap cycles or more makes the channel serve
   the requests over the cap oldest first, ahead of row hits and of the read
   and write preference.
