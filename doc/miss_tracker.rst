@@ -178,7 +178,16 @@ i_evict_readout_entry  in   6      row_entry of that eviction
 i_evict_wb_valid       in   1      far memory has acknowledged all
                                    write-backs of an eviction
 i_evict_wb_entry       in   6      owner of that eviction
+i_pf_drop_valid        in   1      a committed prefetch was not sent
+i_pf_drop              in   12     ``mt_done_t`` of that prefetch sector
 =====================  ===  =====  ===========================================
+
+The slice drives ``i_pf_drop`` from its prefetch issue stage, which follows
+the action stage. A prefetch is committed in the action stage with its sector
+pending and present in the tag, and is dropped one cycle later when the
+hazard probe finds a write to the sector. The drop carries err = 1 and is
+handled as a failed completion, so the fix-up of the entry clears the
+present bit.
 
 2.5 Replay, rows and maintenance
 --------------------------------
@@ -278,17 +287,19 @@ entry from cycle t+1. The slice merges a read of an absent sector into a FILL
 entry that owns the hit way and is not done, and the mask then holds the
 demand sector and any prefetch issued with it.
 
-A completion on either lane clears the pending bit of (mt_entry, sector) and,
-when err is 1, sets the err bit of that sector. Both lanes and a merge may
-update one entry in the same cycle, and a merge wins over a completion of the
-same bit.
+A completion on either lane or on ``i_pf_drop`` clears the pending bit of
+(mt_entry, sector) and, when err is 1, sets the err bit of that sector. All
+three and a merge may update one entry in the same cycle, and a merge wins
+over a completion of the same bit.
 
-An entry becomes done at the edge at which its pending set becomes empty and
-no write-back is awaited. A completion or write-back acknowledgement in cycle
-t that empties the entry therefore shows ``done`` in cycle t+1. An entry with
+An entry becomes done at the edge at which its pending set becomes empty, no
+write-back is awaited and, for an entry with has_way = 1, ``o_row_ready`` of
+the entry is set or is being set by a read-out in the same cycle. A
+completion, write-back acknowledgement or read-out in cycle t that leaves
+nothing to wait for therefore shows ``done`` in cycle t+1. An entry with
 nothing pending at allocation is done one cycle after it becomes valid, unless
-wb_wait is set. When an entry becomes done with any err bit set, it also
-enters fix-up (3.4).
+wb_wait is set or its row is not ready. When an entry becomes done with any
+err bit set, it also enters fix-up (3.4).
 
 3.3 Eviction
 ------------
@@ -299,6 +310,14 @@ row, so fills, merged writes and full-sector writes into the new superblock
 are released to the channel only once the victim's dirty sectors are in the
 eviction buffer. An entry allocated with row_ok = 1 is ready at once.
 A CLEAN entry names itself as row entry, which changes nothing.
+
+A FILL entry over a dirty victim normally completes after its read-out,
+because every fill waits for ``o_row_ready``. When all its sectors fail in far
+memory it can complete first. The entry then stays valid and not done, and
+keeps owning its superblock, until the read-out arrives (3.2). The read-out
+carries only an entry number, so it would otherwise reach a later allocation
+that reused the number and mark that row ready before its own victim was read
+out.
 
 A write-back acknowledgement in cycle t clears wb_wait of
 ``i_evict_wb_entry``, and the entry becomes done in cycle t+1 when nothing is
@@ -463,7 +482,8 @@ Input in cycle t                  Effect                                  Cycle
 i_q_valid                         o_own_hit, o_own_id, o_owned_ways       t+1
 i_alloc or i_victim               entry valid, o_free_id updated          t+1
 i_alloc or i_victim               o_row_hold for its bank                 t+2
-last i_mt_done or i_evict_wb      pending or wb_wait cleared, done        t+1
+last i_mt_done, i_evict_wb or     entry done                              t+1
+awaited i_evict_readout
 last i_mt_done or i_evict_wb,     entry free                              t+2
 no waiters, no error
 last i_mt_done or i_evict_wb,     first o_rp_valid (engine idle)          t+3
@@ -501,6 +521,8 @@ following.
   emitted after the fix-up lookup of the same run.
 - An entry is released only when it is done, its list is empty and it owes no
   fix-up. A waiter leaves its list only by a pop.
+- An entry with has_way = 1 is never done while ``o_row_ready`` of the entry
+  is low, so every read-out names a valid entry (asserted).
 - An entry that stays eligible is started within 64 runs.
 
 11. Rules for the user
@@ -516,8 +538,8 @@ seven are asserted in the tracker.
    entry that is not released in that cycle (section 10).
 4. ``i_pop`` names an entry with a non-empty list.
 5. ``i_merge`` names a valid entry that is not done.
-6. Each ``i_mt_done`` lane names a valid entry and one of its pending
-   sectors. The two lanes do not name the same entry and sector.
+6. Each ``i_mt_done`` lane and ``i_pf_drop`` names a valid entry and one of
+   its pending sectors. No two of them name the same entry and sector.
 7. ``i_evict_wb`` names a valid entry with wb_wait set.
 8. ``i_join`` and ``i_pop`` never name the same entry in one cycle. The
    slice does not drive both in one cycle, because a join comes from a new
@@ -562,16 +584,6 @@ intended behaviour.
 ====  ==========================================================================
 ID    Point
 ====  ==========================================================================
-MT-1  A FILL entry that allocated over a dirty victim can be released before
-      the victim's read-out, when all its pending sectors complete with a far
-      error (the far manager reports such a completion without waiting for
-      o_row_ready). The read-out then arrives for a free entry index, which
-      may by then be reused by a new allocation with row_ok = 0, and sets its
-      o_row_ready early. Its fill or write could then reach column k before
-      the new victim's dirty sector k is read out, which case C9 of
-      interface.rst and finding DR-01 forbid. Holding the entry until row_ok
-      is set, or clearing row_ok at release and ignoring read-outs for free
-      entries, would close it.
 MT-2  Section 5.1 of interface.rst and section 2.4 of architecture.rst say
       that requests meeting an owned superblock wait and replay. The action
       stage serves a read of a present sector that is neither pending nor

@@ -152,32 +152,31 @@ module bdz_alloc_filter
   // Answer with younger touches forwarded
   // ===========================================================================
 
-  logic             q_fwd;
-  logic             q_fwd_hit;
-  logic             s2_fwd_r;
-  logic             s2_fwd_hit_r;
-  logic             s2_valid_r;
-  logic [IDX_W-1:0] s2_idx_r;
-  logic [KEY_W-1:0] s2_key_r;
-  logic             s2_touched;
-  logic             s3_touched_r;
-  logic [IDX_W-1:0] s3_idx_r;
-  logic [KEY_W-1:0] s3_key_r;
-  logic             last_valid_r;
-  logic [IDX_W-1:0] last_idx_r;
-  logic [KEY_W-1:0] last_key_r;
+  logic               q_fwd;
+  logic               q_fwd_hit;
+  logic [Q_IDX_W-1:0] q_slot;
+  logic               s2_fwd_r;
+  logic               s2_fwd_hit_r;
+  logic               s2_valid_r;
+  logic [  IDX_W-1:0] s2_idx_r;
+  logic [  KEY_W-1:0] s2_key_r;
+  logic               s2_touched;
+  logic               s3_touched_r;
+  logic [  IDX_W-1:0] s3_idx_r;
+  logic [  KEY_W-1:0] s3_key_r;
+  logic               last_valid_r;
+  logic [  IDX_W-1:0] last_idx_r;
+  logic [  KEY_W-1:0] last_key_r;
 
-  // queued touches, newest last
+  // queued touches, oldest first so the newest wins
   always_comb begin
     q_fwd     = 1'b0;
     q_fwd_hit = 1'b0;
-    for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      if ((Q_COUNT_W'(Q_IDX_W'(i - int'(q_head_r))) < q_count_r)
-          && (q_idx_r[Q_IDX_W'(int'(q_head_r) + i)] == index_of(
-              i_rd_sb
-          ))) begin
+    for (int age = 0; age < QUEUE_DEPTH; age++) begin
+      q_slot = q_head_r + Q_IDX_W'(age);
+      if ((Q_COUNT_W'(age) < q_count_r) && (q_idx_r[q_slot] == index_of(i_rd_sb))) begin
         q_fwd     = 1'b1;
-        q_fwd_hit = q_key_r[Q_IDX_W'(int'(q_head_r)+i)] == key_of(i_rd_sb);
+        q_fwd_hit = q_key_r[q_slot] == key_of(i_rd_sb);
       end
     end
   end

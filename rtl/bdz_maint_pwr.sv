@@ -19,6 +19,7 @@ module bdz_maint_pwr
     input  logic [SB_W-1:0] i_range_end,
     output logic            o_busy,
     output logic            o_done,
+    output logic            o_start,
 
     // way power command from the registers
     input  logic                i_way_cmd_valid,
@@ -182,6 +183,17 @@ module bdz_maint_pwr
         default: state_r <= ST_IDLE;
       endcase
     end
+  end
+
+  // ===========================================================================
+  // Start pulse
+  // ===========================================================================
+
+  // Every slice marks the victims it is writing back at the command, also
+  // one that the walk never visits.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) o_start <= 1'b0;
+    else o_start <= (state_r == ST_IDLE) && i_cmd_valid;
   end
 
   // ===========================================================================
@@ -353,6 +365,9 @@ module bdz_maint_pwr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_maint_valid[1] && !o_maint[1].by_sb && (o_maint[1].op != MOP_INIT)
       |-> lookup_en_r[o_maint[1].way]);
+
+  // the start pulse comes before any lookup of its command
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_start |-> (state_r == ST_DRAIN));
 
   // completion pulses last one cycle
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |=> !o_done && !o_busy);

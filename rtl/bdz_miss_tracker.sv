@@ -58,6 +58,10 @@ module bdz_miss_tracker
     input logic                i_evict_wb_valid,
     input logic     [MT_W-1:0] i_evict_wb_entry,
 
+    // prefetch dropped after its sector was made pending
+    input logic     i_pf_drop_valid,
+    input mt_done_t i_pf_drop,
+
     // replay into the arbitration stage
     output logic    o_rp_valid,
     output lookup_t o_rp,
@@ -102,6 +106,7 @@ module bdz_miss_tracker
   logic     [  MT_ENTRIES-1:0][  SECTORS-1:0] pending_nxt;
   logic     [  MT_ENTRIES-1:0][  SECTORS-1:0] err_nxt;
   logic     [  MT_ENTRIES-1:0]                wb_wait_nxt;
+  logic     [  MT_ENTRIES-1:0]                row_ok_nxt;
   logic     [  MT_ENTRIES-1:0]                s3_ref;
 
   // ===========================================================================
@@ -293,20 +298,39 @@ module bdz_miss_tracker
   // Entry state
   // ===========================================================================
 
+  // Completions are applied before merges, and the done check looks only at
+  // them. A merge always adds a sector, so it just blocks done.
+  logic [MT_ENTRIES-1:0][SECTORS-1:0] pending_left;
+  logic [MT_ENTRIES-1:0][SECTORS-1:0] err_seen;
+  logic [MT_ENTRIES-1:0]              merge_hit;
+
   always_comb begin
-    for (int e = 0; e < MT_ENTRIES; e++) begin
-      pending_nxt[e] = pending_r[e];
-      err_nxt[e]     = err_r[e];
-      wb_wait_nxt[e] = wb_wait_r[e];
-    end
+    pending_left = pending_r;
+    err_seen     = err_r;
     for (int l = 0; l < 2; l++) begin
       if (i_mt_done_valid[l]) begin
-        pending_nxt[i_mt_done[l].mt_entry][i_mt_done[l].sector] = 1'b0;
-        if (i_mt_done[l].err) err_nxt[i_mt_done[l].mt_entry][i_mt_done[l].sector] = 1'b1;
+        pending_left[i_mt_done[l].mt_entry][i_mt_done[l].sector] = 1'b0;
+        if (i_mt_done[l].err) err_seen[i_mt_done[l].mt_entry][i_mt_done[l].sector] = 1'b1;
       end
     end
+    if (i_pf_drop_valid) begin
+      pending_left[i_pf_drop.mt_entry][i_pf_drop.sector] = 1'b0;
+      if (i_pf_drop.err) err_seen[i_pf_drop.mt_entry][i_pf_drop.sector] = 1'b1;
+    end
+    wb_wait_nxt = wb_wait_r;
     if (i_evict_wb_valid) wb_wait_nxt[i_evict_wb_entry] = 1'b0;
-    if (i_merge_valid) pending_nxt[i_merge_id] = pending_nxt[i_merge_id] | i_merge_mask;
+    row_ok_nxt = row_ok_r;
+    if (i_evict_readout_valid) row_ok_nxt[i_evict_readout_entry] = 1'b1;
+  end
+
+  always_comb begin
+    pending_nxt = pending_left;
+    err_nxt     = err_seen;
+    merge_hit   = '0;
+    if (i_merge_valid) begin
+      pending_nxt[i_merge_id] = pending_left[i_merge_id] | i_merge_mask;
+      merge_hit[i_merge_id]   = 1'b1;
+    end
     if (i_fix_done_valid) err_nxt[i_fix_done_id] = '0;
   end
 
@@ -331,13 +355,17 @@ module bdz_miss_tracker
         err_r[e]     <= err_nxt[e];
         wb_wait_r[e] <= wb_wait_nxt[e];
         if (free_now[e]) valid_r[e] <= 1'b0;
-        if (valid_r[e] && !done_r[e] && (pending_nxt[e] == '0) && !wb_wait_nxt[e]) begin
+        // An entry that owns a row stays undone until its victim is read out.
+        // Its sectors can all fail in far memory before that, and a free
+        // entry would let the late read-out mark a reused entry ready.
+        if (valid_r[e] && !done_r[e] && (pending_left[e] == '0) && !merge_hit[e]
+            && !wb_wait_nxt[e] && (row_ok_nxt[e] || !has_way_r[e])) begin
           done_r[e]  <= 1'b1;
-          fixup_r[e] <= (err_nxt[e] != '0);
+          fixup_r[e] <= (err_seen[e] != '0);
         end
       end
       if (i_fix_done_valid) fixup_r[i_fix_done_id] <= 1'b0;
-      if (i_evict_readout_valid) row_ok_r[i_evict_readout_entry] <= 1'b1;
+      row_ok_r <= row_ok_nxt;
       if (i_victim_valid) begin
         valid_r[i_victim.id]   <= 1'b1;
         done_r[i_victim.id]    <= 1'b0;
@@ -407,9 +435,18 @@ module bdz_miss_tracker
   logic       [ NODE_W-1:0] join_node;
   logic       [ NODE_W-1:0] pop_node;
   logic       [       15:0] maint_wait_r;
+  logic       [       15:0] maint_wait_step;
+  logic       [       15:0] maint_wait_up;
+  logic       [       15:0] maint_wait_down;
 
   assign join_node = node_id;
-  assign pop_node  = head_r[i_pop_id];
+
+  // Both sums are formed from the flop, and the late step only selects one.
+  assign maint_wait_step = 16'(i_join_valid && i_join_word.is_maint)
+          - 16'(i_pop_valid && i_pop_maint);
+  assign maint_wait_up = maint_wait_r + 16'd1;
+  assign maint_wait_down = maint_wait_r - 16'd1;
+  assign pop_node = head_r[i_pop_id];
 
   bdz_ram_1r1w #(
       .DEPTH(WAIT_ENTRIES),
@@ -440,8 +477,8 @@ module bdz_miss_tracker
         node_free_r[pop_node] <= 1'b1;
         count_r[i_pop_id]     <= count_r[i_pop_id] - COUNT_W'(1);
       end
-      maint_wait_r <= maint_wait_r + 16'(i_join_valid && i_join_word.is_maint)
-          - 16'(i_pop_valid && i_pop_maint);
+      if (maint_wait_step == 16'd1) maint_wait_r <= maint_wait_up;
+      else if (maint_wait_step == '1) maint_wait_r <= maint_wait_down;
     end
   end
 
@@ -661,9 +698,28 @@ module bdz_miss_tracker
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_mt_done_valid[1] |-> (valid_r[i_mt_done[1].mt_entry] && pending_r[i_mt_done[1].mt_entry][i_mt_done[1].sector]));
 
+  a_pf_drop_known_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_pf_drop_valid |-> (valid_r[i_pf_drop.mt_entry] && pending_r[i_pf_drop.mt_entry][i_pf_drop.sector]));
+
+  a_pf_drop_own_sector :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_pf_drop_valid |-> !((i_mt_done_valid[0] && (i_mt_done[0].mt_entry == i_pf_drop.mt_entry)
+                             && (i_mt_done[0].sector == i_pf_drop.sector))
+                            || (i_mt_done_valid[1] && (i_mt_done[1].mt_entry == i_pf_drop.mt_entry)
+                             && (i_mt_done[1].sector == i_pf_drop.sector))));
+
   a_wb_known_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_evict_wb_valid |-> (valid_r[i_evict_wb_entry] && wb_wait_r[i_evict_wb_entry]));
+
+  a_readout_known_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_evict_readout_valid |-> valid_r[i_evict_readout_entry]);
+
+  a_done_row_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (valid_r & done_r & has_way_r & ~row_ok_r) == '0);
 
   a_inflight_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) inflight_r <= 3'd5);

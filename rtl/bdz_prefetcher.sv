@@ -12,12 +12,12 @@ module bdz_prefetcher
     input logic [3:0] i_pf_threshold,
 
     // compare stage
-    input  logic               i_q_valid,
-    input  logic [SADDR_W-1:0] i_q_saddr,
-    input  logic               i_q_resident,
-    input  logic [SECTORS-1:0] i_q_present,
-    output logic               o_probe_valid,
-    output logic [SADDR_W-1:0] o_probe_saddr,
+    input  logic                             i_q_valid,
+    input  logic [ SADDR_W-1:0]              i_q_saddr,
+    input  logic [NUM_WAYS-1:0]              i_q_hit,
+    input  logic [NUM_WAYS-1:0][SECTORS-1:0] i_q_present,
+    output logic                             o_probe_valid,
+    output logic [ SADDR_W-1:0]              o_probe_saddr,
 
     // action stage
     output logic                    o_cand_valid,
@@ -127,17 +127,16 @@ module bdz_prefetcher
   // Candidate
   // ===========================================================================
 
-  logic signed [  SECTOR_IDX_W:0] step_old;
-  logic signed [  SECTOR_IDX_W:0] step_new;
-  logic signed [SECTOR_IDX_W+1:0] stride_target;
-  logic                           stride_ok;
-  logic        [     SECTORS-1:0] holes;
-  logic        [     SECTORS-1:0] rotated;
-  logic                           hole_found;
-  logic        [SECTOR_IDX_W-1:0] hole_offset;
-  logic        [SECTOR_IDX_W-1:0] hole_sector;
-  logic                           cand_valid;
-  logic        [SECTOR_IDX_W-1:0] cand_sector;
+  logic signed [  SECTOR_IDX_W:0]                   step_old;
+  logic signed [  SECTOR_IDX_W:0]                   step_new;
+  logic signed [SECTOR_IDX_W+1:0]                   stride_target;
+  logic                                             stride_ok;
+  logic        [    NUM_WAYS-1:0]                   way_found;
+  logic        [    NUM_WAYS-1:0][SECTOR_IDX_W-1:0] way_hole;
+  logic                                             hole_found;
+  logic        [SECTOR_IDX_W-1:0]                   hole_sector;
+  logic                                             cand_valid;
+  logic        [SECTOR_IDX_W-1:0]                   cand_sector;
 
   assign step_old = $signed({1'b0, q_entry.last}) - $signed({1'b0, q_entry.prev});
   assign step_new = $signed({1'b0, q_sector}) - $signed({1'b0, q_entry.last});
@@ -147,17 +146,38 @@ module bdz_prefetcher
       (SECTOR_IDX_W + 2)'(SECTORS)
   ));
 
-  // next absent sector after the demand one, wrapping
-  always_comb begin
-    holes = i_q_resident ? ~i_q_present : '1;
-    holes[q_sector] = 1'b0;
-    rotated = (holes >> q_sector) | (holes << (SECTORS - int'(q_sector)));
-    hole_found = |rotated;
-    hole_offset = '0;
+  // first hole after the demand sector, wrapping
+  function automatic logic [SECTOR_IDX_W:0] hole_after(input logic [SECTORS-1:0] present,
+                                                       input logic [SECTOR_IDX_W-1:0] sector);
+    logic [     SECTORS-1:0] holes;
+    logic [     SECTORS-1:0] rotated;
+    logic [SECTOR_IDX_W-1:0] offset;
+    holes         = ~present;
+    holes[sector] = 1'b0;
+    rotated       = (holes >> sector) | (holes << (SECTORS - int'(sector)));
+    offset        = '0;
     for (int i = SECTORS - 1; i > 0; i--) begin
-      if (rotated[i]) hole_offset = SECTOR_IDX_W'(i);
+      if (rotated[i]) offset = SECTOR_IDX_W'(i);
     end
-    hole_sector = q_sector + hole_offset;
+    return {|rotated, sector + offset};
+  endfunction
+
+  // One search per way runs beside the tag compare, which then picks one.
+  // A superblock that is not resident takes the next sector.
+  always_comb begin
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      {way_found[w], way_hole[w]} = hole_after(i_q_present[w], q_sector);
+    end
+    hole_found  = 1'b1;
+    hole_sector = q_sector + SECTOR_IDX_W'(1);
+    if (i_q_hit != '0) begin
+      hole_found  = 1'b0;
+      hole_sector = '0;
+      for (int w = 0; w < NUM_WAYS; w++) begin
+        hole_found  = hole_found | (i_q_hit[w] & way_found[w]);
+        hole_sector = hole_sector | (i_q_hit[w] ? way_hole[w] : '0);
+      end
+    end
   end
 
   always_comb begin
@@ -171,19 +191,20 @@ module bdz_prefetcher
     end
   end
 
-  assign o_probe_valid = i_q_valid && cand_valid && i_pf_enable;
-  assign o_probe_saddr = {q_sb, cand_sector};
-
+  // The probe leaves from flops, so the router answers in the issue stage.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_cand_valid <= 1'b0;
+      o_cand_valid  <= 1'b0;
+      o_probe_valid <= 1'b0;
     end else begin
-      o_cand_valid <= i_q_valid && cand_valid;
+      o_cand_valid  <= i_q_valid && cand_valid;
+      o_probe_valid <= i_q_valid && cand_valid && i_pf_enable;
     end
   end
 
   always_ff @(posedge i_clk) begin
     o_cand_sector <= cand_sector;
+    o_probe_saddr <= {q_sb, cand_sector};
   end
 
   // ===========================================================================
@@ -251,7 +272,7 @@ module bdz_prefetcher
   // after reset. A cycle can judge two, one useful and one replaced.
   logic [JUDGED-1:0] judged_r;
   logic [JUDGED-1:0] judged_nxt;
-  logic              throttled;
+  logic              throttled_r;
   logic [       3:0] skip_r;
 
   always_comb begin
@@ -260,21 +281,23 @@ module bdz_prefetcher
     if (wasted) judged_nxt = {judged_nxt[JUDGED-2:0], 1'b0};
   end
 
-  assign throttled = $countones(judged_r) < int'(i_pf_threshold);
-
+  // The throttle follows the judged bits one cycle late, which keeps the
+  // count off the action stage.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      judged_r <= '1;
-      skip_r   <= '0;
+      judged_r    <= '1;
+      throttled_r <= 1'b0;
+      skip_r      <= '0;
     end else begin
-      judged_r <= judged_nxt;
-      if (!throttled) skip_r <= '0;
+      judged_r    <= judged_nxt;
+      throttled_r <= $countones(judged_r) < int'(i_pf_threshold);
+      if (!throttled_r) skip_r <= '0;
       else if (i_s3_pf_ok) skip_r <= skip_r + 4'd1;
     end
   end
 
   // every 16th candidate goes out while throttled
-  assign o_allow     = i_pf_enable && (!throttled || (skip_r == 4'd15));
+  assign o_allow     = i_pf_enable && (!throttled_r || (skip_r == 4'd15));
   assign o_throttled = i_s3_pf_ok && i_pf_enable && !o_allow;
 
   // ===========================================================================

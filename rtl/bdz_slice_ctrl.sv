@@ -66,6 +66,7 @@ module bdz_slice_ctrl
     output logic                      o_maint_ready,
     input  maint_req_t                i_maint,
     output logic                      o_maint_pending,
+    input  logic                      i_maint_start,
     input  logic       [NUM_WAYS-1:0] i_way_lookup_en,
     input  logic       [NUM_WAYS-1:0] i_way_alloc_en,
 
@@ -84,69 +85,71 @@ module bdz_slice_ctrl
   // Pipeline to tracker
   // ===========================================================================
 
-  logic                                      q_valid;
-  logic                                      q_by_way;
-  logic         [        SB_W-1:0]           q_sb;
-  logic         [   SET_W_MAX-1:0]           q_set;
-  logic         [       WAY_W-1:0]           q_way;
-  logic                                      own_hit;
-  logic         [        MT_W-1:0]           own_id;
-  logic         [    NUM_WAYS-1:0]           owned_ways;
-  logic                                      sel_replay;
-  logic         [        MT_W-1:0]           sel_entry;
-  mt_state_t                                 sel;
-  logic         [             1:0]           free_ok;
-  logic         [             1:0][MT_W-1:0] free_id;
-  logic                                      node_ok;
-  logic                                      admit_ok;
-  logic                                      alloc_valid;
-  mt_alloc_t                                 alloc;
-  logic                                      victim_valid;
-  mt_alloc_t                                 victim;
-  logic                                      merge_valid;
-  logic         [        MT_W-1:0]           merge_id;
-  logic         [     SECTORS-1:0]           merge_mask;
-  logic                                      join_valid;
-  logic         [        MT_W-1:0]           join_id;
-  wait_word_t                                join_word;
-  logic                                      pop_valid;
-  logic         [        MT_W-1:0]           pop_id;
-  logic                                      pop_maint;
-  logic                                      retire_valid;
-  logic                                      retire_squash;
-  logic         [        MT_W-1:0]           retire_id;
-  logic                                      fix_done_valid;
-  logic         [        MT_W-1:0]           fix_done_id;
-  logic                                      rp_valid;
-  lookup_t                                   rp;
-  logic                                      rp_take;
-  logic                                      pipe_maint_busy;
-  logic                                      mt_maint_busy;
-  logic                                      maint_mark;
+  logic                                         q_valid;
+  logic                                         q_by_way;
+  logic         [        SB_W-1:0]              q_sb;
+  logic         [   SET_W_MAX-1:0]              q_set;
+  logic         [       WAY_W-1:0]              q_way;
+  logic                                         own_hit;
+  logic         [        MT_W-1:0]              own_id;
+  logic         [    NUM_WAYS-1:0]              owned_ways;
+  logic                                         sel_replay;
+  logic         [        MT_W-1:0]              sel_entry;
+  mt_state_t                                    sel;
+  logic         [             1:0]              free_ok;
+  logic         [             1:0][   MT_W-1:0] free_id;
+  logic                                         node_ok;
+  logic                                         admit_ok;
+  logic                                         alloc_valid;
+  mt_alloc_t                                    alloc;
+  logic                                         victim_valid;
+  mt_alloc_t                                    victim;
+  logic                                         merge_valid;
+  logic         [        MT_W-1:0]              merge_id;
+  logic         [     SECTORS-1:0]              merge_mask;
+  logic                                         join_valid;
+  logic         [        MT_W-1:0]              join_id;
+  wait_word_t                                   join_word;
+  logic                                         pop_valid;
+  logic         [        MT_W-1:0]              pop_id;
+  logic                                         pop_maint;
+  logic                                         retire_valid;
+  logic                                         retire_squash;
+  logic         [        MT_W-1:0]              retire_id;
+  logic                                         fix_done_valid;
+  logic         [        MT_W-1:0]              fix_done_id;
+  logic                                         rp_valid;
+  lookup_t                                      rp;
+  logic                                         rp_take;
+  logic                                         pipe_maint_busy;
+  logic                                         mt_maint_busy;
+  logic                                         maint_mark;
 
   // ===========================================================================
   // Pipeline to filter and prefetcher
   // ===========================================================================
 
-  logic                                      touch_rd_valid;
-  logic         [        SB_W-1:0]           touch_rd_sb;
-  logic                                      touched;
-  logic                                      touch_stall;
-  logic                                      touch_stall_nxt;
-  logic                                      touch_upd_valid;
-  logic         [        SB_W-1:0]           touch_upd_sb;
-  logic                                      pf_q_valid;
-  logic         [     SADDR_W-1:0]           pf_q_saddr;
-  logic                                      pf_q_resident;
-  logic         [     SECTORS-1:0]           pf_q_present;
-  logic                                      pf_cand_valid;
-  logic         [SECTOR_IDX_W-1:0]           pf_cand_sector;
-  logic                                      pf_allow;
-  logic                                      pf_access;
-  logic                                      pf_ok;
-  logic                                      pf_issue;
-  logic                                      pf_throttled;
-  slice_event_t                              pipe_event;
+  logic                                         touch_rd_valid;
+  logic         [        SB_W-1:0]              touch_rd_sb;
+  logic                                         touched;
+  logic                                         touch_stall;
+  logic                                         touch_stall_nxt;
+  logic                                         touch_upd_valid;
+  logic         [        SB_W-1:0]              touch_upd_sb;
+  logic                                         pf_q_valid;
+  logic         [     SADDR_W-1:0]              pf_q_saddr;
+  logic         [    NUM_WAYS-1:0]              pf_q_hit;
+  logic         [    NUM_WAYS-1:0][SECTORS-1:0] pf_q_present;
+  logic                                         pf_drop_valid;
+  mt_done_t                                     pf_drop;
+  logic                                         pf_cand_valid;
+  logic         [SECTOR_IDX_W-1:0]              pf_cand_sector;
+  logic                                         pf_allow;
+  logic                                         pf_access;
+  logic                                         pf_ok;
+  logic                                         pf_issue;
+  logic                                         pf_throttled;
+  slice_event_t                                 pipe_event;
 
   // ===========================================================================
   // Tag pipeline
@@ -235,7 +238,7 @@ module bdz_slice_ctrl
       .o_touch_upd_sb   (touch_upd_sb),
       .o_pf_q_valid     (pf_q_valid),
       .o_pf_q_saddr     (pf_q_saddr),
-      .o_pf_q_resident  (pf_q_resident),
+      .o_pf_q_hit       (pf_q_hit),
       .o_pf_q_present   (pf_q_present),
       .i_pf_cand_valid  (pf_cand_valid),
       .i_pf_cand_sector (pf_cand_sector),
@@ -244,6 +247,8 @@ module bdz_slice_ctrl
       .o_pf_access      (pf_access),
       .o_pf_ok          (pf_ok),
       .o_pf_issue       (pf_issue),
+      .o_pf_drop_valid  (pf_drop_valid),
+      .o_pf_drop        (pf_drop),
       .o_event          (pipe_event),
       .o_err_event      (o_err_event)
   );
@@ -294,6 +299,8 @@ module bdz_slice_ctrl
       .i_evict_readout_entry(i_evict_readout_entry),
       .i_evict_wb_valid     (i_evict_wb_valid),
       .i_evict_wb_entry     (i_evict_wb_entry),
+      .i_pf_drop_valid      (pf_drop_valid),
+      .i_pf_drop            (pf_drop),
       .o_rp_valid           (rp_valid),
       .o_rp                 (rp),
       .i_rp_take            (rp_take),
@@ -328,7 +335,7 @@ module bdz_slice_ctrl
       .i_pf_threshold(i_cfg.pf_threshold),
       .i_q_valid     (pf_q_valid),
       .i_q_saddr     (pf_q_saddr),
-      .i_q_resident  (pf_q_resident),
+      .i_q_hit       (pf_q_hit),
       .i_q_present   (pf_q_present),
       .o_probe_valid (o_probe_valid),
       .o_probe_saddr (o_probe_saddr),
@@ -345,7 +352,7 @@ module bdz_slice_ctrl
   // Status and events
   // ===========================================================================
 
-  assign maint_mark      = (i_maint_valid && o_maint_ready) || pipe_maint_busy;
+  assign maint_mark      = i_maint_start || (i_maint_valid && o_maint_ready) || pipe_maint_busy;
   assign o_maint_pending = pipe_maint_busy || mt_maint_busy;
 
   always_comb begin

@@ -60,7 +60,7 @@ module bdz_tag_action
     input  logic                    i_pf_cand_valid,
     input  logic [SECTOR_IDX_W-1:0] i_pf_cand_sector,
     input  logic                    i_pf_allow,
-    input  logic                    i_probe_hit,
+    input  logic                    i_pf_slot_ok,
     output logic                    o_pf_access,
     output logic                    o_pf_ok,
     output logic                    o_pf_issue,
@@ -70,6 +70,7 @@ module bdz_tag_action
     output logic       [SET_W_MAX-1:0] o_tag_wr_set,
     output logic       [    WAY_W-1:0] o_tag_wr_way,
     output tag_entry_t                 o_tag_wr_entry,
+    output logic                       o_tag_wr_new,
     output logic                       o_plru_hit,
     output logic       [    WAY_W-1:0] o_plru_way,
 
@@ -333,7 +334,7 @@ module bdz_tag_action
       default: pf_demand = 1'b0;
     endcase
     pf_ok = !short && pf_demand && i_pf_cand_valid && i_cfg.pf_enable && i_farq_pf_space
-        && !pf_present[i_pf_cand_sector] && !i_probe_hit;
+        && i_pf_slot_ok && !pf_present[i_pf_cand_sector];
     pf_issue = pf_ok && i_pf_allow;
     pf_bit = pf_issue ? (SECTORS'(1) << i_pf_cand_sector) : '0;
   end
@@ -623,13 +624,14 @@ module bdz_tag_action
   end
 
   // host lookups count once each pass, by the state of the sector they found
-  assign o_ev_lookup = i_valid && is_req && !o_cancel;
-  assign o_ev_hit    = o_ev_lookup && (action != A_UE) && hit_any && cur.present[sector];
-  assign o_ev_miss   = o_ev_lookup && (action != A_UE) && !(hit_any && cur.present[sector]);
-  assign o_ev_evict  = o_ev_alloc && victim.valid;
+  assign o_ev_lookup  = i_valid && is_req && !o_cancel;
+  assign o_ev_hit     = o_ev_lookup && (action != A_UE) && hit_any && cur.present[sector];
+  assign o_ev_miss    = o_ev_lookup && (action != A_UE) && !(hit_any && cur.present[sector]);
+  assign o_ev_evict   = o_ev_alloc && victim.valid;
 
-  assign o_is_req    = is_req;
-  assign o_ch        = ch;
+  assign o_tag_wr_new = action == A_ALLOC;
+  assign o_is_req     = is_req;
+  assign o_ch         = ch;
 
   // ===========================================================================
   // Assertions

@@ -104,17 +104,19 @@ module bdz_tag_pipe
     output logic [SB_W-1:0] o_touch_upd_sb,
 
     // prefetcher
-    output logic                    o_pf_q_valid,
-    output logic [     SADDR_W-1:0] o_pf_q_saddr,
-    output logic                    o_pf_q_resident,
-    output logic [     SECTORS-1:0] o_pf_q_present,
-    input  logic                    i_pf_cand_valid,
-    input  logic [SECTOR_IDX_W-1:0] i_pf_cand_sector,
-    input  logic                    i_pf_allow,
-    input  logic                    i_probe_hit,
-    output logic                    o_pf_access,
-    output logic                    o_pf_ok,
-    output logic                    o_pf_issue,
+    output logic                                     o_pf_q_valid,
+    output logic     [     SADDR_W-1:0]              o_pf_q_saddr,
+    output logic     [    NUM_WAYS-1:0]              o_pf_q_hit,
+    output logic     [    NUM_WAYS-1:0][SECTORS-1:0] o_pf_q_present,
+    input  logic                                     i_pf_cand_valid,
+    input  logic     [SECTOR_IDX_W-1:0]              i_pf_cand_sector,
+    input  logic                                     i_pf_allow,
+    input  logic                                     i_probe_hit,
+    output logic                                     o_pf_access,
+    output logic                                     o_pf_ok,
+    output logic                                     o_pf_issue,
+    output logic                                     o_pf_drop_valid,
+    output mt_done_t                                 o_pf_drop,
 
     // events
     output slice_event_t o_event,
@@ -399,13 +401,21 @@ module bdz_tag_pipe
   assign o_q_set    = s2_r.set;
   assign o_q_way    = s2_r.way;
 
+  // The candidate is chosen from the RAM bits as read, without the check.
+  // A lookup with a tag error is cancelled or prefetches nothing, and the
+  // action stage checks the sector again against its own view.
   always_comb begin
-    o_pf_q_valid    = s2_valid_r && (s2_r.kind == LK_REQ);
-    o_pf_q_saddr    = s2_r.req.req.saddr;
-    o_pf_q_resident = |s2_hit;
-    o_pf_q_present  = '0;
+    o_pf_q_valid = s2_valid_r && (s2_r.kind == LK_REQ);
+    o_pf_q_saddr = s2_r.req.req.saddr;
     for (int w = 0; w < NUM_WAYS; w++) begin
-      if (s2_hit[w]) o_pf_q_present = o_pf_q_present | s2_view[w].present;
+      if (fwd_hit[w]) begin
+        o_pf_q_hit[w]     = fwd_entry[w].valid && (fwd_entry[w].tag == tag_bits(s2_r.sb));
+        o_pf_q_present[w] = fwd_entry[w].present;
+      end else begin
+        o_pf_q_hit[w] = s2_en_r[w] && ram_rdata[w][2*SECTORS]
+            && (ram_rdata[w][DATA_BITS-1-:TAG_W] == TAG_W'(tag_bits(s2_r.sb)));
+        o_pf_q_present[w] = ram_rdata[w][2*SECTORS-1-:SECTORS];
+      end
     end
   end
 
@@ -418,6 +428,13 @@ module bdz_tag_pipe
   logic       [   NUM_WAYS-1:0] s3_ce_r;
   logic       [   NUM_WAYS-1:0] s3_ue_r;
   logic       [PLRU_WORD_W-1:0] s3_plru_r;
+  logic       [   NUM_WAYS-1:0] s3_hit_r;
+  logic                         tag_wr_new;
+  logic       [   NUM_WAYS-1:0] next_hit;
+  logic                         next_fwd;
+  logic                         next_fwd_r;
+  logic       [      WAY_W-1:0] next_fwd_way_r;
+  logic       [   NUM_WAYS-1:0] next_hit_r;
   logic                         prevw_valid_r;
   logic       [  SET_W_MAX-1:0] prevw_set_r;
   logic       [      WAY_W-1:0] prevw_way_r;
@@ -438,6 +455,32 @@ module bdz_tag_pipe
     s3_ce_r   <= s2_ce & s2_en_r;
     s3_ue_r   <= s2_ue & s2_en_r;
     s3_plru_r <= s2_plru;
+    s3_hit_r  <= s2_hit;
+  end
+
+  // The lookup in S2 compares its tags there. Only a write by the action
+  // stage in the same cycle can still change a hit, and it either installs
+  // this lookup's superblock, removes the entry, or keeps its tag.
+  always_comb begin
+    next_fwd = tag_wr_valid && (tag_wr_set == s2_r.set);
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      if (!tag_wr_entry.valid) next_hit[w] = 1'b0;
+      else if (tag_wr_new) next_hit[w] = s2_en_r[w] && (s3_r.sb == s2_r.sb);
+      else next_hit[w] = s2_hit[w];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      next_fwd_r <= 1'b0;
+    end else begin
+      next_fwd_r <= next_fwd;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    next_fwd_way_r <= tag_wr_way;
+    next_hit_r     <= next_hit;
   end
 
   always_ff @(posedge i_clk) begin
@@ -478,9 +521,8 @@ module bdz_tag_pipe
       ce[prevw_way_r]   = 1'b0;
       ue[prevw_way_r]   = 1'b0;
     end
-    for (int w = 0; w < NUM_WAYS; w++) begin
-      hit_vec[w] = s3_en_r[w] && view[w].valid && (view[w].tag == s3_tag);
-    end
+    hit_vec = s3_hit_r;
+    if (next_fwd_r) hit_vec[next_fwd_way_r] = next_hit_r[next_fwd_way_r];
     plru_word = s3_plru_r;
     if (lastw_valid_r && (lastw_addr_r == plru_addr(s3_r.set))) plru_word = lastw_data_r;
     plru_bits = plru_word[PLRU_W*s3_r.set[3:0]+:PLRU_W];
@@ -490,23 +532,26 @@ module bdz_tag_pipe
   // S3 action
   // ===========================================================================
 
-  logic                    plru_hit;
-  logic [       WAY_W-1:0] plru_way;
-  logic                    cancel;
-  logic                    is_req;
-  logic                    ch;
-  logic                    used_chq;
-  logic                    used_farq;
-  logic                    wdone;
-  logic                    wdone_err;
-  logic                    ev_hit;
-  logic                    ev_miss;
-  logic                    ev_alloc;
-  logic                    ev_lookup;
-  logic                    ev_evict;
-  logic                    keep_credits;
-  logic [EVICT_CRED_W-1:0] evict_cred_r;
-  logic [ROWWR_CRED_W-1:0] rowwr_cred_r;
+  logic                     plru_hit;
+  logic  [       WAY_W-1:0] plru_way;
+  logic                     cancel;
+  logic                     is_req;
+  logic                     ch;
+  logic                     used_chq;
+  logic                     used_farq;
+  logic                     wdone;
+  logic                     wdone_err;
+  logic                     ev_hit;
+  logic                     ev_miss;
+  logic                     ev_alloc;
+  logic                     ev_lookup;
+  logic                     ev_evict;
+  logic                     keep_credits;
+  logic  [EVICT_CRED_W-1:0] evict_cred_r;
+  logic  [ROWWR_CRED_W-1:0] rowwr_cred_r;
+  logic  [             1:0] act_farq_valid;
+  farq_t [             1:0] act_farq;
+  logic                     pf_slot_ok;
 
   bdz_tag_action #(
       .NUM_SETS(NUM_SETS),
@@ -550,7 +595,7 @@ module bdz_tag_pipe
       .i_pf_cand_valid  (i_pf_cand_valid),
       .i_pf_cand_sector (i_pf_cand_sector),
       .i_pf_allow       (i_pf_allow),
-      .i_probe_hit      (i_probe_hit),
+      .i_pf_slot_ok     (pf_slot_ok),
       .o_pf_access      (o_pf_access),
       .o_pf_ok          (o_pf_ok),
       .o_pf_issue       (o_pf_issue),
@@ -558,12 +603,13 @@ module bdz_tag_pipe
       .o_tag_wr_set     (tag_wr_set),
       .o_tag_wr_way     (tag_wr_way),
       .o_tag_wr_entry   (tag_wr_entry),
+      .o_tag_wr_new     (tag_wr_new),
       .o_plru_hit       (plru_hit),
       .o_plru_way       (plru_way),
       .o_chq_valid      (o_chq_valid),
       .o_chq            (o_chq),
-      .o_farq_valid     (o_farq_valid),
-      .o_farq           (o_farq),
+      .o_farq_valid     (act_farq_valid),
+      .o_farq           (act_farq),
       .o_rowwr_valid    (o_rowwr_valid),
       .o_rowwr          (o_rowwr),
       .o_evict_valid    (o_evict_valid),
@@ -588,6 +634,50 @@ module bdz_tag_pipe
       .o_ev_evict       (ev_evict),
       .o_err_event      (o_err_event)
   );
+
+  // ===========================================================================
+  // S4 prefetch issue
+  // ===========================================================================
+
+  // The action stage commits a prefetch, with its sector present and
+  // pending, and this stage sends it once the hazard probe has answered.
+  // A probe hit drops it as a failed sector, and the owner's fix-up then
+  // clears the present bit.
+  logic  pf_valid_r;
+  logic  pf_first_r;
+  farq_t pf_far_r;
+  logic  pf_push;
+
+  assign o_pf_drop_valid = pf_valid_r && pf_first_r && i_probe_hit;
+  assign pf_push         = pf_valid_r && !o_pf_drop_valid && i_farq_pf_space;
+  assign pf_slot_ok      = !pf_valid_r || o_pf_drop_valid || pf_push;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pf_valid_r <= 1'b0;
+      pf_first_r <= 1'b0;
+    end else begin
+      pf_first_r <= act_farq_valid[1];
+      if (act_farq_valid[1]) pf_valid_r <= 1'b1;
+      else if (o_pf_drop_valid || pf_push) pf_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (act_farq_valid[1]) pf_far_r <= act_farq[1];
+  end
+
+  assign o_pf_drop = '{
+          mt_entry: pf_far_r.mt_entry,
+          sector: sector_of(pf_far_r.saddr),
+          err: 1'b1
+      };
+
+  always_comb begin
+    o_farq_valid = {pf_push, act_farq_valid[0]};
+    o_farq       = act_farq;
+    o_farq[1]    = pf_far_r;
+  end
 
   // ===========================================================================
   // Credits, queues and replay bookkeeping
@@ -690,6 +780,23 @@ module bdz_tag_pipe
   a_rowwr_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (int'(rowwr_cred_r) <= ROWWR_DEPTH) && (!o_rowwr_valid || (rowwr_cred_r != '0)));
+
+  function automatic logic [NUM_WAYS-1:0] direct_hits();
+    logic [NUM_WAYS-1:0] hits;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      hits[w] = s3_en_r[w] && view[w].valid && (view[w].tag == s3_tag);
+    end
+    return hits;
+  endfunction
+
+  a_hit_precomputed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s3_valid_r |-> (hit_vec == direct_hits()));
+
+  a_pf_commit_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) act_farq_valid[1] |-> pf_slot_ok);
+
+  a_pf_push_space :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_farq_valid[1] |-> i_farq_pf_space);
 
   a_one_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(

@@ -90,6 +90,11 @@ module bdz_tag_ubuf
   logic       [UB_IDX_W-1:0]                wr_free_idx;
   logic                                     drain;
   logic       [UB_IDX_W-1:0]                drain_idx;
+  logic                                     drain_ok_r;
+  logic       [UB_DEPTH-1:0]                drain_left;
+  logic       [UB_DEPTH-1:0]                oldest;
+  logic       [UB_DEPTH-1:0]                aged;
+  logic       [UB_DEPTH-1:0]                left_count;
   logic       [UB_DEPTH-1:0]                valid_nxt;
   logic       [UB_DEPTH-1:0][ UB_AGE_W-1:0] age_nxt;
 
@@ -111,15 +116,36 @@ module bdz_tag_ubuf
     end
   end
 
-  // drain the oldest entry when the RAM stage leaves the port free
+  // The oldest entry is chosen a cycle ahead, among the entries that this
+  // cycle does not drain, which keeps the age compare off the RAM address.
+  // An entry written this cycle is left for the next choice.
+  assign drain = !init_r && !i_rd_valid && drain_ok_r;
+
   always_comb begin
-    drain_idx = '0;
-    for (int i = 1; i < UB_DEPTH; i++) begin
-      if (ub_valid_r[i] && (!ub_valid_r[drain_idx] || (ub_age_r[i] > ub_age_r[drain_idx]))) begin
-        drain_idx = UB_IDX_W'(i);
+    drain_left = ub_valid_r;
+    if (drain) drain_left[drain_idx] = 1'b0;
+    for (int i = 0; i < UB_DEPTH; i++) begin
+      oldest[i] = drain_left[i];
+      for (int j = 0; j < UB_DEPTH; j++) begin
+        if ((j != i) && drain_left[j]) begin
+          if ((ub_age_r[j] > ub_age_r[i]) || ((ub_age_r[j] == ub_age_r[i]) && (j < i))) begin
+            oldest[i] = 1'b0;
+          end
+        end
       end
     end
-    drain = !init_r && !i_rd_valid && ub_valid_r[drain_idx];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drain_ok_r <= 1'b0;
+      drain_idx  <= '0;
+    end else begin
+      drain_ok_r <= oldest != '0;
+      for (int i = 0; i < UB_DEPTH; i++) begin
+        if (oldest[i]) drain_idx <= UB_IDX_W'(i);
+      end
+    end
   end
 
   // A write that lands on the entry being drained keeps it, because the RAM
@@ -163,12 +189,15 @@ module bdz_tag_ubuf
     end
   end
 
-  // stall the arbitration stage so that a drain slot comes in time
+  // Stall the arbitration stage so that a drain slot comes in time. The
+  // late write only adds one, and a write that coalesces is counted as new.
   always_comb begin
-    o_stall_nxt = ($countones(valid_nxt) >= UB_DEPTH - 2);
+    left_count = UB_DEPTH'($countones(drain_left));
     for (int i = 0; i < UB_DEPTH; i++) begin
-      if (valid_nxt[i] && (int'(age_nxt[i]) >= UB_AGE_LIMIT)) o_stall_nxt = 1'b1;
+      aged[i] = ub_valid_r[i] && (int'(ub_age_r[i]) >= UB_AGE_LIMIT - 1);
     end
+    o_stall_nxt = (int'(left_count) >= UB_DEPTH - 2) || (aged != '0)
+        || (i_wr_valid && (int'(left_count) == UB_DEPTH - 3));
   end
 
   always_ff @(posedge i_clk) begin

@@ -186,6 +186,7 @@ module bdz_top
   logic   [SB_W-1:0]                               maint_range_end;
   logic                                            maint_busy;
   logic                                            maint_done;
+  logic                                            maint_start;
   logic                                            way_cmd_valid;
   logic   [NUM_WAYS-1:0]                           way_target;
   logic   [NUM_WAYS-1:0]                           ways_enabled;
@@ -376,6 +377,7 @@ module bdz_top
         .o_maint_ready  (maint_ready[s]),
         .i_maint        (maint_req[s]),
         .o_maint_pending(maint_pending[s]),
+        .i_maint_start  (maint_start),
         .i_way_lookup_en(way_lookup_en),
         .i_way_alloc_en (way_alloc_en),
         .i_tag_inj_valid(tag_inj_valid[s]),
@@ -441,6 +443,7 @@ module bdz_top
       .i_range_end     (maint_range_end),
       .o_busy          (maint_busy),
       .o_done          (maint_done),
+      .o_start         (maint_start),
       .i_way_cmd_valid (way_cmd_valid),
       .i_way_target    (way_target),
       .o_ways_enabled  (ways_enabled),
