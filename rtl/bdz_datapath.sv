@@ -234,8 +234,9 @@ module bdz_datapath
     end
   end
 
+  // A free entry is written every cycle; only rw_valid_r waits for the valid
   always_ff @(posedge i_clk) begin
-    if (i_rowwr_valid) begin
+    if (rw_free_valid) begin
       rw_r[rw_free_idx] <= i_rowwr;
     end
   end
@@ -253,6 +254,7 @@ module bdz_datapath
   logic [CH_PER_SLICE-1:0] host_valid;
   logic [CH_PER_SLICE-1:0] host_ready;
   rbeat_t [CH_PER_SLICE-1:0] host_beat;
+  logic [CH_PER_SLICE-1:0] host_next_ue;
   logic [CH_PER_SLICE-1:0] ch_evb_valid;
   ev_beat_t [CH_PER_SLICE-1:0] ch_evb;
 
@@ -265,45 +267,46 @@ module bdz_datapath
         .NUM_SETS(NUM_SETS),
         .CHAN_ID (c)
     ) u_chan (
-        .i_clk        (i_clk),
-        .i_rst_n      (i_rst_n),
-        .i_chq_valid  (ch_chq_valid[c]),
-        .i_chq        (i_chq),
-        .o_chq_pop    (o_chq_pop[c]),
-        .i_rowwr_valid(ch_rowwr_valid[c]),
-        .i_rowwr      (rw_r[rw_pick_idx]),
-        .o_rowwr_take (ch_rowwr_take[c]),
-        .i_fill_valid (i_fill_cand_valid[c]),
-        .i_fill       (i_fill_cand[c]),
-        .o_fill_take  (o_fill_take[c]),
-        .i_ev_valid   (ch_ev_valid[c]),
-        .i_ev         (i_ev_rd),
-        .o_ev_take    (ch_ev_take[c]),
-        .o_wbuf_req   (ch_wbuf_req[c]),
-        .o_wbuf_slot  (ch_wbuf_slot[c]),
-        .i_wbuf_gnt   (ch_wbuf_gnt[c]),
-        .i_wbuf_data  (o_wbuf_data),
-        .i_wbuf_strb  (o_wbuf_strb),
-        .o_fbuf_req   (ch_fbuf_req[c]),
-        .o_fbuf_slot  (ch_fbuf_slot[c]),
-        .i_fbuf_gnt   (ch_fbuf_gnt[c]),
-        .i_fbuf_data  (fbuf_rdata),
-        .o_creq_valid (o_creq_valid[c]),
-        .i_creq_ready (i_creq_ready[c]),
-        .o_creq       (o_creq[c]),
-        .o_creq_data  (o_creq_data[c]),
-        .o_creq_check (o_creq_check[c]),
-        .o_done_valid (ch_done_valid[c]),
-        .o_done       (ch_done[c]),
-        .i_crsp_valid (i_crsp_valid[c]),
-        .o_crsp_ready (o_crsp_ready[c]),
-        .i_crsp       (i_crsp[c]),
-        .o_host_valid (host_valid[c]),
-        .i_host_ready (host_ready[c]),
-        .o_host       (host_beat[c]),
-        .o_evb_valid  (ch_evb_valid[c]),
-        .o_evb        (ch_evb[c]),
-        .o_err        (o_err[c])
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_chq_valid   (ch_chq_valid[c]),
+        .i_chq         (i_chq),
+        .o_chq_pop     (o_chq_pop[c]),
+        .i_rowwr_valid (ch_rowwr_valid[c]),
+        .i_rowwr       (rw_r[rw_pick_idx]),
+        .o_rowwr_take  (ch_rowwr_take[c]),
+        .i_fill_valid  (i_fill_cand_valid[c]),
+        .i_fill        (i_fill_cand[c]),
+        .o_fill_take   (o_fill_take[c]),
+        .i_ev_valid    (ch_ev_valid[c]),
+        .i_ev          (i_ev_rd),
+        .o_ev_take     (ch_ev_take[c]),
+        .o_wbuf_req    (ch_wbuf_req[c]),
+        .o_wbuf_slot   (ch_wbuf_slot[c]),
+        .i_wbuf_gnt    (ch_wbuf_gnt[c]),
+        .i_wbuf_data   (o_wbuf_data),
+        .i_wbuf_strb   (o_wbuf_strb),
+        .o_fbuf_req    (ch_fbuf_req[c]),
+        .o_fbuf_slot   (ch_fbuf_slot[c]),
+        .i_fbuf_gnt    (ch_fbuf_gnt[c]),
+        .i_fbuf_data   (fbuf_rdata),
+        .o_creq_valid  (o_creq_valid[c]),
+        .i_creq_ready  (i_creq_ready[c]),
+        .o_creq        (o_creq[c]),
+        .o_creq_data   (o_creq_data[c]),
+        .o_creq_check  (o_creq_check[c]),
+        .o_done_valid  (ch_done_valid[c]),
+        .o_done        (ch_done[c]),
+        .i_crsp_valid  (i_crsp_valid[c]),
+        .o_crsp_ready  (o_crsp_ready[c]),
+        .i_crsp        (i_crsp[c]),
+        .o_host_valid  (host_valid[c]),
+        .i_host_ready  (host_ready[c]),
+        .o_host        (host_beat[c]),
+        .o_host_next_ue(host_next_ue[c]),
+        .o_evb_valid   (ch_evb_valid[c]),
+        .o_evb         (ch_evb[c]),
+        .o_err         (o_err[c])
     );
   end
 
@@ -392,9 +395,11 @@ module bdz_datapath
   assign x_data          = x_pending_r ? fbuf_rdata : x_data_r;
   assign x_avail         = x_valid_r ? ~x_sent_r : '0;
   assign x_done          = x_valid_r && (&(x_sent_r | x_send));
-  assign x_free          = !x_valid_r || x_done;
+  assign x_free          = !x_valid_r;
 
-  // Far and error responses take turns
+  // Far and error responses take turns. The next one is taken a cycle after
+  // the held one has left, which keeps this cycle's channel beats off the
+  // fill-buffer grant.
   assign o_fr_ready      = x_free && (!x_far_last_r || er_empty);
   assign fr_accept       = i_fr_valid && o_fr_ready;
   assign er_pop          = !er_empty && x_free && !fr_accept;
@@ -448,20 +453,30 @@ module bdz_datapath
   // ===========================================================================
 
   // Lane l carries channel l beats and beat l of the held sector response.
+  // A channel beat 0 takes the error of beat 1 in its first cycle on the
+  // lane, when beat 1 is at the channel's head, and keeps it from then on.
   logic   [1:0] lane_free;
   logic   [1:0] lane_x_first_r;
+  logic   [1:0] lane_patch_r;
+  logic   [1:0] lane_load;
+  logic   [1:0] lane_patch_ue;
+  rbeat_t [1:0] rsp_r;
   rbeat_t [1:0] x_beat;
 
   always_comb begin
     for (int l = 0; l < 2; l++) begin
-      lane_free[l]    = !o_rsp_valid[l] || i_rsp_ready[l];
-      x_beat[l].port  = x_port_r;
-      x_beat[l].rslot = x_rslot_r;
-      x_beat[l].beat  = 1'(l);
-      x_beat[l].err   = x_err_r;
-      x_beat[l].data  = x_data[DATA_W*l+:DATA_W];
-      host_ready[l]   = lane_free[l] && host_valid[l] && !(x_avail[l] && lane_x_first_r[l]);
-      x_send[l]       = lane_free[l] && x_avail[l] && !(host_valid[l] && !lane_x_first_r[l]);
+      lane_free[l]     = !o_rsp_valid[l] || i_rsp_ready[l];
+      x_beat[l].port   = x_port_r;
+      x_beat[l].rslot  = x_rslot_r;
+      x_beat[l].beat   = 1'(l);
+      x_beat[l].err    = x_err_r;
+      x_beat[l].data   = x_data[DATA_W*l+:DATA_W];
+      host_ready[l]    = lane_free[l] && host_valid[l] && !(x_avail[l] && lane_x_first_r[l]);
+      x_send[l]        = lane_free[l] && x_avail[l] && !(host_valid[l] && !lane_x_first_r[l]);
+      lane_load[l]     = host_ready[l] || x_send[l];
+      lane_patch_ue[l] = lane_patch_r[l] && host_next_ue[l];
+      o_rsp[l]         = rsp_r[l];
+      o_rsp[l].err     = rsp_r[l].err || lane_patch_ue[l];
     end
   end
 
@@ -469,22 +484,26 @@ module bdz_datapath
     if (!i_rst_n) begin
       o_rsp_valid    <= '0;
       lane_x_first_r <= '0;
+      lane_patch_r   <= '0;
     end else begin
       for (int l = 0; l < 2; l++) begin
         if (lane_free[l]) begin
-          o_rsp_valid[l] <= host_ready[l] || x_send[l];
+          o_rsp_valid[l] <= lane_load[l];
         end
         if (host_valid[l] && x_avail[l] && lane_free[l]) begin
           lane_x_first_r[l] <= !x_send[l];
         end
+        lane_patch_r[l] <= host_ready[l] && !host_beat[l].beat;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int l = 0; l < 2; l++) begin
-      if (lane_free[l]) begin
-        o_rsp[l] <= x_send[l] ? x_beat[l] : host_beat[l];
+      if (lane_load[l]) begin
+        rsp_r[l] <= x_send[l] ? x_beat[l] : host_beat[l];
+      end else if (lane_patch_ue[l]) begin
+        rsp_r[l].err <= 1'b1;
       end
     end
   end

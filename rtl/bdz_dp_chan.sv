@@ -55,6 +55,7 @@ module bdz_dp_chan
     output logic     o_host_valid,
     input  logic     i_host_ready,
     output rbeat_t   o_host,
+    output logic     o_host_next_ue,
     output logic     o_evb_valid,
     output ev_beat_t o_evb,
 
@@ -80,26 +81,81 @@ module bdz_dp_chan
   // Channel queue
   // ===========================================================================
 
-  chq_t                           chq_head;
-  logic                           chq_empty;
-  logic                           chq_full;
-  // verilator lint_off UNUSEDSIGNAL
-  logic [$clog2(CHQ_DEPTH+1)-1:0] chq_count;
-  // verilator lint_on UNUSEDSIGNAL
+  localparam int CHQ_W = $clog2(CHQ_DEPTH);
+  localparam int CHQ_CNT_W = $clog2(CHQ_DEPTH + 1);
 
-  bdz_fifo #(
-      .WIDTH($bits(chq_t)),
-      .DEPTH(CHQ_DEPTH)
-  ) u_chq (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (i_chq_valid),
-      .i_data (i_chq),
-      .o_full (chq_full),
-      .i_pop  (o_chq_pop),
-      .o_data (chq_head),
-      .o_empty(chq_empty),
-      .o_count(chq_count)
+  chq_t [CHQ_DEPTH-1:0] chq_mem_r;
+  logic [    CHQ_W-1:0] chq_rd_r;
+  logic [    CHQ_W-1:0] chq_wr_r;
+  logic [CHQ_CNT_W-1:0] chq_count_r;
+  chq_t                 chq_head;
+  logic                 chq_empty;
+  logic                 chq_full;
+  logic                 chq_push;
+  logic                 chq_pop;
+  logic                 chq_fast;
+  logic                 fast_ok;
+
+  assign chq_empty = chq_count_r == '0;
+  assign chq_full  = chq_count_r == CHQ_CNT_W'(CHQ_DEPTH);
+  assign chq_head  = chq_mem_r[chq_rd_r];
+
+  // A host read that finds the queue empty and no other source waiting goes
+  // straight to the build stage and is never queued.
+  assign chq_push  = i_chq_valid && !chq_fast;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      chq_rd_r    <= '0;
+      chq_wr_r    <= '0;
+      chq_count_r <= '0;
+    end else begin
+      chq_wr_r    <= chq_wr_r + CHQ_W'(chq_push);
+      chq_rd_r    <= chq_rd_r + CHQ_W'(chq_pop);
+      chq_count_r <= chq_count_r + CHQ_CNT_W'(chq_push) - CHQ_CNT_W'(chq_pop);
+    end
+  end
+
+  // The entry at the write pointer is free, so it is written every cycle and
+  // only the pointer waits for the push. This keeps the late valid of the
+  // action stage off the write enables.
+  always_ff @(posedge i_clk) begin
+    if (!chq_full) chq_mem_r[chq_wr_r] <= i_chq;
+  end
+
+  // Credits go back a cycle after the pop
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_chq_pop <= 1'b0;
+    end else begin
+      o_chq_pop <= chq_pop || chq_fast;
+    end
+  end
+
+  // ===========================================================================
+  // Read table
+  // ===========================================================================
+
+  // Address and way of every host read held by the channel, for the error log
+  logic [ RD_SLOTS-1:0]              rd_busy_r;
+  logic [ RD_SLOTS-1:0][SADDR_W-1:0] rd_saddr_r;
+  logic [ RD_SLOTS-1:0][  WAY_W-1:0] rd_way_r;
+  logic                              rd_free_valid;
+  logic [RD_SLOT_W-1:0]              rd_free_idx;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [ RD_SLOTS-1:0]              rd_free_onehot;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                              rd_alloc;
+  logic [  SADDR_W-1:0]              rd_new_saddr;
+  logic [    ROW_W-1:0]              rd_new_row;
+
+  bdz_ffs #(
+      .N(RD_SLOTS)
+  ) u_rd_free (
+      .i_vec   (~rd_busy_r),
+      .o_valid (rd_free_valid),
+      .o_idx   (rd_free_idx),
+      .o_onehot(rd_free_onehot)
   );
 
   // ===========================================================================
@@ -161,19 +217,26 @@ module bdz_dp_chan
   logic                 need_wbuf;
   logic                 need_fbuf;
   logic                 issue;
+  logic                 head_host_rd;
+  logic                 new_host_rd;
 
-  assign out_space = (int'(out_count) + int'(b_valid_r)) < CH_OUT_DEPTH;
+  assign out_space    = (int'(out_count) + int'(b_valid_r)) < CH_OUT_DEPTH;
+  assign head_host_rd = !chq_head.write && (chq_head.dest == DEST_HOST);
+  assign new_host_rd  = !i_chq.write && (i_chq.dest == DEST_HOST);
 
   always_comb begin
     src_req = '0;
-    src_req[SRC_CHQ]   = !chq_empty &&
-                         (chq_head.write || (chq_head.dest != DEST_MERGE) || ms_free_valid);
+    src_req[SRC_CHQ]   = !chq_empty && (chq_head.write ||
+                         (head_host_rd ? rd_free_valid : ms_free_valid));
     src_req[SRC_MERGE] = ms_ready_valid;
     src_req[SRC_FILL] = i_fill_valid;
     src_req[SRC_ROWWR] = i_rowwr_valid;
     src_req[SRC_EVICT] = i_ev_valid;
     if (!out_space) src_req = '0;
   end
+
+  assign fast_ok  = chq_empty && rd_free_valid && out_space && !(|src_req);
+  assign chq_fast = fast_ok && i_chq_valid && new_host_rd;
 
   bdz_rr_arb #(
       .N(NUM_SRC)
@@ -220,10 +283,14 @@ module bdz_dp_chan
   assign o_fbuf_req   = any_grant && need_fbuf;
   assign issue        = any_grant && (!need_wbuf || i_wbuf_gnt) && (!need_fbuf || i_fbuf_gnt);
 
-  assign o_chq_pop    = issue && (src == SRC_CHQ);
+  assign chq_pop      = issue && (src == SRC_CHQ);
   assign o_fill_take  = issue && (src == SRC_FILL);
   assign o_rowwr_take = issue && (src == SRC_ROWWR);
   assign o_ev_take    = issue && (src == SRC_EVICT);
+
+  assign rd_alloc     = chq_fast || (chq_pop && head_host_rd);
+  assign rd_new_saddr = fast_ok ? i_chq.saddr : chq_head.saddr;
+  assign rd_new_row   = fast_ok ? i_chq.near.row : chq_head.near.row;
 
   // ===========================================================================
   // Command at issue
@@ -233,6 +300,7 @@ module bdz_dp_chan
   logic     issue_done_valid;
   mt_done_t issue_done;
   logic     issue_merge_rd;
+  creq_t    fast_creq;
 
   always_comb begin
     issue_creq       = '0;
@@ -252,7 +320,7 @@ module bdz_dp_chan
           issue_merge_rd  = 1'b1;
           issue_creq.rtag = rtag_slot(DEST_MERGE, RING_W'(ms_free_idx));
         end else begin
-          issue_creq.rtag = rtag_host(chq_head.port, chq_head.rslot);
+          issue_creq.rtag = rtag_host(chq_head.port, chq_head.rslot, rd_free_idx);
         end
       end
       SRC_MERGE: begin
@@ -298,6 +366,14 @@ module bdz_dp_chan
     endcase
   end
 
+  always_comb begin
+    fast_creq      = '0;
+    fast_creq.bank = i_chq.near.bank;
+    fast_creq.row  = i_chq.near.row;
+    fast_creq.col  = i_chq.near.col;
+    fast_creq.rtag = rtag_host(i_chq.port, i_chq.rslot, rd_free_idx);
+  end
+
   // ===========================================================================
   // Build stage
   // ===========================================================================
@@ -314,12 +390,20 @@ module bdz_dp_chan
     if (!i_rst_n) begin
       b_valid_r <= 1'b0;
     end else begin
-      b_valid_r <= issue;
+      b_valid_r <= issue || chq_fast;
     end
   end
 
+  // Loaded whenever the fast path is open, so the late valid of the action
+  // stage only reaches b_valid_r
   always_ff @(posedge i_clk) begin
-    if (issue) begin
+    if (fast_ok) begin
+      b_src_r        <= SRC_CHQ;
+      b_creq_r       <= fast_creq;
+      b_wbuf_r       <= 1'b0;
+      b_fbuf_r       <= 1'b0;
+      b_done_valid_r <= 1'b0;
+    end else if (issue) begin
       b_src_r        <= src;
       b_creq_r       <= issue_creq;
       b_wbuf_r       <= need_wbuf;
@@ -377,7 +461,9 @@ module bdz_dp_chan
   logic              out_full;
   logic              out_empty;
   logic              out_pop;
+  logic              out_fast;
   creq_t             build_creq;
+  creq_t             head_creq;
   logic              head_done_valid;
 
   always_comb begin
@@ -387,13 +473,17 @@ module bdz_dp_chan
 
   assign out_push_data = {build_creq, build_data, build_check, b_done_valid_r, b_done_r};
 
+  // A read carries no data, so it skips an empty queue. Writes always pass
+  // through it to keep the encoder off the channel's input path.
+  assign out_fast = b_valid_r && !b_creq_r.write && out_empty;
+
   bdz_fifo #(
       .WIDTH(OUT_W),
       .DEPTH(CH_OUT_DEPTH)
   ) u_out (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_push (b_valid_r),
+      .i_push (b_valid_r && !(out_fast && i_creq_ready)),
       .i_data (out_push_data),
       .o_full (out_full),
       .i_pop  (out_pop),
@@ -402,129 +492,124 @@ module bdz_dp_chan
       .o_count(out_count)
   );
 
-  assign {o_creq, o_creq_data, o_creq_check, head_done_valid, o_done} = out_head;
-  assign o_creq_valid = !out_empty;
-  assign out_pop = o_creq_valid && i_creq_ready;
+  assign {head_creq, o_creq_data, o_creq_check, head_done_valid, o_done} = out_head;
+  assign o_creq = out_empty ? build_creq : head_creq;
+  assign o_creq_valid = !out_empty || out_fast;
+  assign out_pop = !out_empty && i_creq_ready;
   assign o_done_valid = out_pop && head_done_valid;
 
   // ===========================================================================
-  // Read return capture
+  // Read return
   // ===========================================================================
 
-  logic   cap_valid_r;
-  crsp_t  cap_r;
-  rdest_e cap_dest;
-  logic   cap_move;
-  logic   host_go;
+  rdest_e                      crsp_dest;
+  logic                        crsp_take;
+  logic   [        DATA_W-1:0] fix_data;
+  logic   [WORDS_PER_BEAT-1:0] fix_ce;
+  logic   [WORDS_PER_BEAT-1:0] fix_ue;
+  logic   [       MERGE_W-1:0] crsp_ms;
+  logic   [     RD_SLOT_W-1:0] crsp_rd;
+  logic                        host_ue_r;
 
-  assign cap_dest     = rdest_e'(cap_r.rtag[RTAG_DEST_LSB+:2]);
-  assign cap_move     = cap_valid_r && ((cap_dest != DEST_HOST) || (i_host_ready && host_go));
-  assign o_crsp_ready = !cap_valid_r || cap_move;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cap_valid_r <= 1'b0;
-    end else if (o_crsp_ready) begin
-      cap_valid_r <= i_crsp_valid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (o_crsp_ready && i_crsp_valid) begin
-      cap_r <= i_crsp;
-    end
-  end
-
-  // ===========================================================================
-  // SECDED check and routing
-  // ===========================================================================
-
-  logic [        DATA_W-1:0] fix_data;
-  logic [WORDS_PER_BEAT-1:0] fix_ce;
-  logic [WORDS_PER_BEAT-1:0] fix_ue;
-  logic [       MERGE_W-1:0] cap_ms;
+  assign crsp_dest    = rdest_e'(i_crsp.rtag[RTAG_DEST_LSB+:2]);
+  assign crsp_ms      = i_crsp.rtag[MERGE_W-1:0];
+  assign crsp_rd      = i_crsp.rtag[RTAG_RD_LSB+:RD_SLOT_W];
+  assign o_crsp_ready = (crsp_dest != DEST_HOST) || i_host_ready;
+  assign crsp_take    = i_crsp_valid && o_crsp_ready;
 
   for (genvar w = 0; w < WORDS_PER_BEAT; w++) begin : g_dec
     bdz_secded_dec #(
         .DATA_W(WORD_W)
     ) u_dec (
-        .i_data            (cap_r.data[WORD_W*w+:WORD_W]),
-        .i_check           (cap_r.check[CHECK_W*w+:CHECK_W]),
+        .i_data            (i_crsp.data[WORD_W*w+:WORD_W]),
+        .i_check           (i_crsp.check[CHECK_W*w+:CHECK_W]),
         .o_data            (fix_data[WORD_W*w+:WORD_W]),
         .o_check_err_single(fix_ce[w]),
         .o_check_err_double(fix_ue[w])
     );
   end
 
-  assign cap_ms = cap_r.rtag[MERGE_W-1:0];
-
-  // A bad word in either beat fails both beats of a host sector. Beat 0 waits
-  // until beat 1 is offered and is checked against it, which costs no cycle
-  // while the channel returns the two beats back to back.
-  logic [WORDS_PER_BEAT-1:0] next_ue;
-  logic                      next_here;
-  logic                      host_ue_r;
-  logic                      pair_open_r;
-  logic [     CH_RTAG_W-1:0] pair_rtag_r;
-
-  for (genvar w = 0; w < WORDS_PER_BEAT; w++) begin : g_next_dec
-    // verilator lint_off PINCONNECTEMPTY
-    bdz_secded_dec #(
-        .DATA_W(WORD_W)
-    ) u_dec (
-        .i_data            (i_crsp.data[WORD_W*w+:WORD_W]),
-        .i_check           (i_crsp.check[CHECK_W*w+:CHECK_W]),
-        .o_data            (),
-        .o_check_err_single(),
-        .o_check_err_double(next_ue[w])
-    );
-    // verilator lint_on PINCONNECTEMPTY
-  end
-
-  assign next_here = i_crsp_valid && i_crsp.beat;
-  assign host_go   = cap_r.beat || next_here;
-
+  // Host beats leave in the cycle they arrive, so beat 0 goes before beat 1
+  // is checked. The lane patches the error of beat 0 a cycle later from
+  // o_host_next_ue, which looks at beat 1 while it waits at the head.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      host_ue_r   <= 1'b0;
-      pair_open_r <= 1'b0;
-    end else if (cap_move) begin
-      host_ue_r   <= (cap_dest == DEST_HOST) && !cap_r.beat && (|fix_ue);
-      pair_open_r <= !cap_r.beat;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (cap_move) begin
-      pair_rtag_r <= cap_r.rtag;
+      host_ue_r <= 1'b0;
+    end else if (crsp_take && (crsp_dest == DEST_HOST) && !i_crsp.beat) begin
+      host_ue_r <= |fix_ue;
     end
   end
 
   always_comb begin
-    o_host_valid = cap_valid_r && (cap_dest == DEST_HOST) && host_go;
-    o_host.port  = cap_r.rtag[RSLOT_W+:PORT_W];
-    o_host.rslot = cap_r.rtag[RSLOT_W-1:0];
-    o_host.beat  = cap_r.beat;
-    o_host.err   = (|fix_ue) || (cap_r.beat ? host_ue_r : (|next_ue));
+    o_host_valid = i_crsp_valid && (crsp_dest == DEST_HOST);
+    o_host.port  = i_crsp.rtag[RSLOT_W+:PORT_W];
+    o_host.rslot = i_crsp.rtag[RSLOT_W-1:0];
+    o_host.beat  = i_crsp.beat;
+    o_host.err   = (|fix_ue) || (i_crsp.beat && host_ue_r);
     o_host.data  = fix_data;
+  end
 
-    o_evb_valid = cap_valid_r && (cap_dest == DEST_EVICT);
-    o_evb.slot  = cap_r.rtag[RING_W-1:0];
-    o_evb.beat  = cap_r.beat;
-    o_evb.ce    = |fix_ce;
-    o_evb.ue    = |fix_ue;
-    o_evb.data  = fix_data;
+  assign o_host_next_ue = i_crsp_valid && i_crsp.beat && (|fix_ue);
+
+  // Eviction beats are registered on their way into the engine's buffer
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_evb_valid <= 1'b0;
+    end else begin
+      o_evb_valid <= crsp_take && (crsp_dest == DEST_EVICT);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (crsp_take && (crsp_dest == DEST_EVICT)) begin
+      o_evb.slot <= i_crsp.rtag[RING_W-1:0];
+      o_evb.beat <= i_crsp.beat;
+      o_evb.ce   <= |fix_ce;
+      o_evb.ue   <= |fix_ue;
+      o_evb.data <= fix_data;
+    end
   end
 
   // Error log for host reads and merges; eviction beats are logged by the engine
+  logic [SADDR_W-1:0] err_saddr;
+
   always_comb begin
     o_err       = '0;
-    o_err.valid = cap_move && (cap_dest != DEST_EVICT) && ((|fix_ce) || (|fix_ue));
+    o_err.valid = crsp_take && (crsp_dest != DEST_EVICT) && ((|fix_ce) || (|fix_ue));
     o_err.kind  = (|fix_ue) ? ERR_DATA_UE : ERR_DATA_CE;
-    if (cap_dest == DEST_MERGE) begin
-      o_err.set = set_of_near(ms_cmd_r[cap_ms].near.ch, ms_cmd_r[cap_ms].near.bank,
-                              ms_cmd_r[cap_ms].near.row, SET_W);
-      o_err.way = way_of_row(ms_cmd_r[cap_ms].near.row, SET_W);
+    if (crsp_dest == DEST_MERGE) begin
+      err_saddr = ms_cmd_r[crsp_ms].saddr;
+      o_err.way = way_of_row(ms_cmd_r[crsp_ms].near.row, SET_W);
+    end else begin
+      err_saddr = rd_saddr_r[crsp_rd];
+      o_err.way = rd_way_r[crsp_rd];
+    end
+    o_err.set   = set_of(sb_of(err_saddr), SET_W);
+    o_err.saddr = err_saddr;
+  end
+
+  // ===========================================================================
+  // Read table state
+  // ===========================================================================
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_busy_r <= '0;
+    end else begin
+      if (crsp_take && (crsp_dest == DEST_HOST) && i_crsp.beat) begin
+        rd_busy_r[crsp_rd] <= 1'b0;
+      end
+      if (rd_alloc) begin
+        rd_busy_r[rd_free_idx] <= 1'b1;
+      end
+    end
+  end
+
+  // A free entry is written every cycle; only rd_busy_r waits for the alloc
+  always_ff @(posedge i_clk) begin
+    if (rd_free_valid) begin
+      rd_saddr_r[rd_free_idx] <= rd_new_saddr;
+      rd_way_r[rd_free_idx]   <= way_of_row(rd_new_row, SET_W);
     end
   end
 
@@ -547,8 +632,8 @@ module bdz_dp_chan
       if (b_valid_r && (b_src_r == SRC_MERGE)) begin
         ms_busy_r[b_ms_r] <= 1'b0;
       end
-      if (cap_move && (cap_dest == DEST_MERGE)) begin
-        ms_arrived_r[cap_ms][cap_r.beat] <= 1'b1;
+      if (crsp_take && (crsp_dest == DEST_MERGE)) begin
+        ms_arrived_r[crsp_ms][i_crsp.beat] <= 1'b1;
       end
     end
   end
@@ -557,9 +642,9 @@ module bdz_dp_chan
     if (issue && issue_merge_rd) begin
       ms_cmd_r[ms_free_idx] <= chq_head;
     end
-    if (cap_move && (cap_dest == DEST_MERGE)) begin
-      ms_data_r[cap_ms][DATA_W*cap_r.beat+:DATA_W]               <= fix_data;
-      ms_ue_r[cap_ms][WORDS_PER_BEAT*cap_r.beat+:WORDS_PER_BEAT] <= fix_ue;
+    if (crsp_take && (crsp_dest == DEST_MERGE)) begin
+      ms_data_r[crsp_ms][DATA_W*i_crsp.beat+:DATA_W]               <= fix_data;
+      ms_ue_r[crsp_ms][WORDS_PER_BEAT*i_crsp.beat+:WORDS_PER_BEAT] <= fix_ue;
     end
   end
 
@@ -568,12 +653,38 @@ module bdz_dp_chan
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  logic                 pair_open_r;
+  logic [CH_RTAG_W-1:0] pair_rtag_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pair_open_r <= 1'b0;
+    end else if (crsp_take) begin
+      pair_open_r <= !i_crsp.beat;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (crsp_take) pair_rtag_r <= i_crsp.rtag;
+  end
+
   a_beats_paired :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      cap_valid_r |-> (pair_open_r ? (cap_r.beat && (cap_r.rtag == pair_rtag_r)) : !cap_r.beat));
+      i_crsp_valid |-> (pair_open_r ? (i_crsp.beat && (i_crsp.rtag == pair_rtag_r)) :
+                                      !i_crsp.beat));
+
+  a_beat1_follows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (crsp_take && !i_crsp.beat) |=> (i_crsp_valid && i_crsp.beat));
 
   a_chq_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_chq_valid |-> !chq_full);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) chq_push |-> !chq_full);
+
+  a_chq_no_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) chq_pop |-> !chq_empty);
+
+  a_chq_fast_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) chq_fast |-> !issue);
 
   a_sources_this_channel :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -587,7 +698,12 @@ module bdz_dp_chan
       (!chq_empty && !chq_head.write) |-> (chq_head.dest != DEST_EVICT));
 
   a_out_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_valid_r |-> !out_full);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (b_valid_r && !(out_fast && i_creq_ready)) |-> !out_full);
+
+  a_out_fast_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_creq_valid && out_empty) |-> !o_creq.write);
 
   a_creq_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -595,17 +711,24 @@ module bdz_dp_chan
       o_creq
   )));
 
+  a_rd_alloc_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_alloc |-> !rd_busy_r[rd_free_idx]);
+
+  a_crsp_host_slot_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_crsp_valid && (crsp_dest == DEST_HOST)) |-> rd_busy_r[crsp_rd]);
+
   a_crsp_merge_slot_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (cap_valid_r && (cap_dest == DEST_MERGE)) |-> ms_busy_r[cap_ms]);
+      (i_crsp_valid && (crsp_dest == DEST_MERGE)) |-> ms_busy_r[crsp_ms]);
 
   a_crsp_merge_beat_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (cap_valid_r && (cap_dest == DEST_MERGE)) |-> !ms_arrived_r[cap_ms][cap_r.beat]);
+      (i_crsp_valid && (crsp_dest == DEST_MERGE)) |-> !ms_arrived_r[crsp_ms][i_crsp.beat]);
 
   a_crsp_dest_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      cap_valid_r |-> (cap_dest inside {DEST_HOST, DEST_MERGE, DEST_EVICT}));
+      i_crsp_valid |-> (crsp_dest inside {DEST_HOST, DEST_MERGE, DEST_EVICT}));
 `endif
 
 endmodule

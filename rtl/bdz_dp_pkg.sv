@@ -26,18 +26,24 @@ package bdz_dp_pkg;
   localparam int WQ_DEPTH = 4;
   localparam int WOUT_DEPTH = 4;
   localparam int BURST_N_W = 3;
+  localparam int RD_SLOTS = 64;
+  localparam int RD_SLOT_W = 6;
 
   // ===========================================================================
   // Channel read tag
   // ===========================================================================
 
   localparam int RTAG_DEST_LSB = CH_RTAG_W - 2;
+  localparam int RTAG_RD_LSB = RSLOT_W + PORT_W;
 
+  // host reads also name their entry in the channel's read table
   function automatic logic [CH_RTAG_W-1:0] rtag_host(input logic [PORT_W-1:0] port,
-                                                     input logic [RSLOT_W-1:0] rslot);
+                                                     input logic [RSLOT_W-1:0] rslot,
+                                                     input logic [RD_SLOT_W-1:0] rd_slot);
     logic [CH_RTAG_W-1:0] rtag;
     rtag = '0;
     rtag[RTAG_DEST_LSB+:2] = DEST_HOST;
+    rtag[RTAG_RD_LSB+:RD_SLOT_W] = rd_slot;
     rtag[RSLOT_W+:PORT_W] = port;
     rtag[RSLOT_W-1:0] = rslot;
     return rtag;

@@ -55,28 +55,38 @@ module bdz_evict_engine
   // Descriptor queue
   // ===========================================================================
 
+  localparam int EVQ_W = $clog2(EVQ_DEPTH);
+
+  evict_t [EVQ_DEPTH-1:0] evq_mem_r;
+  logic   [    EVQ_W-1:0] evq_rd_r;
+  logic   [    EVQ_W-1:0] evq_wr_r;
+  logic   [EVQ_CNT_W-1:0] evq_count_r;
   evict_t                 evq_head;
   logic                   evq_empty;
   logic                   evq_full;
   logic                   evq_pop;
-  // verilator lint_off UNUSEDSIGNAL
-  logic   [EVQ_CNT_W-1:0] evq_count;
-  // verilator lint_on UNUSEDSIGNAL
 
-  bdz_fifo #(
-      .WIDTH($bits(evict_t)),
-      .DEPTH(EVQ_DEPTH)
-  ) u_evq (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (i_evict_valid),
-      .i_data (i_evict),
-      .o_full (evq_full),
-      .i_pop  (evq_pop),
-      .o_data (evq_head),
-      .o_empty(evq_empty),
-      .o_count(evq_count)
-  );
+  assign evq_empty = evq_count_r == '0;
+  assign evq_full  = evq_count_r == EVQ_CNT_W'(EVQ_DEPTH);
+  assign evq_head  = evq_mem_r[evq_rd_r];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      evq_rd_r    <= '0;
+      evq_wr_r    <= '0;
+      evq_count_r <= '0;
+    end else begin
+      evq_wr_r    <= evq_wr_r + EVQ_W'(i_evict_valid);
+      evq_rd_r    <= evq_rd_r + EVQ_W'(evq_pop);
+      evq_count_r <= evq_count_r + EVQ_CNT_W'(i_evict_valid) - EVQ_CNT_W'(evq_pop);
+    end
+  end
+
+  // The free entry at the write pointer is written every cycle, so the late
+  // valid of the action stage only moves the pointer.
+  always_ff @(posedge i_clk) begin
+    if (!evq_full) evq_mem_r[evq_wr_r] <= i_evict;
+  end
 
   // ===========================================================================
   // Descriptor tracking

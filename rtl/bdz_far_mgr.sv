@@ -139,8 +139,11 @@ module bdz_far_mgr
     end
   end
 
+  // The entry at the write pointer is free unless the queue is full and
+  // keeps its head, so it is written every cycle and the late valid only
+  // moves the pointer.
   always_ff @(posedge i_clk) begin
-    if (i_farq_valid[0]) dq_r[dq_wr_r] <= i_farq[0];
+    if ((dq_count_r != DQ_CNT_W'(FARQ_DEPTH)) || (dq_pop_n != '0)) dq_r[dq_wr_r] <= i_farq[0];
   end
 
   // ===========================================================================
@@ -182,7 +185,7 @@ module bdz_far_mgr
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_farq_valid[1]) pq_r[pq_wr_r] <= i_farq[1];
+    if (pq_count_r != PQ_CNT_W'(PFQ_DEPTH)) pq_r[pq_wr_r] <= i_farq[1];
   end
 
   // ===========================================================================
@@ -393,11 +396,14 @@ module bdz_far_mgr
   for (genvar c = 0; c < CH_PER_SLICE; c++) begin : g_fc
     always_comb begin
       for (int s = 0; s < FILL_SLOTS; s++) begin
-        fc_req[c][s] = wait_wr_r[s] && rowok_r[s] && !taken[s] && (slot_near_r[s].ch == 1'(c));
+        fc_req[c][s] = wait_wr_r[s] && rowok_r[s] && (slot_near_r[s].ch == 1'(c));
       end
     end
 
-    assign fc_load[c] = (!o_fill_cand_valid[c] || i_fill_take[c]) && (|fc_req[c]);
+    // A new candidate is loaded only into an empty register, a cycle after
+    // the last one was taken, so the take of the channel stays off the
+    // arbiter.
+    assign fc_load[c] = !o_fill_cand_valid[c] && (|fc_req[c]);
 
     bdz_rr_arb #(
         .N(FILL_SLOTS)

@@ -120,12 +120,17 @@ module bdz_far_wr
   } wbeat_t;
 
   // ===========================================================================
-  // Source selection
+  // Candidates
   // ===========================================================================
 
+  // Each source hands its next burst to a candidate register of its own, so
+  // a burst held by the far ordering check never holds up the others.
   logic    [  NUM_SRC-1:0] src_req;
-  logic    [  NUM_SRC-1:0] src_grant;
-  logic    [          1:0] src_idx;
+  wburst_t [  NUM_SRC-1:0] src_burst;
+  logic    [  NUM_SRC-1:0] cand_valid_r;
+  wburst_t [  NUM_SRC-1:0] cand_r;
+  logic    [  NUM_SRC-1:0] cand_load;
+  logic    [  NUM_SRC-1:0] cand_issue;
   wburst_t                 cand;
   logic                    aw_free;
   logic                    wid_valid;
@@ -135,77 +140,122 @@ module bdz_far_wr
   // verilator lint_on UNUSEDSIGNAL
   logic    [ FAR_WIDS-1:0] wid_busy_r;
   logic                    wq_full;
-  logic                    slot_ok;
-  logic                    blocked;
   logic                    aw_issue;
 
   assign src_req = {i_fa_valid, i_da_valid, i_ev_valid};
   assign aw_free = !o_far_awvalid || i_far_awready;
-  assign slot_ok = (|src_req) && aw_free && wid_valid && !wq_full;
-
-  // A blocked source still moves the pointer, so it cannot hold up the others
-  bdz_rr_arb #(
-      .N(NUM_SRC)
-  ) u_src_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (src_req),
-      .i_ack      (slot_ok),
-      .o_grant    (src_grant),
-      .o_grant_idx(src_idx)
-  );
 
   always_comb begin
-    cand = '0;
-    unique case (src_idx)
-      2'(SRC_EV): begin
-        cand.evict = 1'b1;
-        cand.count = i_ev.count;
-        cand.slot  = i_ev.slot;
-        cand.desc  = i_ev.desc;
-        cand.saddr = {i_ev.sb, i_ev.first};
-      end
-      2'(SRC_DA): begin
-        cand.count = i_da_count;
-        cand.wslot = i_da_wslot;
-        cand.saddr = i_da_saddr;
-      end
-      default: begin
-        cand.count    = BURST_N_W'(1);
-        cand.wslot[0] = i_fa_wslot;
-        cand.saddr    = i_fa_saddr;
-      end
-    endcase
+    src_burst                  = '0;
+    src_burst[SRC_EV].evict    = 1'b1;
+    src_burst[SRC_EV].count    = i_ev.count;
+    src_burst[SRC_EV].slot     = i_ev.slot;
+    src_burst[SRC_EV].desc     = i_ev.desc;
+    src_burst[SRC_EV].saddr    = {i_ev.sb, i_ev.first};
+    src_burst[SRC_DA].count    = i_da_count;
+    src_burst[SRC_DA].wslot    = i_da_wslot;
+    src_burst[SRC_DA].saddr    = i_da_saddr;
+    src_burst[SRC_FA].count    = BURST_N_W'(1);
+    src_burst[SRC_FA].wslot[0] = i_fa_wslot;
+    src_burst[SRC_FA].saddr    = i_fa_saddr;
   end
+
+  assign cand_load = src_req & (~cand_valid_r | cand_issue);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cand_valid_r <= '0;
+    end else begin
+      cand_valid_r <= (cand_valid_r & ~cand_issue) | cand_load;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < NUM_SRC; k++) begin
+      if (cand_load[k]) cand_r[k] <= src_burst[k];
+    end
+  end
+
+  assign o_ev_take = cand_load[SRC_EV];
+  assign o_da_take = cand_load[SRC_DA];
+  assign o_fa_take = cand_load[SRC_FA];
 
   // ===========================================================================
   // Far ordering
   // ===========================================================================
 
   // A write is held while a far read of any of its sectors is queued or
-  // outstanding, so that read never sees the newer data.
+  // outstanding, so that read never sees the newer data. One candidate is
+  // checked per cycle and issued in the next. A read that joins the queues
+  // in between is later than the write and cannot target its sectors,
+  // because the write still holds its hazard entry or its superblock.
+  logic [     NUM_SRC-1:0] chk_sel_r;
+  logic [     NUM_SRC-1:0] chk_next;
+  logic [     NUM_SRC-1:0] chk_busy;
+  logic                    chk_valid_r;
+  logic [     NUM_SRC-1:0] chk_idx_r;
+  logic                    blocked_r;
+  logic [     SADDR_W-1:0] chk_saddr;
+  logic [   BURST_N_W-1:0] chk_count;
   logic [        RD_N-1:0] rd_hit;
-  logic [        SB_W-1:0] cand_sb;
-  logic [SECTOR_IDX_W-1:0] cand_first;
+  logic [        SB_W-1:0] chk_sb;
+  logic [SECTOR_IDX_W-1:0] chk_first;
 
-  assign cand_sb    = sb_of(cand.saddr);
-  assign cand_first = sector_of(cand.saddr);
+  // one-hot selects
+  always_comb begin
+    chk_saddr = '0;
+    chk_count = '0;
+    cand      = '0;
+    for (int k = 0; k < NUM_SRC; k++) begin
+      if (chk_sel_r[k]) begin
+        chk_saddr = chk_saddr | cand_r[k].saddr;
+        chk_count = chk_count | cand_r[k].count;
+      end
+      if (chk_idx_r[k]) cand = cand | cand_r[k];
+    end
+  end
+
+  assign chk_sb    = sb_of(chk_saddr);
+  assign chk_first = sector_of(chk_saddr);
 
   always_comb begin
     for (int r = 0; r < RD_N; r++) begin
       logic [SECTOR_IDX_W-1:0] offset;
-      offset = sector_of(i_rd_saddr[r]) - cand_first;
-      rd_hit[r] = i_rd_valid[r] && (sb_of(i_rd_saddr[r]) == cand_sb) &&
-          ({2'b00, offset} < {{(SECTOR_IDX_W - BURST_N_W + 2) {1'b0}}, cand.count});
+      offset = sector_of(i_rd_saddr[r]) - chk_first;
+      rd_hit[r] = i_rd_valid[r] && (sb_of(i_rd_saddr[r]) == chk_sb) &&
+          ({2'b00, offset} < {{(SECTOR_IDX_W - BURST_N_W + 2) {1'b0}}, chk_count});
     end
   end
 
-  assign blocked   = |rd_hit;
-  assign aw_issue  = slot_ok && !blocked;
+  // next candidate to check, in turn
+  assign chk_busy = cand_valid_r | cand_load;
 
-  assign o_ev_take = aw_issue && src_grant[SRC_EV];
-  assign o_da_take = aw_issue && src_grant[SRC_DA];
-  assign o_fa_take = aw_issue && src_grant[SRC_FA];
+  always_comb begin
+    chk_next = chk_sel_r;
+    for (int k = NUM_SRC - 1; k >= 1; k--) begin
+      logic [NUM_SRC-1:0] turned;
+      turned = NUM_SRC'({chk_sel_r, chk_sel_r} >> (NUM_SRC - k));
+      if (|(turned & chk_busy)) chk_next = turned;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      chk_sel_r   <= NUM_SRC'(1);
+      chk_valid_r <= 1'b0;
+    end else begin
+      chk_sel_r   <= chk_next;
+      chk_valid_r <= |(chk_sel_r & cand_valid_r & ~cand_issue);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    chk_idx_r <= chk_sel_r;
+    blocked_r <= |rd_hit;
+  end
+
+  assign aw_issue   = chk_valid_r && !blocked_r && aw_free && wid_valid && !wq_full;
+  assign cand_issue = aw_issue ? chk_idx_r : '0;
 
   // ===========================================================================
   // Write IDs
@@ -514,7 +564,15 @@ module bdz_far_wr
   a_burst_size :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       aw_issue |-> ((cand.count != '0) && (cand.count <= BURST_N_W'(FAR_BURST_MAX)) &&
-                    ((32'(cand_first) + 32'(cand.count)) <= SECTORS)));
+                    ((32'(sector_of(
+      cand.saddr
+  )) + 32'(cand.count)) <= SECTORS)));
+
+  a_issue_checked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) aw_issue |-> ((chk_idx_r & cand_valid_r) != '0));
+
+  a_check_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot(chk_sel_r));
 
   a_wout_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wout_push |-> !wout_full);
