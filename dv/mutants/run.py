@@ -48,11 +48,11 @@ def run_row(row, build, seed):
         lines = handle.read().split("\n")
     number = int(row["line"]) - 1
     if number >= len(lines) or lines[number] != row["old"]:
-        # the line may have moved since the draw; its text must still be unique
+        # the line may have moved since the draw: take the nearest copy of its text
         places = [n for n, text in enumerate(lines) if text == row["old"]]
-        if len(places) != 1:
+        if not places:
             return row["id"], "line gone"
-        number = places[0]
+        number = min(places, key=lambda n: abs(n - number))
     lines[number] = row["new"]
     with open(target, "w") as handle:
         handle.write("\n".join(lines))
