@@ -37,7 +37,8 @@ Host manager        4      AXI4 manager with INCR, WRAP and FIXED bursts, narrow
                            allocation hints, partition IDs and exclusive accesses
 Far memory          2      AXI4 subordinate over one shared sparse byte image of DDR5.
                            Latency is drawn per request (60 to 180 cycles in the loaded
-                           tests) or set per sector, every READY and the R and B VALIDs
+                           tests) or set per sector, a B can be given a fixed delay
+                           after its last W beat, every READY and the R and B VALIDs
                            can be held back, reads complete out of order and their beats
                            interleave. Read SLVERR, read poison and write SLVERR can be
                            injected at random or for one named sector, and poison
@@ -179,10 +180,16 @@ stream_pow2_spacing    top_full     the same with the regions 1 MiB apart. Every
                                     must carry at least 10% of the column reads
 =====================  ===========  =========================================================
 
-The latency tests take eight samples each and leave out a sample whose read
-overlaps a refresh or a self-refresh exit on its channel. At least four
-samples must remain. The streaming tests warm up for 3,000 cycles and measure
-over 30,000.
+lat_open_row_hit takes eight samples and leaves out a sample when a refresh
+or a self-refresh exit on its channel came within t_rfcab + t_xs cycles before
+the read or during it, because a refresh between the two reads closes the row.
+lat_closed_bank_hit takes 16 samples per case and leaves one out only when
+such a command came within max(t_rfcab, t_xs) cycles before the read or during
+it. Before each power-down sample it waits until the channel is in power-down
+and that long past its last refresh, because a forced refresh takes the
+channel out of power-down for a while. At least four samples must remain in
+every case. The streaming tests warm up for 3,000 cycles and measure over
+30,000.
 
 3.1 Directed tests
 ------------------
@@ -284,7 +291,49 @@ first-error log (kind, unit, way, set, address) and the interrupt. Where a
 test injects a near error, it first checks in the DRAM model that exactly
 the expected data bits of the expected word were flipped (section 13.8).
 
-3.2 Plusargs
+3.2 Performance tests
+---------------------
+
+The tests below measure the targets that depend on far traffic and on
+activates. Each prints its figure against the target and fails when the
+target is missed.
+
+=======================  ===========  =======================================================
+Test                     Harness      Covers
+=======================  ===========  =======================================================
+dr05_write_around_rate   top_small    every way mask empty, four ports each streaming
+                                      512-byte writes to their own region. Far reads take
+                                      120 cycles, and every far B comes 120 cycles after
+                                      the last beat of its burst. The W beats accepted by
+                                      both far ports over 20,000 cycles, after a 3,000-cycle
+                                      warm-up, must reach 85% of their rate. No allocation
+                                      may be counted
+miss_stream_activates    top_full     single-sector allocating reads at unit stride over
+                                      fresh superblocks, 1,024 with one read outstanding
+                                      and 2,048 with 16 outstanding. The ACT commands seen
+                                      by the four DRAM models, divided by their RD and WR
+                                      commands, must be at most 1/8
+pointer_chase_far_bytes  top_full     2,500 allocating single-sector reads, one outstanding,
+                                      each address drawn from the data of the previous
+                                      read over 1 GiB. After 500 reads of warm-up, the far
+                                      sectors read divided by the demand misses must be at
+                                      most 1.15
+=======================  ===========  =======================================================
+
+The far write rate is judged against 85% of the two far W channels, the
+margin of the streaming target, because the requirements ask for full rate
+at a 120-cycle round trip. A read counts as a demand miss when far memory sees
+a read of its sector after its AR handshake. Every other far read is taken as
+a prefetch, so the ratio of pointer_chase_far_bytes includes useful and wasted
+prefetches alike. Each sector transfer of miss_stream_activates is one column
+command, so the fill write and the later read of a prefetched sector count
+separately.
+
+The review case of four ports streaming at a spacing of 1 MiB (DR-10) is the
+test stream_pow2_spacing, which checks the 85% target and the share of every
+channel.
+
+3.3 Plusargs
 ------------
 
 Plusargs of the harness are listed below.
@@ -625,3 +674,46 @@ issued only with no request queued, or the five spacings that the DRAM
 model leaves unchecked (t_rp before a refresh or SRE, REFPB to one bank
 within t_rfcpb, REFAB or SRE within another bank's t_rfcpb, and SRE with a
 read beat due).
+
+7. Formal proofs
+================
+
+The proofs are run by SymbiYosys at small sizes by make formal. Each harness in
+dv/formal/ models the unit's neighbours by assumptions and checks its
+properties with immediate assertions. Every proof below is unbounded (abc pdr,
+or k-induction that closed), and each has a cover task that reaches its corner.
+The following table lists the results of make formal.
+
+=============================================  ======================  ================  ======  ========
+Property                                       Unit                    Proof             Result  Time
+=============================================  ======================  ================  ======  ========
+Count equals accepted pushes less pops, never  bdz_fifo (DEPTH 3 and   abc pdr           pass    1 s each
+above DEPTH, and flags match it                4, WIDTH 2)
+A tracked item leaves after exactly the items  bdz_fifo                abc pdr           pass    1 s each
+ahead of it, with its data
+Grant is one-hot, goes to a requester, exists  bdz_rr_arb (N 3 and 4)  abc pdr           pass    < 1 s
+whenever a request does, matches its index
+A requester held high is granted within N      bdz_rr_arb              abc pdr           pass    < 1 s
+grants
+Occupancy and address of any entry match its   bdz_router_hazard (64   k-induction,      pass    5 s
+allocation and release history                 entries)                depth 4
+No entry allocated twice, also for a held      bdz_router_hazard       k-induction,      pass    5 s
+offer, and release only of an occupied entry                           depth 4
+The probe answer one cycle later equals the    bdz_router_hazard       k-induction,      pass    5 s
+table, with a write admitted in the probe                              depth 4
+cycle
+Each bank's owed count equals the ticks less   bdz_chan_refresh        abc pdr           pass    8 s
+the refreshes, within -1 and min(P, 8) + 1     (t_refi 2 to 6)
+Interval ticks come exactly t_refi cycles      bdz_chan_refresh        abc pdr           pass    8 s
+apart
+=============================================  ======================  ================  ======  ========
+
+The refresh proof assumes that the scheduler refreshes a forced bank before the
+next interval tick. That assumption is checked in simulation by the assertion
+a_forced_refreshed_in_time. The harnesses read the RTL with SYNTHESIS defined,
+because the proof front end does not take the RTL's own concurrent assertions.
+Their simulation twins are the assertions at the end of each module, except
+for these properties, which have no concurrent twin yet: the FIFO's tracked
+item order, the arbiter's bound of N grants, the hazard table's entry
+contents and probe answer, and the refresh tick spacing and its tighter bound
+of min(P, 8) + 1. The miss tracker has no proof yet.
