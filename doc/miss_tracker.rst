@@ -371,7 +371,8 @@ and ``o_sel`` (with i_sel_replay low) are defined only in a cycle that follows
 a cycle with i_q_valid high.
 
 ``o_sel`` is combinational and shows the stored state of the selected entry
-in the current cycle. The slice drives ``i_sel_replay`` and ``i_sel_entry``
+in the current cycle. With i_sel_replay low it is defined only while
+``o_own_hit`` is high. The slice drives ``i_sel_replay`` and ``i_sel_entry``
 from the lookup in its action stage, so a replay sees the state of the entry
 it waited on and any other lookup sees the state of its owner.
 

@@ -174,21 +174,19 @@ module bdz_miss_tracker
   // Ownership compare
   // ===========================================================================
 
-  logic                          q_hit;
-  logic [    MT_W-1:0]           q_id;
-  logic [NUM_WAYS-1:0]           q_ways;
-  logic [NUM_WAYS-1:0][MT_W-1:0] q_way_id;
+  logic [      MT_W-1:0]           q_id;
+  logic [  NUM_WAYS-1:0]           q_ways;
+  logic [  NUM_WAYS-1:0][MT_W-1:0] q_way_id;
+  logic [MT_ENTRIES-1:0]           q_match;
+  logic [MT_ENTRIES-1:0]           q_vec;
 
   always_comb begin
-    q_hit    = 1'b0;
     q_id     = '0;
     q_ways   = '0;
     q_way_id = '0;
     for (int e = 0; e < MT_ENTRIES; e++) begin
-      if (valid_r[e] && (sb_r[e] == i_q_sb)) begin
-        q_hit = 1'b1;
-        q_id  = MT_W'(e);
-      end
+      q_match[e] = valid_r[e] && (sb_r[e] == i_q_sb);
+      if (q_match[e]) q_id = MT_W'(e);
       if (valid_r[e] && has_way_r[e] && (set_r[e] == i_q_set)) begin
         q_ways[way_r[e]]   = 1'b1;
         q_way_id[way_r[e]] = MT_W'(e);
@@ -196,22 +194,32 @@ module bdz_miss_tracker
     end
   end
 
+  // The owner is also kept one-hot, so the action stage reads its state
+  // through an AND-OR rather than a wide binary mux.
+  always_comb begin
+    q_vec = q_match;
+    if (i_q_by_way) begin
+      q_vec = '0;
+      if (q_ways[i_q_way]) q_vec[q_way_id[i_q_way]] = 1'b1;
+    end
+  end
+
   // registered answer, then patched with last cycle's allocations
-  logic                                s3_valid_r;
-  logic                                s3_by_way_r;
-  logic      [     SB_W-1:0]           s3_sb_r;
-  logic      [SET_W_MAX-1:0]           s3_set_r;
-  logic      [    WAY_W-1:0]           s3_way_r;
-  logic                                s3_hit_r;
-  logic      [     MT_W-1:0]           s3_id_r;
-  logic      [ NUM_WAYS-1:0]           s3_ways_r;
-  logic      [ NUM_WAYS-1:0][MT_W-1:0] s3_way_id_r;
-  logic                                prev_alloc_r;
-  logic                                prev_victim_r;
-  // only the owner fields of last cycle's allocations are compared
+  logic                                 s3_valid_r;
+  logic                                 s3_by_way_r;
+  logic      [      SB_W-1:0]           s3_sb_r;
+  logic      [ SET_W_MAX-1:0]           s3_set_r;
+  logic      [     WAY_W-1:0]           s3_way_r;
+  logic      [MT_ENTRIES-1:0]           s3_vec_r;
+  logic      [      MT_W-1:0]           s3_id_r;
+  logic      [  NUM_WAYS-1:0]           s3_ways_r;
+  logic      [  NUM_WAYS-1:0][MT_W-1:0] s3_way_id_r;
+  logic                                 prev_alloc_r;
+  logic                                 prev_victim_r;
+  // the data-side fields of last cycle's allocations are not needed
   /* verilator lint_off UNUSEDSIGNAL */
-  mt_alloc_t                           prev_a_r;
-  mt_alloc_t                           prev_v_r;
+  mt_alloc_t                            prev_a_r;
+  mt_alloc_t                            prev_v_r;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge i_clk) begin
@@ -231,7 +239,7 @@ module bdz_miss_tracker
     s3_sb_r     <= i_q_sb;
     s3_set_r    <= i_q_set;
     s3_way_r    <= i_q_way;
-    s3_hit_r    <= i_q_by_way ? q_ways[i_q_way] : q_hit;
+    s3_vec_r    <= q_vec;
     s3_id_r     <= i_q_by_way ? q_way_id[i_q_way] : q_id;
     s3_ways_r   <= q_ways;
     s3_way_id_r <= q_way_id;
@@ -239,8 +247,26 @@ module bdz_miss_tracker
     prev_v_r    <= i_victim;
   end
 
+  // Last cycle's allocations may take over the answer. Their states are
+  // read in parallel with the registered owner, so the superblock compare
+  // only picks among finished states.
+  logic patch_alloc;
+  logic patch_victim;
+
   always_comb begin
-    o_own_hit = s3_hit_r && valid_r[s3_id_r];
+    patch_alloc  = 1'b0;
+    patch_victim = 1'b0;
+    if (s3_by_way_r) begin
+      patch_alloc = prev_alloc_r && prev_a_r.has_way && (prev_a_r.set == s3_set_r)
+          && (prev_a_r.way == s3_way_r);
+    end else begin
+      patch_alloc  = prev_alloc_r && (prev_a_r.sb == s3_sb_r);
+      patch_victim = prev_victim_r && (prev_v_r.sb == s3_sb_r);
+    end
+  end
+
+  always_comb begin
+    o_own_hit = (s3_vec_r & valid_r) != '0;
     o_own_id  = s3_id_r;
     for (int w = 0; w < NUM_WAYS; w++) begin
       o_owned_ways[w] = s3_ways_r[w] && valid_r[s3_way_id_r[w]];
@@ -248,41 +274,75 @@ module bdz_miss_tracker
     if (prev_alloc_r && prev_a_r.has_way && (prev_a_r.set == s3_set_r)) begin
       o_owned_ways[prev_a_r.way] = 1'b1;
     end
-    if (s3_by_way_r) begin
-      if (prev_alloc_r && prev_a_r.has_way && (prev_a_r.set == s3_set_r)
-          && (prev_a_r.way == s3_way_r)) begin
-        o_own_hit = 1'b1;
-        o_own_id  = prev_a_r.id;
-      end
-    end else begin
-      if (prev_alloc_r && (prev_a_r.sb == s3_sb_r)) begin
-        o_own_hit = 1'b1;
-        o_own_id  = prev_a_r.id;
-      end
-      if (prev_victim_r && (prev_v_r.sb == s3_sb_r)) begin
-        o_own_hit = 1'b1;
-        o_own_id  = prev_v_r.id;
-      end
+    if (patch_alloc) begin
+      o_own_hit = 1'b1;
+      o_own_id  = prev_a_r.id;
+    end
+    if (patch_victim) begin
+      o_own_hit = 1'b1;
+      o_own_id  = prev_v_r.id;
     end
   end
 
-  // state of the owner, or of the replaying entry
-  logic [MT_W-1:0] sel_id;
+  // state of every entry as the action stage sees it
+  mt_state_t [MT_ENTRIES-1:0] entry_state;
 
   always_comb begin
-    sel_id           = i_sel_replay ? i_sel_entry : o_own_id;
-    o_sel.valid      = valid_r[sel_id];
-    o_sel.done       = done_r[sel_id];
-    o_sel.kind       = kind_r[sel_id];
-    o_sel.sb         = sb_r[sel_id];
-    o_sel.set        = set_r[sel_id];
-    o_sel.way        = way_r[sel_id];
-    o_sel.has_way    = has_way_r[sel_id];
-    o_sel.pending    = pending_r[sel_id];
-    o_sel.err        = err_r[sel_id];
-    o_sel.fixup      = fixup_r[sel_id];
-    o_sel.list_empty = (count_r[sel_id] == '0);
-    o_sel.head       = head_r[sel_id];
+    for (int e = 0; e < MT_ENTRIES; e++) begin
+      entry_state[e].valid      = valid_r[e];
+      entry_state[e].done       = done_r[e];
+      entry_state[e].kind       = kind_r[e];
+      entry_state[e].sb         = sb_r[e];
+      entry_state[e].set        = set_r[e];
+      entry_state[e].way        = way_r[e];
+      entry_state[e].has_way    = has_way_r[e];
+      entry_state[e].pending    = pending_r[e];
+      entry_state[e].err        = err_r[e];
+      entry_state[e].fixup      = fixup_r[e];
+      entry_state[e].list_empty = (count_r[e] == '0);
+      entry_state[e].head       = head_r[e];
+    end
+  end
+
+  // An entry written last cycle holds what the allocation carried. The id,
+  // row and bank fields are not part of the state.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic mt_state_t state_new(input mt_alloc_t a, input mt_state_t stored);
+    mt_state_t st;
+    st         = stored;
+    st.valid   = 1'b1;
+    st.done    = 1'b0;
+    st.kind    = a.kind;
+    st.sb      = a.sb;
+    st.set     = a.set;
+    st.way     = a.way;
+    st.has_way = a.has_way;
+    st.pending = a.pending;
+    st.err     = '0;
+    st.fixup   = 1'b0;
+    return st;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic      [MT_W-1:0] sel_id;
+  mt_state_t            sel_base;
+  mt_state_t            sel_replay;
+
+  always_comb begin
+    sel_base = '0;
+    for (int e = 0; e < MT_ENTRIES; e++) begin
+      if (s3_vec_r[e]) sel_base = sel_base | entry_state[e];
+    end
+  end
+
+  assign sel_replay = entry_state[i_sel_entry];
+  assign sel_id     = i_sel_replay ? i_sel_entry : o_own_id;
+
+  always_comb begin
+    if (i_sel_replay) o_sel = sel_replay;
+    else if (patch_victim) o_sel = state_new(prev_v_r, entry_state[prev_v_r.id]);
+    else if (patch_alloc) o_sel = state_new(prev_a_r, entry_state[prev_a_r.id]);
+    else o_sel = sel_base;
   end
 
   // An entry the action stage may join this cycle is not freed
@@ -726,6 +786,12 @@ module bdz_miss_tracker
 
   a_marked_victims :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (marked_r & ~valid_r) == '0);
+
+  a_sel_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (s3_valid_r && (i_sel_replay || o_own_hit)) |-> (o_sel == entry_state[sel_id]));
+
+  a_own_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(s3_vec_r));
 
   a_merge_active :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

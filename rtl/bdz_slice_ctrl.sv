@@ -81,6 +81,15 @@ module bdz_slice_ctrl
 
   import bdz_tag_pkg::*;
 
+  // The settings are taken a cycle late, so the port delay stays off the
+  // action stage. Software never sees the lag.
+  slice_cfg_t cfg_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) cfg_r <= '0;
+    else cfg_r <= i_cfg;
+  end
+
   // ===========================================================================
   // Pipeline to tracker
   // ===========================================================================
@@ -161,7 +170,7 @@ module bdz_slice_ctrl
   ) u_pipe (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_cfg            (i_cfg),
+      .i_cfg            (cfg_r),
       .i_req_valid      (i_req_valid),
       .o_req_ready      (o_req_ready),
       .i_req            (i_req),
@@ -331,8 +340,8 @@ module bdz_slice_ctrl
   bdz_prefetcher u_prefetch (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_pf_enable   (i_cfg.pf_enable),
-      .i_pf_threshold(i_cfg.pf_threshold),
+      .i_pf_enable   (cfg_r.pf_enable),
+      .i_pf_threshold(cfg_r.pf_threshold),
       .i_q_valid     (pf_q_valid),
       .i_q_saddr     (pf_q_saddr),
       .i_q_hit       (pf_q_hit),

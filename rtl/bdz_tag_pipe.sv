@@ -217,7 +217,7 @@ module bdz_tag_pipe
       .i_issue      (retry_issue),
       .i_retire     (retry_retire),
       .i_retire_pop (retry_retire_pop),
-      .i_match_sb   (s3_r.sb),
+      .i_match_sb   (s2_r.sb),
       .o_match      (retry_match),
       .o_empty      (retry_empty),
       .o_empty_nxt  (retry_empty_nxt),
@@ -552,6 +552,8 @@ module bdz_tag_pipe
   logic  [             1:0] act_farq_valid;
   farq_t [             1:0] act_farq;
   logic                     pf_slot_ok;
+  logic                     drop_valid;
+  logic  [     WSLOT_W-1:0] drop_wslot;
 
   bdz_tag_action #(
       .NUM_SETS(NUM_SETS),
@@ -616,8 +618,8 @@ module bdz_tag_pipe
       .o_evict          (o_evict),
       .o_errrsp_valid   (o_errrsp_valid),
       .o_errrsp         (o_errrsp),
-      .o_drop_valid     (o_drop_valid),
-      .o_drop_wslot     (o_drop_wslot),
+      .o_drop_valid     (drop_valid),
+      .o_drop_wslot     (drop_wslot),
       .o_touch_upd_valid(o_touch_upd_valid),
       .o_touch_upd_sb   (o_touch_upd_sb),
       .o_cancel         (cancel),
@@ -685,10 +687,31 @@ module bdz_tag_pipe
 
   assign keep_credits = cancel || o_join_valid;
 
+  // Unused credits go back a cycle late, from flops, because the outcome
+  // settles too close to the edge for the router's counters.
+  logic return_r;
+  logic return_ch_r;
+  logic return_chq_r;
+  logic return_farq_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      return_r <= 1'b0;
+    end else begin
+      return_r <= s3_valid_r && is_req && !keep_credits;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    return_ch_r   <= ch;
+    return_chq_r  <= !used_chq;
+    return_farq_r <= !used_farq;
+  end
+
   always_comb begin
-    o_chq_unused     = '0;
-    o_chq_unused[ch] = s3_valid_r && is_req && !keep_credits && !used_chq;
-    o_farq_unused    = s3_valid_r && is_req && !keep_credits && !used_farq;
+    o_chq_unused              = '0;
+    o_chq_unused[return_ch_r] = return_r && return_chq_r;
+    o_farq_unused             = return_r && return_farq_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -719,8 +742,21 @@ module bdz_tag_pipe
   assign o_fix_done_id = s3_r.rp_entry;
 
   // a parked write gets its wdone at its final lookup, after the replay
-  assign o_wdone_valid = s3_valid_r && wdone;
-  assign o_wdone = '{port: s3_r.req.port, wtag: s3_r.req.req.wtag, err: wdone_err};
+  // Write completions and drops leave from flops one cycle after the outcome.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_wdone_valid <= 1'b0;
+      o_drop_valid  <= 1'b0;
+    end else begin
+      o_wdone_valid <= s3_valid_r && wdone;
+      o_drop_valid  <= drop_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_wdone      <= '{port: s3_r.req.port, wtag: s3_r.req.req.wtag, err: wdone_err};
+    o_drop_wslot <= drop_wslot;
+  end
 
   // pseudo-LRU write, or clear during tag init
   always_comb begin

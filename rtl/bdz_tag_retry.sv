@@ -19,7 +19,7 @@ module bdz_tag_retry
     input  logic    i_retire,
     input  logic    i_retire_pop,
 
-    // superblock match for the action stage
+    // superblock match, asked in the compare stage and answered in the next
     input  logic [SB_W-1:0] i_match_sb,
     output logic            o_match,
 
@@ -73,17 +73,39 @@ module bdz_tag_retry
   assign o_empty      = (count_r == '0);
   assign o_empty_nxt  = (count_nxt == '0);
 
-  // younger lookups of a parked superblock queue behind it
+  // Younger lookups of a parked superblock queue behind it. The compare runs
+  // a cycle early on the entries held then, and the one push of that cycle
+  // is matched against its own lookup, which is the one just ahead.
+  logic [RETRY_DEPTH-1:0] live;
+  logic [RETRY_DEPTH-1:0] match_vec;
+  logic [RETRY_DEPTH-1:0] match_vec_r;
+  logic                   push_r;
+  logic                   push_same_r;
+
   always_comb begin
-    o_match     = 1'b0;
     o_has_maint = 1'b0;
     for (int i = 0; i < RETRY_DEPTH; i++) begin
-      if (IDX_W'(i - int'(head_r)) < count_r[IDX_W-1:0] || (count_r == COUNT_W'(RETRY_DEPTH))) begin
-        if (!entry_r[i].by_way && (entry_r[i].sb == i_match_sb)) o_match = 1'b1;
-        if (entry_r[i].kind == LK_MAINT) o_has_maint = 1'b1;
-      end
+      live[i] = (IDX_W'(i - int'(head_r)) < count_r[IDX_W-1:0]) || (count_r == COUNT_W'(RETRY_DEPTH));
+      match_vec[i] = live[i] && !entry_r[i].by_way && (entry_r[i].sb == i_match_sb);
+      if (live[i] && (entry_r[i].kind == LK_MAINT)) o_has_maint = 1'b1;
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      push_r <= 1'b0;
+    end else begin
+      push_r <= i_push;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    match_vec_r <= match_vec;
+    push_same_r <= !i_push_lookup.by_way && (i_push_lookup.sb == i_match_sb);
+  end
+
+  // an entry live in both cycles still holds the lookup it was compared with
+  assign o_match = ((match_vec_r & live) != '0) || (push_r && push_same_r);
 
   // ===========================================================================
   // Assertions
