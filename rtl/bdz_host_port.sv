@@ -61,9 +61,9 @@ module bdz_host_port
     output logic  [  SECTOR_BITS-1:0] o_req_data,
     output logic  [SECTOR_STRB_W-1:0] o_req_strb,
 
-    // read beats into the return buffer, never refused
-    input logic   i_rbeat_valid,
-    input rbeat_t i_rbeat,
+    // read beats into the return buffer, two per cycle, never refused
+    input logic   [1:0] i_rbeat_valid,
+    input rbeat_t [1:0] i_rbeat,
 
     // write sectors past lookup, one lane per slice
     input logic   [NUM_SLICES-1:0] i_wdone_valid,

@@ -34,9 +34,9 @@ module bdz_host_read
     output sreq_t o_lane_req,
     input  logic  i_lane_take,
 
-    // returned beats
-    input logic   i_rbeat_valid,
-    input rbeat_t i_rbeat
+    // returned beats, two per cycle
+    input logic   [1:0] i_rbeat_valid,
+    input rbeat_t [1:0] i_rbeat
 );
 
   // ===========================================================================
@@ -45,6 +45,7 @@ module bdz_host_read
 
   localparam int RQ_DEPTH = 4;
   localparam int RQ_CNT_W = $clog2(RQ_DEPTH + 1);
+  localparam int IN_LANES = 2;
 
   typedef struct packed {
     logic [DATA_W-1:0] data;
@@ -54,97 +55,113 @@ module bdz_host_read
   } rout_t;
 
   // acceptance
-  logic       [     COUNT_W-1:0]             count_r;
-  logic                                      ar_hs;
-  beat_mode_t                                ar_mode;
-  logic       [SECT_COUNT_W-1:0]             ar_sectors;
-  logic                                      alloc_ok;
-  logic       [     BURST_W-1:0]             alloc_idx;
+  logic       [     COUNT_W-1:0]              count_r;
+  logic                                       ar_hs;
+  beat_mode_t                                 ar_mode;
+  logic       [SECT_COUNT_W-1:0]              ar_sectors;
+  logic                                       alloc_ok;
+  logic       [     BURST_W-1:0]              alloc_idx;
 
   // splitter
-  logic                                      split_valid_r;
-  logic       [     SADDR_W-1:0]             split_saddr_r;
-  logic       [SECT_COUNT_W-1:0]             split_left_r;
-  logic       [ SECT_PAGE_W-1:0]             split_wrap_r;
-  logic       [     BURST_W-1:0]             split_entry_r;
-  logic                                      split_alloc_r;
-  logic       [      PART_W-1:0]             split_part_r;
-  logic                                      split_free;
+  logic                                       split_valid_r;
+  logic       [     SADDR_W-1:0]              split_saddr_r;
+  logic       [SECT_COUNT_W-1:0]              split_left_r;
+  logic       [ SECT_PAGE_W-1:0]              split_wrap_r;
+  logic       [     BURST_W-1:0]              split_entry_r;
+  logic                                       split_alloc_r;
+  logic       [      PART_W-1:0]              split_part_r;
+  logic                                       split_free;
 
   // return slots
-  logic       [      RING_W-1:0]             ptr_r;
-  logic       [      RING_W-1:0]             ptr_nxt;
-  logic       [      RSLOTS-1:0]             busy_r;
-  logic       [      RSLOTS-1:0]             done_r;
-  logic       [      RBEATS-1:0]             got_r;
-  logic       [      RBEATS-1:0]             err_r;
-  logic       [      RSLOTS-1:0]             busy_nxt;
-  logic       [      RSLOTS-1:0]             done_nxt;
-  logic       [      RBEATS-1:0]             got_nxt;
-  logic       [      RBEATS-1:0]             err_nxt;
-  logic       [      RSLOTS-1:0]             slot_free;
-  logic       [     RBEAT_W-1:0]             arrive_beat;
+  logic       [      RING_W-1:0]              ptr_r;
+  logic       [      RING_W-1:0]              ptr_nxt;
+  logic       [      RSLOTS-1:0]              busy_r;
+  logic       [      RSLOTS-1:0]              done_r;
+  logic       [      RBEATS-1:0]              got_r;
+  logic       [      RBEATS-1:0]              err_r;
+  logic       [      RSLOTS-1:0]              busy_nxt;
+  logic       [      RSLOTS-1:0]              done_nxt;
+  logic       [      RBEATS-1:0]              got_nxt;
+  logic       [      RBEATS-1:0]              err_nxt;
+  logic       [      RSLOTS-1:0]              slot_free;
+  logic       [    IN_LANES-1:0][RBEAT_W-1:0] arrive_beat;
+  logic       [      RBEATS-1:0]              bank_r;
+  logic       [      RBEATS-1:0]              bank_nxt;
 
   // burst table
-  logic       [      BURSTS-1:0]             valid;
-  logic       [      BURSTS-1:0]             head;
-  logic       [      BURSTS-1:0][  ID_W-1:0] id;
-  beat_mode_t [      BURSTS-1:0]             mode_r;
-  logic       [      BURSTS-1:0][PAGE_W-1:0] addr_r;
-  logic       [      BURSTS-1:0][ LEN_W-1:0] beats_r;
-  logic       [      BURSTS-1:0][RING_W-1:0] slot_r;
-  logic       [      BURSTS-1:0]             ready_r;
-  logic       [      BURSTS-1:0]             ready_nxt;
-  logic       [      BURSTS-1:0]             unalloc;
-  logic       [      BURSTS-1:0]             arrive;
-  logic       [      BURSTS-1:0]             eligible;
+  logic       [      BURSTS-1:0]              valid;
+  logic       [      BURSTS-1:0]              head;
+  logic       [      BURSTS-1:0][   ID_W-1:0] id;
+  beat_mode_t [      BURSTS-1:0]              mode_r;
+  logic       [      BURSTS-1:0][ PAGE_W-1:0] addr_r;
+  logic       [      BURSTS-1:0][  LEN_W-1:0] beats_r;
+  logic       [      BURSTS-1:0][ RING_W-1:0] slot_r;
+  logic       [      BURSTS-1:0][ RING_W-1:0] next_slot_r;
+  logic       [      BURSTS-1:0]              next_half_r;
+  logic       [      PAGE_W-1:5]              ar_addr_next;
+  logic       [      RING_W-1:0]              ar_slot_next;
+  logic       [      BURSTS-1:0]              ready_r;
+  logic       [      BURSTS-1:0]              ready_nxt;
+  logic       [      BURSTS-1:0]              unalloc;
+  logic       [      BURSTS-1:0]              arrive;
+  logic       [      BURSTS-1:0]              arrive_second;
+  logic       [      BURSTS-1:0]              eligible;
 
   // selected beat
-  logic                                      sel_valid;
-  logic       [     BURST_W-1:0]             sel_idx;
-  logic       [      BURSTS-1:0]             sel_onehot;
-  beat_mode_t                                sel_mode;
-  logic       [      PAGE_W-1:0]             sel_addr;
-  logic       [       LEN_W-1:0]             sel_beats;
-  logic       [      RING_W-1:0]             sel_slot;
-  logic                                      sel_bypass;
-  logic                                      sel_last;
-  logic       [      PAGE_W-1:0]             sel_addr_next;
-  logic                                      sel_change;
-  logic       [      RING_W-1:0]             sel_slot_next;
-  logic                                      sel_ready_next;
-  logic       [     RBEAT_W-1:0]             sel_beat;
-  logic       [     RBEAT_W-1:0]             sel_beat_next;
+  logic                                       sel_valid;
+  logic       [     BURST_W-1:0]              sel_idx;
+  logic       [      BURSTS-1:0]              sel_onehot;
+  beat_mode_t                                 sel_mode;
+  logic       [      PAGE_W-1:0]              sel_addr;
+  logic       [       LEN_W-1:0]              sel_beats;
+  logic       [      RING_W-1:0]              sel_slot;
+  logic                                       sel_bypass;
+  logic                                       sel_last;
+  logic       [      PAGE_W-1:0]              sel_addr_next;
+  logic                                       sel_change;
+  logic       [      RING_W-1:0]              sel_slot_next;
+  logic                                       sel_ready_next;
+  logic       [     RBEAT_W-1:0]              sel_beat;
+  logic       [     RBEAT_W-1:0]              sel_beat_next;
+  logic       [      PAGE_W-1:5]              sel_addr_after;
+  logic       [      RING_W-1:0]              sel_slot_after;
+  logic                                       sel_second;
 
   // output pipeline
-  logic                                      issue_ok;
-  logic                                      bypass_ok;
-  logic                                      pipe_valid_r;
-  logic       [        ID_W-1:0]             pipe_id_r;
-  logic                                      pipe_err_r;
-  logic                                      pipe_last_r;
-  logic       [      DATA_W-1:0]             ram_rdata;
-  logic                                      rq_push;
-  rout_t                                     rq_in;
-  rout_t                                     rq_out;
-  logic                                      rq_empty;
-  logic       [    RQ_CNT_W-1:0]             rq_count;
-  logic                                      r_hs;
-  logic                                      unused_rq_full;
-  logic       [      PORT_W-1:0]             unused_rbeat_port;
+  logic                                       issue_ok;
+  logic                                       bypass_ok;
+  logic                                       pipe_valid_r;
+  logic       [        ID_W-1:0]              pipe_id_r;
+  logic                                       pipe_err_r;
+  logic                                       pipe_last_r;
+  logic                                       ram_re;
+  logic       [    IN_LANES-1:0][ DATA_W-1:0] ram_rdata;
+  logic       [     RBEAT_W-1:0]              pipe_beat_r;
+  logic       [      DATA_W-1:0]              bypass_data;
+  logic                                       bypass_err;
+  logic                                       rq_push;
+  rout_t                                      rq_in;
+  rout_t                                      rq_out;
+  logic                                       rq_empty;
+  logic       [    RQ_CNT_W-1:0]              rq_count;
+  logic                                       r_hs;
+  logic                                       unused_rq_full;
+  logic       [    IN_LANES-1:0][ PORT_W-1:0] unused_rbeat_port;
 
-  // the router has already steered the beat to this port
-  assign unused_rbeat_port = i_rbeat.port;
+  // the router has already steered the beats to this port
+  always_comb begin
+    for (int l = 0; l < IN_LANES; l++) unused_rbeat_port[l] = i_rbeat[l].port;
+  end
 
   // ===========================================================================
   // Read address acceptance
   // ===========================================================================
 
-  assign split_free        = !split_valid_r || (i_lane_take && (split_left_r == '0));
-  assign o_arready         = i_run && (count_r < COUNT_W'(BURSTS)) && split_free;
-  assign ar_hs             = i_arvalid && o_arready;
-  assign ar_mode           = beat_mode(i_arburst, i_arsize, i_arlen);
-  assign ar_sectors        = sector_count(i_araddr[PAGE_W-1:0], ar_mode, i_arlen);
+  assign split_free = !split_valid_r || (i_lane_take && (split_left_r == '0));
+  assign o_arready  = i_run && (count_r < COUNT_W'(BURSTS)) && split_free;
+  assign ar_hs      = i_arvalid && o_arready;
+  assign ar_mode    = beat_mode(i_arburst, i_arsize, i_arlen);
+  assign ar_sectors = sector_count(i_araddr[PAGE_W-1:0], ar_mode, i_arlen);
 
   bdz_host_order #(
       .ENTRIES(BURSTS)
@@ -218,8 +235,11 @@ module bdz_host_read
   // Slots are taken in ring order, so the sectors of one burst sit in
   // consecutive slots. The ring pointer carries a wrap bit so that a burst
   // position equal to the pointer always means "not yet reserved".
-  assign ptr_nxt     = ptr_r + RING_W'(i_lane_take);
-  assign arrive_beat = {i_rbeat.rslot, i_rbeat.beat};
+  assign ptr_nxt = ptr_r + RING_W'(i_lane_take);
+
+  always_comb begin
+    for (int l = 0; l < IN_LANES; l++) arrive_beat[l] = {i_rbeat[l].rslot, i_rbeat[l].beat};
+  end
 
   always_comb begin
     for (int s = 0; s < RSLOTS; s++) begin
@@ -249,9 +269,11 @@ module bdz_host_read
       busy_nxt[ptr_r[RSLOT_W-1:0]] = 1'b1;
     end
 
-    if (i_rbeat_valid) begin
-      got_nxt[arrive_beat] = 1'b1;
-      err_nxt[arrive_beat] = i_rbeat.err;
+    for (int l = 0; l < IN_LANES; l++) begin
+      if (i_rbeat_valid[l]) begin
+        got_nxt[arrive_beat[l]] = 1'b1;
+        err_nxt[arrive_beat[l]] = i_rbeat[l].err;
+      end
     end
 
     if (sel_valid && (sel_last || sel_change)) begin
@@ -275,18 +297,48 @@ module bdz_host_read
     end
   end
 
-  bdz_ram_1r1w #(
-      .DEPTH(RBEATS),
-      .WIDTH(DATA_W)
-  ) u_ram (
-      .i_clk  (i_clk),
-      .i_re   (sel_valid && !sel_bypass),
-      .i_raddr(sel_beat),
-      .o_rdata(ram_rdata),
-      .i_we   (i_rbeat_valid),
-      .i_waddr(arrive_beat),
-      .i_wdata(i_rbeat.data)
-  );
+  // ===========================================================================
+  // Return buffer banks
+  // ===========================================================================
+
+  // Each input lane writes its own bank, and one flop per beat records the
+  // bank that holds it. Both banks are read and the flop is looked up in the
+  // next cycle, when the data arrives. The beat cannot be rewritten by then,
+  // because its slot is freed only after the read and reserved again later.
+  always_comb begin
+    bank_nxt = bank_r;
+    if (i_rbeat_valid[1]) begin
+      bank_nxt[arrive_beat[1]] = 1'b1;
+    end
+    if (i_rbeat_valid[0]) begin
+      bank_nxt[arrive_beat[0]] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bank_r <= '0;
+    end else begin
+      bank_r <= bank_nxt;
+    end
+  end
+
+  assign ram_re = sel_valid && !sel_bypass;
+
+  for (genvar l = 0; l < IN_LANES; l++) begin : g_bank
+    bdz_ram_1r1w #(
+        .DEPTH(RBEATS),
+        .WIDTH(DATA_W)
+    ) u_ram (
+        .i_clk  (i_clk),
+        .i_re   (ram_re),
+        .i_raddr(sel_beat),
+        .o_rdata(ram_rdata[l]),
+        .i_we   (i_rbeat_valid[l]),
+        .i_waddr(arrive_beat[l]),
+        .i_wdata(i_rbeat[l].data)
+    );
+  end
 
   // ===========================================================================
   // Beat selection
@@ -300,8 +352,11 @@ module bdz_host_read
   always_comb begin
     for (int e = 0; e < BURSTS; e++) begin
       unalloc[e] = split_valid_r && (split_entry_r == BURST_W'(e)) && (slot_r[e] == ptr_r);
-      arrive[e]   = i_rbeat_valid && (i_rbeat.rslot == slot_r[e][RSLOT_W-1:0]) &&
-                    (i_rbeat.beat == addr_r[e][5]) && !unalloc[e];
+      arrive_second[e] = i_rbeat_valid[1] && (i_rbeat[1].rslot == slot_r[e][RSLOT_W-1:0]) &&
+                         (i_rbeat[1].beat == addr_r[e][5]) && !unalloc[e];
+      arrive[e] = arrive_second[e] ||
+                  (i_rbeat_valid[0] && (i_rbeat[0].rslot == slot_r[e][RSLOT_W-1:0]) &&
+                   (i_rbeat[0].beat == addr_r[e][5]) && !unalloc[e]);
       eligible[e] = valid[e] && head[e] && issue_ok && (ready_r[e] || (arrive[e] && bypass_ok));
     end
   end
@@ -329,17 +384,30 @@ module bdz_host_read
 
   // A beat not yet in the RAM is being written this cycle and goes straight
   // to the output.
-  assign sel_bypass    = !ready_r[sel_idx];
-  assign sel_last      = (sel_beats == '0);
-  assign sel_beat      = {sel_slot[RSLOT_W-1:0], sel_addr[5]};
+  assign sel_bypass = !ready_r[sel_idx];
+  assign sel_second = |(sel_onehot & arrive_second);
+  assign bypass_data = i_rbeat[sel_second].data;
+  assign bypass_err = i_rbeat[sel_second].err;
+  assign sel_last = (sel_beats == '0);
+  assign sel_beat = {sel_slot[RSLOT_W-1:0], sel_addr[5]};
   assign sel_addr_next = beat_next(sel_addr, sel_mode);
-  assign sel_change    = (sel_addr_next[PAGE_W-1:6] != sel_addr[PAGE_W-1:6]);
+  assign sel_change = (sel_addr_next[PAGE_W-1:6] != sel_addr[PAGE_W-1:6]);
   assign sel_slot_next = sel_slot + RING_W'(sel_change);
-  assign sel_beat_next = {sel_slot_next[RSLOT_W-1:0], sel_addr_next[5]};
+
+  // The beat after the selected one is kept per burst, one step ahead, so the
+  // ready lookup below starts straight from the grant.
+  assign sel_beat_next = {next_slot_r[sel_idx][RSLOT_W-1:0], next_half_r[sel_idx]};
+  assign sel_addr_after = (PAGE_W - 5)'(beat_next(sel_addr_next, sel_mode) >> 5);
+  assign sel_slot_after = sel_slot_next +
+                          RING_W'(sel_addr_after[PAGE_W-1:6] != sel_addr_next[PAGE_W-1:6]);
+  assign ar_addr_next = (PAGE_W - 5)'(beat_next(i_araddr[PAGE_W-1:0], ar_mode) >> 5);
+  assign ar_slot_next = ptr_nxt + RING_W'(ar_addr_next[PAGE_W-1:6] != i_araddr[PAGE_W-1:6]);
 
   always_comb begin
-    sel_ready_next = got_r[sel_beat_next] || (i_rbeat_valid && (arrive_beat == sel_beat_next));
-    if (split_valid_r && (split_entry_r == sel_idx) && (sel_slot_next == ptr_r)) begin
+    sel_ready_next = got_r[sel_beat_next] ||
+                     (i_rbeat_valid[0] && (arrive_beat[0] == sel_beat_next)) ||
+                     (i_rbeat_valid[1] && (arrive_beat[1] == sel_beat_next));
+    if (split_valid_r && (split_entry_r == sel_idx) && (next_slot_r[sel_idx] == ptr_r)) begin
       sel_ready_next = 1'b0;
     end
   end
@@ -370,14 +438,18 @@ module bdz_host_read
   always_ff @(posedge i_clk) begin
     for (int e = 0; e < BURSTS; e++) begin
       if (ar_hs && (alloc_idx == BURST_W'(e))) begin
-        mode_r[e]  <= ar_mode;
-        addr_r[e]  <= i_araddr[PAGE_W-1:0];
+        mode_r[e] <= ar_mode;
+        addr_r[e] <= i_araddr[PAGE_W-1:0];
         beats_r[e] <= i_arlen;
-        slot_r[e]  <= ptr_nxt;
+        slot_r[e] <= ptr_nxt;
+        next_slot_r[e] <= ar_slot_next;
+        next_half_r[e] <= ar_addr_next[5];
       end else if (sel_onehot[e]) begin
-        addr_r[e]  <= sel_addr_next;
+        addr_r[e] <= sel_addr_next;
         beats_r[e] <= sel_beats - LEN_W'(1);
-        slot_r[e]  <= sel_slot_next;
+        slot_r[e] <= sel_slot_next;
+        next_slot_r[e] <= sel_slot_after;
+        next_half_r[e] <= sel_addr_after[5];
       end
     end
   end
@@ -399,15 +471,21 @@ module bdz_host_read
       pipe_id_r   <= id[sel_idx];
       pipe_err_r  <= err_r[sel_beat];
       pipe_last_r <= sel_last;
+      pipe_beat_r <= sel_beat;
     end
   end
 
   always_comb begin
     rq_push = pipe_valid_r || (sel_valid && sel_bypass);
     if (pipe_valid_r) begin
-      rq_in = '{data: ram_rdata, id: pipe_id_r, err: pipe_err_r, last: pipe_last_r};
+      rq_in = '{
+          data: ram_rdata[bank_r[pipe_beat_r]],
+          id: pipe_id_r,
+          err: pipe_err_r,
+          last: pipe_last_r
+      };
     end else begin
-      rq_in = '{data: i_rbeat.data, id: id[sel_idx], err: i_rbeat.err, last: sel_last};
+      rq_in = '{data: bypass_data, id: id[sel_idx], err: bypass_err, last: sel_last};
     end
   end
 
@@ -471,9 +549,29 @@ module bdz_host_read
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_lane_take |-> (o_lane_valid && !busy_r[ptr_r[RSLOT_W-1:0]]));
 
-  a_beat_into_reserved :
+  for (genvar l = 0; l < IN_LANES; l++) begin : g_lane_check
+    a_beat_into_reserved :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_rbeat_valid[l] |-> (busy_r[i_rbeat[l].rslot] && !got_r[arrive_beat[l]]));
+
+    a_read_bank_stable :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        pipe_valid_r |-> !(i_rbeat_valid[l] && (arrive_beat[l] == pipe_beat_r)));
+  end
+
+  a_next_beat_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rbeat_valid |-> (busy_r[i_rbeat.rslot] && !got_r[arrive_beat]));
+      sel_valid |-> (next_slot_r[sel_idx] == sel_slot_next) &&
+      (next_half_r[sel_idx] == sel_addr_next[5]));
+
+  a_lanes_distinct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (&i_rbeat_valid) |-> (arrive_beat[0] != arrive_beat[1]));
+
+  a_bypass_one_lane :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (sel_valid && sel_bypass) |-> i_rbeat_valid[sel_second] &&
+      (arrive_beat[sel_second] == sel_beat));
 
   a_release_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

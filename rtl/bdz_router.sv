@@ -17,9 +17,9 @@ module bdz_router
     input  logic  [NUM_PORTS-1:0][  SECTOR_BITS-1:0] i_req_data,
     input  logic  [NUM_PORTS-1:0][SECTOR_STRB_W-1:0] i_req_strb,
 
-    // responses to the host ports
-    output logic   [NUM_PORTS-1:0]                 o_rbeat_valid,
-    output rbeat_t [NUM_PORTS-1:0]                 o_rbeat,
+    // responses to the host ports, up to two read beats each
+    output logic   [NUM_PORTS-1:0][           1:0] o_rbeat_valid,
+    output rbeat_t [NUM_PORTS-1:0][           1:0] o_rbeat,
     output logic   [NUM_PORTS-1:0][NUM_SLICES-1:0] o_wdone_valid,
     output wdone_t [NUM_PORTS-1:0][NUM_SLICES-1:0] o_wdone,
 

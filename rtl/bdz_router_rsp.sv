@@ -17,9 +17,9 @@ module bdz_router_rsp
     input logic   [NUM_SLICES-1:0] i_wdone_valid,
     input wdone_t [NUM_SLICES-1:0] i_wdone,
 
-    // to the host ports
-    output logic   [NUM_PORTS-1:0]                 o_rbeat_valid,
-    output rbeat_t [NUM_PORTS-1:0]                 o_rbeat,
+    // to the host ports, up to two beats each
+    output logic   [NUM_PORTS-1:0][           1:0] o_rbeat_valid,
+    output rbeat_t [NUM_PORTS-1:0][           1:0] o_rbeat,
     output logic   [NUM_PORTS-1:0][NUM_SLICES-1:0] o_wdone_valid,
     output wdone_t [NUM_PORTS-1:0][NUM_SLICES-1:0] o_wdone
 );
@@ -37,9 +37,15 @@ module bdz_router_rsp
   logic   [ NUM_PORTS-1:0][     LANES-1:0] grant;
   logic   [ NUM_PORTS-1:0][    LANE_W-1:0] grant_idx;
   logic   [ NUM_PORTS-1:0]                 any;
+  logic   [ NUM_PORTS-1:0][     LANES-1:0] rest;
+  logic   [ NUM_PORTS-1:0][     LANES-1:0] second;
+  logic   [ NUM_PORTS-1:0][    LANE_W-1:0] second_idx;
+  logic   [ NUM_PORTS-1:0]                 any_second;
   logic   [     LANES-1:0]                 lane_ready;
   logic   [ NUM_PORTS-1:0]                 beat_valid_r;
   rbeat_t [ NUM_PORTS-1:0]                 beat_r;
+  logic   [ NUM_PORTS-1:0]                 second_valid_r;
+  rbeat_t [ NUM_PORTS-1:0]                 second_r;
   logic   [ NUM_PORTS-1:0][NUM_SLICES-1:0] wdone_valid_r;
   wdone_t [NUM_SLICES-1:0]                 wdone_r;
 
@@ -50,6 +56,8 @@ module bdz_router_rsp
   // Read beats
   // ===========================================================================
 
+  // Each port takes up to two beats per cycle. The second arbiter sees the
+  // lanes the first one left, and a lane only ever targets one port.
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     always_comb begin
       for (int l = 0; l < LANES; l++) begin
@@ -57,7 +65,9 @@ module bdz_router_rsp
       end
     end
 
-    assign any[p] = |want[p];
+    assign any[p]        = |want[p];
+    assign rest[p]       = want[p] & ~grant[p];
+    assign any_second[p] = |rest[p];
 
     bdz_rr_arb #(
         .N(LANES)
@@ -70,6 +80,17 @@ module bdz_router_rsp
         .o_grant_idx(grant_idx[p])
     );
 
+    bdz_rr_arb #(
+        .N(LANES)
+    ) u_arb_second (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_req      (rest[p]),
+        .i_ack      (any_second[p]),
+        .o_grant    (second[p]),
+        .o_grant_idx(second_idx[p])
+    );
+
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         beat_valid_r[p] <= 1'b0;
@@ -79,22 +100,37 @@ module bdz_router_rsp
     end
 
     always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        second_valid_r[p] <= 1'b0;
+      end else begin
+        second_valid_r[p] <= any_second[p];
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
       if (any[p]) begin
         beat_r[p] <= lane_beat[grant_idx[p]];
       end
     end
+
+    always_ff @(posedge i_clk) begin
+      if (any_second[p]) begin
+        second_r[p] <= lane_beat[second_idx[p]];
+      end
+    end
+
+    assign o_rbeat_valid[p] = {second_valid_r[p], beat_valid_r[p]};
+    assign o_rbeat[p]       = {second_r[p], beat_r[p]};
   end
 
   always_comb begin
     lane_ready = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      lane_ready = lane_ready | grant[p];
+      lane_ready = lane_ready | grant[p] | second[p];
     end
   end
 
-  assign o_rsp_ready   = lane_ready;
-  assign o_rbeat_valid = beat_valid_r;
-  assign o_rbeat       = beat_r;
+  assign o_rsp_ready = lane_ready;
 
   // ===========================================================================
   // Write completions
@@ -127,7 +163,7 @@ module bdz_router_rsp
   for (genvar l = 0; l < LANES; l++) begin : g_lane_check
     logic [NUM_PORTS-1:0] takers;
     always_comb begin
-      for (int p = 0; p < NUM_PORTS; p++) takers[p] = grant[p][l];
+      for (int p = 0; p < NUM_PORTS; p++) takers[p] = grant[p][l] || second[p][l];
     end
 
     a_one_port_per_beat :
@@ -143,6 +179,19 @@ module bdz_router_rsp
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_check
     a_one_beat_per_port :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(grant[p]));
+
+    a_second_distinct :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+        second[p]
+    ) && ((grant[p] & second[p]) == '0));
+
+    a_second_after_first :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) any_second[p] |-> any[p]);
+
+    a_distinct_beats :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (beat_valid_r[p] && second_valid_r[p]) |->
+        ({beat_r[p].rslot, beat_r[p].beat} != {second_r[p].rslot, second_r[p].beat}));
   end
 `endif
 

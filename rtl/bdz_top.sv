@@ -128,8 +128,8 @@ module bdz_top
   sreq_t  [NUM_PORTS-1:0]                          port_req;
   logic   [NUM_PORTS-1:0][SECTOR_BITS-1:0]         port_req_data;
   logic   [NUM_PORTS-1:0][SECTOR_STRB_W-1:0]       port_req_strb;
-  logic   [NUM_PORTS-1:0]                          port_rbeat_valid;
-  rbeat_t [NUM_PORTS-1:0]                          port_rbeat;
+  logic   [NUM_PORTS-1:0][1:0]                     port_rbeat_valid;
+  rbeat_t [NUM_PORTS-1:0][1:0]                     port_rbeat;
   logic   [NUM_PORTS-1:0][NUM_SLICES-1:0]          port_wdone_valid;
   wdone_t [NUM_PORTS-1:0][NUM_SLICES-1:0]          port_wdone;
 
