@@ -66,9 +66,13 @@ Every shared size, type and placement function is in ``bdz_pkg.sv``.
 A host port accepts up to 32 read and 32 write bursts. Each read burst is cut
 into one request per touched sector, and each request reserves a slot of the
 port's 128-sector return buffer before it leaves, so returning data is never
-refused. Write beats are collected per sector with their byte strobes, and a
-sector request is sent once the burst has no more beats for that sector. A
-burst's B is sent when every one of its sectors has passed its slice's lookup.
+refused. The return buffer takes up to two beats per cycle from the router.
+It is built from two one-read-one-write banks, one per input lane, with one
+flop per beat that records which bank holds it. Write beats are collected per
+sector with their byte strobes, and a sector request is sent once the burst
+has no more beats for that sector. A write sector with no strobe set is
+counted done at once and never sent. A burst's B is sent when every one of
+its sectors has had its final lookup.
 
 2.2 Router
 ----------
@@ -84,7 +88,9 @@ its DRAM write command is issued or far memory acknowledges it. The entry index
 also names the write's slot in the slice's write buffer, so the two are
 allocated and freed together. A request that matches an occupied entry waits at
 the head of its queue, and waiting requests are admitted in age order ahead of
-newer requests to the same sector.
+newer requests to the same sector. The response network moves up to two
+beats per cycle into each port, from different slice lanes, with round-robin
+arbitration.
 
 2.3 Tag pipeline
 ----------------
@@ -159,7 +165,7 @@ From                      To                          Content
 ========================  ==========================  =================================
 host port                 router                      ``sreq_t`` with sector data and
                                                       strobes, valid/ready
-router                    host port                   ``rbeat_t`` (one beat per cycle),
+router                    host port                   up to two ``rbeat_t`` per cycle,
                                                       ``wdone_t`` per slice
 router                    slice                       ``lreq_t`` and write data,
                                                       valid/ready
