@@ -183,11 +183,15 @@ stream_pow2_spacing    top_full     the same with the regions 1 MiB apart. Every
 lat_open_row_hit takes eight samples and leaves out a sample when a refresh
 or a self-refresh exit on its channel came within t_rfcab + t_xs cycles before
 the read or during it, because a refresh between the two reads closes the row.
-lat_closed_bank_hit takes 16 samples per case and leaves one out only when
-such a command came within max(t_rfcab, t_xs) cycles before the read or during
-it. Before each power-down sample it waits until the channel is in power-down
-and that long past its last refresh, because a forced refresh takes the
-channel out of power-down for a while. At least four samples must remain in
+lat_closed_bank_hit takes 16 samples per case with self-refresh turned off,
+because a channel left idle between its samples would otherwise be in
+self-refresh. A sample is left out when, before its first beat, its channel
+issued a REFAB less than t_rfcab cycles before the read was submitted, an SRX
+less than t_xs before it, a REFPB to the bank of way 0 less than t_rfcpb
+before it, or any REFPB less than t_rrd before it. Way 0 is the bank of the
+sample, because an empty set allocates its lowest way. Before each power-down
+sample the test waits until the channel is in power-down again, because every
+forced refresh takes it out for a while. At least four samples must remain in
 every case. The streaming tests warm up for 3,000 cycles and measure over
 30,000.
 
@@ -317,23 +321,53 @@ pointer_chase_far_bytes  top_full     2,500 allocating single-sector reads, one 
                                       each address drawn from the data of the previous
                                       read over 1 GiB. After 500 reads of warm-up, the far
                                       sectors read divided by the demand misses must be at
-                                      most 1.15
+                                      most 1.15, and SL_FAR_PF must count the far reads
+                                      beyond demand
 =======================  ===========  =======================================================
 
-The far write rate is judged against 85% of the two far W channels, the
-margin of the streaming target, because the requirements ask for full rate
-at a 120-cycle round trip. A read counts as a demand miss when far memory sees
-a read of its sector after its AR handshake. Every other far read is taken as
-a prefetch, so the ratio of pointer_chase_far_bytes includes useful and wasted
-prefetches alike. Each sector transfer of miss_stream_activates is one column
-command, so the fill write and the later read of a prefetched sector count
-separately.
+dr05_write_around_rate runs on top_small because no sector is installed, so
+the number of sets does not change the far traffic. The far write rate is
+judged against 85% of the two far W channels, the margin of the streaming
+target, because the requirements ask for full rate at a 120-cycle round trip.
+A read counts as a demand miss when far memory sees a read of its sector after
+its AR handshake. Every other far read is taken as a prefetch, so the ratio of
+pointer_chase_far_bytes includes useful and wasted prefetches alike. Each
+sector transfer of miss_stream_activates is one column command, so the fill
+write and the later read of a prefetched sector count separately.
 
 The review case of four ports streaming at a spacing of 1 MiB (DR-10) is the
 test stream_pow2_spacing, which checks the 85% target and the share of every
 channel.
 
-3.3 Plusargs
+3.3 Measured targets
+--------------------
+
+The figures below were measured by make test with seed 1 on the current RTL.
+Seed 2 gave the same results for lat_closed_bank_hit and the three tests of
+section 3.2, and other seeds were not run.
+
+=======================  ==================================  ====================  ======
+Test                     Figure                              Target                Result
+=======================  ==================================  ====================  ======
+lat_open_row_hit         18 cycles over 8 samples            at most 10 + t_rl     pass
+                                                             (18)
+lat_closed_bank_hit      25 cycles over 12 samples, and 25   at most 10 + t_rl +   pass
+                         over 7 samples from power-down      t_rcd (25)
+stream_resident_4port    96.8% of peak                       at least 85%          pass
+stream_pow2_spacing      99.8% of peak, every channel 25%    at least 85%          pass
+dr05_write_around_rate   50.2% of the far W rate, one        at least 85%          fail
+                         sector per burst
+miss_stream_activates    one ACT per 18.5 sector transfers   at most one per 8     pass
+                         with one read outstanding, one per
+                         48.0 with 16
+pointer_chase_far_bytes  1.062 times the demand-miss bytes   at most 1.15          pass
+=======================  ==================================  ====================  ======
+
+dr05_write_around_rate fails because write-arounds leave as one-sector
+bursts, so the 32 bursts that a far manager may have outstanding carry only
+64 beats per round trip.
+
+3.4 Plusargs
 ------------
 
 Plusargs of the harness are listed below.

@@ -77,6 +77,7 @@ void FarMemory::edge(const FarSense& sense) {
   if (sense.awvalid && drive_.awready) accept_write(sense);
   if (sense.wvalid && drive_.wready) {
     w_beats_.push_back(WBeat{sense.wdata, sense.wstrb, sense.wlast, sense.wuser});
+    ++stats_.write_beats;
     if (sense.wuser) ++stats_.poisoned_beats;
   }
   attach_beats();
@@ -210,7 +211,8 @@ void FarMemory::attach_beats() {
       write.strb.push_back(beat.strb);
       write.poison.push_back(beat.poison);
       w_beats_.pop_front();
-      if (write.data.size() == write.beats) write.ready = cycle_ + latency() / 2;
+      if (write.data.size() == write.beats)
+        write.ready = cycle_ + (settings_.write_latency ? settings_.write_latency : latency() / 2);
     }
     if (w_beats_.empty()) break;
   }

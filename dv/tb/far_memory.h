@@ -96,12 +96,14 @@ struct FarSettings {
   double   write_slverr  = 0.0;
   unsigned max_reads     = 64;
   unsigned max_writes    = 32;
+  unsigned write_latency = 0;      // last W beat to B, 0 takes half a read latency
 };
 
 struct FarStats {
   uint64_t reads          = 0;
   uint64_t write_bursts   = 0;
   uint64_t write_sectors  = 0;
+  uint64_t write_beats    = 0;
   uint64_t poisoned_beats = 0;
   unsigned peak_reads     = 0;
   unsigned peak_writes    = 0;

@@ -227,6 +227,7 @@ struct LatencySample {
   bool    refreshed;
   bool    activated;
   bool    power_down;
+  bool    self_refresh;
 };
 
 // One read of one sector, measured from the AR handshake to the first R beat
@@ -243,8 +244,8 @@ LatencySample measure_read(Env& env, uint64_t addr) {
 
   // a refresh or self-refresh exit that overlaps the read makes it loaded
   const int64_t reach = env.dram(channel).timing().t_rfcab + env.dram(channel).timing().t_xs;
-  sample.refreshed = env.last_refresh(channel) >= read->addr_cycle - reach ||
-                     after.self_refresh_cycles != before.self_refresh_cycles;
+  sample.self_refresh = after.self_refresh_cycles != before.self_refresh_cycles;
+  sample.refreshed = env.last_refresh(channel) >= read->addr_cycle - reach || sample.self_refresh;
   sample.activated = after.activates != before.activates;
   return sample;
 }
@@ -289,7 +290,7 @@ int lat_open_row_hit(Env& env) {
   }
   env.checker().check(kept >= 4, "only %u samples free of refresh", kept);
   std::printf("open-row read hit latency: %lld to %lld cycles over %u samples, target %lld "
-              "(10 + tRL)\n",
+              "(10 + tRL), measured by make test\n",
               static_cast<long long>(best), static_cast<long long>(worst), kept,
               static_cast<long long>(bound));
   env.clean_and_compare();
@@ -301,7 +302,46 @@ int lat_closed_bank_hit(Env& env) {
   quiet_timing(env);
   const DramTiming& timing = env.dram(0).timing();
   const int64_t bound = 10 + timing.t_rl + timing.t_rcd;
-  const std::vector<uint64_t> list = resident_superblocks(env, 8);
+  const std::vector<uint64_t> list = resident_superblocks(env, 16);
+
+  // Self-refresh is turned off, because a channel left idle for sr_idle
+  // cycles between its samples would otherwise meet the read in self-refresh.
+  env.apb_write(reg::SR_CTRL, 4096u << 16);
+
+  // refresh commands of every channel
+  struct RefreshCommand {
+    int64_t  cycle;
+    unsigned cmd;
+    unsigned bank;
+  };
+  std::array<std::vector<RefreshCommand>, CHANNELS> refreshes;
+  env.on_cycle = [&] {
+    for (unsigned channel = 0; channel < CHANNELS; ++channel) {
+      const DramPins& pins = env.dram_pins(channel);
+      if (pins.cmd == DRAM_REFAB || pins.cmd == DRAM_REFPB || pins.cmd == DRAM_SRX)
+        refreshes[channel].push_back({env.cycle(), pins.cmd, pins.bank});
+    }
+  };
+
+  // A sample is loaded by an all-bank refresh or self-refresh exit still
+  // busy at its AR handshake or issued before its first beat, by a per-bank
+  // refresh of its own bank within t_rfcpb, or by any per-bank refresh
+  // within t_rrd of it. The bank is that of way 0, which an empty set
+  // allocates first.
+  auto loaded = [&](uint64_t sb, int64_t from, int64_t to) {
+    const Placement where = place(sb, env.set_w());
+    for (const RefreshCommand& command : refreshes[where.channel]) {
+      if (command.cycle > to) continue;
+      const int64_t age = from - command.cycle;
+      if (command.cmd == DRAM_REFAB && age <= int64_t(timing.t_rfcab)) return true;
+      if (command.cmd == DRAM_SRX && age <= int64_t(timing.t_xs)) return true;
+      if (command.cmd == DRAM_REFPB && command.bank == where.bank(0) &&
+          age <= int64_t(timing.t_rfcpb))
+        return true;
+      if (command.cmd == DRAM_REFPB && age <= int64_t(timing.t_rrd)) return true;
+    }
+    return false;
+  };
 
   // after the row idle time (32 cycles) and before power-down (64)
   // then again from power-down
@@ -311,8 +351,16 @@ int lat_closed_bank_hit(Env& env) {
     unsigned kept = 0;
     for (uint64_t sb : list) {
       env.step(mode == 0 ? 48 : 400);
+
+      // Refreshes fall due every few hundred cycles and each one takes the
+      // channel out of power-down, so the read is started once it is back.
+      const unsigned channel = place(sb, env.set_w()).channel;
+      if (mode == 1)
+        env.run_until([&] { return env.dram(channel).power() == DramPower::POWER_DOWN; }, 2000,
+                      "power-down of an idle channel");
+      const int64_t issued = env.cycle();
       const LatencySample sample = measure_read(env, sb * SUPERBLOCK_BYTES + 64 * (1 + mode));
-      if (sample.refreshed) {
+      if (sample.self_refresh || loaded(sb, issued, env.cycle())) {
         env.checker().note("superblock 0x%llx: refresh during the read, sample left out",
                            static_cast<unsigned long long>(sb));
         continue;
@@ -332,10 +380,11 @@ int lat_closed_bank_hit(Env& env) {
     }
     env.checker().check(kept >= 4, "%s: only %u samples free of refresh", name, kept);
     std::printf("%s read hit latency: %lld to %lld cycles over %u samples, target %lld "
-                "(10 + tRL + tRCD)\n",
+                "(10 + tRL + tRCD), measured by make test\n",
                 name, static_cast<long long>(best), static_cast<long long>(worst), kept,
                 static_cast<long long>(bound));
   }
+  env.on_cycle = nullptr;
   env.clean_and_compare();
   return env.finish();
 }
@@ -398,7 +447,7 @@ int stream_regions(Env& env, uint64_t spacing, bool check_channels) {
   }
   const double share = double(beats) / double(CHANNELS * window);
   std::printf("streaming read bandwidth: %.1f%% of the four channels' peak (%llu beats in %lld "
-              "cycles), target 85%%\n",
+              "cycles), target 85%%, measured by make test\n",
               100.0 * share, static_cast<unsigned long long>(beats),
               static_cast<long long>(window));
   std::printf("column reads per channel:");
@@ -445,6 +494,7 @@ const std::vector<TestEntry>& test_list() {
   };
   static const bool joined = [] {
     for (const TestEntry& entry : directed_tests()) list.push_back(entry);
+    for (const TestEntry& entry : perf_tests()) list.push_back(entry);
     return true;
   }();
   (void)joined;

@@ -17,5 +17,6 @@ struct TestEntry {
 
 const std::vector<TestEntry>& test_list();
 const std::vector<TestEntry>& directed_tests();
+const std::vector<TestEntry>& perf_tests();
 
 }  // namespace bdz
