@@ -409,6 +409,11 @@ the tail when it was emitted, and it is stopped early when the entry is no
 longer done or valid, or when a replay of the entry is retired with squash.
 Waiters joined after the run read the tail are replayed in a later run.
 
+A run can start for a fix-up alone while the list is empty. A waiter that
+joins in the cycle in which such a run starts becomes the head that the run
+reads, and it is replayed right after the fix-up. A waiter that joins in any
+later cycle of that run is replayed in a later run.
+
 An entry that becomes done in cycle d, with the engine idle, shows its first
 replay on ``o_rp`` in cycle d+2.
 
@@ -515,6 +520,7 @@ following.
   tracker does not assert it, and a testbench should check it.
 - Each wait store node is either free or in exactly one list, and the sum of
   list lengths and free nodes is always 128 (asserted).
+- The replay engine reads only nodes that are in a list (asserted).
 - A list is replayed in the order of its joins. A node is never in flight
   twice, and a new run starts only after every replay of the previous run has
   retired.

@@ -575,6 +575,7 @@ module bdz_miss_tracker
   logic                  emit_fix;
   logic                  emit_node;
   logic                  stop;
+  logic [    NODE_W-1:0] start_head;
 
   always_comb begin
     for (int e = 0; e < MT_ENTRIES; e++) begin
@@ -601,6 +602,12 @@ module bdz_miss_tracker
   assign emit_node = eng_active_r && !stop && slot_free && !eng_fix_r && (count_r[eng_id_r] != '0);
   assign ram_re = emit_node;
   assign ram_raddr = eng_node_r;
+
+  // An entry that owes only a fix-up can start with an empty list while a
+  // join to it writes the head at the same edge. The run then takes the
+  // joined node, because head_r still holds a stale pointer.
+  assign start_head = (i_join_valid && (i_join_id == pick_id) && (count_r[pick_id] == '0))
+      ? join_node : head_r[pick_id];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -629,7 +636,7 @@ module bdz_miss_tracker
     if (start) begin
       eng_id_r   <= pick_id;
       eng_fix_r  <= fixup_r[pick_id];
-      eng_node_r <= head_r[pick_id];
+      eng_node_r <= start_head;
     end else begin
       if (emit_fix) eng_fix_r <= 1'b0;
       if (emit_node) eng_node_r <= next_r[eng_node_r];
@@ -701,34 +708,39 @@ module bdz_miss_tracker
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
-  function automatic int owners_of(input logic [SB_W-1:0] sb);
-    int n;
-    n = 0;
-    for (int e = 0; e < MT_ENTRIES; e++) if (valid_r[e] && (sb_r[e] == sb)) n++;
-    return n;
-  endfunction
-
-  function automatic logic sb_unique();
+  // Module state reaches these functions only through arguments. A function
+  // that reads a flop directly sees its value after the clock edge, while the
+  // rest of the property sees the sampled value.
+  function automatic logic sb_unique(input logic [MT_ENTRIES-1:0] valid,
+                                     input logic [MT_ENTRIES-1:0][SB_W-1:0] sb);
     for (int e = 0; e < MT_ENTRIES; e++) begin
-      if (valid_r[e] && (owners_of(sb_r[e]) != 1)) return 1'b0;
+      for (int f = e + 1; f < MT_ENTRIES; f++) begin
+        if (valid[e] && valid[f] && (sb[e] == sb[f])) return 1'b0;
+      end
     end
     return 1'b1;
   endfunction
 
-  function automatic int listed_nodes();
+  function automatic int listed_nodes(input logic [MT_ENTRIES-1:0][COUNT_W-1:0] count);
     int n;
     n = 0;
-    for (int e = 0; e < MT_ENTRIES; e++) n += int'(count_r[e]);
+    for (int e = 0; e < MT_ENTRIES; e++) n += int'(count[e]);
     return n;
   endfunction
 
   a_one_owner_per_sb :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) sb_unique());
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sb_unique(valid_r, sb_r));
+
+  int listed_total;
+  int free_total;
+
+  always_comb begin
+    listed_total = listed_nodes(count_r);
+    free_total   = $countones(node_free_r);
+  end
 
   a_wait_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) listed_nodes() + $countones(
-      node_free_r
-  ) == WAIT_ENTRIES);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) listed_total + free_total == WAIT_ENTRIES);
 
   a_join_has_node :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_join_valid |-> o_node_ok);
@@ -781,14 +793,19 @@ module bdz_miss_tracker
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (valid_r & done_r & has_way_r & ~row_ok_r) == '0);
 
+  a_emit_listed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) emit_node |-> !node_free_r[eng_node_r]);
+
   a_inflight_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) inflight_r <= 3'd5);
 
   a_marked_victims :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (marked_r & ~valid_r) == '0);
 
+  // Case equality, because the head pointer of an empty list can be X in
+  // four-state simulation.
   a_sel_state :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (s3_valid_r && (i_sel_replay || o_own_hit)) |-> (o_sel == entry_state[sel_id]));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (s3_valid_r && (i_sel_replay || o_own_hit)) |-> (o_sel === entry_state[sel_id]));
 
   a_own_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(s3_vec_r));
