@@ -72,7 +72,7 @@ package bdz_pkg;
   localparam int MT_W = 6;
   localparam int WAIT_ENTRIES = 128;
   localparam int FILL_SLOTS = 64;
-  localparam int CHQ_DEPTH = 8;
+  localparam int CHQ_DEPTH = 16;
   localparam int FARQ_DEPTH = 16;
   localparam int CH_RTAG_W = 24;
   localparam int EVQ_DEPTH = 2;
