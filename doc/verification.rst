@@ -447,6 +447,16 @@ Router        random back-pressure on i_req_ready, a sparse memory of
               cycle, and SLVERR on a few sectors of each kind
 ============  ===============================================================
 
+The router model delivers read beats on both lanes of i_rbeat. In a cycle
+with a beat it adds a second one at a set rate (50% unless the test changes
+it), and that second beat is often the other half of the same sector,
+otherwise any due beat of any ID. The beats are then placed on the lanes in a
+random order, so either lane carries beat 0 or beat 1, and a single beat goes
+on either lane. Two lanes never carry the same rslot and beat, as the port
+requires. An idle lane carries a random rslot, beat, error bit and data, so
+a port that reads a lane without its valid bit corrupts a live slot and is
+caught by the R data check.
+
 5.2 Checks
 ----------
 
@@ -486,13 +496,18 @@ Progress                a burst outstanding for 40,000 cycles, or traffic not
 ---------
 
 Each test prints a closing line with its number of passed and failed checks
-and fails if any cover point that it names was not reached.
+and fails if any cover point that it names was not reached. The cover points
+of the return lanes are two beats in one cycle, both beats of one sector in
+one cycle (also with beat 1 on lane 0), two beats of different IDs in one
+cycle, and a lone beat on each lane. host_rand requires all of them and
+host_id_order requires beats of different IDs in one cycle.
 
 ======================  =====================================================
 Test                    Stimulus
 ======================  =====================================================
 host_rand               ten rounds of 300 mixed bursts with new rates each
-                        round (also as host_rand_s2 and host_rand_s3)
+                        round, the two-beat rate from 0 to 100% (also as
+                        host_rand_s2 and host_rand_s3)
 host_narrow_unaligned   narrow and unaligned bursts, sparse and empty
                         strobes, INCR bursts past the 4 KiB page
 host_wrap_fixed         WRAP, FIXED, reserved bursts and sizes above 5, read
@@ -510,10 +525,20 @@ host_reset_mid_traffic  20 resets of 1 to 8 cycles under traffic, with AR,
 5.4 Results
 -----------
 
-All eight tests pass under the simulator with seed 1 (2 and 3 for the
-host_rand copies), measured by make test with ONLY='^host_'. In an earlier
-Verilator run with line and branch coverage, the host port files reached
-100% of their lines and branches over the eight tests.
+All eight tests pass with the two-lane router model, under the simulator
+through make test with ONLY='^host_' and under Verilator 5.052
+(``--binary --timing --assert``) with seed 1 (2 and 3 for the host_rand
+copies). Both simulators report the same number of passed checks for each
+test. Verilator stops on its SYMRSVDWORD warning for the field named ``near``
+in bdz_pkg, so that warning is turned off for this build.
+
+A Verilator build with line coverage over the same eight runs reached every
+line and branch of bdz_host_port, bdz_host_read, bdz_host_write and
+bdz_host_order.
+
+When one bit of the second lane's data was flipped in a copy of the
+testbench, host_rand failed on R data in the first cycles with two beats, which
+shows that beats on lane 1 are checked.
 
 5.5 Limits
 ----------
@@ -522,7 +547,9 @@ The testbench accepts a write sector without strobes whether the port sends
 it or completes it at once. The port completes it at once (section 7.3, X10),
 and the test prints how many such sectors it saw. The slot rule of 5.2 lets an
 output stage keep a sector it has started, so an early reuse is caught by the
-R data check rather than by the slot check.
+R data check rather than by the slot check. A port that wrote an idle lane's
+payload into a free slot would not be seen, because only live slots are read
+back.
 
 6. Channel scheduler unit testbench
 ===================================

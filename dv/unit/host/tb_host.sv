@@ -10,6 +10,7 @@ module tb_host;
   localparam int WATCHDOG_CYCLES = 40000;
   localparam int PAGES = 8;
   localparam int MAX_REPORTS = 40;
+  localparam int RB_LANES = 2;
 
   // An output stage may hold both beats of a sector, or the whole sector
   // being sent, after its return slot is freed. Reuse is flagged only past
@@ -125,8 +126,8 @@ module tb_host;
   sreq_t                      req;
   logic   [  SECTOR_BITS-1:0] req_data;
   logic   [SECTOR_STRB_W-1:0] req_strb;
-  logic                       rbeat_valid;
-  rbeat_t                     rbeat;
+  logic   [              1:0] rbeat_valid;
+  rbeat_t [              1:0] rbeat;
   logic   [   NUM_SLICES-1:0] wdone_valid;
   wdone_t [   NUM_SLICES-1:0] wdone;
 
@@ -203,6 +204,11 @@ module tb_host;
   int                              done_delay = 30;
   int                              error_rate = 20;
 
+  // percent of beats joined by a second one in the same cycle, and of those
+  // the other beat of the same sector
+  int                              dual_rate = 50;
+  int                              pair_rate = 40;
+
   // host puts WLAST on the wrong beat of some bursts
   bit                              wrong_wlast = 1'b0;
 
@@ -238,7 +244,7 @@ module tb_host;
   int                              write_expect_sector [           $];
   pending_beat                     beat_queue          [           $];
   pending_done                     done_queue          [           $];
-  pending_beat                     beat_now;
+  pending_beat                     beat_now            [    RB_LANES];
   pending_done                     done_now            [  NUM_SLICES];
 
   read_burst                       slot_burst          [RETURN_SLOTS];
@@ -439,7 +445,7 @@ module tb_host;
     write_expect_sector.delete();
     beat_queue.delete();
     done_queue.delete();
-    beat_now = null;
+    for (int lane = 0; lane < RB_LANES; lane++) beat_now[lane] = null;
     for (int s = 0; s < NUM_SLICES; s++) done_now[s] = null;
     for (int slot = 0; slot < RETURN_SLOTS; slot++) slot_burst[slot] = null;
   endfunction
@@ -460,10 +466,81 @@ module tb_host;
     return !chance(percent_high);
   endfunction
 
+  function automatic void due_beats(ref int due[$]);
+    due.delete();
+    foreach (beat_queue[i]) begin
+      if (beat_queue[i].due <= cycle_count && !beat_queue[i].burst.command.hold) due.push_back(i);
+    end
+  endfunction
+
+  // Idle lanes carry random payload to catch a port that writes a beat
+  // without its i_rbeat_valid.
+  function automatic void pick_beats();
+    int          due        [$];
+    pending_beat chosen     [$];
+    int          index;
+    int          partner;
+    int          first_lane;
+
+    for (int lane = 0; lane < RB_LANES; lane++) begin
+      beat_now[lane]    = null;
+      rbeat_valid[lane] = 1'b0;
+      rbeat[lane].port  = PORT_W'(rand32());
+      rbeat[lane].rslot = RSLOT_W'(rand32());
+      rbeat[lane].beat  = 1'(rand32());
+      rbeat[lane].err   = 1'(rand32());
+      rbeat[lane].data  = rand_beat();
+    end
+    if (!chance(beat_rate)) return;
+
+    // first beat, any due one
+    due_beats(due);
+    if (due.size() == 0) return;
+    index = due[below(due.size())];
+    chosen.push_back(beat_queue[index]);
+    beat_queue.delete(index);
+
+    // second beat, often the other half of the same sector
+    if (chance(dual_rate)) begin
+      partner = -1;
+      if (chance(pair_rate)) begin
+        foreach (beat_queue[i]) begin
+          if (beat_queue[i].burst == chosen[0].burst && beat_queue[i].sector == chosen[0].sector) begin
+            partner = i;
+          end
+        end
+      end
+      if (partner < 0) begin
+        due_beats(due);
+        if (due.size() != 0) partner = due[below(due.size())];
+      end
+      if (partner >= 0) begin
+        chosen.push_back(beat_queue[partner]);
+        beat_queue.delete(partner);
+      end
+    end
+
+    // lanes at random
+    first_lane = below(RB_LANES);
+    foreach (chosen[n]) begin
+      pending_beat entry;
+      int          lane;
+      entry             = chosen[n];
+      lane              = (first_lane + n) % RB_LANES;
+      beat_now[lane]    = entry;
+      rbeat_valid[lane] = 1'b1;
+      rbeat[lane].port  = '0;
+      rbeat[lane].rslot = RSLOT_W'(entry.rslot);
+      rbeat[lane].beat  = 1'(entry.beat);
+      rbeat[lane].err   = entry.burst.sector_err[entry.sector];
+      rbeat[lane].data  = entry.burst.sector_data[entry.sector][entry.beat*DATA_W+:DATA_W];
+    end
+  endfunction
+
   task automatic decide();
     rst_n = rst_drive;
     if (!rst_drive) begin
-      beat_now = null;
+      for (int lane = 0; lane < RB_LANES; lane++) beat_now[lane] = null;
       for (int s = 0; s < NUM_SLICES; s++) done_now[s] = null;
       init_done   = 1'b0;
       awvalid     = 1'b0;
@@ -472,7 +549,7 @@ module tb_host;
       rready      = 1'b0;
       bready      = 1'b0;
       req_ready   = 1'b0;
-      rbeat_valid = 1'b0;
+      rbeat_valid = '0;
       wdone_valid = '0;
       return;
     end
@@ -567,34 +644,12 @@ module tb_host;
     end
 
     // response ready
-    rready      = !stalled(rready_stall, rready_rate);
-    bready      = !stalled(bready_stall, bready_rate);
-    req_ready   = !stalled(req_stall, req_ready_rate);
+    rready    = !stalled(rready_stall, rready_rate);
+    bready    = !stalled(bready_stall, bready_rate);
+    req_ready = !stalled(req_stall, req_ready_rate);
 
-    // one read beat, any due one
-    beat_now    = null;
-    rbeat_valid = 1'b0;
-    rbeat       = '0;
-    if (chance(beat_rate)) begin
-      int due[$];
-      for (int i = 0; i < beat_queue.size(); i++) begin
-        if (beat_queue[i].due <= cycle_count && !beat_queue[i].burst.command.hold) due.push_back(i);
-      end
-      if (due.size() != 0) begin
-        int index;
-        index    = due[below(due.size())];
-        beat_now = beat_queue[index];
-        beat_queue.delete(index);
-        rbeat_valid = 1'b1;
-        rbeat.port  = '0;
-        rbeat.rslot = RSLOT_W'(beat_now.rslot);
-        rbeat.beat  = 1'(beat_now.beat);
-        rbeat.err   = beat_now.burst.sector_err[beat_now.sector];
-        rbeat.data  = beat_now.burst.sector_data[beat_now.sector][beat_now.beat*DATA_W+:DATA_W];
-      end else begin
-        rbeat.data = rand_beat();
-      end
-    end
+    // read beats on both lanes
+    pick_beats();
 
     // write completions, one per slice lane
     wdone_valid = '0;
@@ -757,7 +812,7 @@ module tb_host;
       entry.sector = k;
       entry.beat   = beat;
       entry.rslot  = slot;
-      entry.due    = cycle_count + pick(1, beat_delay);
+      entry.due    = cycle_count + longint'(pick(1, beat_delay));
       beat_queue.push_back(entry);
     end
   endtask
@@ -844,7 +899,7 @@ module tb_host;
       entry.burst  = burst;
       entry.sector = k;
       entry.err    = below(1000) < error_rate;
-      entry.due    = cycle_count + pick(1, done_delay);
+      entry.due    = cycle_count + longint'(pick(1, done_delay));
       done_queue.push_back(entry);
     end
   endtask
@@ -1050,17 +1105,34 @@ module tb_host;
     if (rvalid && !rready) hit("R stalled");
     if (bvalid && !bready) hit("B stalled");
     if (req_valid && !req_ready) hit("sector request stalled");
-    if (beat_now != null) begin
-      if (beat_now.beat == 1 && !beat_now.burst.sector_returned[beat_now.sector][0]) begin
+    for (int lane = 0; lane < RB_LANES; lane++) begin
+      pending_beat entry;
+      pending_beat other;
+      entry = beat_now[lane];
+      other = beat_now[RB_LANES-1-lane];
+      if (entry == null) continue;
+      if (entry.beat == 1 && !entry.burst.sector_returned[entry.sector][0] &&
+          !(other != null && other.burst == entry.burst && other.sector == entry.sector)) begin
         hit("beat 1 returned before beat 0");
       end
-      if (beat_now.burst.sector_err[beat_now.sector]) hit("read sector with error");
+      if (entry.burst.sector_err[entry.sector]) hit("read sector with error");
+      if (other == null) hit($sformatf("read beat on lane %0d alone", lane));
       foreach (read_list[i]) begin
-        if (read_list[i].serial < beat_now.burst.serial &&
-            read_list[i].command.id != beat_now.burst.command.id) begin
+        if (read_list[i].serial < entry.burst.serial &&
+            read_list[i].command.id != entry.burst.command.id) begin
           hit("beat returned ahead of an older burst of another ID");
           break;
         end
+      end
+    end
+    if (beat_now[0] != null && beat_now[1] != null) begin
+      hit("two read beats in one cycle");
+      if (beat_now[0].burst == beat_now[1].burst && beat_now[0].sector == beat_now[1].sector) begin
+        hit("both beats of one sector in one cycle");
+        if (beat_now[0].beat == 1) hit("beat 1 on lane 0 with beat 0 on lane 1");
+      end
+      if (beat_now[0].burst.command.id != beat_now[1].burst.command.id) begin
+        hit("two read beats of different IDs in one cycle");
       end
     end
     for (int s = 0; s < NUM_SLICES; s++) begin
@@ -1068,8 +1140,10 @@ module tb_host;
     end
 
     // router deliveries of this edge
-    if (beat_now != null) begin
-      beat_now.burst.sector_returned[beat_now.sector][beat_now.beat] = 1'b1;
+    for (int lane = 0; lane < RB_LANES; lane++) begin
+      if (beat_now[lane] != null) begin
+        beat_now[lane].burst.sector_returned[beat_now[lane].sector][beat_now[lane].beat] = 1'b1;
+      end
     end
     for (int s = 0; s < NUM_SLICES; s++) begin
       if (done_now[s] != null) begin
@@ -1085,7 +1159,7 @@ module tb_host;
     // watchdog
     if (cycle_count % 64 == 0) begin
       foreach (read_list[i]) begin
-        if (!read_list[i].command.hold && cycle_count - read_list[i].start_cycle > WATCHDOG_CYCLES) begin
+        if (!read_list[i].command.hold && cycle_count - read_list[i].start_cycle > longint'(WATCHDOG_CYCLES)) begin
           check(1'b0, $sformatf(
                 "watchdog: read burst %0d (ID %h, %0d of %0d beats) stuck",
                 read_list[i].serial,
@@ -1097,7 +1171,7 @@ module tb_host;
         end
       end
       foreach (write_list[i]) begin
-        if (!write_list[i].command.hold && cycle_count - write_list[i].start_cycle > WATCHDOG_CYCLES) begin
+        if (!write_list[i].command.hold && cycle_count - write_list[i].start_cycle > longint'(WATCHDOG_CYCLES)) begin
           check(1'b0, $sformatf(
                 "watchdog: write burst %0d (ID %h, %0d of %0d beats) stuck",
                 write_list[i].serial,
@@ -1142,9 +1216,9 @@ module tb_host;
   endfunction
 
   task automatic drain(int limit);
-    int start;
-    start = int'(cycle_count);
-    while (!idle() && !stuck && cycle_count - start < limit) cycle();
+    longint start;
+    start = cycle_count;
+    while (!idle() && !stuck && cycle_count - start < longint'(limit)) cycle();
     check(idle(), $sformatf(
           "traffic not finished after %0d cycles: %0d reads and %0d writes left",
           limit,
@@ -1208,6 +1282,8 @@ module tb_host;
       done_rate      = pick(30, 100);
       beat_delay     = pick(1, 60);
       done_delay     = pick(1, 60);
+      dual_rate      = pick(0, 100);
+      pair_rate      = pick(0, 80);
       ar_gap_rate    = pick(0, 60);
       aw_gap_rate    = pick(0, 60);
       w_gap_rate     = pick(0, 40);
@@ -1224,6 +1300,12 @@ module tb_host;
     require("write done on both lanes");
     require("beat 1 returned before beat 0");
     require("beat returned ahead of an older burst of another ID");
+    require("two read beats in one cycle");
+    require("both beats of one sector in one cycle");
+    require("beat 1 on lane 0 with beat 0 on lane 1");
+    require("two read beats of different IDs in one cycle");
+    require("read beat on lane 0 alone");
+    require("read beat on lane 1 alone");
     require("read sector with error");
     require("write sector with error");
     require("R stalled");
@@ -1324,7 +1406,7 @@ module tb_host;
   task automatic test_id_order();
     axi_command held;
     axi_command other;
-    int         start;
+    longint     start;
 
     set_quiet_router();
     rready_rate = 100;
@@ -1342,7 +1424,7 @@ module tb_host;
     other.burst = BURST_INCR;
     push_read(held);
     push_read(other);
-    start = int'(cycle_count);
+    start = cycle_count;
     while (!stuck && cycle_count - start < 600 && !read_finished.exists(serial_next - 1)) cycle();
     check(read_finished.exists(serial_next - 1) && read_list.size() == 1,
           "read burst of ID 22 held behind an older burst of ID 11");
@@ -1357,7 +1439,7 @@ module tb_host;
     other.id  = 8'h44;
     push_write(held);
     push_write(other);
-    start = int'(cycle_count);
+    start = cycle_count;
     while (!stuck && cycle_count - start < 600 && !write_finished.exists(serial_next - 1)) cycle();
     check(write_finished.exists(serial_next - 1) && write_list.size() == 1,
           "write burst of ID 44 held behind an older burst of ID 33");
@@ -1392,6 +1474,7 @@ module tb_host;
       drain(200000);
     end
     require("beat returned ahead of an older burst of another ID");
+    require("two read beats of different IDs in one cycle");
     require("both lanes done for one burst");
     require("read burst finished ahead of an older one of another ID");
     require("B sent ahead of an older burst of another ID");
@@ -1551,7 +1634,7 @@ module tb_host;
     rready             = 1'b0;
     bready             = 1'b0;
     req_ready          = 1'b0;
-    rbeat_valid        = 1'b0;
+    rbeat_valid        = '0;
     rbeat              = '0;
     wdone_valid        = '0;
     wdone              = '0;

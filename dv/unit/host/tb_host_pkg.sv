@@ -54,6 +54,8 @@ package tb_host_pkg;
       logic [ADDR_W-1:0] aligned;
       logic [ADDR_W-1:0] wrap_base;
       logic [ADDR_W-1:0] beat;
+      int                wrap_offset;
+      logic [       4:0] size_lane;
 
       size  = (size_code > 5) ? 5 : size_code;
       bytes = 1 << size;
@@ -71,11 +73,13 @@ package tb_host_pkg;
         end else if (kind == 1) begin
           beat = {addr[ADDR_W-1:12], 12'(aligned[11:0] + 12'(b * bytes))};
         end else begin
-          beat = wrap_base + ADDR_W'((int'(aligned - wrap_base) + b * bytes) % total);
+          wrap_offset = (int'(aligned - wrap_base) + b * bytes) % total;
+          beat        = wrap_base + ADDR_W'(wrap_offset);
         end
         beat_addr.push_back(beat);
         lane_low.push_back(int'(beat[4:0]));
-        lane_high.push_back(int'(beat[4:0] & 5'(~(bytes - 1))) + bytes - 1);
+        size_lane = beat[4:0] & 5'(~(bytes - 1));
+        lane_high.push_back(int'(size_lane) + bytes - 1);
         if (b == 0 || beat[ADDR_W-1:6] != beat_addr[b-1][ADDR_W-1:6]) begin
           sector_addr.push_back(beat[ADDR_W-1:6]);
         end
