@@ -26,6 +26,9 @@ package bdz_dp_pkg;
   localparam int WQ_DEPTH = 4;
   localparam int WOUT_DEPTH = 4;
   localparam int BURST_N_W = 3;
+  localparam int GATHER_WINDOW = 8;
+  localparam int GATHER_AGE_W = $clog2(GATHER_WINDOW);
+  localparam int GATHER_WIDS = 8;
   localparam int RD_SLOTS = 64;
   localparam int RD_SLOT_W = 6;
 

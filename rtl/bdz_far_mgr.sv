@@ -104,6 +104,7 @@ module bdz_far_mgr
   localparam int RD_N = FILL_SLOTS + FARQ_DEPTH + PFQ_DEPTH;
   localparam int OWED_W = DQ_CNT_W + 1;
   localparam int R_W = FAR_ID_W + DATA_W + 2 + 1 + 1;
+  localparam int RUN_IDX_W = $clog2(FAR_BURST_MAX);
 
   // ===========================================================================
   // Demand queue
@@ -537,38 +538,107 @@ module bdz_far_mgr
   end
 
   // ===========================================================================
-  // Write-around runs
+  // Write-around gathering
   // ===========================================================================
 
-  // Contiguous write-arounds of one superblock at the queue head leave as one
-  // burst of up to four sectors.
-  logic [FAR_BURST_MAX-1:0]              run_ok;
-  logic [    BURST_N_W-1:0]              run_count;
-  logic [FAR_BURST_MAX-1:0][WSLOT_W-1:0] run_wslot;
-  logic                                  da_valid;
-  logic                                  da_take;
+  // Each host port gets a gather buffer of its own. A port sends the sectors
+  // of a burst in address order, but sectors of other ports land between
+  // them in the queue.
+  logic [NUM_PORTS-1:0]                                 ga_valid_r;
+  logic [NUM_PORTS-1:0]                                 ga_closed_r;
+  logic [NUM_PORTS-1:0][      SADDR_W-1:0]              ga_saddr_r;
+  logic [NUM_PORTS-1:0][   SECTOR_IDX_W:0]              ga_next_r;
+  logic [NUM_PORTS-1:0][    BURST_N_W-1:0]              ga_count_r;
+  logic [NUM_PORTS-1:0][FAR_BURST_MAX-1:0][WSLOT_W-1:0] ga_wslot_r;
+  logic [NUM_PORTS-1:0][ GATHER_AGE_W-1:0]              ga_age_r;
 
-  always_comb begin
-    run_ok    = '0;
-    run_count = '0;
-    run_ok[0] = 1'b1;
-    for (int k = 0; k < FAR_BURST_MAX; k++) begin
-      logic [DQ_W-1:0] e;
-      e            = dq_rd_r + DQ_W'(k);
-      run_wslot[k] = '0;
-      if (k > 0) begin
-        run_ok[k] = run_ok[k-1] && (DQ_CNT_W'(k) < dq_count_r) && (dq_r[e].kind == FAR_AROUND) &&
-                    (sb_of(dq_r[e].saddr) == sb_of(dq_head.saddr)) &&
-            ({1'b0, sector_of(dq_r[e].saddr)} ==
-             {1'b0, sector_of(dq_head.saddr)} + (SECTOR_IDX_W + 1)'(k));
+  logic                                                 da_head;
+  logic [   PORT_W-1:0]                                 da_port;
+  logic                                                 da_same_sb;
+  logic                                                 da_follows;
+  logic                                                 da_extends;
+  logic                                                 da_last;
+  logic                                                 da_cut;
+  logic                                                 ga_push;
+  logic [NUM_PORTS-1:0]                                 ga_expire;
+  logic [NUM_PORTS-1:0]                                 ga_grant;
+  logic [   PORT_W-1:0]                                 ga_idx;
+  logic                                                 da_valid;
+  logic                                                 da_take;
+  logic                                                 wid_scarce;
+
+  assign da_head = (dq_count_r != '0) && (dq_head.kind == FAR_AROUND);
+  assign da_port = dq_head.port;
+  assign da_same_sb = sb_of(ga_saddr_r[da_port]) == sb_of(dq_head.saddr);
+  assign da_follows = {1'b0, sector_of(dq_head.saddr)} == ga_next_r[da_port];
+  assign da_extends = ga_valid_r[da_port] && !ga_closed_r[da_port] && da_same_sb && da_follows;
+  assign da_last = sector_of(dq_head.saddr) == SECTOR_IDX_W'(SECTORS - 1);
+
+  // A head that cannot join its port's buffer closes it and waits for it to
+  // drain.
+  assign ga_push = da_head && (!ga_valid_r[da_port] || da_extends);
+  assign da_cut = da_head && ga_valid_r[da_port] && !ga_closed_r[da_port] && !da_extends;
+
+  // A buffer is held open only while write IDs are short, because merging
+  // saves IDs and not W beats, and every held cycle keeps its sectors' hazard
+  // entries busy. The hold adds at most GATHER_WINDOW + NUM_PORTS cycles to a
+  // write-around, once, because nothing behind it in the queue waits on it.
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_ga
+    assign ga_expire[p] = ga_valid_r[p] && !ga_closed_r[p] &&
+                          (!wid_scarce || (ga_age_r[p] == GATHER_AGE_W'(GATHER_WINDOW - 1)));
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        ga_valid_r[p]  <= 1'b0;
+        ga_closed_r[p] <= 1'b0;
+        ga_age_r[p]    <= '0;
+      end else begin
+        if (ga_valid_r[p] && !ga_closed_r[p]) ga_age_r[p] <= ga_age_r[p] + 1'b1;
+        if (ga_expire[p] || (da_cut && (da_port == PORT_W'(p)))) ga_closed_r[p] <= 1'b1;
+        if (da_take && ga_grant[p]) begin
+          ga_valid_r[p]  <= 1'b0;
+          ga_closed_r[p] <= 1'b0;
+        end
+
+        // Four sectors, or the last sector of the superblock, end the burst
+        if (ga_push && (da_port == PORT_W'(p))) begin
+          ga_valid_r[p] <= 1'b1;
+          if (!ga_valid_r[p]) ga_age_r[p] <= '0;
+          if (da_last || (ga_valid_r[p] && (ga_count_r[p] == BURST_N_W'(FAR_BURST_MAX - 1)))) begin
+            ga_closed_r[p] <= 1'b1;
+          end
+        end
       end
-      if (run_ok[k]) run_wslot[k] = dq_r[e].wslot;
-      run_count = run_count + BURST_N_W'(run_ok[k]);
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (ga_push && (da_port == PORT_W'(p))) begin
+        ga_next_r[p] <= {1'b0, sector_of(dq_head.saddr)} + 1'b1;
+        if (ga_valid_r[p]) begin
+          ga_count_r[p]                               <= ga_count_r[p] + 1'b1;
+          ga_wslot_r[p][ga_count_r[p][RUN_IDX_W-1:0]] <= dq_head.wslot;
+        end else begin
+          ga_saddr_r[p]    <= dq_head.saddr;
+          ga_count_r[p]    <= BURST_N_W'(1);
+          ga_wslot_r[p][0] <= dq_head.wslot;
+        end
+      end
     end
   end
 
-  assign da_valid = (dq_count_r != '0) && (dq_head.kind == FAR_AROUND);
-  assign dq_pop_n = (ar_issue && !pick_pf) ? DQ_CNT_W'(1) : da_take ? DQ_CNT_W'(run_count) : '0;
+  bdz_rr_arb #(
+      .N(NUM_PORTS)
+  ) u_ga_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (ga_closed_r),
+      .i_ack      (da_take),
+      .o_grant    (ga_grant),
+      .o_grant_idx(ga_idx)
+  );
+
+  assign da_valid = |ga_closed_r;
+  assign dq_pop_n = DQ_CNT_W'((ar_issue && !pick_pf) || ga_push);
 
   // Credits go back one per cycle
   logic [OWED_W-1:0] owed_r;
@@ -616,9 +686,9 @@ module bdz_far_mgr
       .i_ev           (i_evb),
       .o_ev_take      (o_evb_take),
       .i_da_valid     (da_valid),
-      .i_da_saddr     (dq_head.saddr),
-      .i_da_count     (run_count),
-      .i_da_wslot     (run_wslot),
+      .i_da_saddr     (ga_saddr_r[ga_idx]),
+      .i_da_count     (ga_count_r[ga_idx]),
+      .i_da_wslot     (ga_wslot_r[ga_idx]),
       .o_da_take      (da_take),
       .i_fa_valid     (fa_valid),
       .i_fa_saddr     (slot_saddr_r[fa_idx]),
@@ -658,6 +728,7 @@ module bdz_far_mgr
       .o_far_bready   (o_far_bready),
       .i_far_bid      (i_far_bid),
       .i_far_bresp    (i_far_bresp),
+      .o_wid_scarce   (wid_scarce),
       .o_event_wr     (event_wr),
       .o_err          (o_err_wr)
   );
@@ -736,6 +807,23 @@ module bdz_far_mgr
 
   a_reset_quiet :
   assert property (@(posedge i_clk) !i_rst_n |=> !o_far_rready && !o_far_bready);
+
+  a_ga_closed_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (ga_closed_r & ~ga_valid_r) == '0);
+
+  a_ga_take_closed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) da_take |-> ga_closed_r[ga_idx]);
+
+  a_ga_count_max :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ga_push |-> (!ga_valid_r[da_port] ||
+                   (ga_count_r[da_port] < BURST_N_W'(FAR_BURST_MAX))));
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_ga_check
+    a_ga_window :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (ga_valid_r[p] && !ga_closed_r[p]) |-> ##[1:GATHER_WINDOW] ga_closed_r[p]);
+  end
 
   a_owed_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(owed_r) <= FARQ_DEPTH);

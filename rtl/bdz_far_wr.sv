@@ -73,6 +73,9 @@ module bdz_far_wr
     input  logic [FAR_ID_W-1:0] i_far_bid,
     input  logic [         1:0] i_far_bresp,
 
+    // write IDs running short
+    output logic o_wid_scarce,
+
     // one per written sector, and write errors
     output logic       o_event_wr,
     output err_event_t o_err
@@ -84,6 +87,7 @@ module bdz_far_wr
   localparam int SRC_FA = 2;
   localparam int WQ_CNT_W = $clog2(WQ_DEPTH + 1);
   localparam int WOUT_CNT_W = $clog2(WOUT_DEPTH + 1);
+  localparam int WID_CNT_W = $clog2(FAR_WIDS + 1);
 
   typedef struct packed {
     logic                                  evict;
@@ -299,6 +303,22 @@ module bdz_far_wr
 
   always_ff @(posedge i_clk) begin
     if (aw_issue) wid_info_r[wid_idx] <= cand_info;
+  end
+
+  // Open bursts, for write-around gathering
+  logic [WID_CNT_W-1:0] wid_open_r;
+  logic [WID_CNT_W-1:0] wid_open_nxt;
+
+  assign wid_open_nxt = wid_open_r + WID_CNT_W'(aw_issue) - WID_CNT_W'(b_take);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wid_open_r   <= '0;
+      o_wid_scarce <= 1'b0;
+    end else begin
+      wid_open_r   <= wid_open_nxt;
+      o_wid_scarce <= wid_open_nxt >= WID_CNT_W'(GATHER_WIDS);
+    end
   end
 
   // ===========================================================================
@@ -557,6 +577,11 @@ module bdz_far_wr
   a_bid_outstanding :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       b_take |-> ((i_far_bid < FAR_ID_W'(FAR_WIDS)) && wid_busy_r[b_wid]));
+
+  a_wid_open_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(wid_open_r) == $countones(
+      wid_busy_r
+  ));
 
   a_wid_free_at_issue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) aw_issue |-> !wid_busy_r[wid_idx]);
