@@ -566,8 +566,10 @@ replay as misses.
 A bypass read fetches one sector from far memory and returns it to the host
 without installing it, and it starts no prefetch. A write-around sends the
 host's data and strobes to far memory. Contiguous write-around sectors of one
-superblock are merged into bursts of up to four sectors. A write-around is
-held in the hazard table until far memory has acknowledged it.
+superblock from one host port are merged into bursts of up to four sectors.
+While eight or more far write IDs are open, a write-around waits at most
+eight cycles for a contiguous follower. A write-around is held in the hazard
+table until far memory has acknowledged it.
 
 5.7 What software observes
 --------------------------
@@ -985,11 +987,11 @@ T_CH      ceil((age_cap + Q_CH x C_CMD + t_cke + t_xs) x t_refi             4377
           / (t_refi - t_rfcab)) + (P + 1) x t_rfcab
 T_RO      ceil(32 x M / F_W) x (L_far + 8) + T_CH + 64                      17753
 T_FR      T_RO + ceil((Q_F + 1) / F_R) x (L_far + 2)                        18157
-T_FW      T_FR + ceil((Q_F + E) / F_W) x (L_far + 8)                        18781
-T_OWN     T_RO + T_FW                                                       36534
+T_FW      T_FR + ceil((Q_F + E) / F_W) x (L_far + 8) + 12                   18793
+T_OWN     T_RO + T_FW                                                       36546
 T_SLOT    ceil(16 x (W_S + R_Q + 4) / 7)                                    448
-T_REL     4 + 2 x T_OWN + T_FR + T_CH                                       95606
-T_ADM     Q_PQ x T_SLOT + T_REL                                             97398
+T_REL     4 + 2 x T_OWN + T_FR + T_CH                                       95630
+T_ADM     Q_PQ x T_SLOT + T_REL                                             97422
 ========  ================================================================  =========
 
 The terms are derived as follows.
@@ -1008,7 +1010,8 @@ The terms are derived as follows.
 - T_FR bounds a far read from entering the far request queue to its last
   beat. The read may wait for a fill buffer slot held by a fill that waits for
   a victim read-out, and then for Q_F earlier reads.
-- T_FW bounds a far write to its B. It may be held behind an earlier far read
+- T_FW bounds a far write to its B. It may wait 12 cycles to gather a burst,
+  and it may be held behind an earlier far read
   of the same sector, and waits for Q_F + E earlier write sectors.
 - T_OWN bounds a wait for the owner of a superblock. The longest owner is a
   victim, which is released when its write-backs are acknowledged.
@@ -1034,9 +1037,9 @@ within T_S cycles of entering its port queue, with T_S as given below.
 =========  ==============================================================  =========
 Term       Formula                                                         Default
 =========  ==============================================================  =========
-T_0        T_ADM + 4 + 2 x T_OWN + T_FR + 2 x T_CH + t_rl + 12             197401
-T_H        T_ADM + T_REL                                                   193004
-T_S        T_0 + h x T_H                                                   3285465
+T_0        T_ADM + 4 + 2 x T_OWN + T_FR + 2 x T_CH + t_rl + 12             197449
+T_H        T_ADM + T_REL                                                   193052
+T_S        T_0 + h x T_H                                                   3286281
 =========  ==============================================================  =========
 
 The default of T_S is for h = 16. T_0 covers admission, the lookup pipeline,
@@ -1052,9 +1055,9 @@ that completes its last sector.
 
 With the default registers, L_far = 200 and ready counterparts, the bounds
 are as follows. A one-sector read on an otherwise idle port completes within
-3,285,721 cycles, and within 197,657 cycles when no write to its sector is
-ahead of it. A full port (K + n = 4096 sectors) has a bound of 105,143,072
-cycles for its last burst. A write burst gets its B within 3,258,566 cycles
+3,286,537 cycles, and within 197,705 cycles when no write to its sector is
+ahead of it. A full port (K + n = 4096 sectors) has a bound of 105,169,184
+cycles for its last burst. A write burst gets its B within 3,259,382 cycles
 of its last W beat.
 
 11. Stacked-DRAM channel interface
