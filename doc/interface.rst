@@ -1011,8 +1011,8 @@ The terms are derived as follows.
   beat. The read may wait for a fill buffer slot held by a fill that waits for
   a victim read-out, and then for Q_F earlier reads.
 - T_FW bounds a far write to its B. It may wait 12 cycles to gather a burst,
-  and it may be held behind an earlier far read
-  of the same sector, and waits for Q_F + E earlier write sectors.
+  may be held behind an earlier far read of the same sector, and waits for
+  Q_F + E earlier write sectors.
 - T_OWN bounds a wait for the owner of a superblock. The longest owner is a
   victim, which is released when its write-backs are acknowledged.
 - T_SLOT bounds the wait for a lookup slot at the head of a port queue. Up to
