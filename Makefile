@@ -25,7 +25,7 @@ PYTHON       ?= python3
 
 export SIM_SV SIM_SV_FLAGS SIM_CXX SIM_CXX_FLAGS BUILD SEED JOBS
 
-.PHONY: all lint test elab model mutants formal clean $(addprefix lint-,$(BUILDS))
+.PHONY: all lint test elab model mutants formal coverage clean $(addprefix lint-,$(BUILDS))
 
 all: lint test elab
 
@@ -60,6 +60,13 @@ elab:
 
 mutants:
 	$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --seed $(SEED) --jobs $(JOBS)
+
+# =============================================================================
+# Line and branch coverage of the test list
+# =============================================================================
+
+coverage:
+	$(PYTHON) dv/coverage/run_coverage.py --build $(BUILD)/coverage --seed $(SEED) --jobs $(JOBS)
 
 # =============================================================================
 # Formal proofs at small sizes

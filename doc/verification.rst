@@ -288,6 +288,19 @@ err_far_read                   failed demand fill (SLVERR, not installed, fetche
                                fetch fails and goes around (E7)
 err_far_write                  far SLVERR on a write-around and on a write-back, logged
                                with the burst address, far_wr_err (E8)
+pf_stride_rule                 eight sequences of demand fills in fresh superblocks, by
+                               reads and by partial writes, with strides of -3 to +5,
+                               one out of range and one through a prefetched hit. After
+                               each access the far reads must be exactly the demand
+                               sector and the candidate of section 5.4, which the test
+                               computes from its own record of the superblock
+far_write_mix                  one allowed way, 240 allocating writes into one set per
+                               slice, which evict dirty victims or go around while the
+                               way is still owned, and three ports that write around
+                               the cache and read the same sectors back after each B.
+                               Far writes take 400 cycles, so write-backs and
+                               write-arounds are outstanding together (sections 5.5,
+                               5.6 and 12.3). At least 16 evictions are required
 =============================  =========================================================
 
 Every error test checks the response codes, the counter of its kind, the
@@ -778,3 +791,46 @@ for these properties, which have no concurrent twin yet: the FIFO's tracked
 item order, the arbiter's bound of N grants, the hazard table's entry
 contents and probe answer, and the refresh tick spacing and its tighter bound
 of min(P, 8) + 1. The miss tracker has no proof yet.
+
+8. Line and branch coverage
+===========================
+
+Coverage is measured with Verilator 5.052 by make coverage, which calls
+dv/coverage/run_coverage.py. The script builds every testbench in
+dv/tests.list with line and branch coverage and the assertions enabled, runs
+each test from a random initial state with the seed given, and merges the
+counts. A line counts as reached when a statement on it ran in any instance,
+and a branch when its arm was taken in any instance. Branches are the arms of
+if, case and conditional operators. Continuous assignments without a
+conditional operator are not measured by the tool, so the figures below cover
+procedural code and conditional operators only. The run fails if a test leaves
+no data, a file of rtl/ is in no build, an exclusion matches nothing, a failing
+test is not a known issue, or the total of lines or branches is below 90%.
+
+Every exclusion is listed with its reason in dv/coverage/exclusions.txt. Only
+two kinds of code are excluded: the assertion sections with their shadow
+state, and constant functions evaluated during elaboration.
+
+The table below gives one measurement, on an earlier commit of this session,
+without the full-size performance tests (lat_* and stream_*) and without the
+two miss tracker tests that failed then and left no data.
+
+========================================================  ======  ========
+Unit                                                      Lines   Branches
+========================================================  ======  ========
+host port, router, filter, eviction, far manager, slice   100%    100%
+tag pipeline                                              99.1%   100%
+miss tracker                                              99.6%   97.9%
+prefetcher                                                100%    97.4%
+data path                                                 99.0%   96.4%
+channel scheduler                                         100%    97.4%
+maintenance and power                                     99.2%   100%
+registers                                                 93.1%   100%
+common blocks                                             100%    100%
+total                                                     99.0%   98.8%
+========================================================  ======  ========
+
+Not yet reached: read-back of the DRAM timing registers, tag errors met by
+maintenance and fix-up lookups, and an error completion while both channel
+lanes complete. make coverage is not part of CI, and it was not run on the
+final commit.
