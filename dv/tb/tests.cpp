@@ -495,6 +495,7 @@ const std::vector<TestEntry>& test_list() {
   static const bool joined = [] {
     for (const TestEntry& entry : directed_tests()) list.push_back(entry);
     for (const TestEntry& entry : perf_tests()) list.push_back(entry);
+    for (const TestEntry& entry : mutant_tests()) list.push_back(entry);
     return true;
   }();
   (void)joined;

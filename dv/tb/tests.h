@@ -18,5 +18,6 @@ struct TestEntry {
 const std::vector<TestEntry>& test_list();
 const std::vector<TestEntry>& directed_tests();
 const std::vector<TestEntry>& perf_tests();
+const std::vector<TestEntry>& mutant_tests();
 
 }  // namespace bdz

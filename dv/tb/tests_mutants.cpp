@@ -1,0 +1,282 @@
+// =============================================================================
+// tests_mutants.cpp : directed tests of prefetch and far-write rules
+// =============================================================================
+
+#include <algorithm>
+#include <cstdio>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "tb/tests.h"
+
+namespace bdz {
+
+namespace {
+
+constexpr uint8_t READ_ALLOC  = 0x4;
+constexpr uint8_t WRITE_ALLOC = 0x8;
+constexpr uint8_t NO_ALLOC    = 0x0;
+
+// partition whose way mask is programmed to way 0 alone
+constexpr uint8_t ONE_WAY = 1;
+
+// =============================================================================
+// Setup
+// =============================================================================
+
+bool begin(Env& env) {
+  env.reset(8);
+  for (unsigned port = 0; port < HOST_PORTS; ++port) env.host(port).timing() = HostTiming();
+  return env.wait_ready();
+}
+
+void cache_ctrl(Env& env, bool hint, bool touch, bool prefetch) {
+  const uint32_t value =
+      (hint ? 0x1u : 0u) | (touch ? 0x2u : 0u) | (prefetch ? 0x10u : 0u) | 0x400u;
+  env.checker().check(env.apb_write(reg::CACHE_CTRL, value), "CACHE_CTRL write refused");
+}
+
+uint64_t sector_addr(uint64_t sb, unsigned sector) {
+  return sb * SUPERBLOCK_BYTES + sector * SECTOR_BYTES;
+}
+
+// Superblocks of one slice and set, searched upwards from a start
+std::vector<uint64_t> same_set(Env& env, unsigned slice, uint32_t set, unsigned count,
+                               uint64_t from) {
+  std::vector<uint64_t> list;
+  for (uint64_t sb = from; list.size() < count; ++sb) {
+    const Placement where = place(sb, env.set_w());
+    if (where.slice == slice && where.set == set) list.push_back(sb);
+  }
+  return list;
+}
+
+bool perform(Env& env, unsigned port, const TxnPtr& txn, int64_t limit = 60000) {
+  if (!env.checker().check(env.submit(port, txn), "host %u: request to 0x%llx could not be queued",
+                           port, static_cast<unsigned long long>(txn->addr)))
+    return false;
+  return env.run_until([&] { return txn->done; }, limit, "a directed transaction");
+}
+
+void settle(Env& env, unsigned cycles = 300) {
+  env.drain();
+  env.run_until([&] { return env.far(0).idle() && env.far(1).idle(); }, 50000,
+                "far memory to go idle");
+  env.step(cycles);
+}
+
+std::string sector_list(const std::set<unsigned>& sectors) {
+  std::string text;
+  for (unsigned sector : sectors) text += " " + std::to_string(sector);
+  return text.empty() ? " none" : text;
+}
+
+// =============================================================================
+// Prefetch candidate rule
+// =============================================================================
+
+// Prefetch rule applied to the testbench's own record of one superblock
+struct PrefetchRule {
+  std::vector<unsigned> history;
+  std::set<unsigned>    present;
+
+  int candidate(unsigned demand) const {
+    const size_t count = history.size();
+    if (count >= 3) {
+      const int s0 = int(history[count - 3]), s1 = int(history[count - 2]);
+      const int s2 = int(history[count - 1]);
+      const int step = s2 - s1;
+      if (step != 0 && s1 - s0 == step && s2 + step >= 0 && s2 + step < int(SECTORS_PER_SB))
+        return present.count(unsigned(s2 + step)) ? -1 : s2 + step;
+    }
+    for (unsigned offset = 1; offset < SECTORS_PER_SB; ++offset) {
+      const unsigned sector = (demand + offset) % SECTORS_PER_SB;
+      if (!present.count(sector)) return int(sector);
+    }
+    return -1;
+  }
+};
+
+struct StrideCase {
+  const char*           name;
+  std::vector<unsigned> sectors;
+  bool                  partial_write;
+};
+
+// Demand fills of one superblock per case, each followed by a check that far
+// memory saw exactly the demand sector and the candidate of the prefetch rule
+int pf_stride_rule(Env& env) {
+  if (!begin(env)) return env.finish();
+  cache_ctrl(env, true, false, true);
+
+  const std::vector<StrideCase> cases = {
+      {"stride +3", {0, 3, 6}, false},
+      {"stride -3", {20, 17, 14}, false},
+      {"stride +2", {5, 7, 9}, false},
+      {"stride +3 through a prefetched hit", {0, 3, 6, 9, 12}, false},
+      {"stride -2 near the top", {31, 29, 27}, false},
+      {"stride out of range", {10, 20, 30}, false},
+      {"stride +4 by partial writes", {1, 5, 9}, true},
+      {"stride +5 long", {2, 7, 12, 17, 22}, false},
+  };
+
+  std::array<std::set<unsigned>, FAR_PORTS> seen;
+  std::array<uint64_t, FAR_PORTS>           watched{};
+  for (unsigned port = 0; port < FAR_PORTS; ++port) {
+    env.far(port).on_read = [&seen, &watched, port](uint64_t sector) {
+      if (sector / SUPERBLOCK_BYTES == watched[port])
+        seen[port].insert(unsigned(sector % SUPERBLOCK_BYTES / SECTOR_BYTES));
+      else
+        seen[port].insert(SECTORS_PER_SB);
+    };
+  }
+
+  uint64_t sb = 0x31000;
+  for (const StrideCase& test_case : cases) {
+    sb += 7;
+    const unsigned slice = place(sb, env.set_w()).slice;
+    watched[slice] = sb;
+    PrefetchRule rule;
+    for (unsigned sector : test_case.sectors) {
+      seen[slice].clear();
+      const bool hit = rule.present.count(sector) != 0;
+      rule.history.push_back(sector);
+      const int expected = hit ? -1 : rule.candidate(sector);
+      TxnPtr txn;
+      if (test_case.partial_write) {
+        txn = make_write(sector_addr(sb, sector), 1, 5, BURST_INCR, 1, WRITE_ALLOC, env.random());
+        txn->wstrb[0] = 0x0000FF0Fu;
+        txn->wstrb[1] = 0xFFFF0000u;
+      } else {
+        txn = make_read(sector_addr(sb, sector), 1, 5, BURST_INCR, 2, READ_ALLOC);
+      }
+      perform(env, 0, txn);
+      settle(env);
+
+      std::set<unsigned> wanted;
+      if (!hit) wanted.insert(sector);
+      if (expected >= 0) wanted.insert(unsigned(expected));
+      env.checker().check(seen[slice] == wanted,
+                          "%s: access to sector %u of superblock 0x%llx read far sectors%s, "
+                          "expected%s",
+                          test_case.name, sector, static_cast<unsigned long long>(sb),
+                          sector_list(seen[slice]).c_str(), sector_list(wanted).c_str());
+      rule.present.insert(sector);
+      if (expected >= 0) rule.present.insert(unsigned(expected));
+    }
+
+    // hits on the prefetched sectors count as useful and return the data
+    for (unsigned sector : rule.present)
+      perform(env, 1, make_read(sector_addr(sb, sector), 1, 5, BURST_INCR, 3, READ_ALLOC));
+    settle(env);
+  }
+
+  for (unsigned port = 0; port < FAR_PORTS; ++port) env.far(port).on_read = nullptr;
+  env.clean_and_compare();
+  return env.finish();
+}
+
+// =============================================================================
+// Write-backs among write-arounds
+// =============================================================================
+
+// Dirty victims are evicted on every allocation of one set per slice while
+// other ports write around the cache and read the same sectors back after B.
+// Far writes are slow, so write-backs and write-arounds are outstanding
+// together and every read meets a write-around still in the hazard table.
+int far_write_mix(Env& env) {
+  if (!begin(env)) return env.finish();
+  cache_ctrl(env, true, false, false);
+  env.checker().check(env.apb_write(reg::WAY_MASK0, 0xFFFFFF1F), "WAY_MASK0 write refused");
+  for (unsigned port = 0; port < FAR_PORTS; ++port) {
+    FarSettings& far  = env.far(port).settings();
+    far.write_latency = 400;
+    far.latency_min   = 60;
+    far.latency_max   = 200;
+    far.awready_rate  = 0.7;
+    far.wready_rate   = 0.8;
+  }
+
+  std::vector<uint64_t> victims;
+  for (unsigned slice = 0; slice < 2; ++slice)
+    for (uint64_t sb : same_set(env, slice, 9, 12, 0x52000)) victims.push_back(sb);
+  std::array<std::vector<uint64_t>, HOST_PORTS> around;
+  for (unsigned port = 1; port < HOST_PORTS; ++port)
+    for (unsigned index = 0; index < 6; ++index) around[port].push_back(0x66000 + 97 * index + port);
+
+  const unsigned rounds = 240;
+  std::array<unsigned, HOST_PORTS> issued{};
+  std::array<TxnPtr, HOST_PORTS>   pending{};
+  std::array<bool, HOST_PORTS>     read_next{};
+  std::uniform_int_distribution<unsigned> pick(0, 1u << 30);
+  while (true) {
+    bool more = false;
+
+    // allocating writes that evict the dirty superblock before them
+    if (issued[0] < rounds) {
+      more = true;
+      if (env.host(0).queued() < 2) {
+        const uint64_t sb     = victims[issued[0] % victims.size()];
+        const unsigned sector = pick(env.random()) % 28;
+        const unsigned len    = 2 * (1 + pick(env.random()) % 4) - 1;
+        TxnPtr txn = make_write(sector_addr(sb, sector), len, 5, BURST_INCR, issued[0] % 4,
+                                WRITE_ALLOC, env.random());
+        txn->user  = ONE_WAY;
+        if (env.submit(0, txn)) ++issued[0];
+      }
+    }
+
+    // write-around, then a read of the same sectors once its B is in
+    for (unsigned port = 1; port < HOST_PORTS; ++port) {
+      if (pending[port] && !pending[port]->done) {
+        more = true;
+        continue;
+      }
+      if (issued[port] >= rounds) continue;
+      more = true;
+      const uint64_t sb     = around[port][pick(env.random()) % around[port].size()];
+      const unsigned sector = pick(env.random()) % 29;
+      TxnPtr txn;
+      if (read_next[port]) {
+        txn = make_read(pending[port]->addr, pending[port]->len, 5, BURST_INCR, port, NO_ALLOC);
+      } else {
+        txn = make_write(sector_addr(sb, sector), 2 * (1 + pick(env.random()) % 3) - 1, 5,
+                         BURST_INCR, port, NO_ALLOC, env.random());
+        if (pick(env.random()) % 2) txn->wstrb[0] &= 0x0FF0FFFFu;
+      }
+      if (env.submit(port, txn)) {
+        pending[port] = txn;
+        if (read_next[port]) ++issued[port];
+        read_next[port] = !read_next[port];
+      }
+    }
+    if (!more) break;
+    env.step();
+  }
+  settle(env);
+  const uint32_t evictions =
+      env.slice_counter(0, reg::SL_EVICT) + env.slice_counter(1, reg::SL_EVICT);
+  // An allocation that finds way 0 owned by a victim still being written back
+  // has no allowed way and goes around, so far fewer than one eviction per
+  // allocating write is expected with slow far writes.
+  env.checker().check(evictions >= 16, "only %u evictions", evictions);
+  env.clean_and_compare();
+  return env.finish();
+}
+
+}  // namespace
+
+// =============================================================================
+// Registry
+// =============================================================================
+
+const std::vector<TestEntry>& mutant_tests() {
+  static const std::vector<TestEntry> list = {
+      {"pf_stride_rule", pf_stride_rule},
+      {"far_write_mix", far_write_mix},
+  };
+  return list;
+}
+
+}  // namespace bdz
