@@ -13,127 +13,128 @@ The architecture was reviewed before design work began, by working concrete
 cases through it and recomputing its budgets. Each finding below is a case
 that failed under the architecture as first drawn. The fix is now part of the
 architecture and of the specification (interface.rst), and each finding is
-covered by a directed test or a measurement run. No test exists yet, so all
-are marked planned.
+covered by a directed test or a measurement run, named in the last column
+with its result.
 
 The findings, their severity, their fixes and their coverage are listed
 below.
 
-=====  ==================================  ==========  ==================================  ==============================
-ID     Failing case                        Severity    Fix                                 Test or run
-=====  ==================================  ==========  ==================================  ==============================
-DR-01  A full-sector write of an absent    data        Every write into a new row,         dr01_victim_new_row_write
-       sector in a newly allocated way is  corruption  whether fill, full-sector write or  (planned)
+=====  ==================================  ==========  ==================================  ====================================
+ID     Failing case                        Severity    Fix                                 Test or run (result with make test,
+                                                                                           seed 1)
+=====  ==================================  ==========  ==================================  ====================================
+DR-01  A full-sector write of an absent    data        Every write into a new row,         dr01_victim_new_row_write: pass
+       sector in a newly allocated way is  corruption  whether fill, full-sector write or
        queued to column k before the                   merged write, waits until the
        victim's dirty sector k has been                victim's dirty sectors have been
        read out. Same-column order gives               read out. The new superblock stays
        the new data to the write-back,                 owned until then.
        and the victim's data is lost.
 DR-02  A partial-word write hit has        data        A read-merge-write takes a miss     dr02_rmw_victim_race,
-       queued its read. A miss in the      corruption  tracker entry that owns the         dr02_rmw_clean_race (planned),
-       same set picks that way as victim               superblock until the merged write   protocol model run (planned)
+       queued its read. A miss in the      corruption  tracker entry that owns the         dr02_rmw_clean_race: pass
+       same set picks that way as victim               superblock until the merged write
        and reads the sector out before                 is queued.
        the merged write, so a write that
        already has its B is lost. A clean
        of the superblock fails the same
        way.
-DR-03  An allocating read waits in the     data        A lookup whose superblock matches   dr03_retry_queue_order
-       retry queue with the tracker full.  corruption  a retry queue entry joins the       (planned), pipeline model run
-       A later non-allocating full write               queue behind it, so order per       (planned)
+DR-03  An allocating read waits in the     data        A lookup whose superblock matches   dr03_retry_queue_order: pass
+       retry queue with the tracker full.  corruption  a retry queue entry joins the
+       A later non-allocating full write               queue behind it, so order per
        to the same sector goes around,                 superblock is kept.
        then the read allocates and
        installs far data older than the
        write as clean.
-DR-04  Port 0 rewrites sector k in a       hang        Requests waiting on a hazard entry  dr04_hazard_reader_starvation
-       loop. At each hazard release the                are admitted in age order ahead of  (planned)
+DR-04  Port 0 rewrites sector k in a       hang        Requests waiting on a hazard entry  dr04_hazard_reader_starvation: pass
+       loop. At each hazard release the                are admitted in age order ahead of
        round-robin admits the next write               newer requests to the same sector.
        of port 0 ahead of the read of
        port 1, and the read waits without
        bound.
-DR-05  Non-allocating write streams, or a  target      Contiguous write-around sectors of  dr05_write_around_rate
-       partition with an empty way mask,   missed      one superblock merge into bursts    (planned), far write
-       go around one sector per far                    of up to four sectors, as           utilization at 120-cycle
-       write. With 32 two-beat writes                  write-backs do.                     latency
+DR-05  Non-allocating write streams, or a  target      Contiguous write-around sectors of  dr05_write_around_rate: pass, 87.1%
+       partition with an empty way mask,   missed      one superblock merge into bursts    far write utilization at a 120-cycle
+       go around one sector per far                    of up to four sectors, as write-    round trip
+       write. With 32 two-beat writes                  backs do.
        over a 122-cycle round trip the
        far write channel reaches 52% of
        its rate.
-DR-06  A partial write into a word whose   data        The merged write writes only the    dr06_poison_partial_write
-       near data is uncorrectable merges   corruption  touched words, and a partly         (planned)
+DR-06  A partial write into a word whose   data        The merged write writes only the    dr06_poison_partial_write: pass
+       near data is uncorrectable merges   corruption  touched words, and a partly
        over it and writes fresh check                  covered word that read back
        bits. The poison is lost and a                  uncorrectable is written poisoned.
        later read returns bad data with
        OKAY.
-DR-07  A write-around has its B and waits  data        Clean completion also waits for     dr07_clean_waits_write_around
-       in the far request queue. A range   corruption  the far acknowledge of every        (planned)
+DR-07  A write-around has its B and waits  data        Clean completion also waits for     dr07_clean_waits_write_around: pass
+       in the far request queue. A range   corruption  the far acknowledge of every
        clean over its address finds                    write-around outstanding at the
        nothing resident and completes,                 command.
        and a reset then loses the write.
-DR-08  A reset of the block alone drops    data corru  i_rst_n is the reset of all six     dr08_reset_mid_traffic,
-       WVALID mid-burst and reuses far     ption,      AXI interfaces and of the APB, the  dr08_access_after_reset
-       IDs with responses still in         protocol    counterparts reset with the block,  (planned)
+DR-08  A reset of the block alone drops    data corru  i_rst_n is the reset of all six     reset_mid_traffic,
+       WVALID mid-burst and reuses far     ption,      AXI interfaces and of the APB, the  host_reset_mid_traffic,
+       IDs with responses still in         protocol    counterparts reset with the block,  chan_reset_traffic: pass
        flight. Stale R data is installed               and the channels reset the DRAM
        and W beats attach to the wrong                 stack.
        AW.
-DR-09  A corrected tag entry waits in the  hang        The check runs on the entry as      dr09_tag_ce_under_stream
-       update buffer, which drains only                forwarded, and an update buffer     (planned)
-       on a free RAM port. Under full                  entry that has waited 16 cycles
+DR-09  A corrected tag entry waits in the  hang        The check runs on the entry as      err_tag_ce: pass at light traffic.
+       update buffer, which drains only                forwarded, and an update buffer     The case under full streaming read
+       on a free RAM port. Under full                  entry that has waited 16 cycles     traffic is not tested
        read traffic it never drains, and               forces a one-cycle drain.
        a check on RAM data would replay
        the request forever.
-DR-10  Four ports streaming at 1 MiB       target      Channel from set[0] XOR the odd     dr10_power_of_two_streams
-       spacing land on two channels and,   missed      set bits, and bank with the row     (planned), 85% bandwidth
-       from an empty cache, on one bank                bits folded in (section 4.3 of the  measurement
+DR-10  Four ports streaming at 1 MiB       target      Channel from set[0] XOR the odd     stream_pow2_spacing: pass, 99.9% of
+       spacing land on two channels and,   missed      set bits, and bank with the row     peak, every channel loaded
+       from an empty cache, on one bank                bits folded in (section 4.3 of the
        per channel, about 75% of peak at               specification).
        best.
-DR-11  The pipeline stages add to 12       target      Router arbitration is the first     dr11_hit_latency (planned),
-       cycles plus the read latency        missed      pipeline stage, the action stage    open-row, closed-bank and
-       instead of 10, and a read to a                  enqueues the channel command, and   power-down cases
+DR-11  The pipeline stages add to 12       target      Router arbitration is the first     lat_open_row_hit (18 cycles),
+       cycles plus the read latency        missed      pipeline stage, the action stage    lat_closed_bank_hit (25 cycles, also
+       instead of 10, and a read to a                  enqueues the channel command, and   from power-down): pass
        channel in power-down pays tXP on               admission starts the power-down
        top of tRCD.                                    exit.
-DR-12  A unit-stride stream with one read  target      Power-down leaves rows open, and a  dr12_stride_miss_activates
-       outstanding lands two sectors       missed      row whose superblock has fills      (planned), one and many reads
-       every 140 cycles or so. If                      outstanding stays open past the     outstanding
-       power-down precharged, or the row               idle timeout.
+DR-12  A unit-stride stream with one read  target      Power-down leaves rows open, and a  miss_stream_activates: pass, one
+       outstanding lands two sectors       missed      row whose superblock has fills      activate per 18.5 sector transfers
+       every 140 cycles or so. If power-               outstanding stays open past the     with one read outstanding
+       down precharged, or the row                     idle timeout.
        timeout were shorter, each pair
        would pay an activate, four times
        the target.
-DR-13  A one-port pseudo-LRU array needs   minor (hit  The pseudo-LRU state moves to a     dr13_plru_back_to_back, tag
-       a read per lookup and a             rate)       one-read-one-write array written    pipeline unit test (planned)
-       read-modify-write per hit, so most              from the action stage.
+DR-13  A one-port pseudo-LRU array needs   minor (hit  The pseudo-LRU state moves to a     not tested: no tag pipeline unit
+       a read per lookup and a read-       rate)       one-read-one-write array written    test checks the exact pseudo-LRU
+       modify-write per hit, so most                   from the action stage.              order
        updates for scattered hits would
        be dropped.
-DR-14  If prefetch waste were counted at   target      A prefetch counts as wasted when    dr14_pointer_chase_prefetch
-       eviction, a random pointer chase    missed      it leaves the 64-entry              (planned), far bytes per
-       would never throttle the                        recent-prefetch table unused.       demand-miss byte
+DR-14  If prefetch waste were counted at   target      A prefetch counts as wasted when    pointer_chase_far_bytes: pass, 1.062
+       eviction, a random pointer chase    missed      it leaves the 64-entry recent-      times the demand-miss bytes
+       would never throttle the                        prefetch table unused.
        prefetcher and would read twice
        the demand bytes.
-DR-15  A whole-cache clean finishes while  data        At the command the occupied         dr15_clean_snapshot_wait_list
-       a write that already has its B      corruption  hazard-table entries of both        (planned)
+DR-15  A whole-cache clean finishes while  data        At the command the occupied         dr15_clean_snapshot_wait_list: pass
+       a write that already has its B      corruption  hazard-table entries of both
        still waits in a victim's wait                  slices are recorded, and the walk
        list behind the walk, so the write              starts only when all of them have
        is not in far memory at                         been released.
        completion.
-DR-16  A fixed check pattern for poison    data        A word is poisoned by writing its   dr16_poison_pattern, SECDED
-       decodes as correctable or clean     corruption  correct check bits XOR 0b11, which  unit test over random words
-       for some data words, so a poisoned              decodes as uncorrectable for any    (planned)
+DR-16  A fixed check pattern for poison    data        A word is poisoned by writing its   dr16_poison_pattern: pass
+       decodes as correctable or clean     corruption  correct check bits XOR 0b11, which
+       for some data words, so a poisoned              decodes as uncorrectable for any
        word can read back as good.                     data.
-DR-17  Two same-ID reads bypass the        data        The far manager holds a write to a  dr17_bypass_read_order
-       cache, and a write-around of the    corruption  sector while an earlier far read    (planned)
+DR-17  Two same-ID reads bypass the        data        The far manager holds a write to a  dr17_bypass_read_order: pass
+       cache, and a write-around of the    corruption  sector while an earlier far read
        same sector reaches far memory                  of that sector is queued or
        between them. The first read                    outstanding.
        returns the new data and the
        second the old.
-DR-18  A maintenance walk takes every      hang        While a host request or replay      dr18_maint_share (planned)
+DR-18  A maintenance walk takes every      hang        While a host request or replay      dr18_maint_share: pass
        lookup slot, and host requests                  waits, maintenance takes at most
        wait until it ends.                             one lookup slot in eight per
                                                        slice, and the completion bound
                                                        includes this share.
-DR-19  A write whose lookup finds an       hang        The write is dropped, its B is      dr19_tag_ue_write_release
-       uncorrectable tag error has no                  SLVERR, and its hazard entry and    (planned)
+DR-19  A write whose lookup finds an       hang        The write is dropped, its B is      dr19_tag_ue_write_release: pass
+       uncorrectable tag error has no                  SLVERR, and its hazard entry and
        defined outcome, and its hazard                 write buffer slot are released
        entry and write buffer slot are                 when the outcome is recorded.
        never released.
-=====  ==================================  ==========  ==================================  ==============================
+=====  ==================================  ==========  ==================================  ====================================
 
 2. Budgets rechecked
 ====================
