@@ -8,6 +8,7 @@ module tb_mt;
 
   localparam int MAX_REPORTS = 40;
   localparam int ELIGIBLE_LIMIT = 3000;
+  localparam int RUN_BOUND = 64;
   localparam int POOL_SETS = 8;
   localparam int POOL_TAGS = 8;
   localparam int MAX_IN_FLIGHT = 5;
@@ -125,6 +126,8 @@ module tb_mt;
   logic       [        MT_W-1:0]                readout_entry;
   logic                                         wb_valid;
   logic       [        MT_W-1:0]                wb_entry;
+  logic                                         pf_drop_valid;
+  mt_done_t                                     pf_drop;
   logic                                         rp_valid;
   lookup_t                                      rp;
   logic                                         rp_take;
@@ -175,6 +178,8 @@ module tb_mt;
       .i_evict_readout_entry(readout_entry),
       .i_evict_wb_valid     (wb_valid),
       .i_evict_wb_entry     (wb_entry),
+      .i_pf_drop_valid      (pf_drop_valid),
+      .i_pf_drop            (pf_drop),
       .o_rp_valid           (rp_valid),
       .o_rp                 (rp),
       .i_rp_take            (rp_take),
@@ -211,6 +216,7 @@ module tb_mt;
   int                                             generation    [  MT_ENTRIES];
   int                                             list_q        [  MT_ENTRIES] [$];
   longint                                         eligible_for  [  MT_ENTRIES];
+  int                                             runs_passed   [  MT_ENTRIES];
   longint                                         done_seen_at  [  MT_ENTRIES];
   int                                             maint_waiters;
 
@@ -276,10 +282,11 @@ module tb_mt;
       ent_prev[e]     = '0;
       rearm_moved[e]  = 1'b0;
       eligible_for[e] = 0;
+      runs_passed[e]  = 0;
       done_seen_at[e] = -1;
-      for (int i = 0; i < list_q[e].size(); i++) waiter_dead[list_q[e][i]] = 1'b1;
       list_q[e].delete();
     end
+    foreach (waiter_pops[serial]) if (waiter_pops[serial] == 0) waiter_dead[serial] = 1'b1;
     for (int n = 0; n < WAIT_ENTRIES; n++) node_owner[n] = -1;
     maint_waiters = 0;
     admit_exp     = 1'b1;
@@ -350,7 +357,7 @@ module tb_mt;
   int wb_lo;
   int wb_hi;
   int mark_pct;
-  bit allow_mt1;
+  int pf_drop_pct;
   bit squash_next_fixup;
   int scan_pin;
 
@@ -378,7 +385,7 @@ module tb_mt;
     wb_lo             = 1;
     wb_hi             = 20;
     mark_pct          = 5;
-    allow_mt1         = 1'b0;
+    pf_drop_pct       = 15;
     squash_next_fixup = 1'b0;
     scan_pin          = -1;
     slow_readout_next = 0;
@@ -417,13 +424,17 @@ module tb_mt;
     bit     read_out;
   } evict_m;
 
-  evict_m                  evq            [$];
+  evict_m                  evq               [$];
 
   // side information of the cycle, used by the model at the next edge
   int                      join_serial;
   int                      pop_serial;
   bit                      readout_stale;
   int                      last_alloc_id;
+  int                      commit_entry;
+  logic    [  SECTORS-1:0] commit_mask;
+  int                      commit_entry_prev;
+  logic    [  SECTORS-1:0] commit_mask_prev;
   int                      mt1_entry;
   bit                      mt1_landed;
 
@@ -669,6 +680,8 @@ module tb_mt;
       if (victim_id < 0) return 0;
     end
     pending = random_mask('0, 3);
+    commit_entry = owner_id;
+    commit_mask = pending;
     alloc_valid = 1'b1;
     alloc = alloc_word(owner_id, rearm, MT_FILL, sb, set, way, 1'b1, pending, !has_victim, 1'b0);
     if (has_victim) begin
@@ -690,6 +703,8 @@ module tb_mt;
     case (kind)
       0: begin
         alloc = alloc_word(id, rearm, MT_FILL, sb, set, way, 1'b1, random_mask('0, 3), 1'b1, 1'b0);
+        commit_entry = id;
+        commit_mask = alloc.pending;
         hit("alloc FILL resident");
       end
       1: begin
@@ -786,6 +801,8 @@ module tb_mt;
         merge_valid = 1'b1;
         merge_id    = MT_W'(owner);
         merge_mask  = random_mask(ent[owner].pending, 2);
+        commit_entry = owner;
+        commit_mask  = merge_mask;
         hit("merge");
       end else if (lk.action == ACT_AUTO && roll < merge_pct + join_pct) begin
         join_to(owner, lk);
@@ -903,7 +920,6 @@ module tb_mt;
       // A fill into a row that is not ready yet writes nothing, and only a far
       // error may finish a sector of it early.
       if (!err && !ent[e].row_ready) continue;
-      if (err && !ent[e].row_ready && !allow_mt1 && $countones(left) <= 1) continue;
       if (err && !ent[e].row_ready) hit("far error before the victim read-out");
 
       done_valid[lane]         = 1'b1;
@@ -915,6 +931,35 @@ module tb_mt;
         hit("two lanes, one entry");
       if (merge_valid && int'(merge_id) == e) hit("merge and completion on one entry");
     end
+  endfunction
+
+  // A prefetch committed in the last cycle is dropped by the issue stage. The
+  // lowest committed sector stands for the demand sector and is never dropped.
+  function automatic void drop_prefetch();
+    int                 e = commit_entry_prev;
+    int                 s;
+    logic [SECTORS-1:0] left;
+    if (e < 0 || !chance(pf_drop_pct)) return;
+    if (!ent[e].valid || ent[e].kind != MT_FILL || busy_this_cycle(e)) return;
+    left = commit_mask_prev & (commit_mask_prev - 1) & ent[e].pending;
+    for (int lane = 0; lane < 2; lane++) begin
+      if (done_valid[lane] && int'(done_lane[lane].mt_entry) == e) begin
+        left[done_lane[lane].sector] = 1'b0;
+      end
+    end
+    if (left == '0) return;
+    do s = below(SECTORS); while (!left[s]);
+    pf_drop_valid    = 1'b1;
+    pf_drop.mt_entry = MT_W'(e);
+    pf_drop.sector   = SECTOR_IDX_W'(s);
+    pf_drop.err      = 1'b1;
+    hit("prefetch dropped");
+    if (!ent[e].row_ready) hit("prefetch dropped before the read-out");
+    for (int lane = 0; lane < 2; lane++) begin
+      if (done_valid[lane] && int'(done_lane[lane].mt_entry) == e)
+        hit("prefetch drop and completion on one entry");
+    end
+    if (merge_valid && int'(merge_id) == e) hit("prefetch drop and merge on one entry");
   endfunction
 
   function automatic void evict_steps();
@@ -932,8 +977,10 @@ module tb_mt;
       readout_valid = 1'b1;
       readout_entry = MT_W'(r);
       readout_stale = !(ent[r].valid && generation[r] == evq[read_index].row_gen);
-      if (readout_stale) hit("read-out for a released row entry");
-      else if (!ent[r].row_ready) hit("read-out opens a row");
+      check(!readout_stale, $sformatf("read-out for entry %0d after it was released or reused", r));
+      if (!readout_stale && !ent[r].row_ready) hit("read-out opens a row");
+      if (!readout_stale && !ent[r].row_ready && ent[r].pending == '0 && ent[r].err != '0)
+        hit("read-out releases a failed fill");
       evq[read_index].read_out = 1'b1;
       evq[read_index].wb_due   = cycle_count + pick(wb_lo, wb_hi);
     end
@@ -1033,6 +1080,8 @@ module tb_mt;
     readout_entry  = '0;
     wb_valid       = 1'b0;
     wb_entry       = '0;
+    pf_drop_valid  = 1'b0;
+    pf_drop        = '0;
     rp_take        = 1'b0;
     maint_mark     = 1'b0;
     join_serial    = -1;
@@ -1041,7 +1090,11 @@ module tb_mt;
   endfunction
 
   function automatic void decide();
-    stage[0] = no_lookup();
+    stage[0]          = no_lookup();
+    commit_entry_prev = commit_entry;
+    commit_mask_prev  = commit_mask;
+    commit_entry      = -1;
+    commit_mask       = '0;
     act_s3();
 
     // compare stage query
@@ -1055,6 +1108,7 @@ module tb_mt;
 
     arbitrate();
     complete_sectors();
+    drop_prefetch();
     evict_steps();
 
     // maintenance in flight
@@ -1113,11 +1167,13 @@ module tb_mt;
         if (done_lane[lane].err) nxt[done_lane[lane].mt_entry].err[done_lane[lane].sector] = 1'b1;
       end
     end
+    if (pf_drop_valid) begin
+      nxt[pf_drop.mt_entry].pending[pf_drop.sector] = 1'b0;
+      nxt[pf_drop.mt_entry].err[pf_drop.sector]     = 1'b1;
+    end
     if (merge_valid) nxt[merge_id].pending |= merge_mask;
     if (wb_valid) nxt[wb_entry].wb_wait = 1'b0;
 
-    // A read-out for an entry index that has since been freed or reused must
-    // not open the row of the new owner (DR-01), whatever the index holds.
     if (readout_valid && !readout_stale) nxt[readout_entry].row_ready = 1'b1;
     if (fix_done_valid) begin
       nxt[fix_done_id].err   = '0;
@@ -1126,7 +1182,8 @@ module tb_mt;
 
     for (int e = 0; e < MT_ENTRIES; e++) begin
       if (!ent[e].valid || !nxt[e].valid) continue;
-      if (!ent[e].done && nxt[e].pending == '0 && !nxt[e].wb_wait) begin
+      if (!ent[e].done && nxt[e].pending == '0 && !nxt[e].wb_wait &&
+          (!nxt[e].has_way || nxt[e].row_ready)) begin
         nxt[e].done  = 1'b1;
         nxt[e].fixup = nxt[e].err != '0;
         if (nxt[e].fixup) hit("entry done with far errors");
@@ -1339,6 +1396,21 @@ module tb_mt;
     return list_q[e][0];
   endfunction
 
+  // Every other eligible entry must start within RUN_BOUND runs.
+  function automatic void run_started(int e);
+    eligible_for[e] = 0;
+    runs_passed[e]  = 0;
+    for (int other = 0; other < MT_ENTRIES; other++) begin
+      if (other == e || !(ent[other].valid && ent[other].done &&
+                          (list_q[other].size() != 0 || ent[other].fixup)))
+        continue;
+      runs_passed[other]++;
+      if (runs_passed[other] > 16) hit("entry waits over 16 runs");
+      check(runs_passed[other] <= RUN_BOUND, $sformatf(
+            "entry %0d eligible through %0d runs of other entries", other, runs_passed[other]));
+    end
+  endfunction
+
   function automatic void check_new_replay();
     int      e = rp.rp_entry;
     int      expected;
@@ -1369,6 +1441,7 @@ module tb_mt;
           rp.way,
           rp.by_way
           ));
+      run_started(e);
       run_active     = 1'b1;
       run_entry      = e;
       run_last       = -1;
@@ -1384,8 +1457,22 @@ module tb_mt;
     if (expected >= 0) begin
       want      = replay_of(expected, e);
       want.node = rp.node;
-      if (rp != want) expected = -1;
-      else hit("replay continues a run");
+      if (rp == want) begin
+        hit("replay continues a run");
+      end else if (replay_in_flight(1)) begin
+        // no new run can start yet, so this must have been the next node
+        check(0, $sformatf(
+              "replay for entry %0d is not the next waiter %0d of its run:\n    seen     %h\n    expected %h",
+              e,
+              expected,
+              rp,
+              want
+              ));
+        rp_last_serial = -1;
+        return;
+      end else begin
+        expected = -1;
+      end
     end
     if (expected < 0) begin
       fresh_run = 1'b1;
@@ -1407,6 +1494,7 @@ module tb_mt;
             rp,
             want
             ));
+      run_started(e);
       run_active    = 1'b1;
       run_entry     = e;
       run_squash_at = -1;
@@ -1480,6 +1568,16 @@ module tb_mt;
         rp.rp_entry, rp.node, done_valid, done_lane[0].mt_entry, done_lane[0].sector,
         done_lane[0].err, done_lane[1].mt_entry, done_lane[1].sector, done_lane[1].err,
         readout_valid, readout_entry, wb_valid, wb_entry, free_nodes());
+    if (rp_valid) begin
+      string text = "";
+      for (int i = 0; i < list_q[rp.rp_entry].size(); i++) begin
+        text = {
+          text, $sformatf(" %0d@%0d", list_q[rp.rp_entry][i], waiter_node[list_q[rp.rp_entry][i]])
+        };
+      end
+      $display("    list of entry %0d (done %0d fixup %0d):%s", rp.rp_entry, ent[rp.rp_entry].done,
+               ent[rp.rp_entry].fixup, text);
+    end
   endfunction
 
   function automatic void sample_and_check();
@@ -1491,9 +1589,13 @@ module tb_mt;
     check_invariants();
     if (q_last) check_answer();
 
-    if (sel_replay) selected = sel_entry;
-    else if (q_last)
+    // o_sel of an owner is defined only while o_own_hit is high
+    if (sel_replay) begin
+      selected = sel_entry;
+    end else if (q_last && own_hit) begin
       selected = q_last_by_way ? owner_of_way(q_last_set, q_last_way) : owner_of_sb(q_last_sb);
+      if (selected < 0 && q_last_by_way && rearm_moved[own_id]) selected = own_id;
+    end
     if (selected >= 0) check_sel(selected);
 
     watch_replays();
@@ -1507,11 +1609,11 @@ module tb_mt;
       if (ent[e].valid && ent[e].done && (list_q[e].size() != 0 || ent[e].fixup)) begin
         eligible_for[e]++;
         if (eligible_for[e] == ELIGIBLE_LIMIT) begin
-          check(0, $sformatf(
-                "entry %0d eligible for %0d cycles without finishing its list", e, ELIGIBLE_LIMIT));
+          check(0, $sformatf("entry %0d eligible for %0d cycles without a run", e, ELIGIBLE_LIMIT));
         end
       end else begin
         eligible_for[e] = 0;
+        runs_passed[e]  = 0;
       end
       if (ent[e].valid && ent[e].done && !ent_prev[e].done) done_seen_at[e] = cycle_count;
     end
@@ -1572,6 +1674,10 @@ module tb_mt;
     for (int s = 0; s < 4; s++) stage[s] = no_lookup();
     inject_q.delete();
     evq.delete();
+    commit_entry      = -1;
+    commit_mask       = '0;
+    commit_entry_prev = -1;
+    commit_mask_prev  = '0;
     tags.delete();
     reset_model();
     rp_held       = 1'b0;
@@ -1862,14 +1968,17 @@ module tb_mt;
     logic    [     SB_W-1:0] old_a = make_sb(set_a, 1);
     logic    [     SB_W-1:0] old_b = make_sb(set_b, 1);
     logic    [     SB_W-1:0] failing = make_sb(set_a, 2);
+    logic    [     SB_W-1:0] reused = make_sb(set_b, 2);
     lookup_m                 lk;
     int                      fill_entry;
     int                      probes;
+    longint                  failed_at;
+    longint                  readout_at;
 
-    allow_mt1     = 1'b1;
     rp_take_pct   = 100;
     squash_pct    = 0;
     mark_pct      = 0;
+    pf_drop_pct   = 0;
 
     // dirty superblocks resident in way 0 of two sets
     lk            = new_lookup(SRC_REQ, old_a, ACT_ALLOC);
@@ -1892,32 +2001,82 @@ module tb_mt;
     check(fill_entry >= 0 && !ent[fill_entry].row_ready,
           "fill over the dirty victim not allocated");
     if (fill_entry < 0) return;
-    for (int i = 0; i < 100 && ent[fill_entry].valid && ent[fill_entry].sb == failing; i++) cycle();
-    check(!ent[fill_entry].valid, "failed fill not released before its victim's read-out");
-    hit("failed fill released before the read-out");
+    scan_pin   = fill_entry;
 
-    // reuse the index for a fill over the second victim, read-out later still
+    // every sector fails, and the entry is held until its read-out
+    failed_at  = -1;
+    readout_at = -1;
+    for (int i = 0; i < 400 && readout_at < 0; i++) begin
+      cycle();
+      if (failed_at < 0 && ent[fill_entry].pending == '0) failed_at = cycle_count;
+      if (readout_valid && int'(readout_entry) == fill_entry) readout_at = cycle_count;
+      if (failed_at >= 0 && readout_at < 0) begin
+        if (sel_replay && int'(sel_entry) == fill_entry) begin
+          check(sel.valid && !sel.done, $sformatf(
+                "failed fill %0d shows valid %0d done %0d before its read-out",
+                fill_entry,
+                sel.valid,
+                sel.done
+                ));
+        end
+        for (int k = 0; k < 2; k++) begin
+          check(!(free_ok[k] && int'(free_id[k]) == fill_entry), $sformatf(
+                "o_free_id[%0d] offers the failed fill %0d before its read-out", k, fill_entry));
+        end
+      end
+    end
+    check(failed_at >= 0 && readout_at > failed_at + 50, $sformatf(
+          "sectors of the fill failed in cycle %0d, read-out in cycle %0d", failed_at, readout_at));
+    if (failed_at >= 0 && readout_at > failed_at) hit("failed fill held until its read-out");
+    inject_q.push_back(new_lookup(SRC_REQ, failing, ACT_NONE));
+
+    // done one cycle after the read-out, then the fix-up and the release
+    cycle();
+    if (sel_replay && int'(sel_entry) == fill_entry)
+      check(sel.valid && sel.done && sel.fixup, $sformatf(
+            "failed fill %0d after its read-out: valid %0d done %0d fixup %0d",
+            fill_entry,
+            sel.valid,
+            sel.done,
+            sel.fixup
+            ));
+    for (int i = 0; i < 100 && ent[fill_entry].valid && ent[fill_entry].sb == failing; i++) cycle();
+    check(!ent[fill_entry].valid, "failed fill not released after its read-out and fix-up");
+    scan_pin          = -1;
+
+    // reuse the index for a failing fill over the second victim
     mt1_entry         = fill_entry;
     mt1_landed        = 1'b0;
-    slow_readout_next = 400;
+    slow_readout_next = 300;
+    err_sb[reused]    = 1'b1;
     for (probes = 0; probes < 70 && !mt1_landed; probes++) begin
-      lk            = new_lookup(SRC_REQ, make_sb(set_b, 2), ACT_MT1_PROBE);
+      lk            = new_lookup(SRC_REQ, reused, ACT_MT1_PROBE);
       lk.forced_way = 0;
       inject_q.push_back(lk);
       wait_until_injected(10);
     end
     check(mt1_landed, "entry index of the failed fill was not reused");
 
-    // the old read-out arrives while the new owner still waits for its own
-    for (int i = 0; i < 250; i++) begin
+    // the new owner sees no row ready and stays held until its own read-out
+    readout_at = -1;
+    for (int i = 0; i < 400 && readout_at < 0; i++) begin
       cycle();
-      if (mt1_landed && ent[fill_entry].valid && !ent[fill_entry].row_ready) begin
+      if (readout_valid && int'(readout_entry) == fill_entry) readout_at = cycle_count;
+      if (mt1_landed && readout_at < 0 && ent[fill_entry].valid && ent[fill_entry].sb == reused) begin
         check(!row_ready[fill_entry], $sformatf(
               "entry %0d shows o_row_ready before its own victim's read-out", fill_entry));
+        if (sel_replay && int'(sel_entry) == fill_entry) begin
+          check(sel.valid && !sel.done, $sformatf(
+                "reused entry %0d done before its own read-out", fill_entry));
+        end
       end
     end
+    check(readout_at >= 0, "read-out of the reused entry never came");
     drain(2000);
-    require("read-out for a released row entry");
+    require("far error before the victim read-out");
+    require("read-out releases a failed fill");
+    require("failed fill held until its read-out");
+    require("MT-1 index reused by a fill over a victim");
   endtask
 
   task automatic test_rand();
