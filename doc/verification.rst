@@ -834,3 +834,71 @@ Not yet reached: read-back of the DRAM timing registers, tag errors met by
 maintenance and fix-up lookups, and an error completion while both channel
 lanes complete. make coverage is not part of CI, and it was not run on the
 final commit.
+
+9. Miss tracker testbench
+=========================
+
+The miss tracker is verified on its own by tb_mt (dv/unit/mt/). The
+testbench drives the tracker as the tag pipeline and the data side do, from a
+four-stage model of the slice pipeline and a model of sector completions,
+evictions and prefetch drops. A reference model of the entries and wait lists
+is written from doc/miss_tracker.rst and updated at every clock edge. Every
+output is compared with it in every cycle. Stimulus comes from a seeded
+xorshift generator, so both simulators see the same sequence.
+
+9.1 Checks
+----------
+
+The checks below run in every test.
+
+======================  =====================================================
+Check                   Rule
+======================  =====================================================
+Ownership answer        hit, entry and owned ways equal the entries valid in
+                        the next cycle, with the old way allowed after a
+                        re-arm (section 4 of the tracker specification)
+o_sel                   equals the model entry when selected for replay or
+                        while o_own_hit is high
+Free outputs            free entries distinct and free, o_node_ok, and
+                        o_admit_ok from the counts of the previous cycle
+Row control             o_row_ready of every valid entry and o_row_hold
+Completion              an entry that owns a way is done only once its row
+                        is ready, and every read-out names a valid entry
+Replay                  waiters replayed in join order after the fix-up, no
+                        node in flight twice, no run started with replays in
+                        flight, no replay after a squash
+Progress                an eligible entry starts within 64 runs of other
+                        entries, every list drains after traffic stops, and
+                        no eligible entry waits 3000 cycles for a run (a
+                        testbench limit, not a specified one)
+Ownership invariants    no superblock and no set and way owned twice
+Maintenance             o_maint_busy from parked maintenance lookups, clean
+                        entries and marked victims
+======================  =====================================================
+
+9.2 Tests
+---------
+
+Each test ends with a drain and requires its cover points.
+
+==============================  ============================================
+Test                            Stimulus
+==============================  ============================================
+mt_alloc_release                every kind of entry, the admission limit,
+                                reset in traffic with a query in the first
+                                cycle after it
+mt_wait_replay_order            long wait lists, late joins, cancelled
+                                replays and re-arms
+mt_victim_row_ready             fills over victims with slow read-outs,
+                                cleans and victim marking
+mt_far_error_fixup              far errors on all or some sectors, with
+                                cancelled fix-ups
+mt_fill_fail_over_dirty_victim  every sector of a fill over a dirty victim
+                                fails before the read-out, then the entry
+                                number is reused over another victim
+mt_rand, mt_rand_s2, mt_rand_s3 random phases of all of the above
+==============================  ============================================
+
+All eight tests pass in the simulator of make test. The testbench's Verilator
+build for line and branch coverage has not been completed, because the
+generated model did not compile within 20 minutes.
