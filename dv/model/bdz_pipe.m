@@ -1,0 +1,1330 @@
+-- =============================================================================
+-- bdz_pipe.m : tag pipeline cycle model with forwarding and retry
+-- =============================================================================
+
+-- -----------------------------------------------------------------------------
+-- Sizes and switches
+-- -----------------------------------------------------------------------------
+
+const
+  NUM_WAYS     : 2;
+  NUM_SBS      : 3;
+  NUM_ENTRIES  : 2;
+  NUM_PORTS    : 2;
+  MAX_REQUESTS : 4;
+  RETRY_DEPTH  : 2;
+  UB_DEPTH     : 2;
+  UB_AGE_LIMIT : 2;
+
+  -- Each switch is true in the shipped design. Setting one false removes
+  -- that bypass or rule so the checker can show the failure it prevents.
+  FWD_UPDATE_BUFFER   : true;
+  FWD_ACTION_TAG      : true;
+  FWD_TRACKER_ALLOC   : true;
+  FWD_TRACKER_RELEASE : true;
+  FWD_PLRU_PREVIOUS   : true;
+  RETRY_JOIN          : true;
+  FWD_RETRY_PUSH      : true;
+  RETRY_HEAD_STAYS    : true;
+  OWNER_HOLDS_REPLAYS : true;
+
+-- -----------------------------------------------------------------------------
+-- Types
+-- -----------------------------------------------------------------------------
+
+type
+  way_t    : 0..NUM_WAYS-1;
+  sb_t     : 0..NUM_SBS-1;
+  entry_t  : 0..NUM_ENTRIES-1;
+  port_t   : 0..NUM_PORTS-1;
+  req_t    : 0..MAX_REQUESTS-1;
+  count_t  : 0..MAX_REQUESTS;
+  rq_cnt_t : 0..RETRY_DEPTH;
+  rq_idx_t : 0..RETRY_DEPTH-1;
+  ub_cnt_t : 0..UB_DEPTH;
+  ub_idx_t : 0..UB_DEPTH-1;
+  age_t    : 0..UB_AGE_LIMIT;
+  free_t   : 0..NUM_ENTRIES;
+
+  op_t     : enum { OP_READ, OP_WRITE };
+  status_t : enum { RS_INPUT, RS_PIPE, RS_WAIT, RS_REPLAY, RS_RETRY, RS_DONE };
+
+  request_t : record
+    status    : status_t;
+    op        : op_t;
+    sb        : sb_t;
+    alloc     : boolean;
+    hazard    : boolean;
+    performed : boolean;
+  end;
+
+  -- One sector per superblock is enough for the pipeline
+  tag_t : record
+    valid   : boolean;
+    sb      : sb_t;
+    present : boolean;
+    dirty   : boolean;
+  end;
+
+  kind_t : enum { E_FILL, E_VICTIM };
+
+  -- A done entry that still has waiters keeps its superblock while the
+  -- replay engine sends them, next counting those sent in this run.
+  entry_rec_t : record
+    valid      : boolean;
+    kind       : kind_t;
+    sb         : sb_t;
+    way        : way_t;
+    dirty      : boolean;
+    ready      : boolean;
+    completing : boolean;
+    done       : boolean;
+    next       : count_t;
+    inflight   : count_t;
+    count      : count_t;
+    waiter     : array [req_t] of req_t;
+  end;
+
+  ub_entry_t : record
+    way   : way_t;
+    value : tag_t;
+    age   : age_t;
+  end;
+
+  outcome_t : enum { O_COMPLETE, O_WAIT, O_RETRY, O_CANCEL, O_HIT, O_FILL,
+                     O_DIRECT, O_ALLOC, O_BYPASS, O_AROUND };
+
+  stage_t : record
+    valid    : boolean;
+    complete : boolean;
+    replay   : boolean;
+    retry    : boolean;
+    req      : req_t;
+    entry    : entry_t;
+  end;
+
+  -- Action-stage register: what the compare stage decided
+  action_t : record
+    valid       : boolean;
+    complete    : boolean;
+    replay      : boolean;
+    retry       : boolean;
+    req         : req_t;
+    outcome     : outcome_t;
+    entry       : entry_t;
+    way         : way_t;
+    has_update  : boolean;
+    update      : tag_t;
+    has_plru    : boolean;
+    plru        : way_t;
+    has_alloc   : boolean;
+    rearm       : boolean;
+    alloc_entry : entry_t;
+    alloc_dirty : boolean;
+    has_victim  : boolean;
+    victim      : entry_t;
+    victim_sb   : sb_t;
+  end;
+
+-- -----------------------------------------------------------------------------
+-- State
+-- -----------------------------------------------------------------------------
+
+var
+  arrived   : count_t;
+  req       : array [req_t] of request_t;
+  port_reg  : array [port_t] of record valid : boolean; req : req_t; end;
+
+  tag_ram   : array [way_t] of tag_t;
+  plru_ram  : way_t;
+  ub_count  : ub_cnt_t;
+  ub        : array [ub_idx_t] of ub_entry_t;
+  plru_prev : record valid : boolean; value : way_t; end;
+
+  entry     : array [entry_t] of entry_rec_t;
+  replay_q  : record count : count_t; item : array [req_t] of req_t; end;
+  retry_q   : record count : rq_cnt_t; busy : boolean; item : array [rq_idx_t] of req_t; end;
+
+  rd_stage  : stage_t;
+  cmp_stage : stage_t;
+  cmp_tags  : array [way_t] of tag_t;
+  cmp_plru  : way_t;
+  act_stage : action_t;
+
+  -- Tags and pseudo-LRU as if every lookup took effect at once
+  arch_tags : array [way_t] of tag_t;
+  arch_plru : way_t;
+
+-- -----------------------------------------------------------------------------
+-- Helpers
+-- -----------------------------------------------------------------------------
+
+procedure set_invalid(var t : tag_t);
+begin
+  undefine t;
+  t.valid := false;
+end;
+
+function same_tag(a : tag_t; b : tag_t) : boolean;
+begin
+  if a.valid != b.valid then
+    return false;
+  endif;
+  if !a.valid then
+    return true;
+  endif;
+  return a.sb = b.sb & a.present = b.present & a.dirty = b.dirty;
+end;
+
+function live(r : req_t) : boolean;
+begin
+  return r < arrived & req[r].status != RS_DONE;
+end;
+
+function ub_has(w : way_t) : boolean;
+begin
+  for i : ub_idx_t do
+    if i < ub_count then
+      if ub[i].way = w then
+        return true;
+      endif;
+    endif;
+  endfor;
+  return false;
+end;
+
+function ub_value(w : way_t) : tag_t;
+begin
+  for i : ub_idx_t do
+    if i < ub_count then
+      if ub[i].way = w then
+        return ub[i].value;
+      endif;
+    endif;
+  endfor;
+  error "update buffer has no entry for the way";
+end;
+
+function ub_stall() : boolean;
+begin
+  if ub_count = UB_DEPTH then
+    return true;
+  endif;
+  if ub_count > 0 then
+    return ub[0].age = UB_AGE_LIMIT;
+  endif;
+  return false;
+end;
+
+function is_lookup_act() : boolean;
+begin
+  return act_stage.valid & !act_stage.complete;
+end;
+
+-- A replay passes only while its owner is done and it heads the list
+function replay_ok(e : entry_t; r : req_t) : boolean;
+begin
+  if !entry[e].valid then
+    return false;
+  endif;
+  if !entry[e].done | entry[e].count = 0 then
+    return false;
+  endif;
+  return entry[e].waiter[0] = r;
+end;
+
+-- Entry state after the action stage of this cycle
+function act_releases(e : entry_t) : boolean;
+begin
+  if !act_stage.valid then
+    return false;
+  endif;
+  if act_stage.complete then
+    if act_stage.entry = e then
+      return !OWNER_HOLDS_REPLAYS | entry[e].count = 0;
+    endif;
+    return false;
+  endif;
+  if OWNER_HOLDS_REPLAYS & act_stage.replay & act_stage.outcome != O_CANCEL & !act_stage.rearm then
+    if act_stage.entry = e then
+      return entry[e].done & entry[e].count = 1 & entry[e].inflight = 1;
+    endif;
+  endif;
+  return false;
+end;
+
+function act_allocates(e : entry_t) : boolean;
+begin
+  if is_lookup_act() then
+    if act_stage.has_alloc then
+      if act_stage.alloc_entry = e then
+        return true;
+      endif;
+    endif;
+    if act_stage.has_victim then
+      if act_stage.victim = e then
+        return true;
+      endif;
+    endif;
+  endif;
+  return false;
+end;
+
+-- -----------------------------------------------------------------------------
+-- Compare-stage view
+-- -----------------------------------------------------------------------------
+
+function view_tag(w : way_t) : tag_t;
+begin
+  if FWD_ACTION_TAG & act_stage.valid then
+    if act_stage.has_update then
+      if act_stage.way = w then
+        return act_stage.update;
+      endif;
+    endif;
+  endif;
+  if FWD_UPDATE_BUFFER & ub_has(w) then
+    return ub_value(w);
+  endif;
+  return cmp_tags[w];
+end;
+
+function view_plru() : way_t;
+begin
+  if act_stage.valid then
+    if act_stage.has_plru then
+      return act_stage.plru;
+    endif;
+  endif;
+  if FWD_PLRU_PREVIOUS & plru_prev.valid then
+    return plru_prev.value;
+  endif;
+  return cmp_plru;
+end;
+
+function fwd_alloc(e : entry_t) : boolean;
+begin
+  return FWD_TRACKER_ALLOC & act_allocates(e);
+end;
+
+function view_entry_valid(e : entry_t) : boolean;
+begin
+  if FWD_TRACKER_RELEASE & act_releases(e) then
+    return false;
+  endif;
+  if fwd_alloc(e) then
+    return true;
+  endif;
+  return entry[e].valid;
+end;
+
+function view_entry_sb(e : entry_t) : sb_t;
+begin
+  if fwd_alloc(e) then
+    if act_stage.has_victim then
+      if act_stage.victim = e then
+        return act_stage.victim_sb;
+      endif;
+    endif;
+    return req[act_stage.req].sb;
+  endif;
+  return entry[e].sb;
+end;
+
+function view_entry_fill_way(e : entry_t; w : way_t) : boolean;
+begin
+  if FWD_TRACKER_ALLOC & is_lookup_act() & act_stage.rearm then
+    if act_stage.entry = e then
+      return act_stage.way = w;
+    endif;
+  endif;
+  if fwd_alloc(e) then
+    if act_stage.has_alloc then
+      if act_stage.alloc_entry = e then
+        return act_stage.way = w;
+      endif;
+    endif;
+    return false;
+  endif;
+  return entry[e].kind = E_FILL & entry[e].way = w;
+end;
+
+function view_owned(b : sb_t) : boolean;
+begin
+  for e : entry_t do
+    if view_entry_valid(e) then
+      if view_entry_sb(e) = b then
+        return true;
+      endif;
+    endif;
+  endfor;
+  return false;
+end;
+
+function view_owner(b : sb_t) : entry_t;
+begin
+  for e : entry_t do
+    if view_entry_valid(e) then
+      if view_entry_sb(e) = b then
+        return e;
+      endif;
+    endif;
+  endfor;
+  error "no owner";
+end;
+
+function view_way_owned(w : way_t) : boolean;
+begin
+  for e : entry_t do
+    if view_entry_valid(e) then
+      if view_entry_fill_way(e, w) then
+        return true;
+      endif;
+    endif;
+  endfor;
+  return false;
+end;
+
+function view_free() : free_t;
+var n : free_t;
+begin
+  n := 0;
+  for e : entry_t do
+    if !view_entry_valid(e) then
+      n := n + 1;
+    endif;
+  endfor;
+  return n;
+end;
+
+function view_free_entry(skip : boolean; skipped : entry_t) : entry_t;
+begin
+  for e : entry_t do
+    if !view_entry_valid(e) & !(skip & e = skipped) then
+      return e;
+    endif;
+  endfor;
+  error "no free tracker entry";
+end;
+
+-- Retry-queue match, including the lookup the action stage parks now
+function retry_match(b : sb_t) : boolean;
+begin
+  for i : rq_idx_t do
+    if i < retry_q.count then
+      if req[retry_q.item[i]].sb = b then
+        return true;
+      endif;
+    endif;
+  endfor;
+  if FWD_RETRY_PUSH & is_lookup_act() then
+    if act_stage.outcome = O_RETRY & !(act_stage.retry & RETRY_HEAD_STAYS) then
+      if req[act_stage.req].sb = b then
+        return true;
+      endif;
+    endif;
+  endif;
+  return false;
+end;
+
+function resident_way_exists(b : sb_t) : boolean;
+var t : tag_t;
+begin
+  for w : way_t do
+    t := view_tag(w);
+    if t.valid then
+      if t.sb = b then
+        return true;
+      endif;
+    endif;
+  endfor;
+  return false;
+end;
+
+function resident_way(b : sb_t) : way_t;
+var t : tag_t;
+begin
+  for w : way_t do
+    t := view_tag(w);
+    if t.valid then
+      if t.sb = b then
+        return w;
+      endif;
+    endif;
+  endfor;
+  error "not resident";
+end;
+
+-- First invalid allowed way, else the pseudo-LRU way if allowed, else the
+-- other allowed way.
+function victim_exists() : boolean;
+begin
+  for w : way_t do
+    if !view_way_owned(w) then
+      return true;
+    endif;
+  endfor;
+  return false;
+end;
+
+function victim_way() : way_t;
+var t : tag_t;
+begin
+  for w : way_t do
+    t := view_tag(w);
+    if !view_way_owned(w) & !t.valid then
+      return w;
+    endif;
+  endfor;
+  if !view_way_owned(view_plru()) then
+    return view_plru();
+  endif;
+  for w : way_t do
+    if !view_way_owned(w) then
+      return w;
+    endif;
+  endfor;
+  error "no allowed way";
+end;
+
+function other_way(w : way_t) : way_t;
+begin
+  return (w + 1) % NUM_WAYS;
+end;
+
+-- -----------------------------------------------------------------------------
+-- Compare stage
+-- -----------------------------------------------------------------------------
+
+procedure compare(var a : action_t);
+var
+  r      : req_t;
+  b      : sb_t;
+  w      : way_t;
+  t      : tag_t;
+  e      : entry_t;
+  v      : entry_t;
+  dirty  : boolean;
+  held   : boolean;
+  need   : free_t;
+begin
+  undefine a;
+  a.valid := cmp_stage.valid;
+  if !cmp_stage.valid then
+    return;
+  endif;
+  a.complete := cmp_stage.complete;
+  a.replay := cmp_stage.replay;
+  a.retry := cmp_stage.retry;
+  a.has_update := false;
+  a.has_plru := false;
+  a.has_alloc := false;
+  a.rearm := false;
+  a.has_victim := false;
+
+  -- Tracker completion, which sets the present bit of a fill
+  if cmp_stage.complete then
+    e := cmp_stage.entry;
+    a.entry := e;
+    a.outcome := O_COMPLETE;
+    if entry[e].kind = E_FILL then
+      w := entry[e].way;
+      t := view_tag(w);
+      if !t.valid then
+        error "fill completes into an invalid way";
+      endif;
+      if t.sb != entry[e].sb then
+        error "fill completes into a way holding another superblock";
+      endif;
+      t.present := true;
+      t.dirty := entry[e].dirty;
+      a.way := w;
+      a.has_update := true;
+      a.update := t;
+    endif;
+    return;
+  endif;
+
+  -- A replay acts as if its own owner had let the superblock go
+  r := cmp_stage.req;
+  b := req[r].sb;
+  a.req := r;
+  held := OWNER_HOLDS_REPLAYS & cmp_stage.replay;
+  if held then
+    a.entry := cmp_stage.entry;
+  endif;
+
+  -- New lookups queue behind a parked one
+  if RETRY_JOIN & !cmp_stage.retry & !held & retry_match(b) then
+    a.outcome := O_RETRY;
+    return;
+  endif;
+
+  -- Owned superblock
+  if !held & view_owned(b) then
+    a.outcome := O_WAIT;
+    a.entry := view_owner(b);
+    return;
+  endif;
+
+  -- Resident
+  if resident_way_exists(b) then
+    w := resident_way(b);
+    t := view_tag(w);
+    a.way := w;
+    a.has_plru := true;
+    a.plru := other_way(w);
+    if t.present then
+      a.outcome := O_HIT;
+      if req[r].op = OP_WRITE & !t.dirty then
+        t.dirty := true;
+        a.has_update := true;
+        a.update := t;
+      endif;
+      return;
+    endif;
+    if req[r].op = OP_WRITE then
+      a.outcome := O_DIRECT;
+      t.present := true;
+      t.dirty := true;
+      a.has_update := true;
+      a.update := t;
+      return;
+    endif;
+    if held then
+      a.outcome := O_FILL;
+      a.rearm := true;
+      a.alloc_dirty := false;
+      return;
+    endif;
+    if view_free() = 0 then
+      undefine a.way;
+      a.has_plru := false;
+      undefine a.plru;
+      a.outcome := O_RETRY;
+      return;
+    endif;
+    a.outcome := O_FILL;
+    a.has_alloc := true;
+    a.alloc_entry := view_free_entry(false, 0);
+    a.alloc_dirty := false;
+    return;
+  endif;
+
+  -- Allocation
+  if req[r].alloc & victim_exists() then
+    v := 0;
+    w := victim_way();
+    t := view_tag(w);
+    dirty := false;
+    if t.valid then
+      dirty := t.dirty;
+    endif;
+    need := 0;
+    if dirty then
+      need := 1;
+    endif;
+    if (req[r].op = OP_READ | dirty) & !held then
+      need := need + 1;
+    endif;
+    if view_free() < need then
+      if held then
+        a.outcome := O_CANCEL;
+      else
+        a.outcome := O_RETRY;
+      endif;
+      return;
+    endif;
+    a.outcome := O_ALLOC;
+    a.way := w;
+    a.has_plru := true;
+    a.plru := other_way(w);
+    if dirty then
+      v := view_free_entry(false, 0);
+      a.has_victim := true;
+      a.victim := v;
+      a.victim_sb := t.sb;
+    endif;
+    undefine t;
+    t.valid := true;
+    t.sb := b;
+    t.present := false;
+    t.dirty := false;
+    if req[r].op = OP_READ | dirty then
+      a.alloc_dirty := req[r].op = OP_WRITE;
+      if held then
+        a.rearm := true;
+      else
+        a.has_alloc := true;
+        a.alloc_entry := view_free_entry(dirty, v);
+      endif;
+    else
+      t.present := true;
+      t.dirty := true;
+    endif;
+    a.has_update := true;
+    a.update := t;
+    return;
+  endif;
+
+  -- Around the cache
+  if req[r].op = OP_READ then
+    a.outcome := O_BYPASS;
+  else
+    a.outcome := O_AROUND;
+  endif;
+end;
+
+-- -----------------------------------------------------------------------------
+-- Action stage
+-- -----------------------------------------------------------------------------
+
+procedure ub_write(w : way_t; t : tag_t);
+var done : boolean;
+begin
+  done := false;
+  for i : ub_idx_t do
+    if i < ub_count then
+      if ub[i].way = w then
+        ub[i].value := t;
+        done := true;
+      endif;
+    endif;
+  endfor;
+  if !done then
+    if ub_count = UB_DEPTH then
+      error "update buffer overflow";
+    endif;
+    ub[ub_count].way := w;
+    ub[ub_count].value := t;
+    ub[ub_count].age := 0;
+    ub_count := ub_count + 1;
+  endif;
+end;
+
+procedure finish(r : req_t);
+begin
+  if req[r].op = OP_READ | !req[r].hazard then
+    undefine req[r];
+    req[r].status := RS_DONE;
+  endif;
+end;
+
+-- A request takes effect only after every older request to its superblock
+-- that the router has admitted.
+procedure perform(r : req_t);
+begin
+  for q : req_t do
+    if q < r & live(q) then
+      if req[q].sb = req[r].sb & req[q].status != RS_INPUT & !req[q].performed then
+        error "request takes effect ahead of an older one to its superblock";
+      endif;
+    endif;
+  endfor;
+  req[r].performed := true;
+  req[r].status := RS_PIPE;
+  undefine req[r].alloc;
+end;
+
+-- A fill reads far memory, so a newer write to the same sector that has
+-- already gone around the cache and is not yet acknowledged would be lost.
+procedure check_fill(r : req_t);
+begin
+  for q : req_t do
+    if q > r & live(q) then
+      if req[q].sb = req[r].sb & req[q].op = OP_WRITE & req[q].performed & req[q].hazard then
+        error "fill issued while a newer write to the sector is outstanding";
+      endif;
+    endif;
+  endfor;
+end;
+
+procedure arm_entry(e : entry_t; k : kind_t; b : sb_t; w : way_t; dirty : boolean);
+begin
+  entry[e].kind := k;
+  entry[e].sb := b;
+  entry[e].way := w;
+  entry[e].dirty := dirty;
+  entry[e].ready := false;
+  entry[e].completing := false;
+  entry[e].done := false;
+  entry[e].next := 0;
+end;
+
+procedure new_entry(e : entry_t; k : kind_t; b : sb_t; w : way_t; dirty : boolean);
+begin
+  if entry[e].valid then
+    error "tracker entry allocated twice";
+  endif;
+  undefine entry[e];
+  entry[e].valid := true;
+  entry[e].count := 0;
+  entry[e].inflight := 0;
+  arm_entry(e, k, b, w, dirty);
+end;
+
+procedure release(e : entry_t);
+begin
+  undefine entry[e];
+  entry[e].valid := false;
+end;
+
+procedure pop_waiter(e : entry_t; r : req_t);
+begin
+  if entry[e].waiter[0] != r then
+    error "replay passes that is not the head of its wait list";
+  endif;
+  for i : 0..MAX_REQUESTS-2 do
+    if i + 1 < entry[e].count then
+      entry[e].waiter[i] := entry[e].waiter[i + 1];
+    endif;
+  endfor;
+  entry[e].count := entry[e].count - 1;
+  undefine entry[e].waiter[entry[e].count];
+  entry[e].next := entry[e].next - 1;
+  entry[e].inflight := entry[e].inflight - 1;
+end;
+
+procedure pop_retry(r : req_t);
+begin
+  if retry_q.item[0] != r then
+    error "retry passes that is not the head of the retry queue";
+  endif;
+  for i : 0..RETRY_DEPTH-2 do
+    if i + 1 < retry_q.count then
+      retry_q.item[i] := retry_q.item[i + 1];
+    endif;
+  endfor;
+  retry_q.count := retry_q.count - 1;
+  undefine retry_q.item[retry_q.count];
+  retry_q.busy := false;
+end;
+
+procedure push_retry(r : req_t);
+begin
+  if retry_q.count = RETRY_DEPTH then
+    error "retry queue overflow";
+  endif;
+  retry_q.item[retry_q.count] := r;
+  retry_q.count := retry_q.count + 1;
+  req[r].status := RS_RETRY;
+end;
+
+procedure action();
+var
+  a : action_t;
+  r : req_t;
+  e : entry_t;
+begin
+  a := act_stage;
+  if !a.valid then
+    return;
+  endif;
+
+  -- Tag and pseudo-LRU writes
+  if a.has_update then
+    ub_write(a.way, a.update);
+    arch_tags[a.way] := a.update;
+  endif;
+  if a.has_plru then
+    plru_ram := a.plru;
+    arch_plru := a.plru;
+  endif;
+
+  -- Tracker completion
+  if a.complete then
+    e := a.entry;
+    if OWNER_HOLDS_REPLAYS & entry[e].count > 0 then
+      entry[e].done := true;
+      entry[e].next := 0;
+      return;
+    endif;
+    for i : count_t do
+      if i < entry[e].count then
+        r := entry[e].waiter[i];
+        req[r].status := RS_REPLAY;
+        replay_q.item[replay_q.count] := r;
+        replay_q.count := replay_q.count + 1;
+      endif;
+    endfor;
+    release(e);
+    return;
+  endif;
+
+  -- Cancelled replay stays at the head, and the rest of its run follows
+  r := a.req;
+  if a.outcome = O_CANCEL then
+    e := a.entry;
+    entry[e].inflight := entry[e].inflight - 1;
+    entry[e].next := entry[e].count;
+    if entry[e].inflight = 0 then
+      entry[e].next := 0;
+    endif;
+    req[r].status := RS_WAIT;
+    return;
+  endif;
+
+  -- Leave the retry queue or the wait list
+  if a.retry & RETRY_HEAD_STAYS then
+    if a.outcome = O_RETRY then
+      retry_q.busy := false;
+      req[r].status := RS_RETRY;
+      return;
+    endif;
+    pop_retry(r);
+  endif;
+  if a.replay & OWNER_HOLDS_REPLAYS then
+    pop_waiter(a.entry, r);
+  endif;
+
+  -- Lookup outcome
+  switch a.outcome
+  case O_WAIT:
+    e := a.entry;
+    if !entry[e].valid then
+      error "lookup joins the wait list of a released tracker entry";
+    endif;
+    entry[e].waiter[entry[e].count] := r;
+    entry[e].count := entry[e].count + 1;
+    req[r].status := RS_WAIT;
+
+  case O_RETRY:
+    push_retry(r);
+
+  case O_HIT, O_DIRECT, O_BYPASS, O_AROUND:
+    perform(r);
+    finish(r);
+
+  case O_FILL, O_ALLOC:
+    if req[r].op = OP_READ then
+      check_fill(r);
+    endif;
+    perform(r);
+    if a.has_victim then
+      new_entry(a.victim, E_VICTIM, a.victim_sb, a.way, false);
+    endif;
+    if a.has_alloc then
+      new_entry(a.alloc_entry, E_FILL, req[r].sb, a.way, a.alloc_dirty);
+    endif;
+    if a.rearm then
+      arm_entry(a.entry, E_FILL, req[r].sb, a.way, a.alloc_dirty);
+    endif;
+    finish(r);
+  else
+    error "unexpected action outcome";
+  endswitch;
+
+  -- An owner whose last waiter has passed lets the superblock go
+  if a.replay & OWNER_HOLDS_REPLAYS & !a.rearm then
+    e := a.entry;
+    if entry[e].done & entry[e].count = 0 & entry[e].inflight = 0 then
+      release(e);
+    endif;
+  endif;
+end;
+
+-- -----------------------------------------------------------------------------
+-- Arbitration
+-- -----------------------------------------------------------------------------
+
+function tracker_full() : boolean;
+begin
+  for e : entry_t do
+    if !entry[e].valid then
+      return false;
+    endif;
+  endfor;
+  return true;
+end;
+
+function write_on_sb(b : sb_t) : boolean;
+begin
+  for q : req_t do
+    if live(q) then
+      if req[q].op = OP_WRITE & req[q].hazard & req[q].sb = b then
+        return true;
+      endif;
+    endif;
+  endfor;
+  return false;
+end;
+
+function port_eligible(p : port_t) : boolean;
+begin
+  if !port_reg[p].valid then
+    return false;
+  endif;
+  return !write_on_sb(req[port_reg[p].req].sb);
+end;
+
+-- The replay engine serves one entry at a time, and a run starts only when
+-- no replay of an earlier run is still in the pipeline.
+function replay_source(var e : entry_t) : boolean;
+var idle : boolean;
+begin
+  idle := true;
+  for f : entry_t do
+    if entry[f].valid then
+      if entry[f].inflight > 0 then
+        idle := false;
+      endif;
+    endif;
+  endfor;
+  for f : entry_t do
+    if entry[f].valid then
+      if entry[f].done & entry[f].next < entry[f].count & (idle | entry[f].inflight > 0) then
+        e := f;
+        return true;
+      endif;
+    endif;
+  endfor;
+  return false;
+end;
+
+procedure arbitrate(var s : stage_t);
+var
+  best  : port_t;
+  found : boolean;
+  e     : entry_t;
+begin
+  undefine s;
+  s.valid := false;
+  if ub_stall() then
+    return;
+  endif;
+  s.complete := false;
+  s.replay := false;
+  s.retry := false;
+
+  -- Tracker completions
+  for f : entry_t do
+    if !s.valid & entry[f].valid then
+      if entry[f].ready & !entry[f].completing & !entry[f].done then
+        entry[f].completing := true;
+        s.valid := true;
+        s.complete := true;
+        s.entry := f;
+      endif;
+    endif;
+  endfor;
+  if s.valid then
+    return;
+  endif;
+
+  -- Replays
+  if OWNER_HOLDS_REPLAYS then
+    if replay_source(e) then
+      s.valid := true;
+      s.replay := true;
+      s.entry := e;
+      s.req := entry[e].waiter[entry[e].next];
+      entry[e].next := entry[e].next + 1;
+      entry[e].inflight := entry[e].inflight + 1;
+      req[s.req].status := RS_REPLAY;
+      return;
+    endif;
+  elsif replay_q.count > 0 then
+    s.valid := true;
+    s.replay := true;
+    s.req := replay_q.item[0];
+    for i : 0..MAX_REQUESTS-2 do
+      if i + 1 < replay_q.count then
+        replay_q.item[i] := replay_q.item[i + 1];
+      endif;
+    endfor;
+    replay_q.count := replay_q.count - 1;
+    undefine replay_q.item[replay_q.count];
+    req[s.req].status := RS_PIPE;
+    return;
+  endif;
+
+  -- Retries, one at a time when the head stays queued
+  if retry_q.count > 0 then
+    if RETRY_HEAD_STAYS then
+      if !retry_q.busy then
+        s.valid := true;
+        s.retry := true;
+        s.req := retry_q.item[0];
+        retry_q.busy := true;
+        req[s.req].status := RS_PIPE;
+      endif;
+      return;
+    endif;
+    s.valid := true;
+    s.retry := true;
+    s.req := retry_q.item[0];
+    for i : 0..RETRY_DEPTH-2 do
+      if i + 1 < retry_q.count then
+        retry_q.item[i] := retry_q.item[i + 1];
+      endif;
+    endfor;
+    retry_q.count := retry_q.count - 1;
+    undefine retry_q.item[retry_q.count];
+    req[s.req].status := RS_PIPE;
+    return;
+  endif;
+
+  -- New requests, oldest first, while the tracker has room
+  if tracker_full() then
+    return;
+  endif;
+  found := false;
+  for p : port_t do
+    if port_eligible(p) then
+      if !found then
+        best := p;
+        found := true;
+      elsif port_reg[p].req < port_reg[best].req then
+        best := p;
+      endif;
+    endif;
+  endfor;
+  if found then
+    s.valid := true;
+    s.req := port_reg[best].req;
+    req[s.req].status := RS_PIPE;
+    if req[s.req].op = OP_WRITE then
+      req[s.req].hazard := true;
+    endif;
+    undefine port_reg[best];
+    port_reg[best].valid := false;
+  endif;
+end;
+
+-- -----------------------------------------------------------------------------
+-- Start state
+-- -----------------------------------------------------------------------------
+
+startstate "reset"
+begin
+  arrived := 0;
+  undefine req;
+  undefine port_reg;
+  for p : port_t do
+    port_reg[p].valid := false;
+  endfor;
+  for w : way_t do
+    set_invalid(tag_ram[w]);
+    set_invalid(arch_tags[w]);
+  endfor;
+  plru_ram := 0;
+  arch_plru := 0;
+  ub_count := 0;
+  undefine ub;
+  undefine plru_prev;
+  plru_prev.valid := false;
+  undefine entry;
+  for e : entry_t do
+    entry[e].valid := false;
+  endfor;
+  undefine replay_q;
+  replay_q.count := 0;
+  undefine retry_q;
+  retry_q.count := 0;
+  retry_q.busy := false;
+  undefine rd_stage;
+  rd_stage.valid := false;
+  undefine cmp_stage;
+  cmp_stage.valid := false;
+  undefine cmp_tags;
+  undefine cmp_plru;
+  undefine act_stage;
+  act_stage.valid := false;
+end;
+
+-- -----------------------------------------------------------------------------
+-- Environment
+-- -----------------------------------------------------------------------------
+
+ruleset p : port_t; op : op_t; b : sb_t; alloc : boolean do
+rule "request arrives"
+  arrived < MAX_REQUESTS & !port_reg[p].valid
+==>
+var r : req_t;
+begin
+  r := arrived;
+  arrived := arrived + 1;
+  undefine req[r];
+  req[r].status := RS_INPUT;
+  req[r].op := op;
+  req[r].sb := b;
+  req[r].alloc := alloc;
+  req[r].hazard := false;
+  req[r].performed := false;
+  port_reg[p].valid := true;
+  port_reg[p].req := r;
+end;
+end;
+
+-- Fill data written, or victim written back and acknowledged
+ruleset e : entry_t do
+rule "tracker entry ready"
+  entry[e].valid & !entry[e].ready & !entry[e].done
+==>
+begin
+  entry[e].ready := true;
+end;
+end;
+
+-- DRAM write issued, or far write acknowledged
+ruleset r : req_t do
+rule "write released"
+  live(r) & req[r].op = OP_WRITE & req[r].hazard & req[r].performed
+==>
+begin
+  undefine req[r];
+  req[r].status := RS_DONE;
+end;
+end;
+
+-- -----------------------------------------------------------------------------
+-- Clock
+-- -----------------------------------------------------------------------------
+
+rule "clock"
+  true
+==>
+var
+  next_act  : action_t;
+  next_rd   : stage_t;
+  view      : tag_t;
+  read_tags : array [way_t] of tag_t;
+  read_plru : way_t;
+begin
+  -- A replay that no longer heads its list is cancelled in the action stage
+  if OWNER_HOLDS_REPLAYS & is_lookup_act() & act_stage.replay then
+    if act_stage.outcome != O_CANCEL & !replay_ok(act_stage.entry, act_stage.req) then
+      act_stage.outcome := O_CANCEL;
+      act_stage.has_update := false;
+      undefine act_stage.update;
+      act_stage.has_plru := false;
+      undefine act_stage.plru;
+      act_stage.has_alloc := false;
+      act_stage.rearm := false;
+      act_stage.has_victim := false;
+    endif;
+  endif;
+
+  -- Compare, checked against the tags as if every lookup ahead took effect
+  if cmp_stage.valid then
+    for w : way_t do
+      view := view_tag(w);
+      if act_stage.valid & act_stage.has_update & act_stage.way = w then
+        if !same_tag(view, act_stage.update) then
+          error "compare stage misses a tag change";
+        endif;
+      elsif !same_tag(view, arch_tags[w]) then
+        error "compare stage misses a tag change";
+      endif;
+    endfor;
+    if act_stage.valid & act_stage.has_plru then
+      if view_plru() != act_stage.plru then
+        error "compare stage misses a pseudo-LRU change";
+      endif;
+    elsif view_plru() != arch_plru then
+      error "compare stage misses a pseudo-LRU change";
+    endif;
+  endif;
+  compare(next_act);
+
+  -- RAM reads see the arrays before this cycle's writes
+  undefine read_tags;
+  undefine read_plru;
+  if rd_stage.valid then
+    read_tags := tag_ram;
+    read_plru := plru_ram;
+  endif;
+
+  -- Arbitration before the action stage fills the queues
+  arbitrate(next_rd);
+
+  -- Action
+  if act_stage.valid & act_stage.has_plru then
+    plru_prev.valid := true;
+    plru_prev.value := act_stage.plru;
+  else
+    undefine plru_prev;
+    plru_prev.valid := false;
+  endif;
+  action();
+
+  -- Drain when the tag RAM port is free
+  if !rd_stage.valid then
+    if ub_count > 0 then
+      tag_ram[ub[0].way] := ub[0].value;
+      for i : 0..UB_DEPTH-2 do
+        if i + 1 < ub_count then
+          ub[i] := ub[i + 1];
+        endif;
+      endfor;
+      ub_count := ub_count - 1;
+      undefine ub[ub_count];
+    endif;
+  endif;
+  for i : ub_idx_t do
+    if i < ub_count then
+      if ub[i].age < UB_AGE_LIMIT then
+        ub[i].age := ub[i].age + 1;
+      endif;
+    endif;
+  endfor;
+
+  -- Advance
+  undefine cmp_tags;
+  undefine cmp_plru;
+  if rd_stage.valid then
+    cmp_tags := read_tags;
+    cmp_plru := read_plru;
+  endif;
+  act_stage := next_act;
+  cmp_stage := rd_stage;
+  rd_stage := next_rd;
+end;
+
+-- -----------------------------------------------------------------------------
+-- Properties
+-- -----------------------------------------------------------------------------
+
+function buffer_consistent() : boolean;
+var t : tag_t;
+begin
+  for w : way_t do
+    if ub_has(w) then
+      t := ub_value(w);
+    else
+      t := tag_ram[w];
+    endif;
+    if !same_tag(t, arch_tags[w]) then
+      return false;
+    endif;
+  endfor;
+  return true;
+end;
+
+invariant "one tag entry per superblock"
+  forall w : way_t do forall x : way_t do
+    (w != x & arch_tags[w].valid & arch_tags[x].valid) -> arch_tags[w].sb != arch_tags[x].sb
+  end end;
+
+invariant "tag RAM and update buffer hold the tags"
+  buffer_consistent();
+
+invariant "one tracker owner per superblock"
+  forall e : entry_t do forall f : entry_t do
+    (e != f & entry[e].valid & entry[f].valid) -> entry[e].sb != entry[f].sb
+  end end;
+
+invariant "one tracker owner per way"
+  forall e : entry_t do forall f : entry_t do
+    (e != f & entry[e].valid & entry[f].valid & entry[e].kind = E_FILL & entry[f].kind = E_FILL)
+    -> entry[e].way != entry[f].way
+  end end;
+
+invariant "an owned way holds its superblock"
+  forall e : entry_t do
+    (entry[e].valid & entry[e].kind = E_FILL)
+    -> (arch_tags[entry[e].way].valid & arch_tags[entry[e].way].sb = entry[e].sb)
+  end;
+
+liveness "every request completes"
+  forall r : req_t do !live(r) end;

@@ -1,0 +1,57 @@
+#!/bin/sh
+# =============================================================================
+# run_models.sh : check the Murphi protocol models with rumur
+# =============================================================================
+
+set -u
+
+out=${1:?usage: run_models.sh OUTPUT_DIR}
+here=$(cd "$(dirname "$0")" && pwd)
+limit=300
+
+for tool in rumur cc timeout; do
+  if ! command -v "$tool" >/dev/null 2>&1; then
+    echo "run_models: $tool not found" >&2
+    exit 1
+  fi
+done
+mkdir -p "$out" || exit 1
+
+status=0
+for model in bdz_msg bdz_pipe; do
+  log="$out/$model.log"
+
+  # Translate and build
+  if ! rumur --deadlock-detection stuck --pack-state off \
+      --output "$out/$model.c" "$here/$model.m"; then
+    echo "$model: FAIL (rumur)"
+    status=1
+    continue
+  fi
+  if ! cc -O2 -mcx16 -o "$out/$model" "$out/$model.c" -lpthread; then
+    echo "$model: FAIL (compile)"
+    status=1
+    continue
+  fi
+
+  # Check
+  start=$(date +%s)
+  timeout "$limit" "$out/$model" >"$log" 2>&1
+  rc=$?
+  seconds=$(($(date +%s) - start))
+  explored=$(grep -E '^[[:space:]]*[0-9]+ states, [0-9]+ rules fired' "$log" | tail -n 1 |
+    sed -E 's/^[[:space:]]*([0-9]+) states, ([0-9]+) rules fired.*/\1 states, \2 rules/')
+
+  # Pass only on a completed search with no error
+  if [ "$rc" -eq 124 ]; then
+    echo "$model: FAIL (over ${limit} s, see $log)"
+    status=1
+  elif [ "$rc" -ne 0 ] || ! grep -q 'No error found' "$log" || [ -z "$explored" ]; then
+    echo "$model: FAIL (exit $rc, see $log)"
+    status=1
+  else
+    echo "$model: pass, $explored, ${seconds} s"
+  fi
+done
+
+exit $status
