@@ -31,16 +31,16 @@ DR-01  A full-sector write of an absent    data        Every write into a new ro
        the new data to the write-back,                 owned until then.
        and the victim's data is lost.
 DR-02  A partial-word write hit has        data        A read-merge-write takes a miss     dr02_rmw_victim_race,
-       queued its read. A miss in the      corruption  tracker entry that owns the         dr02_rmw_clean_race: pass
-       same set picks that way as victim               superblock until the merged write
-       and reads the sector out before                 is queued.
+       queued its read. A miss in the      corruption  tracker entry that owns the         dr02_rmw_clean_race: pass. Message
+       same set picks that way as victim               superblock until the merged write   model (make model) reports the case
+       and reads the sector out before                 is queued.                          with RMW_OWNS_SUPERBLOCK false
        the merged write, so a write that
        already has its B is lost. A clean
        of the superblock fails the same
        way.
-DR-03  An allocating read waits in the     data        A lookup whose superblock matches   dr03_retry_queue_order: pass
-       retry queue with the tracker full.  corruption  a retry queue entry joins the
-       A later non-allocating full write               queue behind it, so order per
+DR-03  An allocating read waits in the     data        A lookup whose superblock matches   dr03_retry_queue_order: pass.
+       retry queue with the tracker full.  corruption  a retry queue entry joins the       Pipeline model (make model) reports
+       A later non-allocating full write               queue behind it, so order per       the case with RETRY_JOIN false
        to the same sector goes around,                 superblock is kept.
        then the read allocates and
        installs far data older than the

@@ -816,7 +816,10 @@ released. The command completes when the walk has covered its scope and far
 memory has acknowledged the following writes:
 
 - the write-backs and write-arounds that were queued or outstanding at the
-  command, and
+  command,
+- the write-backs of every eviction in progress at the command or started
+  while the walk runs, since the walk no longer finds an evicted superblock
+  in the tags, and
 - the write-backs started by the walk.
 
 At completion MAINT_STATUS.busy clears, MAINT_STATUS.done sets and
