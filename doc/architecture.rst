@@ -129,6 +129,28 @@ the wait store or an output credit is short, a lookup in flight is parked in
 the retry queue, which is served ahead of new requests. A lookup to a
 superblock already in the retry queue joins the queue behind it.
 
+The protocol models settled the ordering rules below, and the design
+follows them.
+
+- A victim counts as read out when the data of every captured dirty sector
+  has returned, not when the reads are queued.
+- A fill sets present (and dirty for a merged write) in the action stage of
+  the lookup that starts it, and a fix-up lookup clears the bits of a sector
+  that far memory failed. A write hit, a direct write and a read-merge-write
+  set dirty at their lookup.
+- A done entry keeps its superblock until its last waiter has passed the
+  action stage. A replay that needs an owner for the same superblock re-arms
+  the entry, a cancelled replay stays at the head of its list and ends its
+  run, and replays never join the retry queue.
+- The retry head is re-issued one at a time and stays queued until it
+  passes. New lookups match against the queue and the lookup being parked,
+  and new requests are admitted only while the retry queue is empty.
+- The last pseudo-LRU write and a tracker release in the action stage are
+  forwarded to the compare stage like tag changes and allocations.
+- An update-buffer drain is a bubble at arbitration, so the lookups ahead
+  move on. The stall starts while two entries are free, because the two
+  lookups ahead of the bubble can each add one.
+
 2.5 Data side
 -------------
 

@@ -662,9 +662,10 @@ C18   Requests to one DRAM bank     row hits are served first, under the age cap
 C19   Refresh falling due during a  the refresh is postponed up to ref_postpone times, then
       long row-hit stream           forced. The row is closed, the bank refreshed, and the
                                     stream resumes (11.5)
-C20   Read of a sector that other   requests waiting on a hazard entry are admitted in age
-      ports rewrite in a loop       order ahead of newer requests to that sector, so the read
-                                    completes within the bound of section 10
+C20   Read of a sector that other   requests to one sector are admitted in the order in which
+      ports rewrite in a loop       they reached the router, whether or not they waited on a
+                                    hazard entry, so the read completes within the bound of
+                                    section 10
 C21   Two DRAM commands to one      issued in the order in which the slice queued them
       column
 C22   Port with 32 bursts of one    its AWREADY or ARREADY is low until one of them completes
@@ -718,6 +719,8 @@ E2    Uncorrectable tag error       the way with the error is invalidated withou
                                     performed. A read gets SLVERR on the beats of that sector.
                                     A write sector is dropped, its hazard entry and write
                                     buffer slot are released, and the burst's B is SLVERR.
+                                    If a fill or merge owns the way, it finishes, and its
+                                    writes into the row are lost with the dirty data.
                                     Logged with slice, set and way. ERR_CNT_TAG_UE, tag_ue
 E3    Correctable near-data error   the word is corrected for its user and left unchanged in
                                     DRAM. ERR_CNT_NEAR_CE, ce
@@ -732,8 +735,10 @@ E6    Uncorrectable near data on    the sector is written to far memory with o_f
       an eviction or clean read     on each beat that holds a bad word. Logged.
                                     ERR_CNT_NEAR_UE, near_ue
 E7    Far read error or poison      a far read fails unless both beats are OKAY with RUSER
-                                    low. The sector is not installed. Reads waiting for it, or
-                                    a bypass read, get SLVERR on its beats. A partial write
+                                    low. The sector is not installed. The read that started
+                                    the fetch, or a bypass read, gets SLVERR on its beats.
+                                    Requests waiting on the superblock replay and fetch the
+                                    sector again. A partial write
                                     waiting for it goes around to far memory with its strobes,
                                     and its B stays OKAY. A failed prefetch is dropped.
                                     Logged. ERR_CNT_FAR_RD, far_rd_err
