@@ -186,6 +186,52 @@ module bdz_chan_refresh
   a_opp_take_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_opp_take |-> (o_opp_ref_valid && (i_issue_cmd == CMD_REFPB)));
+
+  // A lowered postpone register can leave a count above its new ceiling, so
+  // the bound is checked on every step where a count grows.
+  logic signed [OWED_W-1:0] last_owed_r   [NUM_BANKS];
+  logic signed [OWED_W-1:0] last_ceiling_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        last_owed_r[b] <= OWED_ZERO;
+      end
+      last_ceiling_r <= OWED_ONE;
+    end else begin
+      last_owed_r    <= owed_r;
+      last_ceiling_r <= limit + OWED_ONE;
+    end
+  end
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_ceiling
+    a_owed_within_postpone :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (owed_r[b] > last_owed_r[b]) |-> (owed_r[b] <= last_ceiling_r));
+  end
+
+  // Interval tick spacing, from the t_refi loaded at the previous tick
+  logic [REFI_W:0] since_tick_r;
+  logic [REFI_W:0] spacing_r;
+  logic            ticked_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_init_done) begin
+      since_tick_r <= '0;
+      spacing_r    <= '0;
+      ticked_r     <= 1'b0;
+    end else if (tick) begin
+      since_tick_r <= '0;
+      spacing_r    <= (i_t_refi != '0) ? (REFI_W + 1)'(i_t_refi) : (REFI_W + 1)'(1);
+      ticked_r     <= 1'b1;
+    end else if (since_tick_r != '1) begin
+      since_tick_r <= since_tick_r + (REFI_W + 1)'(1);
+    end
+  end
+
+  a_tick_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ticked_r |-> (tick == ((since_tick_r + (REFI_W + 1)'(1)) == spacing_r)));
 `endif
 
 endmodule

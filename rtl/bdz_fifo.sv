@@ -116,6 +116,51 @@ module bdz_fifo #(
   a_flags_match_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (full_r == (count_r == COUNT_W'(DEPTH))) && (empty_r == (count_r == '0)));
+
+  // Shadow occupancy and one tracked item
+  logic [COUNT_W:0] shadow_count_r;
+  logic             tracking_r;
+  logic [WIDTH-1:0] tracked_data_r;
+  logic [COUNT_W:0] ahead_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      shadow_count_r <= '0;
+    end else begin
+      shadow_count_r <= shadow_count_r + (COUNT_W + 1)'(do_push) - (COUNT_W + 1)'(do_pop);
+    end
+  end
+
+  // The next accepted push is tracked whenever no item is being tracked
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tracking_r <= 1'b0;
+      ahead_r    <= '0;
+    end else if (!tracking_r) begin
+      if (do_push) begin
+        tracking_r     <= 1'b1;
+        tracked_data_r <= i_data;
+        ahead_r        <= shadow_count_r - (COUNT_W + 1)'(do_pop);
+      end
+    end else if (do_pop) begin
+      if (ahead_r == '0) begin
+        tracking_r <= 1'b0;
+      end else begin
+        ahead_r <= ahead_r - (COUNT_W + 1)'(1);
+      end
+    end
+  end
+
+  a_count_matches_history :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (COUNT_W + 1)'(count_r) == shadow_count_r);
+
+  a_tracked_item_queued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tracking_r |-> (ahead_r < shadow_count_r));
+
+  a_tracked_item_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (tracking_r && (ahead_r == '0)) |-> (!empty_r && (o_data == tracked_data_r)));
 `endif
 
 endmodule

@@ -122,6 +122,61 @@ module bdz_router_hazard
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ((i_chan_rel_valid[0] && i_slc_rel_mask[i_chan_rel_wslot[0]]) ||
        (i_chan_rel_valid[1] && i_slc_rel_mask[i_chan_rel_wslot[1]])) == 1'b0);
+
+  a_free_offer_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_free_ok |-> !busy_r[o_free_idx]);
+
+  a_free_offer_when_any :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_free_ok == (busy_r != '1));
+
+  // Shadow table from the allocation and release history
+  logic [WSLOTS-1:0]              shadow_busy_r;
+  logic [WSLOTS-1:0][SADDR_W-1:0] shadow_saddr_r;
+  logic [WSLOTS-1:0]              shadow_rel;
+  logic [WSLOTS-1:0]              saddr_differs;
+  logic                           shadow_probe_hit;
+  logic                           shadow_probe_hit_r;
+
+  always_comb begin
+    shadow_rel = i_slc_rel_mask;
+    for (int c = 0; c < CH_PER_SLICE; c++) begin
+      shadow_rel |= i_chan_rel_valid[c] ? (WSLOTS'(1) << i_chan_rel_wslot[c]) : '0;
+    end
+  end
+
+  always_comb begin
+    shadow_probe_hit = i_alloc && (i_alloc_saddr == i_probe_saddr);
+    for (int k = 0; k < WSLOTS; k++) begin
+      saddr_differs[k] = (saddr_r[k] != shadow_saddr_r[k]);
+      shadow_probe_hit |= shadow_busy_r[k] && (shadow_saddr_r[k] == i_probe_saddr);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      shadow_busy_r      <= '0;
+      shadow_probe_hit_r <= 1'b0;
+    end else begin
+      for (int k = 0; k < WSLOTS; k++) begin
+        if (i_alloc && (int'(i_alloc_idx) == k)) begin
+          shadow_busy_r[k]  <= 1'b1;
+          shadow_saddr_r[k] <= i_alloc_saddr;
+        end else if (shadow_rel[k]) begin
+          shadow_busy_r[k] <= 1'b0;
+        end
+      end
+      shadow_probe_hit_r <= i_probe_valid && shadow_probe_hit;
+    end
+  end
+
+  a_busy_matches_history :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_r == shadow_busy_r);
+
+  a_saddr_matches_history :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (shadow_busy_r & saddr_differs) == '0);
+
+  a_probe_matches_table :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_probe_hit == shadow_probe_hit_r);
 `endif
 
 endmodule

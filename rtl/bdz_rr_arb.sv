@@ -87,6 +87,24 @@ module bdz_rr_arb #(
   a_idx_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_grant != '0) |-> (o_grant == (N'(1) << o_grant_idx)));
+
+  // Grants taken by others while each requester waits
+  for (genvar r = 0; r < N; r++) begin : g_wait
+    logic [IDX_W:0] waited_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        waited_r <= '0;
+      end else if (!i_req[r] || (i_ack && o_grant[r])) begin
+        waited_r <= '0;
+      end else if (i_ack) begin
+        waited_r <= waited_r + (IDX_W + 1)'(1);
+      end
+    end
+
+    a_granted_within_n :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(waited_r) <= N - 1);
+  end
 `endif
 
 endmodule
