@@ -204,104 +204,146 @@ whole-cache clean and far image comparison. Partition 1 is given the way mask
 0x1 where a test needs one allowed way. The review cases are named after
 their rows in doc/design_review.rst.
 
-=============================  =========================================================
-Test                           Covers
-=============================  =========================================================
-dr01_victim_new_row_write      one allowed way, 16 allocations that each write sectors
-                               k to k+3 of a new superblock while the victim holds
-                               dirty sectors k to k+3, half of them issued without
-                               waiting for the previous B. The victim is read back from
-                               far memory after each round (C9)
-dr02_rmw_victim_race           24 partial-word write hits, each with an allocating read
-                               miss to the same set from another port at -3 to +7
-                               cycles, one allowed way (C11), then a read ordered after
-                               the B of the write
-dr02_rmw_clean_race            16 partial-word write hits with a range clean or
-                               clean-invalidate of the superblock at -2 to +5 cycles.
-                               Checks the clean guarantee (C15)
-dr03_retry_queue_order         slice 0 filled with dirty data, 24 to 62 allocating
-                               misses with far reads slowed to 1,200 cycles and far
-                               writes held, then an allocating read and a write-around
-                               of one sector from two ports. Reads after the write's B
-                               must return it (C25)
-dr04_hazard_reader_starvation  port 0 rewrites one sector with full and sparse writes
-                               while port 1 reads it, three times. The read must
-                               return a version whose AW came no later than 32 cycles
-                               after its AR, because newer writes are admitted after
-                               it (C20)
-dr06_poison_partial_write      double-bit near injection, partial write into the bad
-                               word (OKAY, word stays poisoned), reads of the other
-                               bytes of the word and of the sector (SLVERR), eviction
-                               with WUSER on beat 0 only, far read of the poisoned
-                               sector (SLVERR), and a whole write that heals it.
-                               Checks ERR_CNT_NEAR_UE, ERR_CNT_FAR_RD, the error log
-                               with its overflow bit and near_ue
-dr07_clean_waits_write_around  write-around with far AWREADY held low, then a range
-                               clean and a whole-cache clean. Each must stay busy for
-                               3,000 cycles and complete only after the far B (C13)
-dr15_clean_snapshot_wait_list  one allowed way, an eviction of 32 dirty sectors with far
-                               writes held, a full write into a new superblock whose
-                               victim is dirty, and a whole-cache clean issued after its
-                               B. Checks the clean guarantee
-dr16_poison_pattern            each of the eight words of a sector poisoned by
-                               injection in turn, rewritten partly six times with
-                               random data and read after each write (SLVERR), then
-                               healed. Checks the DRAM copy of each injection and
-                               ERR_CNT_NEAR_UE
-dr17_bypass_read_order         40 pairs of same-ID bypass reads with a write-around of
-                               the sector between them, far latency 30 to 400 cycles.
-                               The second read may not return an older version (C7)
-dr18_maint_share               four ports reading resident data, 4,000 cycles without
-                               and 4,000 cycles with back-to-back whole-cache cleans.
-                               Host lookups and R beats per cycle must keep 80% of their
-                               rate, and at least two cleans must complete (C17)
-dr19_tag_ue_write_release      double-bit tag injection, a write whose lookup finds it
-                               (BRESP SLVERR, dirty data of the way lost), then a write
-                               and reads of the sector, which must complete. Checks
-                               ERR_CNT_TAG_UE, the error log and tag_ue
-sparse_write_absent_read       31 sparse-strobe writes to absent sectors of a resident
-                               superblock, each with a read of the sector from another
-                               port at -3 to +5 cycles (C6)
-evict_prefetch_outstanding     one allowed way, a demand fill whose prefetch is held
-                               for 3,000 cycles, then an allocating write to the same
-                               set, and in a second round a clean-invalidate of the
-                               superblock as well (C10)
-tag_ue_dirty_set               four ways with dirty sectors, a double-bit tag error in
-                               way 2 found by a read (SLVERR). The dirty sectors of way
-                               2 are lost and those of the other ways survive (E2)
-way_shutdown_under_alloc       random allocating traffic on four ports while the cache
-                               shrinks to two ways, to one way and grows back to four.
-                               From 2,000 cycles after each shrink completes, no ACT may
-                               open a row of a removed way. Checks WAY_PWR_STATUS and
-                               pwr_done
-err_tag_ce                     single-bit tag injection, corrected with no host error,
-                               ERR_CNT_TAG_CE of 1, nothing logged, ce set but o_irq low
-                               until ce is enabled
-err_tag_ue                     double-bit tag injection found by a read (SLVERR), the
-                               superblock allocated again afterwards
-err_near_ce                    single-bit near injection, two reads corrected, each
-                               counted because DRAM keeps the error
-err_near_ue                    double-bit near injection, two reads with SLVERR, healed
-                               by a whole write
-err_far_read                   failed demand fill (SLVERR, not installed, fetched
-                               again), poisoned bypass read, and a partial write whose
-                               fetch fails and goes around (E7)
-err_far_write                  far SLVERR on a write-around and on a write-back, logged
-                               with the burst address, far_wr_err (E8)
-pf_stride_rule                 eight sequences of demand fills in fresh superblocks, by
-                               reads and by partial writes, with strides of -3 to +5,
-                               one out of range and one through a prefetched hit. After
-                               each access the far reads must be exactly the demand
-                               sector and the candidate of section 5.4, which the test
-                               computes from its own record of the superblock
-far_write_mix                  one allowed way, 240 allocating writes into one set per
-                               slice, which evict dirty victims or go around while the
-                               way is still owned, and three ports that write around
-                               the cache and read the same sectors back after each B.
-                               Far writes take 400 cycles, so write-backs and
-                               write-arounds are outstanding together (sections 5.5,
-                               5.6 and 12.3). At least 16 evictions are required
-=============================  =========================================================
+================================  =========================================================
+Test                              Covers
+================================  =========================================================
+dr01_victim_new_row_write         one allowed way, 16 allocations that each write sectors
+                                  k to k+3 of a new superblock while the victim holds
+                                  dirty sectors k to k+3, half of them issued without
+                                  waiting for the previous B. The victim is read back from
+                                  far memory after each round (C9)
+dr02_rmw_victim_race              24 partial-word write hits, each with an allocating read
+                                  miss to the same set from another port at -3 to +7
+                                  cycles, one allowed way (C11), then a read ordered after
+                                  the B of the write
+dr02_rmw_clean_race               16 partial-word write hits with a range clean or
+                                  clean-invalidate of the superblock at -2 to +5 cycles.
+                                  Checks the clean guarantee (C15)
+dr03_retry_queue_order            slice 0 filled with dirty data, 24 to 62 allocating
+                                  misses with far reads slowed to 1,200 cycles and far
+                                  writes held, then an allocating read and a write-around
+                                  of one sector from two ports. Reads after the write's B
+                                  must return it (C25)
+dr04_hazard_reader_starvation     port 0 rewrites one sector with full and sparse writes
+                                  while port 1 reads it, three times. The read must
+                                  return a version whose AW came no later than 32 cycles
+                                  after its AR, because newer writes are admitted after
+                                  it (C20)
+dr06_poison_partial_write         double-bit near injection, partial write into the bad
+                                  word (OKAY, word stays poisoned), reads of the other
+                                  bytes of the word and of the sector (SLVERR), eviction
+                                  with WUSER on beat 0 only, far read of the poisoned
+                                  sector (SLVERR), and a whole write that heals it.
+                                  Checks ERR_CNT_NEAR_UE, ERR_CNT_FAR_RD, the error log
+                                  with its overflow bit and near_ue
+dr07_clean_waits_write_around     write-around with far AWREADY held low, then a range
+                                  clean and a whole-cache clean. Each must stay busy for
+                                  3,000 cycles and complete only after the far B (C13)
+dr15_clean_snapshot_wait_list     one allowed way, an eviction of 32 dirty sectors with far
+                                  writes held, a full write into a new superblock whose
+                                  victim is dirty, and a whole-cache clean issued after its
+                                  B. Checks the clean guarantee
+dr16_poison_pattern               each of the eight words of a sector poisoned by
+                                  injection in turn, rewritten partly six times with
+                                  random data and read after each write (SLVERR), then
+                                  healed. Checks the DRAM copy of each injection and
+                                  ERR_CNT_NEAR_UE
+dr17_bypass_read_order            40 pairs of same-ID bypass reads with a write-around of
+                                  the sector between them, far latency 30 to 400 cycles.
+                                  The second read may not return an older version (C7)
+dr18_maint_share                  four ports reading resident data, 4,000 cycles without
+                                  and 4,000 cycles with back-to-back whole-cache cleans.
+                                  Host lookups and R beats per cycle must keep 80% of their
+                                  rate, and at least two cleans must complete (C17)
+dr19_tag_ue_write_release         double-bit tag injection, a write whose lookup finds it
+                                  (BRESP SLVERR, dirty data of the way lost), then a write
+                                  and reads of the sector, which must complete. Checks
+                                  ERR_CNT_TAG_UE, the error log and tag_ue
+sparse_write_absent_read          31 sparse-strobe writes to absent sectors of a resident
+                                  superblock, each with a read of the sector from another
+                                  port at -3 to +5 cycles (C6)
+evict_prefetch_outstanding        one allowed way, a demand fill whose prefetch is held
+                                  for 3,000 cycles, then an allocating write to the same
+                                  set, and in a second round a clean-invalidate of the
+                                  superblock as well (C10)
+tag_ue_dirty_set                  four ways with dirty sectors, a double-bit tag error in
+                                  way 2 found by a read (SLVERR). The dirty sectors of way
+                                  2 are lost and those of the other ways survive (E2)
+way_shutdown_under_alloc          random allocating traffic on four ports while the cache
+                                  shrinks to two ways, to one way and grows back to four.
+                                  From 2,000 cycles after each shrink completes, no ACT may
+                                  open a row of a removed way. Checks WAY_PWR_STATUS and
+                                  pwr_done
+err_tag_ce                        single-bit tag injection, corrected with no host error,
+                                  ERR_CNT_TAG_CE of 1, nothing logged, ce set but o_irq low
+                                  until ce is enabled
+err_tag_ue                        double-bit tag injection found by a read (SLVERR), the
+                                  superblock allocated again afterwards
+err_near_ce                       single-bit near injection, two reads corrected, each
+                                  counted because DRAM keeps the error
+err_near_ue                       double-bit near injection, two reads with SLVERR, healed
+                                  by a whole write
+err_far_read                      failed demand fill (SLVERR, not installed, fetched
+                                  again), poisoned bypass read, and a partial write whose
+                                  fetch fails and goes around (E7)
+err_far_write                     far SLVERR on a write-around and on a write-back, logged
+                                  with the burst address, far_wr_err (E8)
+pf_stride_rule                    eight sequences of demand fills in fresh superblocks, by
+                                  reads and by partial writes, with strides of -3 to +5,
+                                  one out of range and one through a prefetched hit. After
+                                  each access the far reads must be exactly the demand
+                                  sector and the candidate of section 5.4, which the test
+                                  computes from its own record of the superblock
+far_write_mix                     one allowed way, 240 allocating writes into one set per
+                                  slice, which evict dirty victims or go around while the
+                                  way is still owned, and three ports that write around
+                                  the cache and read the same sectors back after each B.
+                                  Far writes take 400 cycles, so write-backs and
+                                  write-arounds are outstanding together (sections 5.5,
+                                  5.6 and 12.3). At least 16 evictions are required
+model_m5_clean_waits_eviction     one allowed way holding A with sector 1 clean and sector
+                                  0 dirty, far writes held, a whole-cache clean and an
+                                  allocating read of B in set 31 to 28 that evicts A, the
+                                  read issued 8 cycles before to 16 cycles after the
+                                  command. The clean must stay busy for 2,500 cycles and
+                                  complete after the far acknowledge of A sector 0 (M5)
+model_m6_far_write_hold           24 bypass reads with a 600-cycle far read, each followed
+                                  0 to 11 cycles later by a write-around of the same
+                                  sector. No far write may take effect while the read is
+                                  outstanding, and from an offset of 2 cycles the read
+                                  must return the old data (section 12.3, M6)
+model_m7_prefetch_skips_hazard    one allowed way holding A, a write-around of B sector 1
+                                  held at the far port, then an allocating read of B
+                                  sector 0 40 to 90 cycles later. Neither a far read of
+                                  sector 1 nor a rise of SL_FAR_PF may occur before the
+                                  write is acknowledged (C12, M7)
+model_p2_retry_push_forward       the setup of dr03_retry_queue_order with 31, 32 and 33
+                                  misses ahead of the read, and the write-around submitted
+                                  0 to 4 cycles after the read, so that the write is in
+                                  the compare stage as the read is parked in one of the
+                                  15 trials (P2)
+model_p3_retry_head_stays         the same with 40 misses ahead, so that the parked read
+                                  is re-issued and parked again, and the write-around 8
+                                  to 320 cycles behind it (P3)
+model_p4_owner_holds_replays      an allocating read of C sector 0 with a 300-cycle far
+                                  read, a second allocating read of C sector 4 waiting on
+                                  it, and a write-around of sector 4 with a read of sector
+                                  0 submitted 14 cycles before to 16 cycles after the
+                                  fill returns (P4)
+model_p5_tracker_release_forward  an allocating fill of A with a 250-cycle far read and
+                                  two reads of A submitted at every offset from 10 cycles
+                                  before to 20 cycles after the fill returns. Every read
+                                  must complete within 20,000 cycles (P5)
+model_p6_plru_forward             sets of four clean ways, each taking two allocating full
+                                  writes 0 to 5 cycles apart from two ports in both
+                                  orders. Both new superblocks must then hit, because tree
+                                  pseudo-LRU never replaces the way just filled (P6)
+================================  =========================================================
+
+The protocol-model tests (model_) recreate counterexamples of the protocol
+models. The ports cannot place a request in a chosen pipeline stage, so each
+of these tests sweeps the submission offset around the cycle of its
+counterexample over the range given above.
 
 Every error test checks the response codes, the counter of its kind, the
 first-error log (kind, unit, way, set, address) and the interrupt. Where a
@@ -786,11 +828,11 @@ The refresh proof assumes that the scheduler refreshes a forced bank before the
 next interval tick. That assumption is checked in simulation by the assertion
 a_forced_refreshed_in_time. The harnesses read the RTL with SYNTHESIS defined,
 because the proof front end does not take the RTL's own concurrent assertions.
-Their simulation twins are the assertions at the end of each module, except
-for these properties, which have no concurrent twin yet: the FIFO's tracked
-item order, the arbiter's bound of N grants, the hazard table's entry
-contents and probe answer, and the refresh tick spacing and its tighter bound
-of min(P, 8) + 1. The miss tracker has no proof yet.
+Every property in the table has a simulation twin among the assertions at
+the end of its module (for example a_tracked_item_in_order, a_granted_within_n,
+a_probe_matches_table and a_tick_spacing), which run in every test. The twin
+of the owed-count equality is the pair of floor and ceiling bounds. The miss
+tracker has no proof yet.
 
 8. Line and branch coverage
 ===========================
