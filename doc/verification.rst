@@ -306,7 +306,8 @@ model_m5_clean_waits_eviction     one allowed way holding A with sector 1 clean 
                                   allocating read of B in set 31 to 28 that evicts A, the
                                   read issued 8 cycles before to 16 cycles after the
                                   command. The clean must stay busy for 2,500 cycles and
-                                  complete after the far acknowledge of A sector 0 (M5)
+                                  complete after the far acknowledge of A sector 0, and
+                                  SL_EVICT must rise by one in each trial (M5)
 model_m6_far_write_hold           24 bypass reads with a 600-cycle far read, each followed
                                   0 to 11 cycles later by a write-around of the same
                                   sector. No far write may take effect while the read is
@@ -316,7 +317,8 @@ model_m7_prefetch_skips_hazard    one allowed way holding A, a write-around of B
                                   held at the far port, then an allocating read of B
                                   sector 0 40 to 90 cycles later. Neither a far read of
                                   sector 1 nor a rise of SL_FAR_PF may occur before the
-                                  write is acknowledged (C12, M7)
+                                  write is acknowledged, while SL_FAR_DMD and SL_EVICT
+                                  each rise by one (C12, M7)
 model_p2_retry_push_forward       the setup of dr03_retry_queue_order with 31, 32 and 33
                                   misses ahead of the read, and the write-around submitted
                                   0 to 4 cycles after the read, so that the write is in
@@ -336,8 +338,9 @@ model_p5_tracker_release_forward  an allocating fill of A with a 250-cycle far r
                                   must complete within 20,000 cycles (P5)
 model_p6_plru_forward             sets of four clean ways, each taking two allocating full
                                   writes 0 to 5 cycles apart from two ports in both
-                                  orders. Both new superblocks must then hit, because tree
-                                  pseudo-LRU never replaces the way just filled (P6)
+                                  orders. SL_EVICT must rise by two, and both new
+                                  superblocks must then hit, because tree pseudo-LRU never
+                                  replaces the way just filled (P6)
 ================================  =========================================================
 
 The protocol-model tests (model_) recreate counterexamples of the protocol

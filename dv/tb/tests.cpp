@@ -496,6 +496,7 @@ const std::vector<TestEntry>& test_list() {
     for (const TestEntry& entry : directed_tests()) list.push_back(entry);
     for (const TestEntry& entry : perf_tests()) list.push_back(entry);
     for (const TestEntry& entry : mutant_tests()) list.push_back(entry);
+    for (const TestEntry& entry : model_tests()) list.push_back(entry);
     return true;
   }();
   (void)joined;

@@ -19,5 +19,6 @@ const std::vector<TestEntry>& test_list();
 const std::vector<TestEntry>& directed_tests();
 const std::vector<TestEntry>& perf_tests();
 const std::vector<TestEntry>& mutant_tests();
+const std::vector<TestEntry>& model_tests();
 
 }  // namespace bdz
