@@ -6,104 +6,18 @@
 #include <cstdio>
 #include <vector>
 
+#include "tb/directed.h"
 #include "tb/tests.h"
 
 namespace bdz {
 
 namespace {
 
-constexpr uint8_t NO_ALLOC    = 0x0;
-constexpr uint8_t READ_ALLOC  = 0x4;
-constexpr uint8_t WRITE_ALLOC = 0x8;
-constexpr uint8_t ONE_WAY     = 1;
+using namespace directed;
 
 // =============================================================================
-// Setup
+// Common steps
 // =============================================================================
-
-bool begin(Env& env) {
-  env.reset(8);
-  for (unsigned port = 0; port < HOST_PORTS; ++port) env.host(port).timing() = HostTiming();
-  return env.wait_ready();
-}
-
-void cache_ctrl(Env& env, bool hint, bool touch, bool prefetch) {
-  const uint32_t value = (hint ? 0x1u : 0u) | (touch ? 0x2u : 0u) | (prefetch ? 0x10u : 0u) |
-                         0x400u;
-  env.checker().check(env.apb_write(reg::CACHE_CTRL, value), "CACHE_CTRL write refused");
-}
-
-void one_way_partition(Env& env) {
-  env.checker().check(env.apb_write(reg::WAY_MASK0, 0xFFFFFF1F), "WAY_MASK0 write refused");
-}
-
-std::vector<uint64_t> same_set(Env& env, unsigned slice, uint32_t set, unsigned count,
-                               uint64_t from) {
-  std::vector<uint64_t> list;
-  for (uint64_t sb = from; list.size() < count; ++sb) {
-    const Placement where = place(sb, env.set_w());
-    if (where.slice == slice && where.set == set) list.push_back(sb);
-  }
-  return list;
-}
-
-std::vector<uint64_t> in_slice(Env& env, unsigned slice, unsigned count, uint64_t from) {
-  std::vector<uint64_t> list;
-  for (uint64_t sb = from; list.size() < count; ++sb)
-    if (place(sb, env.set_w()).slice == slice) list.push_back(sb);
-  return list;
-}
-
-uint64_t sector_addr(uint64_t sb, unsigned sector) {
-  return sb * SUPERBLOCK_BYTES + sector * SECTOR_BYTES;
-}
-
-// =============================================================================
-// Transactions
-// =============================================================================
-
-TxnPtr full_write(Env& env, uint64_t addr, uint8_t cache, uint8_t user = 0, uint8_t id = 1) {
-  TxnPtr txn = make_write(sector_base(addr), 1, 5, BURST_INCR, id, cache, env.random());
-  txn->user  = user;
-  return txn;
-}
-
-TxnPtr sector_read(uint64_t addr, uint8_t cache, uint8_t user = 0, uint8_t id = 2) {
-  TxnPtr txn = make_read(sector_base(addr), 1, 5, BURST_INCR, id, cache);
-  txn->user  = user;
-  return txn;
-}
-
-bool perform(Env& env, unsigned port, const TxnPtr& txn, int64_t limit = 60000) {
-  if (!env.checker().check(env.submit(port, txn), "host %u: request to 0x%llx could not be queued",
-                           port, static_cast<unsigned long long>(txn->addr)))
-    return false;
-  return env.run_until([&] { return txn->done; }, limit, "a directed transaction");
-}
-
-bool wait_all(Env& env, const std::vector<TxnPtr>& list, int64_t limit, const char* what) {
-  return env.run_until(
-      [&] {
-        for (const TxnPtr& txn : list)
-          if (!txn->done) return false;
-        return true;
-      },
-      limit, what);
-}
-
-Sector sector_data(const AxiTxn& txn) {
-  Sector data{};
-  for (unsigned beat = 0; beat < 2 && beat < txn.rdata.size(); ++beat)
-    std::copy(txn.rdata[beat].begin(), txn.rdata[beat].end(), data.begin() + 32 * beat);
-  return data;
-}
-
-void settle(Env& env, unsigned cycles = 300) {
-  env.drain();
-  env.run_until([&] { return env.far(0).idle() && env.far(1).idle(); }, 50000,
-                "far memory to go idle");
-  env.step(cycles);
-}
 
 // A read ordered after every write to its sector must return the newest data
 void expect_latest(Env& env, unsigned port, uint64_t addr, uint8_t cache, const char* what) {
