@@ -947,3 +947,33 @@ mt_rand, mt_rand_s2, mt_rand_s3 random phases of all of the above
 All eight tests pass in the simulator of make test. The testbench's Verilator
 build for line and branch coverage has not been completed, because the
 generated model did not compile within 20 minutes.
+
+10. Mutants
+===========
+
+dv/mutants/mutants.tsv lists deliberate test bugs, each a one-line change
+applied only to a copy of the design by dv/mutants/run.py, with the test that
+must fail on it. make mutants runs the rows of units whose tests pass. Rows
+that survive are checked against the RTL with eqy, on their own module at
+default parameters (dv/formal/eqy/run_eqy.sh). The mutated copy is built in
+the build folder. Where a loop bound is widened by one, the extra iteration
+only writes an element past the end of an array, which the language defines as
+no operation, and the front end removes that iteration. The check treats any
+undefined value in the mutant as a free input, so a proof holds whatever an
+out-of-range read returns.
+
+The surviving rows and their status are listed below.
+
+=====  ====================  ==========================================================
+Row    Module                Status
+=====  ====================  ==========================================================
+M30    bdz_router_rsp        proved equivalent by eqy
+M19    bdz_router            equivalence run stopped unfinished, no partition failed
+M21    bdz_far_mgr           equivalence run stopped unfinished, no partition failed
+M23    bdz_dp_chan           equivalence run stopped unfinished, no partition failed
+M02    bdz_far_wr            induction on the output queue storage did not close
+M25    bdz_datapath          not equivalent: with both channels requesting in
+                             consecutive cycles the mutant gives the fill buffer to
+                             channel 0 twice where the design alternates
+=====  ====================  ==========================================================
+
