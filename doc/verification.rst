@@ -343,7 +343,7 @@ model_p6_plru_forward             sets of four clean ways, each taking two alloc
                                   replaces the way just filled (P6)
 ================================  =========================================================
 
-The protocol-model tests (model_) recreate counterexamples of the protocol
+The protocol-model tests (``model_*``) recreate counterexamples of the protocol
 models. The ports cannot place a request in a chosen pipeline stage, so each
 of these tests sweeps the submission offset around the cycle of its
 counterexample over the range given above.
@@ -941,7 +941,8 @@ mt_far_error_fixup              far errors on all or some sectors, with
 mt_fill_fail_over_dirty_victim  every sector of a fill over a dirty victim
                                 fails before the read-out, then the entry
                                 number is reused over another victim
-mt_rand, mt_rand_s2, mt_rand_s3 random phases of all of the above
+mt_rand, mt_rand_s2 and         random phases of all of the above
+mt_rand_s3
 ==============================  ============================================
 
 All eight tests pass in the simulator of make test. The testbench's Verilator
