@@ -1645,8 +1645,8 @@ IRQ_STATUS (offset 0x080) holds these bits as W1C, and IRQ_ENABLE (offset
 =======================
 
 The block is designed to the targets below, measured with the DRAM model's
-default timings (section 11.3) and the default register values. They are the
-customer's figures, not measured results.
+default timings (section 11.3) and the default register values. They are
+targets of the design, not measured results.
 
 ====================================  =========================================
 Case                                  Target
@@ -1662,6 +1662,7 @@ Random pointer chase over 1 GiB       far bytes read at most 1.15 times the
                                       demand-miss bytes
 ====================================  =========================================
 
-The customer also judges the design on the count of activates, the far bytes
-read beyond demand, and the powered-up idle cycles of the channels, which
-CH_ACT, SL_FAR_PF and CH_IDLE report.
+Energy is measured by the count of activates, the far bytes read beyond
+demand, and the powered-up idle cycles of the channels, which CH_ACT,
+SL_FAR_PF and CH_IDLE report. The design keeps each of them as low as the
+targets above allow.
