@@ -77,11 +77,15 @@ its sectors has had its final lookup.
 2.2 Router
 ----------
 
-The router keeps one small queue per port and slice. Each slice takes one
-request per cycle from these queues. A request is admitted only against a
+The router keeps a two-entry queue per port and slice. A port sends a
+request only while it holds a credit of the target queue, and the router
+returns the credit from a flop when the request is admitted. Admission writes
+one request per slice and cycle into an output register, which the slice
+reads, from the queue heads or from a request that finds its queue empty.
+A request is admitted only against a
 credit for its channel queue and one for the slice's far request queue, so the
-tag pipeline never stalls on an output. Unused credits come back from the action
-stage in the same cycle as the decision.
+tag pipeline never stalls on an output. Unused credits come back from the
+effects stage (S3), one cycle after the outcome.
 
 Every admitted write holds an entry of its slice's 64-entry hazard table until
 its DRAM write command is issued or far memory acknowledges it. The entry index
@@ -95,27 +99,148 @@ arbitration.
 2.3 Tag pipeline
 ----------------
 
-The tag pipeline runs one lookup per cycle in four stages.
+The tag pipeline runs one lookup per cycle in four stages. The tag RAMs are
+read in the arbitration stage, the outcome of a lookup is decided and
+registered in S2, and every effect of the lookup leaves from those registers
+in S3.
 
-=====  ===========  ==========================================================
-Stage  Name         Work
-=====  ===========  ==========================================================
-S0     arbitration  replay, then retry queue, then maintenance, then the router
-S1     RAM read     four way RAMs and the pseudo-LRU array, owner search
-S2     compare      tag compare on forwarded entries, SECDED check, filter
-S3     action       outcome, tag and LRU update, queues and tracker writes
-=====  ===========  ==========================================================
+=====  ==================  ====================================================
+Stage  Name                Work
+=====  ==================  ====================================================
+S0     arbitration, read   replay, then retry queue, then maintenance, then the
+                           router; the way RAMs, the pseudo-LRU array and the
+                           allocation filter are read at the chosen set
+S1     compare             tag compare on raw bits, SECDED check in parallel,
+                           ownership, retry and prefetch queries
+S2     outcome             action, resources, victim and prefetch choice, all
+                           registered; a read hit's channel command
+S3     effects             tag and pseudo-LRU writes, tracker updates, retry
+                           push, commands, credits, completions and events
+=====  ==================  ====================================================
 
-Tag bits are updated eagerly in S3. A fill sets its present bit at once, since
-the superblock stays owned by a miss-tracker entry until the data is in DRAM
-and every other access to it waits in that entry's wait list. A far read that
-fails clears the bit again through the pipeline before the waiters replay.
+2.3.1 Tag read and check
+~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every tag change passes through a four-entry update buffer that coalesces by
-set and way. It drains into a way RAM when the RAM is free, and forces a
-one-cycle stall when it is full or an entry has waited 16 cycles. The action
-stage and the update buffer are forwarded into S2 for the same set, so two
-lookups of one set can follow each other without a stall.
+The way RAMs take the set of the lookup that S0 chooses, in the same cycle. A
+cycle in which S0 chooses nothing gives the RAMs to the update buffer, whose
+drain address comes from a register. The word is available in S1, where each
+enabled way compares its tag and valid bit as read, while the SECDED check runs
+beside the compare. The corrected entry is what S1 registers for S2, together
+with one error flag per way.
+
+A way that S1 takes from S3 or from the update buffer carries no check flag,
+because its RAM word is stale and is overwritten when the entry drains. The
+flag of a way that S2 takes from S3 is cleared in the same way.
+
+A raw compare can be wrong only on a way with a check error. S2 compares a way
+with a single error again on its corrected entry, so the lookup is performed
+in the same pass and is never parked for the error. The corrected entry is
+written back when the lookup writes no tag of its own, and otherwise the next
+lookup of the set corrects it. A way with a double error turns the lookup into
+an invalidation of that way, ahead of every hit or miss action, so a wrong raw
+compare never reaches an effect.
+
+2.3.2 Outcome and effects
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+S2 decides the action of the lookup from its view of the set, the owner state
+from the miss tracker, the free resources and the prefetch candidate, and
+registers the lookup, the action, the hit, victim and maintenance ways, the
+entries of those ways, the tracker entries it takes and the prefetch choice. A
+lookup that is short of a resource is cancelled in S2 and parked by S3. S3
+decodes the registered action into the tag write, the pseudo-LRU write, the
+tracker updates, the commands to the data side, the returned credits, the
+write completion, the filter update, the prefetcher accounting and the
+counter and error events. No effect of a lookup is visible before its S3, with
+the one exception below.
+
+A read hit of a superblock that no tracker entry owns, by a lookup that is not
+a replay, sends its channel command from S2 when S3 sends none in the same
+cycle, and S3 then sends nothing for it. The hit is decided on a short path
+beside the outcome, from the hit ways, the requested sector's present bit per
+way (registered in S1), the owner flag, the retry match and the double-error
+flags, and it always agrees with the outcome. Every other command leaves from
+S3, so commands keep lookup order. The prefetcher's accounting inputs
+(access, candidate usable, issued) are the outcome of S2, as before.
+
+2.3.3 Forwarding
+~~~~~~~~~~~~~~~~
+
+A lookup must see every effect of the lookups ahead of it. The effects of the
+lookup one ahead are in S3 while it is in S2, and those of the lookup two ahead
+are in S3 while it is in S1. The following table lists where each stage takes
+its state from, newest first.
+
+===============  ===========  =================================================
+State            Stage        Sources, newest first
+===============  ===========  =================================================
+tag entry, way   S1           S3 tag write of this cycle to the set and way,
+                              update buffer entry of the set and way, RAM word
+tag entry, way   S2           S3 tag write of this cycle to the set and way
+                              (the hit of that way is recomputed from the
+                              written entry), S1 register
+pseudo-LRU word  S1           S3 write of this cycle, last cycle's write
+                              (register), RAM word
+pseudo-LRU word  S2           S3 write of this cycle, S1 register
+owner and state  S2           tracker answer, which already holds the S3
+                              updates of this cycle and of the cycle before
+                              (section 2.4)
+retry match      S2           S3 push of this cycle, last cycle's push,
+                              queue entries at S1
+touched          S2           S3 filter update of this cycle, last cycle's
+                              update (register), filter answer
+credits          S2           eviction and row-write counters less the S3 use
+                              of this cycle
+tracker entries  S2           free entries and wait nodes less those that the
+                              S3 updates of this cycle take (in the tracker)
+prefetch slot    S2           free when no prefetch is held after this cycle
+===============  ===========  =================================================
+
+2.3.4 Update buffer
+~~~~~~~~~~~~~~~~~~~
+
+Every tag change passes through an eight-entry update buffer kept in
+allocation order. An S3 write merges into the entry of the same set and way,
+or else takes the tail. The head drains into its way RAM in a cycle in which
+S0 chooses no lookup. Its set, way and encoded word are loaded into
+registers in the cycle before, with a write that merges into that entry in the
+same cycle taken in, so an entry written in cycle c can drain from cycle c + 2,
+and no outcome logic reaches a RAM address or data pin. A write that merges
+into the head in its drain cycle keeps the entry and the head, and the drain
+is repeated later with the newer contents.
+
+The buffer closes S0 through a register. S0 is closed in cycle c + 1 when
+fewer than four entries are free at the end of cycle c, because the lookups in
+S0, S1 and S2 of cycle c and the one that S0 could still take can each add an
+entry. S0 is also closed for one cycle when the next head has waited 63 cycles
+since the write that took its entry, so every entry reaches its RAM within
+about 72 cycles under full lookup traffic. The closed cycle is itself a drain
+cycle.
+
+A write hit that sets a new dirty bit writes the tag. Writes of one superblock
+merge into one entry, so a stream of write hits costs one bubble for each new
+(set, way) once five are held, and one for each 64 cycles that an entry keeps
+merging. Write hits that each set a dirty bit in a different set and way need
+a RAM cycle each, so they run at one lookup every two cycles, because the way
+RAMs have one port.
+
+2.3.5 Stalls
+~~~~~~~~~~~~
+
+The table below lists every condition that closes S0. Router admission comes
+from a flop, so each condition also closes it one cycle ahead.
+
+=======================  ======================================================
+Condition                Effect
+=======================  ======================================================
+tag init                 S0 closed until every set is cleared
+update buffer            S0 closed for one cycle (section 2.3.4)
+filter update queue      S0 closed while the filter's queue is nearly full
+replay offered           replay taken, router closed
+retry queue not empty    head re-issued one at a time, router closed
+maintenance turn         one slot in eight, taken only with the retry queue
+                         empty
+=======================  ======================================================
 
 2.4 Miss tracker
 ----------------
@@ -129,27 +254,53 @@ the wait store or an output credit is short, a lookup in flight is parked in
 the retry queue, which is served ahead of new requests. A lookup to a
 superblock already in the retry queue joins the queue behind it.
 
+The ownership query is issued in S1 from the S1 registers (superblock, set,
+way, by way, replay flag and entry, and a merge hint). The tracker registers
+the one-hot owner match and the one-hot state select, and S2 reads the answer
+through AND-OR trees. The answer shows the tracker as it will be after the
+updates that S3 presents in the same cycle (allocation and victim, re-arm,
+merge, join, pop and fix-up done), so S2 needs no tracker forwarding of its
+own. S3 also gives the popped node, so the head after a pop is the node's
+successor. The tracker keeps the following rules for the added stage.
+
+- The pair of free entries offered to S2 is registered and never holds an
+  entry that S3 allocates in the same cycle. The wait-node check in S2 means
+  that a node is still free after the S3 join of the same cycle.
+- An entry is not released at the end of a cycle in which S2 selects it or an
+  S3 update names it.
+- The merge hint is set for a read request that hits a way in which its
+  sector is absent, which is the only case in which S2 can merge. An entry
+  answered to an S2 lookup with the hint does not become done in that cycle,
+  so a merge decided in S2 never meets a done entry in S3. Reads of present
+  sectors never hold an entry, so a stream of hits cannot delay a fill.
+- A lookup is taken in S0 and retires in S3, three cycles later as before,
+  so at most five replays are in flight.
+- A replay passes only when its node is the head of its entry's list as S2
+  sees it, after the S3 pop of the same cycle. Any other replay is cancelled
+  and stays in the list, and S3 pops exactly the head node. Once a replay is
+  cancelled, the younger replays of its run in S0 to S2 find the cancelled
+  node still at the head and are cancelled too.
+
 The protocol models settled the ordering rules below, and the design
 follows them.
 
 - A victim counts as read out when the data of every captured dirty sector
   has returned, not when the reads are queued.
-- A fill sets present (and dirty for a merged write) in the action stage of
-  the lookup that starts it, and a fix-up lookup clears the bits of a sector
+- A fill sets present (and dirty for a merged write) in the effects of the
+  lookup that starts it, and a fix-up lookup clears the bits of a sector
   that far memory failed. A write hit, a direct write and a read-merge-write
   set dirty at their lookup.
-- A done entry keeps its superblock until its last waiter has passed the
-  action stage. A replay that needs an owner for the same superblock re-arms
-  the entry, a cancelled replay stays at the head of its list and ends its
-  run, and replays never join the retry queue.
+- A done entry keeps its superblock until its last waiter has passed S3. A
+  replay that needs an owner for the same superblock re-arms the entry, a
+  cancelled replay stays at the head of its list and ends its run, and
+  replays never join the retry queue.
 - The retry head is re-issued one at a time and stays queued until it
-  passes. New lookups match against the queue and the lookup being parked,
-  and new requests are admitted only while the retry queue is empty.
-- The last pseudo-LRU write and a tracker release in the action stage are
-  forwarded to the compare stage like tag changes and allocations.
-- An update-buffer drain is a bubble at arbitration, so the lookups ahead
-  move on. The stall starts while two entries are free, because the two
-  lookups ahead of the bubble can each add one.
+  passes. New lookups match against the queue and the lookups being
+  parked, and new requests are admitted only while the retry queue is empty.
+- The last pseudo-LRU write and a tracker release are forwarded to the
+  stages behind like tag changes and allocations (section 2.3.3).
+- An update-buffer drain uses a cycle in which S0 takes no lookup, so the
+  lookups ahead move on.
 
 2.5 Data side
 -------------
@@ -163,9 +314,47 @@ reaches a host port, a merge or the eviction buffer.
 
 Writes into a newly allocated row wait until the tracker reports the row
 writable, which happens once the victim's dirty sectors are in the eviction
-buffer. The eviction engine reads a victim's dirty sectors back to back, so they
+buffer.
+
+Requests of one channel that name the same bank, row and column reach the
+scheduler in the order in which the slice produced them, and the scheduler
+keeps that order among the requests in its queue (same-column dependencies).
+The data side therefore passes an eviction or clean read, and a write into a
+new row, to the scheduler only after every channel-queue command that the
+slice sent before it. A write hit in S3 can be followed by an eviction of its
+way one cycle later, and without this rule the eviction read could reach the
+scheduler ahead of the write and carry the old data to far memory.
+
+The eviction engine reads a victim's dirty sectors back to back, so they
 share one activate, and drains them to far memory in bursts of up to four
 contiguous sectors.
+
+The fill buffer has one read port. Demand responses are served first, and the
+fill writes of the two channels take turns, so that a waiting fill write is
+passed by at most one fill write of the other channel.
+
+Each of the two read-return lanes is an output register with a spare register
+behind it. A lane takes a beat whenever its spare is empty, so the channel's
+read data ready and the fill-buffer turn depend only on slice flops and never
+on the router's choice in the same cycle. The lane adds no cycle while the
+router takes every beat.
+
+Several inputs pass a register before they reach wide state, to keep the
+cycle at 450 MHz. None of them is on the read-hit path.
+
+========================  ==========================================================
+Input                     Registered step
+========================  ==========================================================
+admitted write data       written into the write buffer a cycle after admission
+fast-path read slot       marked busy a cycle after the read is passed on, and held
+                          out of the free search until then
+eviction descriptor       enters the eviction queue a cycle after the effects stage
+far read issue            slot fields written a cycle after the AR is chosen, with
+                          the staged read included in the write ordering check
+far read beat             ID held one-hot, demand response queued a cycle after its
+                          last beat
+eviction burst ready      checked a cycle before the far manager may take the burst
+========================  ==========================================================
 
 2.6 Channel scheduler
 ---------------------
@@ -177,6 +366,53 @@ first. Rows stay open until the idle timeout, unless the tracker holds them for
 outstanding fills. Refresh is per bank under traffic and all-bank when the
 channel is idle, with up to eight refreshes postponed per bank.
 
+The read return buffers hold no data while the channel is in power-down or
+self-refresh, so their clock is gated in those states through the clock-gate
+wrapper. The gate opens in the cycle after PDX or SRX, before a read can be
+issued, and stays open during reset.
+
+2.7 Read-hit latency
+--------------------
+
+An unloaded read hit to an open row returns its first beat 18 cycles after its
+AR handshake at the default timings (tRL of 8), which is the target of 10
+cycles plus tRL. The table below gives the cycle in which each step happens,
+counted from the AR handshake. A hit to a closed bank sends an activate in
+cycle 6 and its read tRCD later, so every later step moves by tRCD (25 cycles
+at the default tRCD of 7), and a channel in power-down wakes on the router's
+hint while the lookup is in the pipeline, so it costs nothing more.
+
+=====  ======================  ================================================
+Cycle  Unit                    Step
+=====  ======================  ================================================
+0      host port               AR handshake
+1      host port, router       sector request admitted into the router's
+                               output register (or queued if its queue is busy)
+2      tag pipeline            S0 arbitration from the router's output
+                               register and tag RAM read
+3      tag pipeline            S1 compare
+4      tag pipeline            S2 outcome, channel command of the read hit
+5      slice data side         command to the channel scheduler (empty-queue
+                               path)
+6      channel scheduler       read command to the DRAM
+14     DRAM                    first data beat (6 + tRL)
+15     channel scheduler       read data to the slice
+16     slice data side         SECDED-corrected beat on a read-return lane
+17     router, host port       beat to the port, past the return buffer RAM
+18     host port               first R beat
+=====  ======================  ================================================
+
+The channel scheduler registers its command, so a request taken in cycle 5
+reaches the DRAM pins in cycle 6. A beat that arrives from the router as the
+next beat of its burst, when no beat already in the return buffer is ready,
+goes straight to the host port's output queue past the buffer RAM, so the RAM
+is not read after its own write. The figures of the table are measured by the
+lat_open_row_hit and lat_closed_bank_hit tests (make test).
+
+The RAM read in S0 and the read hit's command from S2 each save one cycle
+against a registered RAM address and a command from S3. Together they pay for
+the added effects stage and for the router's output register.
+
 3. Interfaces between units
 ===========================
 
@@ -186,8 +422,10 @@ The structures named below are defined in ``bdz_pkg.sv``.
 From                      To                          Content
 ========================  ==========================  =================================
 host port                 router                      ``sreq_t`` with sector data and
-                                                      strobes, valid/ready
-router                    host port                   up to two ``rbeat_t`` per cycle,
+                                                      strobes, valid against a queue
+                                                      credit
+router                    host port                   a queue credit per slice, up to
+                                                      two ``rbeat_t`` per cycle,
                                                       ``wdone_t`` per slice
 router                    slice                       ``lreq_t`` and write data,
                                                       valid/ready

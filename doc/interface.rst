@@ -541,8 +541,10 @@ that write. A prefetched sector is installed present and clean, and it is
 written to DRAM under the same rules as a demand fill.
 
 A 64-entry table of recent prefetches per slice, replaced oldest first,
-judges accuracy. A prefetch is useful when a host lookup hits its sector while
-it is in the table, and wasted when it leaves the table unused. The slice
+judges accuracy. A prefetch enters the table when it is sent to far memory,
+so a dropped candidate is never judged. A prefetch is useful when a host
+lookup hits its sector while it is in the table, and wasted when it leaves
+the table unused. The slice
 keeps the outcomes of the last 16 prefetches judged, all counted useful after
 reset. While fewer than pf_threshold of them are useful, only every 16th
 candidate is fetched, and the others are dropped and counted in SL_PF_DROP.
@@ -571,7 +573,25 @@ While eight or more far write IDs are open, a write-around waits at most
 eight cycles for a contiguous follower. A write-around is held in the hazard
 table until far memory has acknowledged it.
 
-5.7 What software observes
+5.7 Fill writes
+---------------
+
+A sector fetched for a fill (demand or prefetch) is written into its row once
+its last R beat has arrived and the victim's dirty sectors, if any, have been
+read out. The two channels of a slice read these sectors from one shared fill
+buffer, whose read port also serves the demand responses of section 5.6 and
+of demand fills. Demand responses go first. Fill writes of the two channels
+are served in turn, so while one channel has a fill write waiting for the
+fill buffer, the other channel is served at most one fill write before it,
+however much fill traffic that other channel and far memory bring.
+
+The rule is seen at the stacked-DRAM channel as a bound on the latency of a
+fill. When the channel of the fill is powered up (pd_enable and sr_enable are
+0), has no other request from its slice, and sees no REFPB or REFAB between
+the two events, the WR of the fill is issued within 64 cycles of the last R
+beat of its far read.
+
+5.8 What software observes
 --------------------------
 
 The data seen at the host ports is the data that a plain memory would return,
@@ -710,9 +730,13 @@ error capture of section 13.8, and the interrupt bits are those of section 14.
 ====  ============================  ==========================================================
 ID    Error                         Response
 ====  ============================  ==========================================================
-E1    Correctable tag error         the lookup is cancelled, the corrected entry is written
-                                    back and the request replays. The host sees no error.
-                                    Counted in ERR_CNT_TAG_CE, interrupt bit ce
+E1    Correctable tag error         the lookup uses the corrected entry and is performed in
+                                    the same pass. The corrected entry is written back unless
+                                    the lookup writes another way of the set, in which case
+                                    the next lookup of the set finds and counts the error
+                                    again. The host sees no error. Counted in
+                                    ERR_CNT_TAG_CE once per lookup that finds it, interrupt
+                                    bit ce
 E2    Uncorrectable tag error       the way with the error is invalidated without write-back,
                                     so its dirty data is lost, and the other ways of the set
                                     are untouched. The access whose lookup found it is not
@@ -944,8 +968,9 @@ timings only while the cache is idle (section 13).
 
 A host transaction completes within a bound that follows from the queue
 sizes, the register settings and the far-memory latency. The watchdog of
-the testbench uses it. The bound is conservative, because it adds worst cases of
-several stages that cannot all occur together.
+the testbench uses it. The bound of sections 10.2 and 10.3 is conservative,
+because it adds worst cases of several stages that cannot all occur together.
+Section 10.4 gives a tighter bound, which every transaction must meet.
 
 10.1 Assumptions
 ----------------
@@ -1067,6 +1092,68 @@ are as follows. A one-sector read on an otherwise idle port completes within
 ahead of it. A full port (K + n = 4096 sectors) has a bound of 105,169,184
 cycles for its last burst. A write burst gets its B within 3,259,382 cycles
 of its last W beat.
+
+10.4 Joint bound
+----------------
+
+The bound of section 10.3 counts the far write backlog of a slice several
+times within one wait. T_OWN holds T_RO twice, once directly and once through
+T_FW and T_FR, although one backlog cannot drain twice before the same
+acknowledge. It also counts h = 16 writes ahead whatever the traffic. The
+joint bound drains the backlog once per wait and counts only the writes that
+can be ahead of the request.
+
+All far write work that a slice can hold at one time is at most 32 sectors
+for each of its M tracker entries (victims and cleans), Q_F queued requests
+and E buffered sectors. The eviction engine reads victims in order and the
+far manager sends write sectors in order (section 5.5 and T_FW of 10.2), so
+this backlog drains within D_W, at one sector per burst in the worst case.
+A victim read-out waits for eviction buffer space, which frees at the same
+rate, so the read-out and the write-backs of one owner share one D_W. The
+terms are listed below, with the defaults for the default registers and
+L_far = 200.
+
+=========  ===============================================================  =========
+Term       Formula                                                          Default
+=========  ===============================================================  =========
+D_W        ceil((32 x M + Q_F + E) / F_W) x (L_far + 8)                     13936
+D_R        ceil((Q_F + 1) / F_R) x (L_far + 2)                              404
+T_OWN*     T_CH + D_W + 12                                                  18325
+T_FR*      D_W + T_CH + D_R                                                 18717
+T_REL*     4 + 2 x T_OWN* + T_FR* + T_CH                                    59748
+T_ADM*     Q_PQ x T_SLOT + T_REL*                                           61540
+T_0*       T_ADM* + 4 + 2 x T_OWN* + T_FR* + 2 x T_CH + t_rl + 12           125685
+T_H*       T_ADM* + T_REL*                                                  121288
+=========  ===============================================================  =========
+
+T_OWN* is an owner released when its write-backs are acknowledged: its
+read-out behind the channel, then its write-backs behind the backlog, and
+the 12 cycles a write-around may wait to gather a burst. T_FR* is a far read
+that waits for a fill slot held by a fill whose victim is being read out, then
+for Q_F earlier reads. T_REL*, T_ADM*, T_0* and T_H* keep the structure of
+section 10.2 and 10.3 with these terms.
+
+The number of writes ahead, h, is counted per request. For a sector request
+it is the number of writes to the same sector whose AW handshake came before
+the request's own address handshake and whose B had not been given by then,
+plus the writes to that sector whose AW handshake comes later while the
+request is open, at most 16. A burst takes the largest h of its sectors. With
+K and n as in section 10.3 the bounds are:
+
+- A read burst returns its last R beat within
+  ceil((K + n) / RB) x (T_0* + h x T_H* + 2 x RB) cycles of its AR handshake.
+- A write burst gets its B within h x T_H* + T_ADM* + 4 + 2 x T_OWN* + 32
+  cycles of the W beat that completes its last sector.
+
+With the default registers, L_far = 200 and ready counterparts, a one-sector
+read with no write ahead completes within 125,941 cycles and one with 16
+writes ahead within 2,066,549 cycles. A write burst with no write ahead gets
+its B within 98,226 cycles of its last W beat.
+
+A request to one DRAM bank behind a stream of row hits from other ports is
+bounded by T_CH once it has reached its channel. The request waits at most
+age_cap cycles and is then served oldest first. The default of T_CH (4,377
+cycles) includes Q_CH conflicting commands and P + 1 forced refreshes.
 
 11. Stacked-DRAM channel interface
 ==================================
@@ -1516,7 +1603,8 @@ registers corrupt the next write of a tag entry or of near data, as follows.
 Register       Bits   Field    Access  Description
 =============  =====  =======  ======  =======================================
 ERR_INJ_TAG    0      arm      RWH     corrupt the next tag entry write of
-                                       the slice, cleared when done
+                                       the slice, cleared when the corrupted
+                                       entry is written
 ERR_INJ_TAG    4      slice    RW      slice 0 or 1
 ERR_INJ_TAG    8      double   RW      0 flip one bit, 1 flip two bits
 ERR_INJ_NEAR   0      arm      RWH     corrupt the next WR of the channel,
@@ -1535,15 +1623,21 @@ check bits are written unchanged. Writing arm again while it is set replaces
 the pending injection.
 
 The error log holds the first uncorrectable or far-memory error after it was
-last cleared. Correctable errors are counted but not logged.
+last cleared. Every later logged error, including one reported in the same
+cycle as the first, sets overflow and changes nothing else. When several
+errors are reported in one cycle, the one logged is that of the lowest
+source in this order: slice 0 before slice 1, and within a slice the tag
+pipeline, near data of the slice's first and second channel, the eviction
+read, the far read and the far write. Correctable errors are counted but not
+logged.
 
 ===============  =====  ========  ======  ===================================
 Register         Bits   Field     Access  Description
 ===============  =====  ========  ======  ===================================
 ERR_LOG_INFO     0      valid     W1C     an error is held, and writing 1
                                           clears the whole log
-ERR_LOG_INFO     1      overflow  RO      a later error found the log full,
-                                          cleared with valid
+ERR_LOG_INFO     1      overflow  RO      another logged error came after or
+                                          with the held one, cleared with valid
 ERR_LOG_INFO     6:4    kind      RO      1 tag, 2 near data, 3 far read,
                                           4 far write
 ERR_LOG_INFO     9:8    unit      RO      slice for kinds 1, 3 and 4,
@@ -1560,8 +1654,9 @@ address of the access whose lookup found the error, or zero for a
 whole-cache walk. For a near-data error it is the address of the sector that
 was read, rebuilt from its tag. For a far read error it is the address of the
 sector that was read, and for a far write error the start address of the
-burst. The six error counters at 0x0E0 to 0x0F4 count all events of their
-kind, including those that found the log full.
+burst. The six error counters at 0x0E0 to 0x0F4 count every event of their
+kind, including events of several sources in one cycle, events of one source
+in consecutive cycles and those that found the log full.
 
 13.9 Channel counters
 ---------------------

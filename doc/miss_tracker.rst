@@ -14,7 +14,7 @@ side. It records which superblocks, and which set and way pairs, are owned by
 operations in progress, parks the requests that meet an owned superblock, and
 hands them back to the tag pipeline in arrival order once their owner is done.
 
-The tracker holds 64 entries. An entry is allocated by the action stage (S3)
+The tracker holds 64 entries. An entry is allocated by the effects stage (S3)
 of the tag pipeline, owns one superblock, and for any kind but a victim also
 owns one set and way. It counts the sectors still to be written to DRAM and
 waits for eviction write-backs where the kind needs them. The four kinds are
@@ -38,7 +38,7 @@ shared wait store of 128 nodes. Each entry keeps a linked list of its nodes,
 so one entry can hold any number of waiters up to the size of the store. When
 an entry is done, a replay engine reads its list from the head and sends each
 waiter back to the arbitration stage (S0) as a new lookup. A waiter leaves the
-list only when its replay passes the action stage. An entry is released once
+list only when its replay passes the effects stage. An entry is released once
 it is done, its list is empty and no far-read error remains to be cleaned up.
 
 The tracker also tells the data side when the row of a new superblock may be
@@ -48,8 +48,10 @@ reports whether maintenance work in this slice is unfinished.
 1.1 Sizes
 ---------
 
-The tracker has no parameters of its own. It takes its sizes from
-``bdz_pkg`` and ``bdz_tag_pkg``, which give the values below.
+The tracker takes its sizes from ``bdz_pkg`` and ``bdz_tag_pkg``, which give
+the values below. Its parameters ENTRIES and NODES default to MT_ENTRIES and
+WAIT_ENTRIES and are set smaller only for formal proofs. ENTRIES must be at
+least 4, and entry and node numbers keep the widths MT_W and NODE_W.
 
 =============  =====  ==================================================
 Constant       Value  Meaning
@@ -78,8 +80,27 @@ never read while their entry or node is free.
 
 In this document, cycle t is the clock period that begins at rising edge t.
 An input driven in cycle t is sampled at edge t+1, and its effect on the
-entry state is seen from cycle t+1. Outputs marked combinational depend on
-the state of cycle t and on inputs of cycle t.
+entry state is seen from cycle t+1. The answer outputs, ``o_free_ok``,
+``o_free_id`` and ``o_node_ok`` also depend on the effects-stage updates of
+the same cycle, which come from flops in the tag pipeline. Every other output
+depends on the state of cycle t only.
+
+1.3 Structure
+-------------
+
+The tracker is built from the modules below. The entry table, the wait lists
+and the ownership answer stay in the top module, so every invariant of
+section 10 can be read there.
+
+=================  ==========================================================
+Module             Contents
+=================  ==========================================================
+bdz_miss_tracker   entry table, wait lists and wait store, ownership answer,
+                   row control, maintenance completion
+bdz_mt_free        free-entry pair and spares, admission flag
+bdz_mt_replay      replay engine and its round-robin pick
+bdz_mt_pick        lowest set bit of a vector by a prefix-OR tree
+=================  ==========================================================
 
 2. Ports
 ========
@@ -90,13 +111,17 @@ The structures named below are defined in ``bdz_pkg.sv`` and
 2.1 Ownership query and answer
 ------------------------------
 
-The query is driven by the compare stage (S2) and answered one cycle later in
-the action stage (S3). Its ports are listed below.
+The query is driven by the compare stage (S1) and answered one cycle later in
+the outcome stage (S2). Its ports are listed below.
 
 ===============  ===  =====  ==================================================
 Port             Dir  Width  Description
 ===============  ===  =====  ==================================================
-i_q_valid        in   1      a query is presented this cycle
+i_q_valid        in   1      a lookup presents a query this cycle
+i_q_hint         in   1      the lookup may merge into its owner (section 3.2)
+i_q_replay       in   1      select the entry i_q_entry for o_sel, instead of
+                             the owner
+i_q_entry        in   6      entry selected while i_q_replay is high
 i_q_by_way       in   1      1 asks for the owner of (i_q_set, i_q_way), 0 for
                              the owner of i_q_sb
 i_q_sb           in   33     superblock of a by-superblock query
@@ -107,34 +132,35 @@ i_q_way          in   2      way of a by-way query
 o_own_hit        out  1      the queried superblock or set and way is owned
 o_own_id         out  6      the owning entry, valid when o_own_hit is high
 o_owned_ways     out  4      bit w is set when way w of i_q_set is owned
-i_sel_replay     in   1      select the entry i_sel_entry for o_sel, instead of
-                             o_own_id
-i_sel_entry      in   6      entry selected while i_sel_replay is high
 o_sel            out  127    ``mt_state_t`` of the selected entry
-                             (combinational)
 ===============  ===  =====  ==================================================
 
 2.2 Free resources
 ------------------
 
-The free-resource outputs are listed below. All of them describe the state of
-the current cycle except ``o_admit_ok``.
+The free-resource outputs are listed below. ``o_free_id`` and ``o_node_ok``
+describe the current cycle net of what the effects-stage updates of the same
+cycle take, and ``o_admit_ok`` describes the previous cycle.
 
 ===========  ===  =====  =====================================================
 Port         Dir  Width  Description
 ===========  ===  =====  =====================================================
-o_free_ok    out  2      bit i is high when o_free_id[i] names a free entry
-o_free_id    out  2x6    two distinct free entries ([0] is used for a new
+o_free_ok    out  2      bit i is high when o_free_id[i] names a free entry.
+                         Bit 1 is high only with bit 0
+o_free_id    out  2x6    two distinct free entries that i_alloc and i_victim
+                         do not name in this cycle ([0] is used for a new
                          owner, [1] for the victim of the same allocation)
-o_node_ok    out  1      at least one wait store node is free
+o_node_ok    out  1      a wait store node is free that the join of this
+                         cycle does not take
 o_admit_ok   out  1      at least 10 entries and 6 nodes were free in the
-                         previous cycle (registered counts)
+                         previous cycle (from a flop)
 ===========  ===  =====  =====================================================
 
-2.3 Updates from the action stage
----------------------------------
+2.3 Updates from the effects stage
+----------------------------------
 
-The action stage drives at most one of each update below per cycle.
+The effects stage drives at most one of each update below per cycle, from the
+registers of the outcome stage.
 
 ================  ===  =====  ================================================
 Port              Dir  Width  Description
@@ -152,8 +178,10 @@ i_join_word       in   181    ``wait_word_t`` (host request or maintenance
                               lookup)
 i_pop_valid       in   1      remove the head node of the list of i_pop_id
 i_pop_id          in   6      entry of the pop
+i_pop_node        in   7      node of the popped replay, which is the head of
+                              the list
 i_pop_maint       in   1      the popped word is a maintenance lookup
-i_retire_valid    in   1      a replay taken from o_rp reached the action
+i_retire_valid    in   1      a replay taken from o_rp reached the effects
                               stage
 i_retire_squash   in   1      that replay was cancelled
 i_retire_id       in   6      rp_entry of that replay
@@ -182,12 +210,11 @@ i_pf_drop_valid        in   1      a committed prefetch was not sent
 i_pf_drop              in   12     ``mt_done_t`` of that prefetch sector
 =====================  ===  =====  ===========================================
 
-The slice drives ``i_pf_drop`` from its prefetch issue stage, which follows
-the action stage. A prefetch is committed in the action stage with its sector
-pending and present in the tag, and is dropped one cycle later when the
-hazard probe finds a write to the sector. The drop carries err = 1 and is
-handled as a failed completion, so the fix-up of the entry clears the
-present bit.
+A prefetch is committed in the effects stage with its sector pending and
+present in the tag. The hazard probe answers in the same stage, and a probe
+hit on a write to the sector is reported on ``i_pf_drop`` one cycle later.
+The drop carries err = 1 and is handled as a failed completion, so the fix-up
+of the entry clears the present bit.
 
 2.5 Replay, rows and maintenance
 --------------------------------
@@ -285,7 +312,12 @@ pending, because its data comes from the write buffer and starts no fetch.
 A merge presented in cycle t adds ``i_merge_mask`` to the pending set of the
 entry from cycle t+1. The slice merges a read of an absent sector into a FILL
 entry that owns the hit way and is not done, and the mask then holds the
-demand sector and any prefetch issued with it.
+demand sector and any prefetch issued with it. The outcome stage decides the
+merge one cycle before the effects stage presents it, so the entry must not
+become done in between. The slice therefore sets i_q_hint in the query of
+every read that hits a way in which its sector is absent, and an entry
+answered as owner (o_own_hit) in cycle t+1 to a query with i_q_hint high in
+cycle t does not become done at the end of cycle t+1.
 
 A completion on either lane or on ``i_pf_drop`` clears the pending bit of
 (mt_entry, sector) and, when err is 1, sets the err bit of that sector. All
@@ -296,9 +328,9 @@ An entry becomes done at the edge at which its pending set becomes empty, no
 write-back is awaited and, for an entry with has_way = 1, ``o_row_ready`` of
 the entry is set or is being set by a read-out in the same cycle. A
 completion, write-back acknowledgement or read-out in cycle t that leaves
-nothing to wait for therefore shows ``done`` in cycle t+1. An entry with
-nothing pending at allocation is done one cycle after it becomes valid, unless
-wb_wait is set or its row is not ready. When an entry becomes done with any
+nothing to wait for therefore shows ``done`` in cycle t+1, unless a hint
+holds it for a cycle. An entry with nothing pending at allocation is done one
+cycle after it becomes valid, unless wb_wait is set or its row is not ready. When an entry becomes done with any
 err bit set, it also enters fix-up (3.4).
 
 3.3 Eviction
@@ -330,7 +362,7 @@ A fill whose far read failed installs nothing, but the tag already shows the
 sector present (and dirty for a partial write). An entry that becomes done
 with err bits set keeps fixup high. The replay engine then sends one
 LK_FIXUP lookup for the entry before its waiters. When that lookup passes,
-the action stage clears the present and dirty bits of the err sectors in the
+the effects stage clears the present and dirty bits of the err sectors in the
 tag, if the tag still holds the entry's superblock, and drives
 ``i_fix_done``, which clears err and fixup from the next cycle. If the
 fix-up lookup is cancelled, fixup stays high and the engine sends it again
@@ -340,41 +372,43 @@ on a later run.
 -----------
 
 An entry is released when it is valid, done, its list is empty, fixup is low,
-and it is not referenced in the current cycle. It is referenced when a query
-was presented in the previous cycle and the entry is either ``o_own_id`` or
-the entry selected for ``o_sel``. A release in cycle t makes the entry free
-from cycle t+1, so an entry with no waiters and no fix-up is valid and done
-for exactly one cycle unless it is referenced. ``o_row_ready`` of a free
-entry keeps its last value.
+and it is not referenced in the current cycle. It is referenced in a cycle in
+which any update of section 2.3 names it, or when a query was presented in
+the previous cycle and the entry is either ``o_own_id`` while ``o_own_hit``
+is high or, with i_q_replay high in that query, ``i_q_entry``. A release in
+cycle t makes the entry free from cycle t+1, so an entry with no waiters and
+no fix-up is valid and done for exactly one cycle unless it is referenced.
+``o_row_ready`` of a free entry keeps its last value.
 
 4. Ownership lookups
 ====================
 
-A query presented in cycle t is compared with all valid entries in cycle t
-and registered. The answer is shown in cycle t+1 and is corrected in that
-cycle as follows.
+The answer to a query presented in cycle t is shown in cycle t+1. It shows
+the entries as they are after the updates of section 2.3 presented in cycle
+t+1, that is, the entries valid in cycle t+1 with the allocations, victims,
+merges, joins, pops and fix-up completions of cycle t+1 applied. The
+completions, read-outs and write-backs of cycle t+1 are not applied. The
+outcome stage therefore sees the effects of the lookup one stage ahead of it
+as if they had already taken place.
 
-- An owner released at edge t+1 is not reported.
-- An allocation presented in cycle t is reported. For a by-superblock query
-  both ``i_alloc`` and ``i_victim`` are compared on sb. For a by-way query and
-  for ``o_owned_ways``, ``i_alloc`` is compared on set and way when has_way
-  is 1.
+A by-superblock query compares sb with the valid entries of all kinds. A
+by-way query and ``o_owned_ways`` compare set and way with the valid entries
+that have has_way = 1, so a VICTIM entry owns no way. ``o_own_id`` and
+``o_owned_ways`` are defined only in a cycle that follows a cycle with
+i_q_valid high. An owner released at edge t+1 is not reported.
 
-The answer in cycle t+1 therefore equals a comparison against the entries
-valid in cycle t+1. One exception is an entry re-armed in cycle t with a new
-set or way. The answer may then still report its old set and way as owned,
-which only withholds that way from allocation for one lookup. A
-by-superblock query compares sb with the valid entries of all kinds. A by-way
-query and ``o_owned_ways`` compare set and way with the valid entries that have
-has_way = 1, so a VICTIM entry owns no way. ``o_own_id``, ``o_owned_ways``
-and ``o_sel`` (with i_sel_replay low) are defined only in a cycle that follows
-a cycle with i_q_valid high.
+``o_sel`` shows the state of the entry selected in cycle t, with the same
+updates of cycle t+1 applied. With i_q_replay high the entry is
+``i_q_entry``, which need not come with i_q_valid. With i_q_replay low it is
+the owner, and ``o_sel`` is defined only while ``o_own_hit`` is high. The
+slice drives i_q_replay and i_q_entry from the lookup in its compare stage,
+so a replay sees the state of the entry it waited on and any other lookup
+sees the state of its owner.
 
-``o_sel`` is combinational and shows the stored state of the selected entry
-in the current cycle. With i_sel_replay low it is defined only while
-``o_own_hit`` is high. The slice drives ``i_sel_replay`` and ``i_sel_entry``
-from the lookup in its action stage, so a replay sees the state of the entry
-it waited on and any other lookup sees the state of its owner.
+The tracker takes the answer from two registered one-hot vectors, the owner
+match and the state select, formed in cycle t against the entries after the
+updates of cycle t. In cycle t+1 it reads the state through AND-OR trees and
+applies that cycle's updates to the selected state field by field.
 
 5. Wait lists and replay
 ========================
@@ -421,8 +455,8 @@ replay on ``o_rp`` in cycle d+2.
 ------------------
 
 Every replay taken from ``o_rp`` must be retired once with ``i_retire_valid``
-and its rp_entry. The slice retires it in its action stage, three cycles after
-it is taken. A replay is cancelled (retired with squash) when the entry is not
+and its rp_entry. The slice retires it in its effects stage, three cycles
+after it is taken. A replay is cancelled (retired with squash) when the entry is not
 done, owes a fix-up (for a waiter), has a different head node, or the lookup
 lacks a resource. A cancelled waiter stays at the head of its list, and the
 later replays of the same run are then cancelled too, because their nodes are
@@ -445,13 +479,23 @@ sector of the bank.
 7. Free counts and admission
 ============================
 
-``o_free_id[0]`` and ``o_free_id[1]`` name two distinct free entries of the
-current cycle, and ``o_node_ok`` says whether a node is free. The slice takes
-the new owner from index 0 and its victim from index 1, or the victim from
-index 0 when the owner is re-armed. A lookup that lacks an entry or a node is
-cancelled and retried, so these outputs do not stall the pipeline.
+``o_free_id[0]`` and ``o_free_id[1]`` name two distinct entries that are free
+in the current cycle and that ``i_alloc`` and ``i_victim`` do not take in it.
+Two are named whenever at least two such entries exist, and one when one
+exists. The outcome stage takes the new owner from index 0 and its victim
+from index 1, or the victim from index 0 when the owner is re-armed, and the
+effects stage allocates them in the next cycle. The tracker keeps four free
+entries in flops (the pair offered in the previous cycle and two spares), and
+the pair of a cycle is the first two of them that the allocations of that
+cycle do not name.
 
-``o_admit_ok`` is computed from counts registered one cycle earlier. It is
+``o_node_ok`` is high when a node is free that the join of the same cycle
+does not take. A pop of the same cycle is not counted. A lookup that lacks an
+entry or a node is cancelled and retried, so these outputs do not stall the
+pipeline.
+
+``o_admit_ok`` is computed from counts of the previous cycle and leaves a
+flop. It is
 high in cycle t when at least 10 entries and at least 6 nodes were free in
 cycle t-1. The slice stops taking new requests from the router while it is
 low. The margin is meant for the lookups already admitted, each of which
@@ -485,8 +529,11 @@ input presented in cycle t.
 ================================  ======================================  =====
 Input in cycle t                  Effect                                  Cycle
 ================================  ======================================  =====
-i_q_valid                         o_own_hit, o_own_id, o_owned_ways       t+1
-i_alloc or i_victim               entry valid, o_free_id updated          t+1
+i_q_valid                         o_own_hit, o_own_id, o_owned_ways,      t+1
+                                  o_sel
+i_q_hint, owner answered          owner not done at the end of the cycle  t+1
+i_alloc or i_victim               entry left out of o_free_id             t
+i_alloc or i_victim               entry valid                             t+1
 i_alloc or i_victim               o_row_hold for its bank                 t+2
 last i_mt_done, i_evict_wb or     entry done                              t+1
 awaited i_evict_readout
@@ -511,7 +558,9 @@ following.
 
 - An ownership answer is exact as defined in section 4.
 - An entry named by ``o_own_id`` or selected for ``o_sel`` in the cycle after
-  a query is not released at the end of that cycle, so a join to it is safe.
+  a query is not released at the end of that cycle, and an entry that an
+  update names is not released at the end of the cycle of the update, so a
+  join decided on the answer and presented one cycle later is safe.
 - No valid superblock has two entries (asserted in the tracker). The slice
   keeps this by allocating only a superblock that the answer reports free,
   or re-arming its owner.
@@ -535,14 +584,16 @@ following.
 11. Rules for the user
 ======================
 
-The action stage and the data side must keep the rules below. The first
-seven are asserted in the tracker.
+The tag pipeline and the data side must keep the rules below. Rules 1 to 7
+and 15 are asserted in the tracker.
 
 1. ``i_alloc`` with rearm = 0 and ``i_victim`` name free entries, and not
-   the same entry in one cycle.
+   the same entry in one cycle. The tracker offers exact pairs only when
+   these are entries that ``o_free_id`` named in the previous cycle.
 2. ``i_alloc`` with rearm = 1 names a valid, done entry.
-3. ``i_join`` is driven only while ``o_node_ok`` is high, and names a valid
-   entry that is not released in that cycle (section 10).
+3. ``i_join`` is driven only when ``o_node_ok`` was high in the previous
+   cycle, and names a valid entry (section 10). The tracker asserts that a
+   node is free.
 4. ``i_pop`` names an entry with a non-empty list.
 5. ``i_merge`` names a valid entry that is not done.
 6. Each ``i_mt_done`` lane and ``i_pf_drop`` names a valid entry and one of
@@ -564,6 +615,9 @@ seven are asserted in the tracker.
 13. No completion, merge or read-out names an entry in the cycle in which it
     is allocated, and a merge adds no sector that is already pending.
 14. ``i_evict_readout`` names an entry whose allocation has taken effect.
+15. ``i_pop_node`` is the head node of the list of ``i_pop_id``.
+16. A merge presented in cycle t+2 names an entry that was answered as owner
+    in cycle t+1 to a query with i_q_hint high in cycle t.
 
 12. Left unspecified
 ====================
@@ -583,26 +637,23 @@ The following are free, and a testbench must not depend on them.
 13. Open points
 ===============
 
-The points below are where the RTL seems to differ from the architecture
-(architecture.rst, sections 2.3 and 2.4) or the specification
-(interface.rst). They are listed for decision and are not described above as
+The points below are where the RTL seems to differ from the microarchitecture
+document (sections 2.3 and 2.4) or the specification (Badajoz-MSC Interface
+Specification). They are listed for decision and are not described above as
 intended behaviour.
 
 ====  ==========================================================================
 ID    Point
 ====  ==========================================================================
-MT-2  Section 5.1 of interface.rst and section 2.4 of architecture.rst say
-      that requests meeting an owned superblock wait and replay. The action
-      stage serves a read of a present sector that is neither pending nor
-      failed at once, and merges a read of an absent sector into a FILL owner
-      of the hit way. Only writes, reads of pending or failed sectors, and
-      requests to done owners join. The specification should state these
-      exceptions, or the RTL should join them.
-MT-3  Section 2.3 of architecture.rst places the owner search in S1. The RTL
-      takes the query from S2 and answers in S3 from a register, with
-      allocations of the previous cycle patched in (section 4).
-MT-4  Section 11 of interface.rst keeps open the row of a superblock that has
-      fills outstanding. o_row_hold is per bank, so the channel keeps
+MT-2  Section 5.1 of the specification and section 2.4 of the
+      microarchitecture say that requests meeting an owned superblock wait
+      and replay. The outcome stage serves a read of a present sector that is
+      neither pending nor failed at once, and merges a read of an absent
+      sector into a FILL owner of the hit way. Only writes, reads of pending
+      or failed sectors, and requests to done owners join. The specification
+      should state these exceptions, or the RTL should join them.
+MT-4  Section 11 of the specification keeps open the row of a superblock
+      that has fills outstanding. o_row_hold is per bank, so the channel keeps
       whichever row of the bank is open, and it is also raised by pending
       read-merge-writes and full-sector writes into new rows.
 ====  ==========================================================================

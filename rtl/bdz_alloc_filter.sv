@@ -93,8 +93,11 @@ module bdz_alloc_filter
     end
   end
 
+  // The entry at the tail is free unless the queue is full and keeps its
+  // head, so it is written every cycle and only the tail waits for the late
+  // valid of the action stage.
   always_ff @(posedge i_clk) begin
-    if (i_upd_valid) begin
+    if ((q_count_r != Q_COUNT_W'(QUEUE_DEPTH)) || write_now) begin
       q_idx_r[q_tail_r] <= index_of(i_upd_sb);
       q_key_r[q_tail_r] <= key_of(i_upd_sb);
     end

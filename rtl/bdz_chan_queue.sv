@@ -5,7 +5,9 @@
 module bdz_chan_queue
   import bdz_pkg::*;
   import bdz_chan_pkg::*;
-(
+#(
+    parameter int DEPTH = QUEUE_DEPTH
+) (
     input logic             i_clk,
     input logic             i_rst_n,
     input logic [AGE_W-1:0] i_age_cap,
@@ -52,7 +54,7 @@ module bdz_chan_queue
     output logic                        o_empty
 );
 
-  localparam int N = QUEUE_DEPTH;
+  localparam int N = DEPTH;
 
   // ===========================================================================
   // State
@@ -190,10 +192,10 @@ module bdz_chan_queue
       logic [BANK_W-1:0] bank;
       logic [ ROW_W-1:0] row;
 
-      // The free entry takes the payload and hit bit on every handshake, so
-      // that the bypass decision, which comes late from the input, only
-      // reaches the valid, order and age bits. The hit bit of an entry that
-      // stays free is never read.
+      // The free entry takes the payload, hit bit, order, dependencies and
+      // age on every handshake, so that the bypass decision, which comes
+      // late from the input, only reaches the valid bits. None of these is
+      // read for an entry that stays free.
       is_new       = accept && alloc_onehot[i];
       is_slot      = taken && alloc_onehot[i];
       valid_nxt[i] = (valid_r[i] && !retire[i]) || is_new;
@@ -212,12 +214,12 @@ module bdz_chan_queue
       hit_nxt[i] = hit && ((valid_r[i] && !retire[i]) || is_slot);
 
       // age order, dependencies and age counter
-      if (is_new) begin
+      if (is_slot) begin
         older_nxt[i] = valid_r & ~retire;
         dep_nxt[i]   = same_column;
         age_nxt[i]   = i_age_cap;
       end else begin
-        older_nxt[i] = older_r[i] & ~(accept ? alloc_onehot : '0);
+        older_nxt[i] = older_r[i] & ~(taken ? alloc_onehot : '0);
         dep_nxt[i]   = dep_r[i] & ~retire;
         age_nxt[i]   = (age_r[i] != '0) ? age_r[i] - AGE_W'(1) : '0;
       end
@@ -236,13 +238,23 @@ module bdz_chan_queue
     end
   end
 
+  // The reduction runs over the entries that stay, and a new entry joins it
+  // at the end, which keeps the late handshake off the wide OR.
+  logic [N-1:0] aged_stay;
+
+  always_comb begin
+    for (int i = 0; i < N; i++) begin
+      aged_stay[i] = valid_r[i] && !retire[i] && (age_r[i] <= AGE_W'(1));
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       aged_r <= '0;
       cap_r  <= 1'b0;
     end else begin
       aged_r <= aged_nxt;
-      cap_r  <= |aged_nxt;
+      cap_r  <= (|aged_stay) || (accept && (i_age_cap == '0));
     end
   end
 
@@ -422,6 +434,9 @@ module bdz_chan_queue
 
   a_alloc_finds_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> alloc_found);
+
+  a_cap_matches_aged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cap_r == (|aged_r));
 
   a_occupancy_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) occupancy_r == QCOUNT_W'($countones(

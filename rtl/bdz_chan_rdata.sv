@@ -89,20 +89,36 @@ module bdz_chan_rdata
       .o_count(check_count)
   );
 
-  bdz_fifo #(
-      .WIDTH(CH_RTAG_W),
-      .DEPTH(RSP_READS)
-  ) u_tags (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (i_issue),
-      .i_data (i_issue_rtag),
-      .o_full (tag_full),
-      .i_pop  (pop_last),
-      .o_data (tag_head),
-      .o_empty(tag_empty),
-      .o_count(tag_count)
-  );
+  // Tags of the reads in flight. The entry at the write pointer is free
+  // unless the buffer is full and keeps its head, so it is written every
+  // cycle and the RD decision of the pick only moves the pointer.
+  localparam int TAG_W = $clog2(RSP_READS);
+
+  logic [  CH_RTAG_W-1:0] tags_r      [RSP_READS];
+  logic [      TAG_W-1:0] tag_wr_r;
+  logic [      TAG_W-1:0] tag_rd_r;
+  logic [TAG_COUNT_W-1:0] tag_count_r;
+
+  assign tag_full  = tag_count_r == TAG_COUNT_W'(RSP_READS);
+  assign tag_empty = tag_count_r == '0;
+  assign tag_count = tag_count_r;
+  assign tag_head  = tags_r[tag_rd_r];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tag_wr_r    <= '0;
+      tag_rd_r    <= '0;
+      tag_count_r <= '0;
+    end else begin
+      tag_wr_r    <= tag_wr_r + TAG_W'(i_issue);
+      tag_rd_r    <= tag_rd_r + TAG_W'(pop_last);
+      tag_count_r <= tag_count_r + TAG_COUNT_W'(i_issue) - TAG_COUNT_W'(pop_last);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!tag_full || pop_last) tags_r[tag_wr_r] <= i_issue_rtag;
+  end
 
   assign o_rsp_valid = !beat_empty;
 

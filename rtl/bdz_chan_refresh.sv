@@ -81,38 +81,54 @@ module bdz_chan_refresh
       OWED_W'(i_ref_postpone);
   assign grow = tick && !i_self_refresh;
 
+  // The per-bank flags are kept in flops beside the counts, so the compares
+  // stay off the command pick. Each flag is found for both outcomes of this
+  // cycle's refresh command, which then only selects one. A change of
+  // ref_postpone reaches them a cycle later.
+  logic [NUM_BANKS-1:0] owes_r;
+  logic [NUM_BANKS-1:0] not_ahead_r;
+  logic [NUM_BANKS-1:0] forced_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int b = 0; b < NUM_BANKS; b++) begin
         owed_r[b] <= OWED_ZERO;
       end
+      owes_r      <= '0;
+      not_ahead_r <= '1;
+      forced_r    <= '0;
     end else begin
       for (int b = 0; b < NUM_BANKS; b++) begin
-        logic signed [OWED_W-1:0] next;
-        next = owed_r[b];
+        logic signed [OWED_W-1:0] kept;
+        logic signed [OWED_W-1:0] paid;
+        logic                     refreshed;
+        kept = grow ? owed_r[b] + OWED_ONE : owed_r[b];
+        paid = kept - OWED_ONE;
+        refreshed = (i_issue_cmd == CMD_REFAB) ||
+                    ((i_issue_cmd == CMD_REFPB) && (i_issue_bank == BANK_W'(b)));
         if (i_issue_cmd == CMD_SRX) begin
-          next = OWED_ZERO;
+          owed_r[b]      <= OWED_ZERO;
+          owes_r[b]      <= 1'b0;
+          not_ahead_r[b] <= 1'b1;
+          forced_r[b]    <= 1'b0;
+        end else if (refreshed) begin
+          owed_r[b]      <= paid;
+          owes_r[b]      <= paid > OWED_ZERO;
+          not_ahead_r[b] <= paid >= OWED_ZERO;
+          forced_r[b]    <= paid > limit;
         end else begin
-          if (grow) begin
-            next = next + OWED_ONE;
-          end
-          if ((i_issue_cmd == CMD_REFAB) ||
-              ((i_issue_cmd == CMD_REFPB) && (i_issue_bank == BANK_W'(b)))) begin
-            next = next - OWED_ONE;
-          end
+          owed_r[b]      <= kept;
+          owes_r[b]      <= kept > OWED_ZERO;
+          not_ahead_r[b] <= kept >= OWED_ZERO;
+          forced_r[b]    <= kept > limit;
         end
-        owed_r[b] <= next;
       end
     end
   end
 
-  always_comb begin
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      owes[b]      = (owed_r[b] > OWED_ZERO);
-      not_ahead[b] = (owed_r[b] >= OWED_ZERO);
-      o_forced[b]  = (owed_r[b] > limit);
-    end
-  end
+  assign owes      = owes_r;
+  assign not_ahead = not_ahead_r;
+  assign o_forced  = forced_r;
 
   // ===========================================================================
   // Choice of bank
@@ -170,6 +186,15 @@ module bdz_chan_refresh
 
     a_owed_above_floor :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) owed_r[b] >= OWED_FLOOR);
+
+    a_flags_match_count :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (owes[b] == (owed_r[b] > OWED_ZERO)) && (not_ahead[b] == (owed_r[b] >= OWED_ZERO)));
+
+    a_forced_matches_count :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $stable(
+        limit
+    ) |-> (o_forced[b] == (owed_r[b] > limit)));
 
     a_forced_refreshed_in_time :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_forced[b] |-> !grow);

@@ -4,7 +4,9 @@
 
 module bdz_chan_sched
   import bdz_pkg::*;
-(
+#(
+    parameter int QUEUE_SLOTS = bdz_chan_pkg::QUEUE_DEPTH
+) (
     input logic      i_clk,
     input logic      i_rst_n,
     input chan_cfg_t i_cfg,
@@ -199,7 +201,9 @@ module bdz_chan_sched
 
   assign accept_write = i_req_valid && o_req_ready && i_req.write;
 
-  bdz_chan_queue u_queue (
+  bdz_chan_queue #(
+      .DEPTH(QUEUE_SLOTS)
+  ) u_queue (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_age_cap       (cfg_r.age_cap),
@@ -308,8 +312,21 @@ module bdz_chan_sched
       .o_busy       (write_busy)
   );
 
+  // The read return buffers hold nothing while the channel is powered down
+  // or in self-refresh, so their clock stops then. The gate opens again in
+  // the cycle after PDX or SRX, before any RD can issue, and reset keeps it
+  // open, so a reset of one cycle still reaches them.
+  logic rdata_clk;
+
+  bdz_clk_gate u_rdata_gate (
+      .i_clk    (i_clk),
+      .i_en     (!i_rst_n || (power_r == PWR_UP)),
+      .i_test_en(1'b0),
+      .o_gclk   (rdata_clk)
+  );
+
   bdz_chan_rdata u_rdata (
-      .i_clk        (i_clk),
+      .i_clk        (rdata_clk),
       .i_rst_n      (i_rst_n),
       .i_issue      (issue.cmd == CMD_RD),
       .i_issue_rtag (late_r ? late_rtag_r : col_entry.rtag),
@@ -643,6 +660,11 @@ module bdz_chan_sched
   a_release_only_on_wr :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_wr_rel_valid |-> (o_dram_cmd == CMD_WR));
+
+  a_rdata_idle_while_gated :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (power_r != PWR_UP) |-> (!dram_rvalid && !o_rsp_valid && !rsp_pending && !read_busy &&
+                               (issue.cmd != CMD_RD)));
 
   a_rsp_handshake :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

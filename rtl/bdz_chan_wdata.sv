@@ -147,20 +147,36 @@ module bdz_chan_wdata
     end
   end
 
-  bdz_fifo #(
-      .WIDTH(META_W),
-      .DEPTH(WR_INFLIGHT)
-  ) u_issued (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (i_issue),
-      .i_data (push_meta),
-      .o_full (fifo_full),
-      .i_pop  (fifo_pop),
-      .o_data (head_meta),
-      .o_empty(fifo_empty),
-      .o_count(fifo_count)
-  );
+  // Issued writes in order. The entry at the write pointer is free unless
+  // the queue is full and keeps its head, so it is written every cycle and
+  // the WR decision of the pick only moves the pointer.
+  localparam int ISSUED_W = $clog2(WR_INFLIGHT);
+
+  logic [  META_W-1:0] issued_r       [WR_INFLIGHT];
+  logic [ISSUED_W-1:0] issued_wr_r;
+  logic [ISSUED_W-1:0] issued_rd_r;
+  logic [         4:0] issued_count_r;
+
+  assign fifo_full  = issued_count_r == 5'(WR_INFLIGHT);
+  assign fifo_empty = issued_count_r == '0;
+  assign fifo_count = issued_count_r;
+  assign head_meta  = issued_r[issued_rd_r];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      issued_wr_r    <= '0;
+      issued_rd_r    <= '0;
+      issued_count_r <= '0;
+    end else begin
+      issued_wr_r    <= issued_wr_r + ISSUED_W'(i_issue);
+      issued_rd_r    <= issued_rd_r + ISSUED_W'(fifo_pop);
+      issued_count_r <= issued_count_r + 5'(i_issue) - 5'(fifo_pop);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!fifo_full || fifo_pop) issued_r[issued_wr_r] <= push_meta;
+  end
 
   assign {head_slot, head_mask, head_flip, head_double} = head_meta;
 
@@ -303,6 +319,9 @@ module bdz_chan_wdata
 
   a_issued_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(fifo_count) <= WR_INFLIGHT);
+
+  a_issued_pop_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fifo_pop |-> !fifo_empty);
 
   a_wl_supported :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue |-> (i_t_wl >= 5'd2));

@@ -119,6 +119,28 @@ module bdz_datapath
     endcase
   end
 
+  // The admitted write lands a cycle late, which keeps the router's
+  // admission choice off the RAM pins. A slot is read only after its lookup
+  // has passed the action stage, several cycles later.
+  logic                     adm_valid_r;
+  logic [      WSLOT_W-1:0] adm_wslot_r;
+  logic [  SECTOR_BITS-1:0] adm_data_r;
+  logic [SECTOR_STRB_W-1:0] adm_strb_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      adm_valid_r <= 1'b0;
+    end else begin
+      adm_valid_r <= i_adm_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    adm_wslot_r <= i_adm_wslot;
+    adm_data_r  <= i_adm_data;
+    adm_strb_r  <= i_adm_strb;
+  end
+
   bdz_ram_1r1w #(
       .DEPTH(WSLOTS),
       .WIDTH(WBUF_W)
@@ -127,9 +149,9 @@ module bdz_datapath
       .i_re   (wbuf_re),
       .i_raddr(wbuf_raddr),
       .o_rdata(wbuf_rdata),
-      .i_we   (i_adm_valid),
-      .i_waddr(i_adm_wslot),
-      .i_wdata({i_adm_strb, i_adm_data})
+      .i_we   (adm_valid_r),
+      .i_waddr(adm_wslot_r),
+      .i_wdata({adm_strb_r, adm_data_r})
   );
 
   assign {o_wbuf_strb, o_wbuf_data} = wbuf_rdata;
@@ -453,19 +475,32 @@ module bdz_datapath
   // ===========================================================================
 
   // Lane l carries channel l beats and beat l of the held sector response.
-  // A channel beat 0 takes the error of beat 1 in its first cycle on the
-  // lane, when beat 1 is at the channel's head, and keeps it from then on.
+  // Each lane is an output register with a spare behind it, and takes a beat
+  // whenever the spare is empty, so nothing that the router decides this
+  // cycle reaches the channel's read data ready.
+  //
+  // A channel beat 0 takes the error of beat 1 in the cycle after it was
+  // loaded, when beat 1 is at the channel's head, wherever it sits by then.
   logic   [1:0] lane_free;
+  logic   [1:0] lane_take;
   logic   [1:0] lane_x_first_r;
   logic   [1:0] lane_patch_r;
+  logic   [1:0] lane_patch_spare_r;
   logic   [1:0] lane_load;
+  logic   [1:0] lane_to_main;
   logic   [1:0] lane_patch_ue;
+  logic   [1:0] main_patch;
+  logic   [1:0] spare_patch;
+  logic   [1:0] spare_valid_r;
   rbeat_t [1:0] rsp_r;
+  rbeat_t [1:0] spare_r;
   rbeat_t [1:0] x_beat;
+  rbeat_t [1:0] load_beat;
 
   always_comb begin
     for (int l = 0; l < 2; l++) begin
-      lane_free[l]     = !o_rsp_valid[l] || i_rsp_ready[l];
+      lane_free[l]     = !spare_valid_r[l];
+      lane_take[l]     = o_rsp_valid[l] && i_rsp_ready[l];
       x_beat[l].port   = x_port_r;
       x_beat[l].rslot  = x_rslot_r;
       x_beat[l].beat   = 1'(l);
@@ -474,36 +509,57 @@ module bdz_datapath
       host_ready[l]    = lane_free[l] && host_valid[l] && !(x_avail[l] && lane_x_first_r[l]);
       x_send[l]        = lane_free[l] && x_avail[l] && !(host_valid[l] && !lane_x_first_r[l]);
       lane_load[l]     = host_ready[l] || x_send[l];
+      load_beat[l]     = x_send[l] ? x_beat[l] : host_beat[l];
+      lane_to_main[l]  = !o_rsp_valid[l] || i_rsp_ready[l];
       lane_patch_ue[l] = lane_patch_r[l] && host_next_ue[l];
+      main_patch[l]    = lane_patch_ue[l] && !lane_patch_spare_r[l];
+      spare_patch[l]   = lane_patch_ue[l] && lane_patch_spare_r[l];
       o_rsp[l]         = rsp_r[l];
-      o_rsp[l].err     = rsp_r[l].err || lane_patch_ue[l];
+      o_rsp[l].err     = rsp_r[l].err || main_patch[l];
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_rsp_valid    <= '0;
-      lane_x_first_r <= '0;
-      lane_patch_r   <= '0;
+      o_rsp_valid        <= '0;
+      spare_valid_r      <= '0;
+      lane_x_first_r     <= '0;
+      lane_patch_r       <= '0;
+      lane_patch_spare_r <= '0;
     end else begin
       for (int l = 0; l < 2; l++) begin
-        if (lane_free[l]) begin
-          o_rsp_valid[l] <= lane_load[l];
+        if (spare_valid_r[l]) begin
+          if (lane_take[l]) spare_valid_r[l] <= 1'b0;
+        end else if (lane_load[l]) begin
+          if (lane_to_main[l]) o_rsp_valid[l] <= 1'b1;
+          else spare_valid_r[l] <= 1'b1;
+        end else if (lane_take[l]) begin
+          o_rsp_valid[l] <= 1'b0;
         end
         if (host_valid[l] && x_avail[l] && lane_free[l]) begin
           lane_x_first_r[l] <= !x_send[l];
         end
-        lane_patch_r[l] <= host_ready[l] && !host_beat[l].beat;
+        lane_patch_r[l]       <= host_ready[l] && !host_beat[l].beat;
+        lane_patch_spare_r[l] <= !lane_to_main[l];
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int l = 0; l < 2; l++) begin
-      if (lane_load[l]) begin
-        rsp_r[l] <= x_send[l] ? x_beat[l] : host_beat[l];
-      end else if (lane_patch_ue[l]) begin
-        rsp_r[l].err <= 1'b1;
+      if (spare_valid_r[l]) begin
+        if (lane_take[l]) begin
+          rsp_r[l]     <= spare_r[l];
+          rsp_r[l].err <= spare_r[l].err || spare_patch[l];
+        end else begin
+          if (main_patch[l]) rsp_r[l].err <= 1'b1;
+          if (spare_patch[l]) spare_r[l].err <= 1'b1;
+        end
+      end else if (lane_load[l] && lane_to_main[l]) begin
+        rsp_r[l] <= load_beat[l];
+      end else begin
+        if (lane_load[l]) spare_r[l] <= load_beat[l];
+        if (main_patch[l]) rsp_r[l].err <= 1'b1;
       end
     end
   end
@@ -521,7 +577,7 @@ module bdz_datapath
       wbuf_live_r <= '0;
     end else begin
       if (wbuf_re) wbuf_live_r[wbuf_raddr] <= 1'b0;
-      if (i_adm_valid) wbuf_live_r[i_adm_wslot] <= 1'b1;
+      if (adm_valid_r) wbuf_live_r[adm_wslot_r] <= 1'b1;
     end
   end
 

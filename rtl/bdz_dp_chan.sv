@@ -104,15 +104,25 @@ module bdz_dp_chan
   // straight to the build stage and is never queued.
   assign chq_push  = i_chq_valid && !chq_fast;
 
+  // Both outcomes of the late push are summed ahead, and the push only
+  // selects one.
+  logic [    CHQ_W-1:0] chq_wr_inc;
+  logic [CHQ_CNT_W-1:0] chq_count_kept;
+  logic [CHQ_CNT_W-1:0] chq_count_pushed;
+
+  assign chq_wr_inc       = chq_wr_r + CHQ_W'(1);
+  assign chq_count_kept   = chq_count_r - CHQ_CNT_W'(chq_pop);
+  assign chq_count_pushed = chq_count_kept + CHQ_CNT_W'(1);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       chq_rd_r    <= '0;
       chq_wr_r    <= '0;
       chq_count_r <= '0;
     end else begin
-      chq_wr_r    <= chq_wr_r + CHQ_W'(chq_push);
+      chq_wr_r    <= chq_push ? chq_wr_inc : chq_wr_r;
       chq_rd_r    <= chq_rd_r + CHQ_W'(chq_pop);
-      chq_count_r <= chq_count_r + CHQ_CNT_W'(chq_push) - CHQ_CNT_W'(chq_pop);
+      chq_count_r <= chq_push ? chq_count_pushed : chq_count_kept;
     end
   end
 
@@ -149,10 +159,22 @@ module bdz_dp_chan
   logic [  SADDR_W-1:0]              rd_new_saddr;
   logic [    ROW_W-1:0]              rd_new_row;
 
+  // A slot taken by the fast path is marked busy a cycle late, which keeps
+  // the late valid of a read hit off the 64 busy flags. Until then the
+  // pending mark keeps it out of the free search.
+  logic                              rd_pend_r;
+  logic [RD_SLOT_W-1:0]              rd_pend_idx_r;
+  logic [ RD_SLOTS-1:0]              rd_held;
+
+  always_comb begin
+    rd_held = rd_busy_r;
+    if (rd_pend_r) rd_held[rd_pend_idx_r] = 1'b1;
+  end
+
   bdz_ffs #(
       .N(RD_SLOTS)
   ) u_rd_free (
-      .i_vec   (~rd_busy_r),
+      .i_vec   (~rd_held),
       .o_valid (rd_free_valid),
       .o_idx   (rd_free_idx),
       .o_onehot(rd_free_onehot)
@@ -493,7 +515,8 @@ module bdz_dp_chan
   );
 
   assign {head_creq, o_creq_data, o_creq_check, head_done_valid, o_done} = out_head;
-  assign o_creq = out_empty ? build_creq : head_creq;
+  // A bypassing read has no mask, so the merge stays off the channel's input
+  assign o_creq = out_empty ? b_creq_r : head_creq;
   assign o_creq_valid = !out_empty || out_fast;
   assign out_pop = !out_empty && i_creq_ready;
   assign o_done_valid = out_pop && head_done_valid;
@@ -595,14 +618,20 @@ module bdz_dp_chan
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rd_busy_r <= '0;
+      rd_pend_r <= 1'b0;
     end else begin
+      rd_pend_r <= rd_alloc;
       if (crsp_take && (crsp_dest == DEST_HOST) && i_crsp.beat) begin
         rd_busy_r[crsp_rd] <= 1'b0;
       end
-      if (rd_alloc) begin
-        rd_busy_r[rd_free_idx] <= 1'b1;
+      if (rd_pend_r) begin
+        rd_busy_r[rd_pend_idx_r] <= 1'b1;
       end
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rd_pend_idx_r <= rd_free_idx;
   end
 
   // A free entry is written every cycle; only rd_busy_r waits for the alloc
@@ -703,7 +732,7 @@ module bdz_dp_chan
 
   a_out_fast_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_creq_valid && out_empty) |-> !o_creq.write);
+      (o_creq_valid && out_empty) |-> (!o_creq.write && (o_creq.wmask == '0)));
 
   a_creq_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -712,11 +741,14 @@ module bdz_dp_chan
   )));
 
   a_rd_alloc_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_alloc |-> !rd_busy_r[rd_free_idx]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_alloc |-> !rd_held[rd_free_idx]);
 
   a_crsp_host_slot_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_crsp_valid && (crsp_dest == DEST_HOST)) |-> rd_busy_r[crsp_rd]);
+
+  a_rd_pend_not_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_pend_r |-> !rd_busy_r[rd_pend_idx_r]);
 
   a_crsp_merge_slot_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -32,6 +32,10 @@ package bdz_dp_pkg;
   localparam int RD_SLOTS = 64;
   localparam int RD_SLOT_W = 6;
 
+  // error sources of the data side: datapath channel 0 and 1, eviction
+  // engine, far reads, far writes
+  localparam int DATA_ERR_SRC = 5;
+
   // ===========================================================================
   // Channel read tag
   // ===========================================================================

@@ -66,6 +66,24 @@ module bdz_evict_engine
   logic                   evq_full;
   logic                   evq_pop;
 
+  // Descriptors pass a register on their way in, which keeps the action
+  // stage's victim mux off the queue. The credits cover it, because an entry
+  // in the register already holds one.
+  logic                   in_valid_r;
+  evict_t                 in_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_valid_r <= 1'b0;
+    end else begin
+      in_valid_r <= i_evict_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    in_r <= i_evict;
+  end
+
   assign evq_empty = evq_count_r == '0;
   assign evq_full  = evq_count_r == EVQ_CNT_W'(EVQ_DEPTH);
   assign evq_head  = evq_mem_r[evq_rd_r];
@@ -76,16 +94,16 @@ module bdz_evict_engine
       evq_wr_r    <= '0;
       evq_count_r <= '0;
     end else begin
-      evq_wr_r    <= evq_wr_r + EVQ_W'(i_evict_valid);
+      evq_wr_r    <= evq_wr_r + EVQ_W'(in_valid_r);
       evq_rd_r    <= evq_rd_r + EVQ_W'(evq_pop);
-      evq_count_r <= evq_count_r + EVQ_CNT_W'(i_evict_valid) - EVQ_CNT_W'(evq_pop);
+      evq_count_r <= evq_count_r + EVQ_CNT_W'(in_valid_r) - EVQ_CNT_W'(evq_pop);
     end
   end
 
-  // The free entry at the write pointer is written every cycle, so the late
-  // valid of the action stage only moves the pointer.
+  // The free entry at the write pointer is written every cycle, so the
+  // valid only moves the pointer.
   always_ff @(posedge i_clk) begin
-    if (!evq_full) evq_mem_r[evq_wr_r] <= i_evict;
+    if (!evq_full) evq_mem_r[evq_wr_r] <= in_r;
   end
 
   // ===========================================================================
@@ -268,7 +286,12 @@ module bdz_evict_engine
       .o_count(bq_count)
   );
 
-  // A burst leaves once every beat of it is in the buffer
+  // A burst leaves once every beat of it is in the buffer. The check is
+  // registered, so a new head waits one cycle, which keeps the ring lookups
+  // off the far manager's take. A head's beats only ever arrive, never
+  // leave, so the late answer is never wrong, only late.
+  logic bq_ready_r;
+
   always_comb begin
     bq_ready = 1'b1;
     for (int k = 0; k < FAR_BURST_MAX; k++) begin
@@ -278,7 +301,15 @@ module bdz_evict_engine
     end
   end
 
-  assign o_burst_valid = !bq_empty && bq_ready;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bq_ready_r <= 1'b0;
+    end else begin
+      bq_ready_r <= !bq_empty && bq_ready && !i_burst_take;
+    end
+  end
+
+  assign o_burst_valid = !bq_empty && bq_ready_r;
   assign o_burst       = bq_head;
 
   // ===========================================================================
@@ -484,7 +515,10 @@ module bdz_evict_engine
 
 `ifndef SYNTHESIS
   a_evq_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_evict_valid |-> !evq_full);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_valid_r |-> !evq_full);
+
+  a_burst_all_beats :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_burst_valid |-> bq_ready);
 
   a_bq_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) bo_close |-> !bq_full);

@@ -101,7 +101,7 @@ module bdz_far_mgr
   localparam int DQ_CNT_W = $clog2(FARQ_DEPTH + 1);
   localparam int PQ_W = $clog2(PFQ_DEPTH);
   localparam int PQ_CNT_W = $clog2(PFQ_DEPTH + 1);
-  localparam int RD_N = FILL_SLOTS + FARQ_DEPTH + PFQ_DEPTH;
+  localparam int RD_N = FILL_SLOTS + FARQ_DEPTH + PFQ_DEPTH + 1;
   localparam int OWED_W = DQ_CNT_W + 1;
   localparam int R_W = FAR_ID_W + DATA_W + 2 + 1 + 1;
   localparam int RUN_IDX_W = $clog2(FAR_BURST_MAX);
@@ -321,6 +321,18 @@ module bdz_far_mgr
     end
   end
 
+  // The held beat's ID is also kept one-hot, and zero when no beat is held,
+  // so each slot updates from its own bit with no decode and no wide fan-out.
+  logic [FILL_SLOTS-1:0] rs_onehot_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rs_onehot_r <= '0;
+    end else begin
+      rs_onehot_r <= (i_far_rvalid && o_far_rready) ? (FILL_SLOTS'(1) << i_far_rid) : '0;
+    end
+  end
+
   assign o_far_rready = rready_en_r;
   assign rs_take = rs_valid;
 
@@ -329,13 +341,46 @@ module bdz_far_mgr
   assign rs_resp = rs_bits[3:2];
   assign rs_last = rs_bits[1];
   assign rs_user = rs_bits[0];
-  assign rs_beat_err = (rs_resp != RESP_OKAY) || rs_user;
-  assign rs_err = slot_err_r[rs_id] || rs_beat_err;
-  assign rs_demand   = (slot_kind_r[rs_id] == FAR_BYPASS) ||
-                       ((slot_kind_r[rs_id] == FAR_FILL) && slot_dread_r[rs_id]);
-  assign rs_done = rs_take && slot_beat_r[rs_id];
+  // per-slot view of the held beat
+  logic [FILL_SLOTS-1:0] slot_bypass;
+  logic [FILL_SLOTS-1:0] slot_demand;
+  logic [FILL_SLOTS-1:0] slot_around;
+  logic [FILL_SLOTS-1:0] slot_done;
+  logic [FILL_SLOTS-1:0] slot_failed;
 
-  // Demand responses in arrival order
+  assign rs_beat_err = (rs_resp != RESP_OKAY) || rs_user;
+
+  always_comb begin
+    for (int s = 0; s < FILL_SLOTS; s++) begin
+      slot_bypass[s] = slot_kind_r[s] == FAR_BYPASS;
+      slot_demand[s] = slot_bypass[s] || ((slot_kind_r[s] == FAR_FILL) && slot_dread_r[s]);
+      slot_around[s] = (slot_kind_r[s] == FAR_FILL) && slot_dwrite_r[s];
+      slot_done[s]   = rs_onehot_r[s] && slot_beat_r[s];
+      slot_failed[s] = slot_err_r[s] || rs_beat_err;
+    end
+  end
+
+  assign rs_done   = |slot_done;
+  assign rs_err    = |(slot_done & slot_err_r) || (rs_done && rs_beat_err);
+  assign rs_demand = |(slot_done & slot_demand);
+
+  // Demand responses in arrival order. The push waits a cycle, which keeps
+  // the slot lookups off the queue's flags.
+  logic              rq_push_r;
+  logic [FILL_W-1:0] rq_id_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rq_push_r <= 1'b0;
+    end else begin
+      rq_push_r <= rs_demand;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rq_id_r <= rs_id;
+  end
+
   logic [              FILL_W-1:0] rspq_head;
   logic                            rspq_empty;
   logic                            rspq_full;
@@ -350,8 +395,8 @@ module bdz_far_mgr
   ) u_rspq (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_push (rs_done && rs_demand),
-      .i_data (rs_id),
+      .i_push (rq_push_r),
+      .i_data (rq_id_r),
       .o_full (rspq_full),
       .i_pop  (rspq_pop),
       .o_data (rspq_head),
@@ -371,7 +416,7 @@ module bdz_far_mgr
 
   assign o_fill_we    = rs_take;
   assign o_fill_wslot = rs_id;
-  assign o_fill_wbeat = slot_beat_r[rs_id];
+  assign o_fill_wbeat = rs_done;
   assign o_fill_wdata = rs_data;
 
   // ===========================================================================
@@ -492,23 +537,23 @@ module bdz_far_mgr
       slot_beat_r <= '0;
       rsp_pend_r  <= '0;
     end else begin
-      if (rs_done && rs_demand) rsp_pend_r[rs_id] <= 1'b1;
-      if (rspq_pop) rsp_pend_r[rspq_head] <= 1'b0;
-      if (rs_take) begin
-        slot_beat_r[rs_id] <= !slot_beat_r[rs_id];
-        slot_err_r[rs_id]  <= slot_beat_r[rs_id] ? 1'b0 : rs_beat_err;
-      end
-      if (rs_done) begin
-        reading_r[rs_id] <= 1'b0;
-        if (slot_kind_r[rs_id] != FAR_BYPASS) begin
-          if (rs_err) begin
-            errdone_r[rs_id] <= 1'b1;
-            around_r[rs_id]  <= (slot_kind_r[rs_id] == FAR_FILL) && slot_dwrite_r[rs_id];
+      for (int s = 0; s < FILL_SLOTS; s++) begin
+        if (rs_onehot_r[s]) begin
+          slot_beat_r[s] <= !slot_beat_r[s];
+          slot_err_r[s]  <= slot_beat_r[s] ? 1'b0 : rs_beat_err;
+        end
+        if (slot_done[s]) begin
+          reading_r[s] <= 1'b0;
+          if (slot_demand[s]) rsp_pend_r[s] <= 1'b1;
+          if (!slot_bypass[s] && slot_failed[s]) begin
+            errdone_r[s] <= 1'b1;
+            around_r[s]  <= slot_around[s];
           end
         end
+        wait_wr_r[s] <= (wait_wr_r[s] && !taken[s]) ||
+                        (slot_done[s] && !slot_failed[s] && !slot_bypass[s]);
       end
-      wait_wr_r <= (wait_wr_r & ~taken) | ((rs_done && !rs_err &&
-                   (slot_kind_r[rs_id] != FAR_BYPASS)) ? (FILL_SLOTS'(1) << rs_id) : '0);
+      if (rspq_pop) rsp_pend_r[rspq_head] <= 1'b0;
       if (i_errdone_take) errdone_r[ed_idx] <= 1'b0;
       if (fa_take) around_r[fa_idx] <= 1'b0;
       if (ar_issue) begin
@@ -520,20 +565,42 @@ module bdz_far_mgr
   end
 
   always_ff @(posedge i_clk) begin
-    if (rs_done) rsp_err_r[rs_id] <= rs_err;
+    for (int s = 0; s < FILL_SLOTS; s++) begin
+      if (slot_done[s]) rsp_err_r[s] <= slot_failed[s];
+    end
+  end
+
+  // The slot fields are written a cycle after the AR is chosen, which keeps
+  // the queue heads off the enables of every slot. The first beat cannot
+  // return before then.
+  logic               st_valid_r;
+  logic  [FILL_W-1:0] st_idx_r;
+  farq_t              st_entry_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      st_valid_r <= 1'b0;
+    end else begin
+      st_valid_r <= ar_issue;
+    end
   end
 
   always_ff @(posedge i_clk) begin
-    if (ar_issue) begin
-      slot_saddr_r[free_idx]  <= ar_entry.saddr;
-      slot_mt_r[free_idx]     <= ar_entry.mt_entry;
-      slot_kind_r[free_idx]   <= ar_entry.kind;
-      slot_near_r[free_idx]   <= ar_entry.near;
-      slot_dread_r[free_idx]  <= ar_entry.demand_read;
-      slot_dwrite_r[free_idx] <= ar_entry.demand_write;
-      slot_port_r[free_idx]   <= ar_entry.port;
-      slot_rslot_r[free_idx]  <= ar_entry.rslot;
-      slot_wslot_r[free_idx]  <= ar_entry.wslot;
+    st_idx_r   <= free_idx;
+    st_entry_r <= ar_entry;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (st_valid_r) begin
+      slot_saddr_r[st_idx_r]  <= st_entry_r.saddr;
+      slot_mt_r[st_idx_r]     <= st_entry_r.mt_entry;
+      slot_kind_r[st_idx_r]   <= st_entry_r.kind;
+      slot_near_r[st_idx_r]   <= st_entry_r.near;
+      slot_dread_r[st_idx_r]  <= st_entry_r.demand_read;
+      slot_dwrite_r[st_idx_r] <= st_entry_r.demand_write;
+      slot_port_r[st_idx_r]   <= st_entry_r.port;
+      slot_rslot_r[st_idx_r]  <= st_entry_r.rslot;
+      slot_wslot_r[st_idx_r]  <= st_entry_r.wslot;
     end
   end
 
@@ -673,6 +740,8 @@ module bdz_far_mgr
       rd_valid[FILL_SLOTS+FARQ_DEPTH+e] = pq_valid[e];
       rd_saddr[FILL_SLOTS+FARQ_DEPTH+e] = pq_r[e].saddr;
     end
+    rd_valid[RD_N-1] = st_valid_r;
+    rd_saddr[RD_N-1] = st_entry_r.saddr;
   end
 
   logic event_wr;
@@ -784,8 +853,15 @@ module bdz_far_mgr
   a_rid_outstanding :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rs_valid |-> reading_r[rs_id]);
 
+  a_rid_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rs_onehot_r == (rs_valid ? (FILL_SLOTS'(1) << rs_id) : '0));
+
+  a_staged_slot_reading :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) st_valid_r |-> reading_r[st_idx_r]);
+
   a_rspq_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (rs_done && rs_demand) |-> !rspq_full);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rq_push_r |-> !rspq_full);
 
   a_rready_outside_reset :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) |-> o_far_rready);

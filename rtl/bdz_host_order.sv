@@ -17,9 +17,8 @@ module bdz_host_order
     output logic             o_alloc_ok,
     output logic [IDX_W-1:0] o_alloc_idx,
 
-    // burst finished, its successor of the same ID goes next
-    input logic             i_retire,
-    input logic [IDX_W-1:0] i_retire_idx,
+    // bursts finished, one-hot, each one's successor of the same ID goes next
+    input logic [ENTRIES-1:0] i_retire,
 
     output logic [ENTRIES-1:0]           o_valid,
     output logic [ENTRIES-1:0]           o_head,
@@ -43,12 +42,15 @@ module bdz_host_order
   logic [ENTRIES-1:0]            linked_nxt;
   logic [ENTRIES-1:0][IDX_W-1:0] next_nxt;
 
+  logic                          link_r;
+  logic [  IDX_W-1:0]            link_idx_r;
+  logic [   ID_W-1:0]            link_id_r;
   logic [ENTRIES-1:0]            tail_match;
   logic                          tail_found;
-  logic [  IDX_W-1:0]            tail_idx;
   logic [ENTRIES-1:0]            unused_free_onehot;
-  logic [ENTRIES-1:0]            unused_tail_onehot;
+  logic [ENTRIES-1:0]            tail_onehot;
   logic                          tail_retiring;
+  logic [ENTRIES-1:0]            promote;
 
   // ===========================================================================
   // Free entry and same-ID tail
@@ -63,22 +65,48 @@ module bdz_host_order
       .o_onehot(unused_free_onehot)
   );
 
-  always_comb begin
-    for (int e = 0; e < ENTRIES; e++) begin
-      tail_match[e] = valid_r[e] && tail_r[e] && (id_r[e] == i_alloc_id);
+  // A new burst is linked behind its ID's tail one cycle after it is
+  // allocated, so the ID compare starts from a flop and not from the AXI
+  // input. The entry is valid but neither head nor tail for that cycle,
+  // which is harmless because nothing can complete it so early.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      link_r <= 1'b0;
+    end else begin
+      link_r <= i_alloc;
     end
   end
 
-  bdz_ffs #(
-      .N(ENTRIES)
-  ) u_tail (
-      .i_vec   (tail_match),
-      .o_valid (tail_found),
-      .o_idx   (tail_idx),
-      .o_onehot(unused_tail_onehot)
-  );
+  always_ff @(posedge i_clk) begin
+    if (i_alloc) begin
+      link_idx_r <= o_alloc_idx;
+      link_id_r  <= i_alloc_id;
+    end
+  end
 
-  assign tail_retiring = i_retire && (i_retire_idx == tail_idx);
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      tail_match[e] = valid_r[e] && tail_r[e] && (id_r[e] == link_id_r);
+    end
+  end
+
+  // An ID has one tail at most, so the match is one-hot and needs no
+  // priority encoder.
+  assign tail_onehot = tail_match;
+  assign tail_found = |tail_match;
+
+  assign tail_retiring = |(i_retire & tail_onehot);
+
+  // The successor of a retiring burst is found from each entry's own link,
+  // so the retire vector only meets an AND-OR.
+  always_comb begin
+    promote = '0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (i_retire[e] && linked_r[e]) begin
+        promote[next_r[e]] = 1'b1;
+      end
+    end
+  end
 
   // ===========================================================================
   // Update
@@ -92,26 +120,29 @@ module bdz_host_order
     next_nxt   = next_r;
 
     // retire
-    if (i_retire) begin
-      valid_nxt[i_retire_idx]  = 1'b0;
-      head_nxt[i_retire_idx]   = 1'b0;
-      tail_nxt[i_retire_idx]   = 1'b0;
-      linked_nxt[i_retire_idx] = 1'b0;
-      if (linked_r[i_retire_idx]) begin
-        head_nxt[next_r[i_retire_idx]] = 1'b1;
-      end
-    end
+    valid_nxt  = valid_nxt & ~i_retire;
+    head_nxt   = (head_nxt & ~i_retire) | promote;
+    tail_nxt   = tail_nxt & ~i_retire;
+    linked_nxt = linked_nxt & ~i_retire;
 
-    // allocate behind the same-ID tail
+    // allocate
     if (i_alloc) begin
       valid_nxt[o_alloc_idx]  = 1'b1;
-      tail_nxt[o_alloc_idx]   = 1'b1;
+      head_nxt[o_alloc_idx]   = 1'b0;
+      tail_nxt[o_alloc_idx]   = 1'b0;
       linked_nxt[o_alloc_idx] = 1'b0;
-      head_nxt[o_alloc_idx]   = !tail_found || tail_retiring;
-      if (tail_found && !tail_retiring) begin
-        tail_nxt[tail_idx]   = 1'b0;
-        linked_nxt[tail_idx] = 1'b1;
-        next_nxt[tail_idx]   = o_alloc_idx;
+    end
+
+    // link behind the same-ID tail
+    if (link_r) begin
+      tail_nxt[link_idx_r] = 1'b1;
+      head_nxt[link_idx_r] = !tail_found || tail_retiring;
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (tail_onehot[e] && !tail_retiring) begin
+          tail_nxt[e]   = 1'b0;
+          linked_nxt[e] = 1'b1;
+          next_nxt[e]   = link_idx_r;
+        end
       end
     end
   end
@@ -150,11 +181,17 @@ module bdz_host_order
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> o_alloc_ok);
 
   a_retire_head :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_retire |-> (valid_r[i_retire_idx] && head_r[i_retire_idx]));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_retire & ~(valid_r & head_r)) == '0);
+
+  a_retire_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_retire));
 
   a_one_tail_per_id :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> $onehot0(tail_match));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) link_r |-> $onehot0(tail_match));
+
+  a_linked_not_retired :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      link_r |-> (valid_r[link_idx_r] && !head_r[link_idx_r] && !tail_r[link_idx_r]));
 
   a_head_is_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (head_r & ~valid_r) == '0);

@@ -54,12 +54,17 @@ module bdz_host_port
     output logic [       1:0] o_rresp,
     output logic              o_rlast,
 
-    // sector requests to the router
+    // sector requests to the router, one queue credit per slice
     output logic                      o_req_valid,
-    input  logic                      i_req_ready,
+    input  logic  [   NUM_SLICES-1:0] i_req_credit,
+    output logic                      o_req_slice,
     output sreq_t                     o_req,
     output logic  [  SECTOR_BITS-1:0] o_req_data,
     output logic  [SECTOR_STRB_W-1:0] o_req_strb,
+
+    // first sector of an accepted read burst, a power-down exit hint
+    output logic               o_hint_valid,
+    output logic [SADDR_W-1:0] o_hint_saddr,
 
     // read beats into the return buffer, two per cycle, never refused
     input logic   [1:0] i_rbeat_valid,
@@ -74,18 +79,24 @@ module bdz_host_port
   // Declarations
   // ===========================================================================
 
-  logic                      run_r;
-  logic                      rd_valid;
-  sreq_t                     rd_req;
-  logic                      wr_valid;
-  sreq_t                     wr_req;
-  logic  [  SECTOR_BITS-1:0] wr_data;
-  logic  [SECTOR_STRB_W-1:0] wr_strb;
-  logic                      pick_write;
-  logic                      hold_r;
-  logic                      hold_write_r;
-  logic                      prefer_write_r;
-  logic                      take;
+  localparam int CREDIT_W = $clog2(REQ_CREDITS + 1);
+
+  logic                                    run_r;
+  logic                                    rd_valid;
+  sreq_t                                   rd_req;
+  logic                                    rd_slice;
+  logic                                    rd_ok;
+  logic                                    wr_valid;
+  sreq_t                                   wr_req;
+  logic                                    wr_slice;
+  logic                                    wr_ok;
+  logic  [  SECTOR_BITS-1:0]               wr_data;
+  logic  [SECTOR_STRB_W-1:0]               wr_strb;
+  logic                                    pick_write;
+  logic                                    prefer_write_r;
+  logic                                    take;
+  logic                                    take_slice;
+  logic  [   NUM_SLICES-1:0][CREDIT_W-1:0] credit_r;
 
   // Transfers start one cycle after the slices report their tags written.
   always_ff @(posedge i_clk) begin
@@ -121,6 +132,7 @@ module bdz_host_port
       .o_rlast      (o_rlast),
       .o_lane_valid (rd_valid),
       .o_lane_req   (rd_req),
+      .o_lane_slice (rd_slice),
       .i_lane_take  (take && !pick_write),
       .i_rbeat_valid(i_rbeat_valid),
       .i_rbeat      (i_rbeat)
@@ -156,6 +168,7 @@ module bdz_host_port
       .o_lane_req   (wr_req),
       .o_lane_data  (wr_data),
       .o_lane_strb  (wr_strb),
+      .o_lane_slice (wr_slice),
       .i_lane_take  (take && pick_write),
       .i_wdone_valid(i_wdone_valid),
       .i_wdone      (i_wdone)
@@ -165,33 +178,36 @@ module bdz_host_port
   // Request lane
   // ===========================================================================
 
-  // A request left waiting keeps the lane, so the router sees a stable one.
-  always_comb begin
-    if (hold_r) begin
-      pick_write = hold_write_r;
-    end else if (rd_valid && wr_valid) begin
-      pick_write = prefer_write_r;
-    end else begin
-      pick_write = wr_valid;
-    end
-  end
+  // A request goes only against a credit of its slice's router queue, and
+  // the router takes every request it is sent. Reads and writes alternate
+  // when both can go.
+  assign rd_ok        = rd_valid && (credit_r[rd_slice] != '0);
+  assign wr_ok        = wr_valid && (credit_r[wr_slice] != '0);
 
-  assign o_req_valid = rd_valid || wr_valid;
-  assign take        = o_req_valid && i_req_ready;
-  assign o_req       = !o_req_valid ? '0 : (pick_write ? wr_req : rd_req);
-  assign o_req_data  = (o_req_valid && pick_write) ? wr_data : '0;
-  assign o_req_strb  = (o_req_valid && pick_write) ? wr_strb : '0;
+  assign pick_write   = (rd_ok && wr_ok) ? prefer_write_r : wr_ok;
+  assign take         = rd_ok || wr_ok;
+  assign take_slice   = pick_write ? wr_slice : rd_slice;
+  assign o_req_valid  = take;
+  assign o_req_slice  = take_slice;
+
+  // A read's channel is told in its AR cycle, ahead of the request itself.
+  assign o_hint_valid = i_arvalid && o_arready;
+  assign o_hint_saddr = i_araddr[ADDR_W-1:6];
+  assign o_req        = !take ? '0 : (pick_write ? wr_req : rd_req);
+  assign o_req_data   = (take && pick_write) ? wr_data : '0;
+  assign o_req_strb   = (take && pick_write) ? wr_strb : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      hold_r         <= 1'b0;
-      hold_write_r   <= 1'b0;
       prefer_write_r <= 1'b0;
+      for (int s = 0; s < NUM_SLICES; s++) credit_r[s] <= CREDIT_W'(REQ_CREDITS);
     end else begin
-      hold_r       <= o_req_valid && !i_req_ready;
-      hold_write_r <= pick_write;
       if (take) begin
         prefer_write_r <= !pick_write;
+      end
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        credit_r[s] <= credit_r[s] + CREDIT_W'(i_req_credit[s]) -
+                       CREDIT_W'(take && (take_slice == 1'(s)));
       end
     end
   end
@@ -206,15 +222,15 @@ module bdz_host_port
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  a_req_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_req_valid && !i_req_ready) |=> (o_req_valid && $stable(
-      {o_req, o_req_data, o_req_strb}
-  )));
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_credit_check
+    a_credit_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) credit_r[s] <= CREDIT_W'(REQ_CREDITS));
+  end
 
-  a_held_side_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      hold_r |-> (hold_write_r ? wr_valid : rd_valid));
+  a_req_slice :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req_valid |-> (take_slice == slice_of(
+      sb_of(o_req.saddr)
+  )));
 
   a_aw_stable_in :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) (i_awvalid && !o_awready) |=> i_awvalid);

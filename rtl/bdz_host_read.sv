@@ -32,6 +32,7 @@ module bdz_host_read
     // sector requests
     output logic  o_lane_valid,
     output sreq_t o_lane_req,
+    output logic  o_lane_slice,
     input  logic  i_lane_take,
 
     // returned beats, two per cycle
@@ -54,6 +55,37 @@ module bdz_host_read
     logic              last;
   } rout_t;
 
+  // what the output side needs of a selected burst
+  typedef struct packed {
+    logic [RSLOT_W-1:0] slot;
+    logic [RBEAT_W-1:0] beat;
+    logic [ID_W-1:0]    id;
+    logic               last;
+    logic               change;
+  } view_t;
+
+  // each bit ORed with every bit below it
+  function automatic logic [BURSTS-1:0] prefix_or(input logic [BURSTS-1:0] vec);
+    logic [BURSTS-1:0] acc;
+    acc = vec;
+    for (int span = 1; span < BURSTS; span = span * 2) acc = acc | (acc << span);
+    return acc;
+  endfunction
+
+  function automatic logic [BURSTS-1:0] lowest_one(input logic [BURSTS-1:0] vec);
+    return vec & ~(prefix_or(vec) << 1);
+  endfunction
+
+  function automatic view_t view_select(input logic [BURSTS-1:0] onehot,
+                                        input view_t [BURSTS-1:0] views);
+    view_t picked;
+    picked = '0;
+    for (int e = 0; e < BURSTS; e++) begin
+      if (onehot[e]) picked = picked | views[e];
+    end
+    return picked;
+  endfunction
+
   // acceptance
   logic       [     COUNT_W-1:0]              count_r;
   logic                                       ar_hs;
@@ -70,6 +102,8 @@ module bdz_host_read
   logic       [     BURST_W-1:0]              split_entry_r;
   logic                                       split_alloc_r;
   logic       [      PART_W-1:0]              split_part_r;
+  logic                                       split_slice_r;
+  logic       [     SADDR_W-1:0]              split_saddr_next;
   logic                                       split_free;
 
   // return slots
@@ -84,6 +118,11 @@ module bdz_host_read
   logic       [      RBEATS-1:0]              got_nxt;
   logic       [      RBEATS-1:0]              err_nxt;
   logic       [      RSLOTS-1:0]              slot_free;
+  logic       [      RSLOTS-1:0]              busy_kept;
+  logic       [     RSLOT_W-1:0]              ptr_after;
+  logic                                       slot_ok_r;
+  logic                                       release_r;
+  logic       [     RSLOT_W-1:0]              release_slot_r;
   logic       [    IN_LANES-1:0][RBEAT_W-1:0] arrive_beat;
   logic       [      RBEATS-1:0]              bank_r;
   logic       [      RBEATS-1:0]              bank_nxt;
@@ -98,41 +137,55 @@ module bdz_host_read
   logic       [      BURSTS-1:0][ RING_W-1:0] slot_r;
   logic       [      BURSTS-1:0][ RING_W-1:0] next_slot_r;
   logic       [      BURSTS-1:0]              next_half_r;
-  logic       [      PAGE_W-1:5]              ar_addr_next;
+  logic       [      BURSTS-1:0][ PAGE_W-1:0] addr_next_r;
+  logic       [      BURSTS-1:0][ PAGE_W-1:0] addr_after;
+  logic       [      BURSTS-1:0]              change;
+  logic       [      BURSTS-1:0]              last;
+  logic       [      BURSTS-1:0][RBEAT_W-1:0] beat_now;
+  logic       [      BURSTS-1:0][RBEAT_W-1:0] beat_ahead;
+  logic       [      BURSTS-1:0]              next_ready;
+  view_t      [      BURSTS-1:0]              view;
+  view_t                                      view_ready;
+  view_t                                      view_first;
+  view_t                                      view_second;
+  view_t                                      view_pass;
+  view_t                                      view_sel;
+  logic       [      PAGE_W-1:0]              ar_addr_next;
   logic       [      RING_W-1:0]              ar_slot_next;
   logic       [      BURSTS-1:0]              ready_r;
   logic       [      BURSTS-1:0]              ready_nxt;
   logic       [      BURSTS-1:0]              unalloc;
   logic       [      BURSTS-1:0]              arrive;
+  logic       [      BURSTS-1:0]              arrive_first;
   logic       [      BURSTS-1:0]              arrive_second;
   logic       [      BURSTS-1:0]              eligible;
+  logic       [      BURSTS-1:0]              ready_grant;
+  logic                                       ready_any;
+  logic       [      BURSTS-1:0]              pass_first;
+  logic       [      BURSTS-1:0]              pass_second;
+  logic                                       pass_first_any;
+  logic                                       pass_any;
+  logic                                       go_ready;
+  logic                                       go_pass;
+  logic       [      BURSTS-1:0]              sel_raw;
 
   // selected beat
   logic                                       sel_valid;
-  logic       [     BURST_W-1:0]              sel_idx;
+  logic       [      BURSTS-1:0]              elig_high;
+  logic       [      BURSTS-1:0]              arb_mask_r;
   logic       [      BURSTS-1:0]              sel_onehot;
-  beat_mode_t                                 sel_mode;
-  logic       [      PAGE_W-1:0]              sel_addr;
-  logic       [       LEN_W-1:0]              sel_beats;
-  logic       [      RING_W-1:0]              sel_slot;
-  logic                                       sel_bypass;
+  logic       [     RSLOT_W-1:0]              sel_slot;
   logic                                       sel_last;
-  logic       [      PAGE_W-1:0]              sel_addr_next;
   logic                                       sel_change;
-  logic       [      RING_W-1:0]              sel_slot_next;
-  logic                                       sel_ready_next;
   logic       [     RBEAT_W-1:0]              sel_beat;
-  logic       [     RBEAT_W-1:0]              sel_beat_next;
-  logic       [      PAGE_W-1:5]              sel_addr_after;
-  logic       [      RING_W-1:0]              sel_slot_after;
   logic                                       sel_second;
+  logic       [        ID_W-1:0]              unused_sel_id;
 
   // output pipeline
   logic                                       issue_ok;
   logic                                       bypass_ok;
   logic                                       pipe_valid_r;
   logic       [        ID_W-1:0]              pipe_id_r;
-  logic                                       pipe_err_r;
   logic                                       pipe_last_r;
   logic                                       ram_re;
   logic       [    IN_LANES-1:0][ DATA_W-1:0] ram_rdata;
@@ -166,17 +219,16 @@ module bdz_host_read
   bdz_host_order #(
       .ENTRIES(BURSTS)
   ) u_order (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_alloc     (ar_hs),
-      .i_alloc_id  (i_arid),
-      .o_alloc_ok  (alloc_ok),
-      .o_alloc_idx (alloc_idx),
-      .i_retire    (sel_valid && sel_last),
-      .i_retire_idx(sel_idx),
-      .o_valid     (valid),
-      .o_head      (head),
-      .o_id        (id)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_alloc    (ar_hs),
+      .i_alloc_id (i_arid),
+      .o_alloc_ok (alloc_ok),
+      .o_alloc_idx(alloc_idx),
+      .i_retire   (sel_onehot & last),
+      .o_valid    (valid),
+      .o_head     (head),
+      .o_id       (id)
   );
 
   assign r_hs = o_rvalid && i_rready;
@@ -204,21 +256,27 @@ module bdz_host_read
     end
   end
 
+  assign split_saddr_next = sector_next(split_saddr_r, split_wrap_r);
+
+  // The slice of the next sector is kept beside it for the credit check.
   always_ff @(posedge i_clk) begin
     if (ar_hs) begin
       split_saddr_r <= i_araddr[ADDR_W-1:6];
+      split_slice_r <= slice_of(sb_of(i_araddr[ADDR_W-1:6]));
       split_left_r  <= ar_sectors - SECT_COUNT_W'(1);
       split_wrap_r  <= sector_wrap(ar_mode.burst, ar_mode.wrap_mask[WRAP_MASK_W-1:6]);
       split_entry_r <= alloc_idx;
       split_alloc_r <= i_aralloc;
       split_part_r  <= i_aruser;
     end else if (i_lane_take) begin
-      split_saddr_r <= sector_next(split_saddr_r, split_wrap_r);
+      split_saddr_r <= split_saddr_next;
+      split_slice_r <= slice_of(sb_of(split_saddr_next));
       split_left_r  <= split_left_r - SECT_COUNT_W'(1);
     end
   end
 
-  assign o_lane_valid = split_valid_r && !busy_r[ptr_r[RSLOT_W-1:0]];
+  assign o_lane_valid = split_valid_r && slot_ok_r;
+  assign o_lane_slice = split_slice_r;
 
   always_comb begin
     o_lane_req       = '0;
@@ -276,9 +334,40 @@ module bdz_host_read
       end
     end
 
-    if (sel_valid && (sel_last || sel_change)) begin
-      done_nxt[sel_slot[RSLOT_W-1:0]] = 1'b1;
+    if (release_r) begin
+      done_nxt[release_slot_r] = 1'b1;
     end
+  end
+
+  // Whether the slot under the pointer is free is kept in a flop, so the
+  // request valid does not wait for a 128-way lookup. The next pointer can
+  // only land on a slot that stays busy or is freed now, never on the one
+  // reserved now.
+  assign busy_kept = busy_r & ~slot_free;
+  assign ptr_after = ptr_r[RSLOT_W-1:0] + RSLOT_W'(1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_ok_r <= 1'b1;
+    end else if (i_lane_take) begin
+      slot_ok_r <= !busy_kept[ptr_after];
+    end else begin
+      slot_ok_r <= !busy_kept[ptr_r[RSLOT_W-1:0]];
+    end
+  end
+
+  // A slot the burst has moved past is marked a cycle later, which keeps the
+  // grant off the slot decode. Freeing it a cycle late costs nothing.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      release_r <= 1'b0;
+    end else begin
+      release_r <= sel_valid && (sel_last || sel_change);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    release_slot_r <= sel_slot;
   end
 
   always_ff @(posedge i_clk) begin
@@ -323,7 +412,7 @@ module bdz_host_read
     end
   end
 
-  assign ram_re = sel_valid && !sel_bypass;
+  assign ram_re = go_ready;
 
   for (genvar l = 0; l < IN_LANES; l++) begin : g_bank
     bdz_ram_1r1w #(
@@ -332,7 +421,7 @@ module bdz_host_read
     ) u_ram (
         .i_clk  (i_clk),
         .i_re   (ram_re),
-        .i_raddr(sel_beat),
+        .i_raddr(view_ready.beat),
         .o_rdata(ram_rdata[l]),
         .i_we   (i_rbeat_valid[l]),
         .i_waddr(arrive_beat[l]),
@@ -352,65 +441,95 @@ module bdz_host_read
   always_comb begin
     for (int e = 0; e < BURSTS; e++) begin
       unalloc[e] = split_valid_r && (split_entry_r == BURST_W'(e)) && (slot_r[e] == ptr_r);
-      arrive_second[e] = i_rbeat_valid[1] && (i_rbeat[1].rslot == slot_r[e][RSLOT_W-1:0]) &&
-                         (i_rbeat[1].beat == addr_r[e][5]) && !unalloc[e];
-      arrive[e] = arrive_second[e] ||
-                  (i_rbeat_valid[0] && (i_rbeat[0].rslot == slot_r[e][RSLOT_W-1:0]) &&
-                   (i_rbeat[0].beat == addr_r[e][5]) && !unalloc[e]);
-      eligible[e] = valid[e] && head[e] && issue_ok && (ready_r[e] || (arrive[e] && bypass_ok));
+      arrive_first[e] = i_rbeat_valid[0] && (arrive_beat[0] == beat_now[e]) && !unalloc[e];
+      arrive_second[e] = i_rbeat_valid[1] && (arrive_beat[1] == beat_now[e]) && !unalloc[e];
+      arrive[e] = arrive_first[e] || arrive_second[e];
+      eligible[e] = valid[e] && head[e] && ready_r[e];
+      pass_first[e] = valid[e] && head[e] && arrive_first[e];
+      pass_second[e] = valid[e] && head[e] && arrive_second[e];
     end
   end
 
-  bdz_rr_arb #(
-      .N(BURSTS)
-  ) u_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (eligible),
-      .i_ack      (sel_valid),
-      .o_grant    (sel_onehot),
-      .o_grant_idx(sel_idx)
-  );
+  // Beats already in the RAM are chosen round robin from flops alone. Only
+  // when none is ready does a beat arriving now go straight out, lane 0
+  // first. A lane beat belongs to one burst at most, so each pass vector is
+  // one-hot and the arriving beats never meet the round-robin arbiter. Room
+  // in the output queue gates the choice only at its end.
+  // Round robin over bursts above the last grant. The lowest set bit is
+  // found by a prefix OR of log depth, because the ripple form of the
+  // shared arbiter is too slow for 32 bursts here.
+  assign elig_high   = eligible & arb_mask_r;
+  assign ready_grant = (elig_high != '0) ? lowest_one(elig_high) : lowest_one(eligible);
 
-  assign sel_valid = |eligible;
-
-  // selected burst
-  always_comb begin
-    sel_mode  = mode_r[sel_idx];
-    sel_addr  = addr_r[sel_idx];
-    sel_beats = beats_r[sel_idx];
-    sel_slot  = slot_r[sel_idx];
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      arb_mask_r <= '1;
+    end else if (go_ready) begin
+      arb_mask_r <= prefix_or(ready_grant << 1);
+    end
   end
+
+  assign ready_any      = |eligible;
+  assign pass_first_any = |pass_first;
+  assign pass_any       = pass_first_any || (|pass_second);
+  assign go_ready       = issue_ok && ready_any;
+  assign go_pass        = issue_ok && bypass_ok && !ready_any && pass_any;
+  assign sel_valid      = go_ready || go_pass;
+  assign sel_raw        = ready_any ? ready_grant : (pass_first_any ? pass_first : pass_second);
+  assign sel_onehot     = sel_valid ? sel_raw : '0;
+
+  // Each burst keeps its next beat's address, slot and readiness worked out
+  // from its own flops, so the grant only steers one-hot AND-OR selects.
+  always_comb begin
+    for (int e = 0; e < BURSTS; e++) begin
+      addr_after[e] = beat_next(addr_next_r[e], mode_r[e]);
+      change[e] = (next_slot_r[e] != slot_r[e]);
+      last[e] = (beats_r[e] == '0);
+      beat_now[e] = {slot_r[e][RSLOT_W-1:0], addr_r[e][5]};
+      beat_ahead[e] = {next_slot_r[e][RSLOT_W-1:0], next_half_r[e]};
+      next_ready[e] = got_r[beat_ahead[e]] ||
+                      (i_rbeat_valid[0] && (arrive_beat[0] == beat_ahead[e])) ||
+                      (i_rbeat_valid[1] && (arrive_beat[1] == beat_ahead[e]));
+      if (split_valid_r && (split_entry_r == BURST_W'(e)) && (next_slot_r[e] == ptr_r)) begin
+        next_ready[e] = 1'b0;
+      end
+    end
+  end
+
+  // The three candidate selects are formed side by side and only then
+  // chosen, so the arriving beats' compare meets a single 3:1 mux.
+  always_comb begin
+    for (int e = 0; e < BURSTS; e++) begin
+      view[e] = '{
+          slot: slot_r[e][RSLOT_W-1:0],
+          beat: beat_now[e],
+          id: id[e],
+          last: last[e],
+          change: change[e]
+      };
+    end
+  end
+
+  assign view_ready    = view_select(ready_grant, view);
+  assign view_first    = view_select(pass_first, view);
+  assign view_second   = view_select(pass_second, view);
+  assign view_pass     = pass_first_any ? view_first : view_second;
+  assign view_sel      = ready_any ? view_ready : view_pass;
+
+  assign sel_slot      = view_sel.slot;
+  assign sel_beat      = view_sel.beat;
+  assign sel_last      = view_sel.last;
+  assign sel_change    = view_sel.change;
+  assign unused_sel_id = view_sel.id;
 
   // A beat not yet in the RAM is being written this cycle and goes straight
   // to the output.
-  assign sel_bypass = !ready_r[sel_idx];
-  assign sel_second = |(sel_onehot & arrive_second);
-  assign bypass_data = i_rbeat[sel_second].data;
-  assign bypass_err = i_rbeat[sel_second].err;
-  assign sel_last = (sel_beats == '0);
-  assign sel_beat = {sel_slot[RSLOT_W-1:0], sel_addr[5]};
-  assign sel_addr_next = beat_next(sel_addr, sel_mode);
-  assign sel_change = (sel_addr_next[PAGE_W-1:6] != sel_addr[PAGE_W-1:6]);
-  assign sel_slot_next = sel_slot + RING_W'(sel_change);
+  assign sel_second    = !ready_any && !pass_first_any;
+  assign bypass_data   = i_rbeat[sel_second].data;
+  assign bypass_err    = i_rbeat[sel_second].err;
 
-  // The beat after the selected one is kept per burst, one step ahead, so the
-  // ready lookup below starts straight from the grant.
-  assign sel_beat_next = {next_slot_r[sel_idx][RSLOT_W-1:0], next_half_r[sel_idx]};
-  assign sel_addr_after = (PAGE_W - 5)'(beat_next(sel_addr_next, sel_mode) >> 5);
-  assign sel_slot_after = sel_slot_next +
-                          RING_W'(sel_addr_after[PAGE_W-1:6] != sel_addr_next[PAGE_W-1:6]);
-  assign ar_addr_next = (PAGE_W - 5)'(beat_next(i_araddr[PAGE_W-1:0], ar_mode) >> 5);
-  assign ar_slot_next = ptr_nxt + RING_W'(ar_addr_next[PAGE_W-1:6] != i_araddr[PAGE_W-1:6]);
-
-  always_comb begin
-    sel_ready_next = got_r[sel_beat_next] ||
-                     (i_rbeat_valid[0] && (arrive_beat[0] == sel_beat_next)) ||
-                     (i_rbeat_valid[1] && (arrive_beat[1] == sel_beat_next));
-    if (split_valid_r && (split_entry_r == sel_idx) && (next_slot_r[sel_idx] == ptr_r)) begin
-      sel_ready_next = 1'b0;
-    end
-  end
+  assign ar_addr_next  = beat_next(i_araddr[PAGE_W-1:0], ar_mode);
+  assign ar_slot_next  = ptr_nxt + RING_W'(ar_addr_next[PAGE_W-1:6] != i_araddr[PAGE_W-1:6]);
 
   // ===========================================================================
   // Burst table
@@ -422,7 +541,7 @@ module bdz_host_read
       if (ar_hs && (alloc_idx == BURST_W'(e))) begin
         ready_nxt[e] = 1'b0;
       end else if (sel_onehot[e]) begin
-        ready_nxt[e] = sel_ready_next;
+        ready_nxt[e] = next_ready[e];
       end
     end
   end
@@ -438,18 +557,21 @@ module bdz_host_read
   always_ff @(posedge i_clk) begin
     for (int e = 0; e < BURSTS; e++) begin
       if (ar_hs && (alloc_idx == BURST_W'(e))) begin
-        mode_r[e] <= ar_mode;
-        addr_r[e] <= i_araddr[PAGE_W-1:0];
-        beats_r[e] <= i_arlen;
-        slot_r[e] <= ptr_nxt;
+        mode_r[e]      <= ar_mode;
+        addr_r[e]      <= i_araddr[PAGE_W-1:0];
+        addr_next_r[e] <= ar_addr_next;
+        beats_r[e]     <= i_arlen;
+        slot_r[e]      <= ptr_nxt;
         next_slot_r[e] <= ar_slot_next;
         next_half_r[e] <= ar_addr_next[5];
       end else if (sel_onehot[e]) begin
-        addr_r[e] <= sel_addr_next;
-        beats_r[e] <= sel_beats - LEN_W'(1);
-        slot_r[e] <= sel_slot_next;
-        next_slot_r[e] <= sel_slot_after;
-        next_half_r[e] <= sel_addr_after[5];
+        addr_r[e] <= addr_next_r[e];
+        addr_next_r[e] <= addr_after[e];
+        beats_r[e] <= beats_r[e] - LEN_W'(1);
+        slot_r[e] <= next_slot_r[e];
+        next_slot_r[e] <= next_slot_r[e] +
+                          RING_W'(addr_after[e][PAGE_W-1:6] != addr_next_r[e][PAGE_W-1:6]);
+        next_half_r[e] <= addr_after[e][5];
       end
     end
   end
@@ -462,30 +584,27 @@ module bdz_host_read
     if (!i_rst_n) begin
       pipe_valid_r <= 1'b0;
     end else begin
-      pipe_valid_r <= sel_valid && !sel_bypass;
+      pipe_valid_r <= go_ready;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (sel_valid) begin
-      pipe_id_r   <= id[sel_idx];
-      pipe_err_r  <= err_r[sel_beat];
-      pipe_last_r <= sel_last;
-      pipe_beat_r <= sel_beat;
-    end
+    pipe_id_r   <= view_ready.id;
+    pipe_last_r <= view_ready.last;
+    pipe_beat_r <= view_ready.beat;
   end
 
   always_comb begin
-    rq_push = pipe_valid_r || (sel_valid && sel_bypass);
+    rq_push = pipe_valid_r || go_pass;
     if (pipe_valid_r) begin
       rq_in = '{
           data: ram_rdata[bank_r[pipe_beat_r]],
           id: pipe_id_r,
-          err: pipe_err_r,
+          err: err_r[pipe_beat_r],
           last: pipe_last_r
       };
     end else begin
-      rq_in = '{data: bypass_data, id: id[sel_idx], err: bypass_err, last: sel_last};
+      rq_in = '{data: bypass_data, id: view_pass.id, err: bypass_err, last: view_pass.last};
     end
   end
 
@@ -549,6 +668,16 @@ module bdz_host_read
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_lane_take |-> (o_lane_valid && !busy_r[ptr_r[RSLOT_W-1:0]]));
 
+  a_slot_ok_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      slot_ok_r == !busy_r[ptr_r[RSLOT_W-1:0]]);
+
+  a_lane_slice :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      split_valid_r |-> (split_slice_r == slice_of(
+      sb_of(split_saddr_r)
+  )));
+
   for (genvar l = 0; l < IN_LANES; l++) begin : g_lane_check
     a_beat_into_reserved :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -559,10 +688,16 @@ module bdz_host_read
         pipe_valid_r |-> !(i_rbeat_valid[l] && (arrive_beat[l] == pipe_beat_r)));
   end
 
-  a_next_beat_ahead :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      sel_valid |-> (next_slot_r[sel_idx] == sel_slot_next) &&
-      (next_half_r[sel_idx] == sel_addr_next[5]));
+  // the kept next beat agrees with a walk from the current address
+  for (genvar e = 0; e < BURSTS; e++) begin : g_ahead_check
+    a_next_beat_ahead :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        valid[e] |-> (addr_next_r[e] == beat_next(
+        addr_r[e], mode_r[e]
+    )) && (next_half_r[e] == addr_next_r[e][5]) &&
+        (next_slot_r[e] ==
+         slot_r[e] + RING_W'(addr_next_r[e][PAGE_W-1:6] != addr_r[e][PAGE_W-1:6])));
+  end
 
   a_lanes_distinct :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -570,21 +705,50 @@ module bdz_host_read
 
   a_bypass_one_lane :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (sel_valid && sel_bypass) |-> i_rbeat_valid[sel_second] &&
-      (arrive_beat[sel_second] == sel_beat));
+      go_pass |-> i_rbeat_valid[sel_second] && (arrive_beat[sel_second] == sel_beat));
 
   a_release_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (sel_valid && (sel_last || sel_change)) |->
-      (busy_r[sel_slot[RSLOT_W-1:0]] && !done_r[sel_slot[RSLOT_W-1:0]]));
+      release_r |-> (busy_r[release_slot_r] && !done_r[release_slot_r]));
 
   a_selected_has_data :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (sel_valid && sel_bypass) |-> (arrive[sel_idx] && !pipe_valid_r));
+      go_pass |-> (|(sel_onehot & arrive)) && !pipe_valid_r);
+
+  a_ready_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      ready_grant
+  ) && ((ready_grant & ~eligible) == '0) && ((eligible != '0) == (ready_grant != '0)));
+
+  // a ready burst waits for at most one grant to each other burst
+  for (genvar e = 0; e < BURSTS; e++) begin : g_fair_check
+    logic [BURST_W:0] waited_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        waited_r <= '0;
+      end else if (!eligible[e] || (go_ready && ready_grant[e])) begin
+        waited_r <= '0;
+      end else if (go_ready) begin
+        waited_r <= waited_r + (BURST_W + 1)'(1);
+      end
+    end
+
+    a_ready_fair :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(waited_r) <= BURSTS - 1);
+  end
+
+  a_pass_one_hot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      pass_first
+  ) && $onehot0(
+      pass_second
+  ) && $onehot0(
+      sel_onehot
+  ));
 
   a_ready_slot_reserved :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (sel_valid && !sel_bypass) |-> got_r[sel_beat]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) go_ready |-> got_r[sel_beat]);
 
   a_lane_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -39,6 +39,7 @@ module bdz_host_write
     output sreq_t                     o_lane_req,
     output logic  [  SECTOR_BITS-1:0] o_lane_data,
     output logic  [SECTOR_STRB_W-1:0] o_lane_strb,
+    output logic                      o_lane_slice,
     input  logic                      i_lane_take,
 
     // sectors past lookup
@@ -103,6 +104,7 @@ module bdz_host_write
   // sector waiting for the lane
   logic                                             send_valid_r;
   logic       [      SADDR_W-1:0]                   send_saddr_r;
+  logic                                             send_slice_r;
   logic       [      BURST_W-1:0]                   send_entry_r;
   logic                                             send_last_r;
   logic                                             send_alloc_r;
@@ -129,7 +131,7 @@ module bdz_host_write
   logic                                             b_err_r;
   logic                                             b_hs;
   logic       [              1:0]                   unused_awq_count;
-  logic       [       BURSTS-1:0]                   unused_b_grant;
+  logic       [       BURSTS-1:0]                   b_grant;
 
   // ===========================================================================
   // Write address acceptance
@@ -142,17 +144,16 @@ module bdz_host_write
   bdz_host_order #(
       .ENTRIES(BURSTS)
   ) u_order (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_alloc     (aw_hs),
-      .i_alloc_id  (i_awid),
-      .o_alloc_ok  (alloc_ok),
-      .o_alloc_idx (alloc_idx),
-      .i_retire    (b_load),
-      .i_retire_idx(b_idx),
-      .o_valid     (valid),
-      .o_head      (head),
-      .o_id        (id)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_alloc    (aw_hs),
+      .i_alloc_id (i_awid),
+      .o_alloc_ok (alloc_ok),
+      .o_alloc_idx(alloc_idx),
+      .i_retire   (b_load ? b_grant : '0),
+      .o_valid    (valid),
+      .o_head     (head),
+      .o_id       (id)
   );
 
   always_comb begin
@@ -285,6 +286,7 @@ module bdz_host_write
   always_ff @(posedge i_clk) begin
     if (w_hs && closes_r && !sector_empty) begin
       send_saddr_r <= {hi_r, addr_r[PAGE_W-1:6]};
+      send_slice_r <= slice_of(sb_of({hi_r, addr_r[PAGE_W-1:6]}));
       send_entry_r <= entry_r;
       send_last_r  <= beat_last;
       send_alloc_r <= alloc_r;
@@ -297,6 +299,7 @@ module bdz_host_write
   assign o_lane_valid = send_valid_r;
   assign o_lane_data  = send_data_r;
   assign o_lane_strb  = send_strb_r;
+  assign o_lane_slice = send_slice_r;
 
   always_comb begin
     o_lane_req       = '0;
@@ -372,7 +375,7 @@ module bdz_host_write
       .i_rst_n    (i_rst_n),
       .i_req      (b_eligible),
       .i_ack      (b_load),
-      .o_grant    (unused_b_grant),
+      .o_grant    (b_grant),
       .o_grant_idx(b_idx)
   );
 

@@ -5,23 +5,28 @@
 module bdz_miss_tracker
   import bdz_pkg::*;
   import bdz_tag_pkg::*;
-(
+#(
+    // smaller sizes serve the formal proofs, and ENTRIES must be at least 4
+    parameter int ENTRIES = MT_ENTRIES,
+    parameter int NODES   = WAIT_ENTRIES
+) (
     input logic i_clk,
     input logic i_rst_n,
 
-    // ownership query from the compare stage
+    // ownership query from the compare stage (S1)
     input logic                 i_q_valid,
+    input logic                 i_q_hint,
+    input logic                 i_q_replay,
+    input logic [     MT_W-1:0] i_q_entry,
     input logic                 i_q_by_way,
     input logic [     SB_W-1:0] i_q_sb,
     input logic [SET_W_MAX-1:0] i_q_set,
     input logic [    WAY_W-1:0] i_q_way,
 
-    // answer in the action stage
+    // answer in the outcome stage (S2)
     output logic                     o_own_hit,
     output logic      [    MT_W-1:0] o_own_id,
     output logic      [NUM_WAYS-1:0] o_owned_ways,
-    input  logic                     i_sel_replay,
-    input  logic      [    MT_W-1:0] i_sel_entry,
     output mt_state_t                o_sel,
 
     // free resources
@@ -30,7 +35,7 @@ module bdz_miss_tracker
     output logic                 o_node_ok,
     output logic                 o_admit_ok,
 
-    // updates from the action stage
+    // updates from the effects stage (S3)
     input logic                     i_alloc_valid,
     input mt_alloc_t                i_alloc,
     input logic                     i_victim_valid,
@@ -43,6 +48,7 @@ module bdz_miss_tracker
     input wait_word_t               i_join_word,
     input logic                     i_pop_valid,
     input logic       [   MT_W-1:0] i_pop_id,
+    input logic       [ NODE_W-1:0] i_pop_node,
     input logic                     i_pop_maint,
     input logic                     i_retire_valid,
     input logic                     i_retire_squash,
@@ -67,228 +73,257 @@ module bdz_miss_tracker
     output lookup_t o_rp,
     input  logic    i_rp_take,
 
-    output logic [  MT_ENTRIES-1:0]                o_row_ready,
+    output logic [     ENTRIES-1:0]                o_row_ready,
     output logic [CH_PER_SLICE-1:0][NUM_BANKS-1:0] o_row_hold,
     input  logic                                   i_maint_mark,
     output logic                                   o_maint_busy
 );
 
   localparam int COUNT_W = NODE_W + 1;
+  localparam int STORE_ADDR_W = (NODES > 1) ? $clog2(NODES) : 1;
   localparam int STORE_W = $bits(wait_word_t);
+
+  function automatic logic [MT_W-1:0] onehot_index(input logic [ENTRIES-1:0] vec);
+    logic [MT_W-1:0] index;
+    index = '0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (vec[e]) index = index | MT_W'(e);
+    end
+    return index;
+  endfunction
+
+  function automatic logic [NODE_W-1:0] state_of_head(input logic [ENTRIES-1:0] vec,
+                                                      input logic [ENTRIES-1:0][NODE_W-1:0] nodes);
+    logic [NODE_W-1:0] node;
+    node = '0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (vec[e]) node = node | nodes[e];
+    end
+    return node;
+  endfunction
 
   // ===========================================================================
   // Entry table
   // ===========================================================================
 
-  logic     [  MT_ENTRIES-1:0]                valid_r;
-  logic     [  MT_ENTRIES-1:0]                done_r;
-  mt_kind_e [  MT_ENTRIES-1:0]                kind_r;
-  logic     [  MT_ENTRIES-1:0][     SB_W-1:0] sb_r;
-  logic     [  MT_ENTRIES-1:0][SET_W_MAX-1:0] set_r;
-  logic     [  MT_ENTRIES-1:0][    WAY_W-1:0] way_r;
-  logic     [  MT_ENTRIES-1:0]                has_way_r;
-  logic     [  MT_ENTRIES-1:0][  SECTORS-1:0] pending_r;
-  logic     [  MT_ENTRIES-1:0][  SECTORS-1:0] err_r;
-  logic     [  MT_ENTRIES-1:0]                fixup_r;
-  logic     [  MT_ENTRIES-1:0]                row_ok_r;
-  logic     [  MT_ENTRIES-1:0]                wb_wait_r;
-  logic     [  MT_ENTRIES-1:0]                ch_r;
-  logic     [  MT_ENTRIES-1:0][   BANK_W-1:0] bank_r;
+  logic     [ENTRIES-1:0]                valid_r;
+  logic     [ENTRIES-1:0]                done_r;
+  mt_kind_e [ENTRIES-1:0]                kind_r;
+  logic     [ENTRIES-1:0][     SB_W-1:0] sb_r;
+  logic     [ENTRIES-1:0][SET_W_MAX-1:0] set_r;
+  logic     [ENTRIES-1:0][    WAY_W-1:0] way_r;
+  logic     [ENTRIES-1:0]                has_way_r;
+  logic     [ENTRIES-1:0][  SECTORS-1:0] pending_r;
+  logic     [ENTRIES-1:0][  SECTORS-1:0] err_r;
+  logic     [ENTRIES-1:0]                fixup_r;
+  logic     [ENTRIES-1:0]                row_ok_r;
+  logic     [ENTRIES-1:0]                wb_wait_r;
+  logic     [ENTRIES-1:0]                ch_r;
+  logic     [ENTRIES-1:0][   BANK_W-1:0] bank_r;
 
   // wait lists
-  logic     [  MT_ENTRIES-1:0][   NODE_W-1:0] head_r;
-  logic     [  MT_ENTRIES-1:0][   NODE_W-1:0] tail_r;
-  logic     [  MT_ENTRIES-1:0][  COUNT_W-1:0] count_r;
-  logic     [WAIT_ENTRIES-1:0][   NODE_W-1:0] next_r;
-  logic     [WAIT_ENTRIES-1:0]                node_free_r;
+  logic     [ENTRIES-1:0][   NODE_W-1:0] head_r;
+  logic     [ENTRIES-1:0][   NODE_W-1:0] tail_r;
+  logic     [ENTRIES-1:0][  COUNT_W-1:0] count_r;
+  logic     [  NODES-1:0][   NODE_W-1:0] next_r;
+  logic     [  NODES-1:0]                node_free_r;
+  logic     [ENTRIES-1:0]                listed;
 
-  logic     [  MT_ENTRIES-1:0]                free_now;
-  logic     [  MT_ENTRIES-1:0][  SECTORS-1:0] pending_nxt;
-  logic     [  MT_ENTRIES-1:0][  SECTORS-1:0] err_nxt;
-  logic     [  MT_ENTRIES-1:0]                wb_wait_nxt;
-  logic     [  MT_ENTRIES-1:0]                row_ok_nxt;
-  logic     [  MT_ENTRIES-1:0]                s3_ref;
+  logic     [ENTRIES-1:0]                free_now;
+  logic     [ENTRIES-1:0][  SECTORS-1:0] pending_nxt;
+  logic     [ENTRIES-1:0][  SECTORS-1:0] err_nxt;
+  logic     [ENTRIES-1:0]                wb_wait_nxt;
+  logic     [ENTRIES-1:0]                row_ok_nxt;
+
+  // ===========================================================================
+  // Effects-stage writes
+  // ===========================================================================
+
+  logic     [ENTRIES-1:0]                alloc_vec;
+  logic     [ENTRIES-1:0]                victim_vec;
+  logic     [ENTRIES-1:0]                write_vec;
+  logic     [ENTRIES-1:0]                merge_vec;
+  logic     [ENTRIES-1:0]                fix_vec;
+  logic     [ENTRIES-1:0]                join_dec;
+  logic     [ENTRIES-1:0]                pop_dec;
+  logic     [ENTRIES-1:0]                join_vec;
+  logic     [ENTRIES-1:0]                pop_vec;
+
+  assign alloc_vec  = i_alloc_valid ? (ENTRIES'(1) << i_alloc.id) : '0;
+  assign victim_vec = i_victim_valid ? (ENTRIES'(1) << i_victim.id) : '0;
+  assign write_vec  = alloc_vec | victim_vec;
+  assign merge_vec  = i_merge_valid ? (ENTRIES'(1) << i_merge_id) : '0;
+  assign fix_vec    = i_fix_done_valid ? (ENTRIES'(1) << i_fix_done_id) : '0;
+  assign join_dec   = ENTRIES'(1) << i_join_id;
+  assign pop_dec    = ENTRIES'(1) << i_pop_id;
+  assign join_vec   = i_join_valid ? join_dec : '0;
+  assign pop_vec    = i_pop_valid ? pop_dec : '0;
 
   // ===========================================================================
   // Free entries and nodes
   // ===========================================================================
 
-  logic     [  MT_ENTRIES-1:0]                free_vec;
-  logic     [  MT_ENTRIES-1:0]                first_onehot;
-  logic     [      NODE_W-1:0]                node_id;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic     [  MT_ENTRIES-1:0]                second_onehot;
-  logic     [WAIT_ENTRIES-1:0]                node_onehot;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic     [        NODE_W:0]                node_count_r;
-  logic     [          MT_W:0]                free_count_r;
+  logic [     ENTRIES-1:0] free_vec;
+  logic                    node_any;
+  logic [      NODE_W-1:0] node_id;
+  logic [STORE_ADDR_W-1:0] node_pick;
+  logic [       NODES-1:0] node_onehot;
 
   assign free_vec = ~valid_r;
 
-  // one-hot outputs other than the first are not needed
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [MT_ENTRIES-1:0] pick_grant;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  bdz_ffs #(
-      .N(MT_ENTRIES)
-  ) u_free_first (
-      .i_vec   (free_vec),
-      .o_valid (o_free_ok[0]),
-      .o_idx   (o_free_id[0]),
-      .o_onehot(first_onehot)
+  bdz_mt_free #(
+      .ENTRIES(ENTRIES),
+      .NODES  (NODES)
+  ) u_free (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_free        (free_vec),
+      .i_release     (free_now),
+      .i_node_free   (node_free_r),
+      .i_alloc_valid (i_alloc_valid),
+      .i_alloc_id    (i_alloc.id),
+      .i_victim_valid(i_victim_valid),
+      .i_victim_id   (i_victim.id),
+      .o_free_ok     (o_free_ok),
+      .o_free_id     (o_free_id),
+      .o_admit_ok    (o_admit_ok)
   );
 
-  bdz_ffs #(
-      .N(MT_ENTRIES)
-  ) u_free_second (
-      .i_vec   (free_vec & ~first_onehot),
-      .o_valid (o_free_ok[1]),
-      .o_idx   (o_free_id[1]),
-      .o_onehot(second_onehot)
-  );
-
-  bdz_ffs #(
-      .N(WAIT_ENTRIES)
+  // The join of this cycle takes the lowest free node
+  bdz_mt_pick #(
+      .N(NODES)
   ) u_node_free (
       .i_vec   (node_free_r),
-      .o_valid (o_node_ok),
-      .o_idx   (node_id),
+      .o_valid (node_any),
+      .o_idx   (node_pick),
       .o_onehot(node_onehot)
   );
 
-  // Admission counts lag one cycle, which the margins absorb
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      free_count_r <= (MT_W + 1)'(MT_ENTRIES);
-      node_count_r <= (NODE_W + 1)'(WAIT_ENTRIES);
-    end else begin
-      free_count_r <= (MT_W + 1)'($countones(free_vec));
-      node_count_r <= (NODE_W + 1)'($countones(node_free_r));
-    end
-  end
+  assign node_id   = NODE_W'(node_pick);
 
-  assign o_admit_ok = (int'(free_count_r) >= ADMIT_ENTRIES) && (int'(node_count_r) >= ADMIT_NODES);
+  assign o_node_ok = i_join_valid ? ((node_free_r & ~node_onehot) != '0) : node_any;
 
   // ===========================================================================
   // Ownership compare
   // ===========================================================================
 
-  logic [      MT_W-1:0]           q_id;
-  logic [  NUM_WAYS-1:0]           q_ways;
-  logic [  NUM_WAYS-1:0][MT_W-1:0] q_way_id;
-  logic [MT_ENTRIES-1:0]           q_match;
-  logic [MT_ENTRIES-1:0]           q_vec;
+  // The query is compared with the entries as they will be after this
+  // cycle's effects-stage writes, and the owner is kept as a one-hot vector.
+  logic [ ENTRIES-1:0]              q_sb_match;
+  logic [ ENTRIES-1:0]              q_way_match;
+  logic [NUM_WAYS-1:0][ENTRIES-1:0] q_ways;
+  logic [ ENTRIES-1:0]              q_vec;
+  logic [ ENTRIES-1:0]              q_sel;
+
+  function automatic logic set_hit(input logic has_way, input logic [SET_W_MAX-1:0] set,
+                                   input logic [SET_W_MAX-1:0] query_set);
+    return has_way && (set == query_set);
+  endfunction
 
   always_comb begin
-    q_id     = '0;
-    q_ways   = '0;
-    q_way_id = '0;
-    for (int e = 0; e < MT_ENTRIES; e++) begin
-      q_match[e] = valid_r[e] && (sb_r[e] == i_q_sb);
-      if (q_match[e]) q_id = MT_W'(e);
-      if (valid_r[e] && has_way_r[e] && (set_r[e] == i_q_set)) begin
-        q_ways[way_r[e]]   = 1'b1;
-        q_way_id[way_r[e]] = MT_W'(e);
+    logic alloc_set;
+    logic victim_set;
+    logic alloc_sb;
+    logic victim_sb;
+    alloc_set  = set_hit(i_alloc.has_way, i_alloc.set, i_q_set);
+    victim_set = set_hit(i_victim.has_way, i_victim.set, i_q_set);
+    alloc_sb   = i_alloc.sb == i_q_sb;
+    victim_sb  = i_victim.sb == i_q_sb;
+    for (int e = 0; e < ENTRIES; e++) begin
+      logic stored_set;
+      stored_set = valid_r[e] && !write_vec[e] && set_hit(has_way_r[e], set_r[e], i_q_set);
+      q_sb_match[e] = (valid_r[e] && !write_vec[e] && (sb_r[e] == i_q_sb))
+          || (alloc_vec[e] && alloc_sb) || (victim_vec[e] && victim_sb);
+      q_way_match[e] = (stored_set && (way_r[e] == i_q_way))
+          || (alloc_vec[e] && alloc_set && (i_alloc.way == i_q_way))
+          || (victim_vec[e] && victim_set && (i_victim.way == i_q_way));
+      for (int w = 0; w < NUM_WAYS; w++) begin
+        q_ways[w][e] = (stored_set && (way_r[e] == WAY_W'(w)))
+            || (alloc_vec[e] && alloc_set && (i_alloc.way == WAY_W'(w)))
+            || (victim_vec[e] && victim_set && (i_victim.way == WAY_W'(w)));
       end
     end
+    q_vec = i_q_by_way ? q_way_match : q_sb_match;
+    q_sel = i_q_replay ? (ENTRIES'(1) << i_q_entry) : q_vec;
   end
 
-  // The owner is also kept one-hot, so the action stage reads its state
-  // through an AND-OR rather than a wide binary mux.
-  always_comb begin
-    q_vec = q_match;
-    if (i_q_by_way) begin
-      q_vec = '0;
-      if (q_ways[i_q_way]) q_vec[q_way_id[i_q_way]] = 1'b1;
-    end
-  end
-
-  // registered answer, then patched with last cycle's allocations
-  logic                                 s3_valid_r;
-  logic                                 s3_by_way_r;
-  logic      [      SB_W-1:0]           s3_sb_r;
-  logic      [ SET_W_MAX-1:0]           s3_set_r;
-  logic      [     WAY_W-1:0]           s3_way_r;
-  logic      [MT_ENTRIES-1:0]           s3_vec_r;
-  logic      [      MT_W-1:0]           s3_id_r;
-  logic      [  NUM_WAYS-1:0]           s3_ways_r;
-  logic      [  NUM_WAYS-1:0][MT_W-1:0] s3_way_id_r;
-  logic                                 prev_alloc_r;
-  logic                                 prev_victim_r;
-  // the data-side fields of last cycle's allocations are not needed
-  /* verilator lint_off UNUSEDSIGNAL */
-  mt_alloc_t                            prev_a_r;
-  mt_alloc_t                            prev_v_r;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // registered answer
+  logic                              s2_valid_r;
+  logic                              s2_hint_r;
+  logic                              s2_replay_r;
+  logic                              s2_by_way_r;
+  logic [     SB_W-1:0]              s2_sb_r;
+  logic [SET_W_MAX-1:0]              s2_set_r;
+  logic [    WAY_W-1:0]              s2_way_r;
+  logic [  ENTRIES-1:0]              s2_vec_r;
+  logic [     MT_W-1:0]              s2_id_r;
+  logic [ NUM_WAYS-1:0][ENTRIES-1:0] s2_ways_r;
+  logic [  ENTRIES-1:0]              s2_sel_r;
+  logic [     MT_W-1:0]              s2_sel_id_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      s3_valid_r    <= 1'b0;
-      prev_alloc_r  <= 1'b0;
-      prev_victim_r <= 1'b0;
+      s2_valid_r <= 1'b0;
     end else begin
-      s3_valid_r    <= i_q_valid;
-      prev_alloc_r  <= i_alloc_valid;
-      prev_victim_r <= i_victim_valid;
+      s2_valid_r <= i_q_valid;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    s3_by_way_r <= i_q_by_way;
-    s3_sb_r     <= i_q_sb;
-    s3_set_r    <= i_q_set;
-    s3_way_r    <= i_q_way;
-    s3_vec_r    <= q_vec;
-    s3_id_r     <= i_q_by_way ? q_way_id[i_q_way] : q_id;
-    s3_ways_r   <= q_ways;
-    s3_way_id_r <= q_way_id;
-    prev_a_r    <= i_alloc;
-    prev_v_r    <= i_victim;
+    s2_hint_r   <= i_q_hint;
+    s2_replay_r <= i_q_replay;
+    s2_by_way_r <= i_q_by_way;
+    s2_sb_r     <= i_q_sb;
+    s2_set_r    <= i_q_set;
+    s2_way_r    <= i_q_way;
+    s2_vec_r    <= q_vec;
+    s2_id_r     <= onehot_index(q_vec);
+    s2_ways_r   <= q_ways;
+    s2_sel_r    <= q_sel;
+    s2_sel_id_r <= i_q_replay ? i_q_entry : onehot_index(q_vec);
   end
 
-  // Last cycle's allocations may take over the answer. Their states are
-  // read in parallel with the registered owner, so the superblock compare
-  // only picks among finished states.
+  // This cycle's allocations may take over the answer. Their compares use
+  // only flops, and an entry they rewrite drops its registered match.
   logic patch_alloc;
   logic patch_victim;
 
   always_comb begin
-    patch_alloc  = 1'b0;
-    patch_victim = 1'b0;
-    if (s3_by_way_r) begin
-      patch_alloc = prev_alloc_r && prev_a_r.has_way && (prev_a_r.set == s3_set_r)
-          && (prev_a_r.way == s3_way_r);
+    logic alloc_set;
+    logic victim_set;
+    alloc_set  = set_hit(i_alloc.has_way, i_alloc.set, s2_set_r);
+    victim_set = set_hit(i_victim.has_way, i_victim.set, s2_set_r);
+    if (s2_by_way_r) begin
+      patch_alloc  = i_alloc_valid && alloc_set && (i_alloc.way == s2_way_r);
+      patch_victim = i_victim_valid && victim_set && (i_victim.way == s2_way_r);
     end else begin
-      patch_alloc  = prev_alloc_r && (prev_a_r.sb == s3_sb_r);
-      patch_victim = prev_victim_r && (prev_v_r.sb == s3_sb_r);
+      patch_alloc  = i_alloc_valid && (i_alloc.sb == s2_sb_r);
+      patch_victim = i_victim_valid && (i_victim.sb == s2_sb_r);
     end
-  end
-
-  always_comb begin
-    o_own_hit = (s3_vec_r & valid_r) != '0;
-    o_own_id  = s3_id_r;
     for (int w = 0; w < NUM_WAYS; w++) begin
-      o_owned_ways[w] = s3_ways_r[w] && valid_r[s3_way_id_r[w]];
-    end
-    if (prev_alloc_r && prev_a_r.has_way && (prev_a_r.set == s3_set_r)) begin
-      o_owned_ways[prev_a_r.way] = 1'b1;
-    end
-    if (patch_alloc) begin
-      o_own_hit = 1'b1;
-      o_own_id  = prev_a_r.id;
-    end
-    if (patch_victim) begin
-      o_own_hit = 1'b1;
-      o_own_id  = prev_v_r.id;
+      o_owned_ways[w] = ((s2_ways_r[w] & valid_r & ~write_vec) != '0)
+          || (i_alloc_valid && alloc_set && (i_alloc.way == WAY_W'(w)))
+          || (i_victim_valid && victim_set && (i_victim.way == WAY_W'(w)));
     end
   end
 
-  // state of every entry as the action stage sees it
-  mt_state_t [MT_ENTRIES-1:0] entry_state;
+  logic [ENTRIES-1:0] own_vec;
 
   always_comb begin
-    for (int e = 0; e < MT_ENTRIES; e++) begin
+    own_vec = s2_vec_r & valid_r & ~write_vec;
+    if (patch_alloc) own_vec = own_vec | alloc_vec;
+    if (patch_victim) own_vec = own_vec | victim_vec;
+    o_own_hit = own_vec != '0;
+    o_own_id  = s2_id_r;
+    if (patch_alloc) o_own_id = i_alloc.id;
+    if (patch_victim) o_own_id = i_victim.id;
+  end
+
+  // state of every entry as stored
+  mt_state_t [ENTRIES-1:0] entry_state;
+
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
       entry_state[e].valid      = valid_r[e];
       entry_state[e].done       = done_r[e];
       entry_state[e].kind       = kind_r[e];
@@ -299,13 +334,13 @@ module bdz_miss_tracker
       entry_state[e].pending    = pending_r[e];
       entry_state[e].err        = err_r[e];
       entry_state[e].fixup      = fixup_r[e];
-      entry_state[e].list_empty = (count_r[e] == '0);
+      entry_state[e].list_empty = !listed[e];
       entry_state[e].head       = head_r[e];
     end
   end
 
-  // An entry written last cycle holds what the allocation carried. The id,
-  // row and bank fields are not part of the state.
+  // An entry written this cycle holds what the allocation carried, with the
+  // wait list it had. The id, row and bank fields are not part of the state.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic mt_state_t state_new(input mt_alloc_t a, input mt_state_t stored);
     mt_state_t st;
@@ -324,35 +359,85 @@ module bdz_miss_tracker
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic      [MT_W-1:0] sel_id;
-  mt_state_t            sel_base;
-  mt_state_t            sel_replay;
+  function automatic mt_state_t state_of(input logic [ENTRIES-1:0] vec,
+                                         input mt_state_t [ENTRIES-1:0] states);
+    mt_state_t st;
+    st = '0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (vec[e]) st = st | states[e];
+    end
+    return st;
+  endfunction
+
+  // The selected state is read through the registered vector, then this
+  // cycle's writes to that entry are applied field by field.
+  mt_state_t               sel_base;
+  mt_state_t               sel_fwd;
+  logic                    sel_single;
+  logic      [   MT_W-1:0] sel_id;
+  logic                    sel_patch;
+  logic      [ENTRIES-1:0] patch_vec;
+  logic                    alloc_listed;
+  logic      [ NODE_W-1:0] alloc_head;
+  logic                    alloc_single;
+  logic      [ENTRIES-1:0] single;
 
   always_comb begin
-    sel_base = '0;
-    for (int e = 0; e < MT_ENTRIES; e++) begin
-      if (s3_vec_r[e]) sel_base = sel_base | entry_state[e];
+    for (int e = 0; e < ENTRIES; e++) single[e] = count_r[e] == COUNT_W'(1);
+  end
+
+  assign sel_base     = state_of(s2_sel_r, entry_state);
+  assign sel_patch    = !s2_replay_r && (patch_alloc || patch_victim);
+  assign patch_vec    = patch_victim ? victim_vec : alloc_vec;
+  assign alloc_listed = (patch_vec & listed) != '0;
+  assign alloc_head   = state_of_head(patch_vec, head_r);
+  assign alloc_single = (patch_vec & single) != '0;
+
+  always_comb begin
+    logic joined;
+    logic popped;
+    sel_fwd    = sel_base;
+    sel_id     = s2_sel_id_r;
+    sel_single = (s2_sel_r & single) != '0;
+    if (sel_patch) begin
+      sel_fwd = patch_victim ? state_new(i_victim, sel_base) : state_new(i_alloc, sel_base);
+      sel_fwd.list_empty = !alloc_listed;
+      sel_fwd.head = alloc_head;
+      sel_id = patch_victim ? i_victim.id : i_alloc.id;
+      sel_single = alloc_single;
+    end else if (i_alloc_valid && (i_alloc.id == sel_id)) begin
+      sel_fwd = state_new(i_alloc, sel_base);
+    end else if (i_victim_valid && (i_victim.id == sel_id)) begin
+      sel_fwd = state_new(i_victim, sel_base);
+    end
+    if (i_merge_valid && (i_merge_id == sel_id)) sel_fwd.pending = sel_fwd.pending | i_merge_mask;
+    if (i_fix_done_valid && (i_fix_done_id == sel_id)) begin
+      sel_fwd.err   = '0;
+      sel_fwd.fixup = 1'b0;
+    end
+    joined = i_join_valid && (i_join_id == sel_id);
+    popped = i_pop_valid && (i_pop_id == sel_id);
+    if (joined && sel_fwd.list_empty) sel_fwd.head = node_id;
+    if (joined) sel_fwd.list_empty = 1'b0;
+    if (popped) begin
+      sel_fwd.head       = next_r[i_pop_node];
+      sel_fwd.list_empty = sel_single;
     end
   end
 
-  assign sel_replay = entry_state[i_sel_entry];
-  assign sel_id     = i_sel_replay ? i_sel_entry : o_own_id;
+  assign o_sel = sel_fwd;
 
-  always_comb begin
-    if (i_sel_replay) o_sel = sel_replay;
-    else if (patch_victim) o_sel = state_new(prev_v_r, entry_state[prev_v_r.id]);
-    else if (patch_alloc) o_sel = state_new(prev_a_r, entry_state[prev_a_r.id]);
-    else o_sel = sel_base;
-  end
+  // An entry that the outcome stage selects, or that an effects-stage write
+  // names, is not freed at the end of the cycle.
+  logic [ENTRIES-1:0] hold_vec;
+  logic [ENTRIES-1:0] hint_vec;
 
-  // An entry the action stage may join this cycle is not freed
-  always_comb begin
-    s3_ref = '0;
-    if (s3_valid_r) begin
-      s3_ref[o_own_id] = 1'b1;
-      s3_ref[sel_id]   = 1'b1;
-    end
-  end
+  assign hold_vec = (s2_valid_r ? (own_vec | (s2_replay_r ? s2_sel_r : '0)) : '0)
+      | write_vec | merge_vec | fix_vec | join_vec | pop_vec;
+
+  // A lookup that may merge into its owner keeps the owner from becoming
+  // done, so the merge it sends next cycle still finds the entry busy.
+  assign hint_vec = (s2_valid_r && s2_hint_r) ? own_vec : '0;
 
   // ===========================================================================
   // Entry state
@@ -360,9 +445,8 @@ module bdz_miss_tracker
 
   // Completions are applied before merges, and the done check looks only at
   // them. A merge always adds a sector, so it just blocks done.
-  logic [MT_ENTRIES-1:0][SECTORS-1:0] pending_left;
-  logic [MT_ENTRIES-1:0][SECTORS-1:0] err_seen;
-  logic [MT_ENTRIES-1:0]              merge_hit;
+  logic [ENTRIES-1:0][SECTORS-1:0] pending_left;
+  logic [ENTRIES-1:0][SECTORS-1:0] err_seen;
 
   always_comb begin
     pending_left = pending_r;
@@ -386,17 +470,15 @@ module bdz_miss_tracker
   always_comb begin
     pending_nxt = pending_left;
     err_nxt     = err_seen;
-    merge_hit   = '0;
     if (i_merge_valid) begin
       pending_nxt[i_merge_id] = pending_left[i_merge_id] | i_merge_mask;
-      merge_hit[i_merge_id]   = 1'b1;
     end
     if (i_fix_done_valid) err_nxt[i_fix_done_id] = '0;
   end
 
   always_comb begin
-    for (int e = 0; e < MT_ENTRIES; e++) begin
-      free_now[e] = valid_r[e] && done_r[e] && (count_r[e] == '0) && !fixup_r[e] && !s3_ref[e];
+    for (int e = 0; e < ENTRIES; e++) begin
+      free_now[e] = valid_r[e] && done_r[e] && !listed[e] && !fixup_r[e] && !hold_vec[e];
     end
   end
 
@@ -410,7 +492,7 @@ module bdz_miss_tracker
       pending_r <= '0;
       err_r     <= '0;
     end else begin
-      for (int e = 0; e < MT_ENTRIES; e++) begin
+      for (int e = 0; e < ENTRIES; e++) begin
         pending_r[e] <= pending_nxt[e];
         err_r[e]     <= err_nxt[e];
         wb_wait_r[e] <= wb_wait_nxt[e];
@@ -418,7 +500,7 @@ module bdz_miss_tracker
         // An entry that owns a row stays undone until its victim is read out.
         // Its sectors can all fail in far memory before that, and a free
         // entry would let the late read-out mark a reused entry ready.
-        if (valid_r[e] && !done_r[e] && (pending_left[e] == '0) && !merge_hit[e]
+        if (valid_r[e] && !done_r[e] && (pending_left[e] == '0) && !merge_vec[e] && !hint_vec[e]
             && !wb_wait_nxt[e] && (row_ok_nxt[e] || !has_way_r[e])) begin
           done_r[e]  <= 1'b1;
           fixup_r[e] <= (err_seen[e] != '0);
@@ -476,7 +558,7 @@ module bdz_miss_tracker
       o_row_hold <= '0;
     end else begin
       o_row_hold <= '0;
-      for (int e = 0; e < MT_ENTRIES; e++) begin
+      for (int e = 0; e < ENTRIES; e++) begin
         if (valid_r[e] && has_way_r[e] && (pending_r[e] != '0)) begin
           o_row_hold[ch_r[e]][bank_r[e]] <= 1'b1;
         end
@@ -488,40 +570,54 @@ module bdz_miss_tracker
   // Wait lists
   // ===========================================================================
 
-  logic                     ram_re;
-  logic       [ NODE_W-1:0] ram_raddr;
-  wait_word_t               ram_rdata;
-  logic       [STORE_W-1:0] ram_rdata_bits;
-  logic       [ NODE_W-1:0] join_node;
-  logic       [ NODE_W-1:0] pop_node;
-  logic       [       15:0] maint_wait_r;
-  logic       [       15:0] maint_wait_step;
-  logic       [       15:0] maint_wait_up;
-  logic       [       15:0] maint_wait_down;
+  logic                                  ram_re;
+  logic       [ NODE_W-1:0]              ram_raddr;
+  wait_word_t                            ram_rdata;
+  logic       [STORE_W-1:0]              ram_rdata_bits;
+  logic       [ NODE_W-1:0]              join_node;
+  logic       [       15:0]              maint_wait_r;
+  logic       [       15:0]              maint_wait_step;
+  logic       [       15:0]              maint_wait_up;
+  logic       [       15:0]              maint_wait_down;
+  logic                                  join_listed;
+  logic       [ NODE_W-1:0]              join_tail;
+  logic       [ENTRIES-1:0][COUNT_W-1:0] count_up;
+  logic       [ENTRIES-1:0][COUNT_W-1:0] count_down;
+
+  assign join_listed = (join_dec & listed) != '0;
+  assign join_tail = state_of_head(join_dec, tail_r);
 
   assign join_node = node_id;
 
-  // Both sums are formed from the flop, and the late step only selects one.
+  // parked maintenance lookups
   assign maint_wait_step = 16'(i_join_valid && i_join_word.is_maint)
           - 16'(i_pop_valid && i_pop_maint);
   assign maint_wait_up = maint_wait_r + 16'd1;
   assign maint_wait_down = maint_wait_r - 16'd1;
-  assign pop_node = head_r[i_pop_id];
 
   bdz_ram_1r1w #(
-      .DEPTH(WAIT_ENTRIES),
+      .DEPTH(NODES),
       .WIDTH(STORE_W)
   ) u_store (
       .i_clk  (i_clk),
       .i_re   (ram_re),
-      .i_raddr(ram_raddr),
+      .i_raddr(STORE_ADDR_W'(ram_raddr)),
       .o_rdata(ram_rdata_bits),
       .i_we   (i_join_valid),
-      .i_waddr(join_node),
+      .i_waddr(STORE_ADDR_W'(join_node)),
       .i_wdata(i_join_word)
   );
 
   assign ram_rdata = wait_word_t'(ram_rdata_bits);
+
+  // list lengths
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      count_up[e]   = count_r[e] + COUNT_W'(1);
+      count_down[e] = count_r[e] - COUNT_W'(1);
+      listed[e]     = count_r[e] != '0;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -529,151 +625,64 @@ module bdz_miss_tracker
       node_free_r  <= '1;
       maint_wait_r <= '0;
     end else begin
-      if (i_join_valid) begin
-        node_free_r[join_node] <= 1'b0;
-        count_r[i_join_id]     <= count_r[i_join_id] + COUNT_W'(1);
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (join_vec[e]) count_r[e] <= count_up[e];
+        if (pop_vec[e]) count_r[e] <= count_down[e];
       end
-      if (i_pop_valid) begin
-        node_free_r[pop_node] <= 1'b1;
-        count_r[i_pop_id]     <= count_r[i_pop_id] - COUNT_W'(1);
-      end
+      if (i_join_valid) node_free_r[join_node] <= 1'b0;
+      if (i_pop_valid) node_free_r[i_pop_node] <= 1'b1;
       if (maint_wait_step == 16'd1) maint_wait_r <= maint_wait_up;
       else if (maint_wait_step == '1) maint_wait_r <= maint_wait_down;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_join_valid) begin
-      tail_r[i_join_id] <= join_node;
-      if (count_r[i_join_id] == '0) head_r[i_join_id] <= join_node;
-      else next_r[tail_r[i_join_id]] <= join_node;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (join_vec[e]) tail_r[e] <= join_node;
+      if (join_vec[e] && !listed[e]) head_r[e] <= join_node;
+      if (pop_vec[e]) head_r[e] <= next_r[i_pop_node];
     end
-    if (i_pop_valid) begin
-      head_r[i_pop_id] <= next_r[pop_node];
-    end
+    if (i_join_valid && join_listed) next_r[join_tail] <= join_node;
   end
 
   // ===========================================================================
   // Replay engine
   // ===========================================================================
 
-  // One entry is replayed at a time, and a new one starts only when no
-  // replay is left in the pipeline, so a node is never in flight twice.
-  logic [MT_ENTRIES-1:0] eligible;
-  logic [      MT_W-1:0] pick_id;
-  logic                  eng_active_r;
-  logic [      MT_W-1:0] eng_id_r;
-  logic                  eng_fix_r;
-  logic [    NODE_W-1:0] eng_node_r;
-  logic [           2:0] inflight_r;
-  logic                  rp_valid_r;
-  logic                  rp_fix_r;
-  logic [    NODE_W-1:0] rp_node_r;
-  logic [      MT_W-1:0] rp_id_r;
-  logic                  slot_free;
-  logic                  start;
-  logic                  emit_fix;
-  logic                  emit_node;
-  logic                  stop;
-  logic [    NODE_W-1:0] start_head;
+  logic [ENTRIES-1:0] eligible;
 
   always_comb begin
-    for (int e = 0; e < MT_ENTRIES; e++) begin
-      eligible[e] = valid_r[e] && done_r[e] && ((count_r[e] != '0) || fixup_r[e]);
+    for (int e = 0; e < ENTRIES; e++) begin
+      eligible[e] = valid_r[e] && done_r[e] && (listed[e] || fixup_r[e]);
     end
   end
 
-  bdz_rr_arb #(
-      .N(MT_ENTRIES)
-  ) u_pick (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (eligible),
-      .i_ack      (start),
-      .o_grant    (pick_grant),
-      .o_grant_idx(pick_id)
+  bdz_mt_replay #(
+      .ENTRIES(ENTRIES),
+      .NODES  (NODES)
+  ) u_replay (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_eligible     (eligible),
+      .i_live         (valid_r & done_r),
+      .i_fixup        (fixup_r),
+      .i_listed       (listed),
+      .i_head         (head_r),
+      .i_tail         (tail_r),
+      .i_next         (next_r),
+      .i_sb           (sb_r),
+      .i_set          (set_r),
+      .i_way          (way_r),
+      .i_retire_valid (i_retire_valid),
+      .i_retire_squash(i_retire_squash),
+      .i_retire_id    (i_retire_id),
+      .o_ram_re       (ram_re),
+      .o_ram_raddr    (ram_raddr),
+      .i_ram_rdata    (ram_rdata),
+      .o_rp_valid     (o_rp_valid),
+      .o_rp           (o_rp),
+      .i_rp_take      (i_rp_take)
   );
-
-  assign slot_free = !rp_valid_r || i_rp_take;
-  assign start = !eng_active_r && (inflight_r == '0) && !rp_valid_r && (eligible != '0);
-  assign stop = eng_active_r && (!done_r[eng_id_r] || !valid_r[eng_id_r]
-      || (i_retire_valid && i_retire_squash && (i_retire_id == eng_id_r)));
-  assign emit_fix = eng_active_r && !stop && slot_free && eng_fix_r;
-  assign emit_node = eng_active_r && !stop && slot_free && !eng_fix_r && (count_r[eng_id_r] != '0);
-  assign ram_re = emit_node;
-  assign ram_raddr = eng_node_r;
-
-  // An entry that owes only a fix-up can start with an empty list while a
-  // join to it writes the head at the same edge. The run then takes the
-  // joined node, because head_r still holds a stale pointer.
-  assign start_head = (i_join_valid && (i_join_id == pick_id) && (count_r[pick_id] == '0))
-      ? join_node : head_r[pick_id];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      eng_active_r <= 1'b0;
-      inflight_r   <= '0;
-      rp_valid_r   <= 1'b0;
-    end else begin
-      inflight_r <= inflight_r + 3'(i_rp_take) - 3'(i_retire_valid);
-      if (i_rp_take) rp_valid_r <= 1'b0;
-      if (emit_fix || emit_node) rp_valid_r <= 1'b1;
-      if (start) begin
-        eng_active_r <= 1'b1;
-      end else if (stop) begin
-        eng_active_r <= 1'b0;
-      end else if (emit_fix && (count_r[eng_id_r] == '0)) begin
-        eng_active_r <= 1'b0;
-      end else if (emit_node && (eng_node_r == tail_r[eng_id_r])) begin
-        eng_active_r <= 1'b0;
-      end else if (eng_active_r && !eng_fix_r && (count_r[eng_id_r] == '0)) begin
-        eng_active_r <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (start) begin
-      eng_id_r   <= pick_id;
-      eng_fix_r  <= fixup_r[pick_id];
-      eng_node_r <= start_head;
-    end else begin
-      if (emit_fix) eng_fix_r <= 1'b0;
-      if (emit_node) eng_node_r <= next_r[eng_node_r];
-    end
-    if (emit_fix || emit_node) begin
-      rp_fix_r  <= emit_fix;
-      rp_node_r <= eng_node_r;
-      rp_id_r   <= eng_id_r;
-    end
-  end
-
-  always_comb begin
-    o_rp             = '0;
-    o_rp.from_replay = 1'b1;
-    o_rp.node        = rp_node_r;
-    o_rp.rp_entry    = rp_id_r;
-    if (rp_fix_r) begin
-      o_rp.kind   = LK_FIXUP;
-      o_rp.sb     = sb_r[rp_id_r];
-      o_rp.set    = set_r[rp_id_r];
-      o_rp.way    = way_r[rp_id_r];
-      o_rp.by_way = 1'b1;
-    end else if (ram_rdata.is_maint) begin
-      o_rp.kind   = LK_MAINT;
-      o_rp.maint  = ram_rdata.maint;
-      o_rp.sb     = ram_rdata.maint.sb;
-      o_rp.set    = ram_rdata.maint.set;
-      o_rp.way    = ram_rdata.maint.way;
-      o_rp.by_way = !ram_rdata.maint.by_sb;
-    end else begin
-      o_rp.kind = LK_REQ;
-      o_rp.req  = ram_rdata.req;
-      o_rp.sb   = sb_of(ram_rdata.req.req.saddr);
-    end
-  end
-
-  assign o_rp_valid = rp_valid_r;
 
   // ===========================================================================
   // Maintenance completion
@@ -683,12 +692,12 @@ module bdz_miss_tracker
   // marked, and the command waits for them too. A victim may hold a write
   // acknowledged before the command, and the walk no longer finds it in the
   // tags.
-  logic [MT_ENTRIES-1:0] clean_open;
-  logic [MT_ENTRIES-1:0] victim_open;
-  logic [MT_ENTRIES-1:0] marked_r;
+  logic [ENTRIES-1:0] clean_open;
+  logic [ENTRIES-1:0] victim_open;
+  logic [ENTRIES-1:0] marked_r;
 
   always_comb begin
-    for (int e = 0; e < MT_ENTRIES; e++) begin
+    for (int e = 0; e < ENTRIES; e++) begin
       clean_open[e]  = valid_r[e] && (kind_r[e] == MT_CLEAN);
       victim_open[e] = valid_r[e] && !done_r[e] && (kind_r[e] == MT_VICTIM);
     end
@@ -711,20 +720,20 @@ module bdz_miss_tracker
   // Module state reaches these functions only through arguments. A function
   // that reads a flop directly sees its value after the clock edge, while the
   // rest of the property sees the sampled value.
-  function automatic logic sb_unique(input logic [MT_ENTRIES-1:0] valid,
-                                     input logic [MT_ENTRIES-1:0][SB_W-1:0] sb);
-    for (int e = 0; e < MT_ENTRIES; e++) begin
-      for (int f = e + 1; f < MT_ENTRIES; f++) begin
+  function automatic logic sb_unique(input logic [ENTRIES-1:0] valid,
+                                     input logic [ENTRIES-1:0][SB_W-1:0] sb);
+    for (int e = 0; e < ENTRIES; e++) begin
+      for (int f = e + 1; f < ENTRIES; f++) begin
         if (valid[e] && valid[f] && (sb[e] == sb[f])) return 1'b0;
       end
     end
     return 1'b1;
   endfunction
 
-  function automatic int listed_nodes(input logic [MT_ENTRIES-1:0][COUNT_W-1:0] count);
+  function automatic int listed_nodes(input logic [ENTRIES-1:0][COUNT_W-1:0] count);
     int n;
     n = 0;
-    for (int e = 0; e < MT_ENTRIES; e++) n += int'(count[e]);
+    for (int e = 0; e < ENTRIES; e++) n += int'(count[e]);
     return n;
   endfunction
 
@@ -740,10 +749,10 @@ module bdz_miss_tracker
   end
 
   a_wait_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) listed_total + free_total == WAIT_ENTRIES);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) listed_total + free_total == NODES);
 
   a_join_has_node :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_join_valid |-> o_node_ok);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_join_valid |-> node_any);
 
   a_join_valid_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_join_valid |-> valid_r[i_join_id]);
@@ -794,21 +803,60 @@ module bdz_miss_tracker
       (valid_r & done_r & has_way_r & ~row_ok_r) == '0);
 
   a_emit_listed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) emit_node |-> !node_free_r[eng_node_r]);
-
-  a_inflight_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) inflight_r <= 3'd5);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ram_re |-> !node_free_r[ram_raddr]);
 
   a_marked_victims :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (marked_r & ~valid_r) == '0);
 
-  // Case equality, because the head pointer of an empty list can be X in
-  // four-state simulation.
+  // The selected state is what the entry holds one cycle later, but for the
+  // fields that completions change. The head of an empty list is not
+  // compared, because it can be X in four-state simulation.
+  logic                 check_sel_r;
+  logic      [MT_W-1:0] check_id_r;
+  // the fields that completions change are not compared
+  /* verilator lint_off UNUSEDSIGNAL */
+  mt_state_t            check_state_r;
+  mt_state_t            check_now;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      check_sel_r <= 1'b0;
+    end else begin
+      check_sel_r <= s2_valid_r && (s2_replay_r ? o_sel.valid : o_own_hit);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    check_id_r    <= sel_id;
+    check_state_r <= o_sel;
+  end
+
+  assign check_now = entry_state[check_id_r];
+
   a_sel_state :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (s3_valid_r && (i_sel_replay || o_own_hit)) |-> (o_sel === entry_state[sel_id]));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      check_sel_r |-> (check_now.valid && (check_now.kind == check_state_r.kind)
+                       && (check_now.sb == check_state_r.sb) && (check_now.set == check_state_r.set)
+                       && (check_now.way == check_state_r.way)
+                       && (check_now.has_way == check_state_r.has_way)
+                       && (check_now.list_empty == check_state_r.list_empty)
+                       && (check_now.list_empty || (check_now.head == check_state_r.head))));
 
   a_own_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(s3_vec_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(s2_vec_r) && $onehot0(own_vec));
+
+  a_own_id :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_own_hit |-> (own_vec == (ENTRIES'(1) << o_own_id)));
+
+  a_pop_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_pop_valid |-> (i_pop_node == head_r[i_pop_id]));
+
+  a_join_pop_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_join_valid && i_pop_valid) |-> (i_join_id != i_pop_id));
 
   a_merge_active :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

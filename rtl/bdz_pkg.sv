@@ -77,6 +77,7 @@ package bdz_pkg;
   localparam int CH_RTAG_W = 24;
   localparam int EVQ_DEPTH = 2;
   localparam int ROWWR_DEPTH = 4;
+  localparam int REQ_CREDITS = 2;
 
   // APB
   localparam int APB_ADDR_W = 12;
@@ -391,6 +392,10 @@ package bdz_pkg;
     logic [WAY_W-1:0]     way;
     logic [SADDR_W-1:0]   saddr;
   } err_event_t;
+
+  // error event lanes per slice (tag pipeline, then five data-side sources),
+  // each giving at most one event per cycle
+  localparam int SLICE_ERR_LANES = 6;
 
   // ===========================================================================
   // Placement

@@ -26,7 +26,10 @@ module bdz_prefetcher
     input  logic                    i_s3_access,
     input  logic                    i_s3_pf_ok,
     input  logic                    i_s3_issue,
-    output logic                    o_throttled
+    output logic                    o_throttled,
+
+    // a prefetch issued two cycles ago was dropped by the hazard probe
+    input logic i_pf_drop
 );
 
   localparam int STRIDE_IDX_W = $clog2(STRIDE_ENTRIES);
@@ -78,17 +81,29 @@ module bdz_prefetcher
     s3_slot         = s3_match_r ? s3_idx_r : stride_ptr_r;
   end
 
-  // lookup, with the access one stage ahead forwarded
+  // The table is written a cycle after the action stage, which keeps the
+  // access decision off its enables. That write and the access one stage
+  // ahead are both forwarded, and the entry being replaced is hidden.
+  logic                       wr_valid_r;
+  logic    [STRIDE_IDX_W-1:0] wr_slot_r;
+  stride_t                    wr_entry_r;
+
   always_comb begin
     q_match = 1'b0;
     q_idx   = '0;
     q_entry = '0;
     for (int i = 0; i < STRIDE_ENTRIES; i++) begin
-      if (stride_r[i].valid && (stride_r[i].sb == q_sb)) begin
+      if (stride_r[i].valid && (stride_r[i].sb == q_sb) &&
+          !(wr_valid_r && (wr_slot_r == STRIDE_IDX_W'(i)))) begin
         q_match = 1'b1;
         q_idx   = STRIDE_IDX_W'(i);
         q_entry = stride_r[i];
       end
+    end
+    if (wr_valid_r && (wr_entry_r.sb == q_sb)) begin
+      q_match = 1'b1;
+      q_idx   = wr_slot_r;
+      q_entry = wr_entry_r;
     end
     if (s3_valid_r && (s3_sb_r == q_sb)) begin
       q_match = 1'b1;
@@ -115,11 +130,26 @@ module bdz_prefetcher
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      stride_r     <= '0;
+      wr_valid_r   <= 1'b0;
       stride_ptr_r <= '0;
-    end else if (s3_valid_r && i_s3_access) begin
-      stride_r[s3_slot] <= s3_update;
-      if (!s3_match_r) stride_ptr_r <= stride_ptr_r + STRIDE_IDX_W'(1);
+    end else begin
+      wr_valid_r <= s3_valid_r && i_s3_access;
+      if (s3_valid_r && i_s3_access && !s3_match_r) begin
+        stride_ptr_r <= stride_ptr_r + STRIDE_IDX_W'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    wr_slot_r  <= s3_slot;
+    wr_entry_r <= s3_update;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stride_r <= '0;
+    end else if (wr_valid_r) begin
+      stride_r[wr_slot_r] <= wr_entry_r;
     end
   end
 
@@ -146,20 +176,27 @@ module bdz_prefetcher
       (SECTOR_IDX_W + 2)'(SECTORS)
   ));
 
-  // first hole after the demand sector, wrapping
+  // lowest set bit of a sector vector
+  function automatic logic [SECTOR_IDX_W-1:0] lowest_sector(input logic [SECTORS-1:0] bits);
+    logic [SECTOR_IDX_W-1:0] index;
+    index = '0;
+    for (int i = SECTORS - 1; i >= 0; i--) begin
+      if (bits[i]) index = SECTOR_IDX_W'(i);
+    end
+    return index;
+  endfunction
+
+  // First hole after the demand sector, wrapping. The holes above the
+  // sector and all holes are searched side by side, so no rotation sits in
+  // front of the search.
   function automatic logic [SECTOR_IDX_W:0] hole_after(input logic [SECTORS-1:0] present,
                                                        input logic [SECTOR_IDX_W-1:0] sector);
-    logic [     SECTORS-1:0] holes;
-    logic [     SECTORS-1:0] rotated;
-    logic [SECTOR_IDX_W-1:0] offset;
+    logic [SECTORS-1:0] holes;
+    logic [SECTORS-1:0] above;
     holes         = ~present;
     holes[sector] = 1'b0;
-    rotated       = (holes >> sector) | (holes << (SECTORS - int'(sector)));
-    offset        = '0;
-    for (int i = SECTORS - 1; i > 0; i--) begin
-      if (rotated[i]) offset = SECTOR_IDX_W'(i);
-    end
-    return {|rotated, sector + offset};
+    above         = holes & ~((SECTORS'(2) << sector) - SECTORS'(1));
+    return {|holes, (above != '0) ? lowest_sector(above) : lowest_sector(holes)};
   endfunction
 
   // One search per way runs beside the tag compare, which then picks one.
@@ -242,10 +279,31 @@ module bdz_prefetcher
     s3_hash_r   <= q_hash;
   end
 
+  // A prefetch enters the table once the hazard probe has let it go, two
+  // cycles after its issue, so one that is dropped is never recorded or
+  // judged. This also keeps the late issue off the table's enables.
+  logic [1:0]                pend_valid_r;
+  logic [1:0][PF_HASH_W-1:0] pend_hash_r;
+  logic                      enter;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pend_valid_r <= '0;
+    end else begin
+      pend_valid_r <= {pend_valid_r[0], i_s3_issue};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    pend_hash_r <= {pend_hash_r[0], pf_hash({s3_sb_r, o_cand_sector})};
+  end
+
+  assign enter = pend_valid_r[1] && !i_pf_drop;
+
   // the entry may have been replaced since the compare stage
   assign useful = s3_valid_r && i_s3_access && s3_pf_hit_r && pf_valid_r[s3_pf_idx_r]
       && (pf_hash_r[s3_pf_idx_r] == s3_hash_r);
-  assign wasted = i_s3_issue && pf_valid_r[pf_ptr_r] && !(useful && (s3_pf_idx_r == pf_ptr_r));
+  assign wasted = enter && pf_valid_r[pf_ptr_r] && !(useful && (s3_pf_idx_r == pf_ptr_r));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -253,7 +311,7 @@ module bdz_prefetcher
       pf_ptr_r   <= '0;
     end else begin
       if (useful) pf_valid_r[s3_pf_idx_r] <= 1'b0;
-      if (i_s3_issue) begin
+      if (enter) begin
         pf_valid_r[pf_ptr_r] <= 1'b1;
         pf_ptr_r             <= pf_ptr_r + PF_IDX_W'(1);
       end
@@ -261,7 +319,7 @@ module bdz_prefetcher
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_s3_issue) pf_hash_r[pf_ptr_r] <= pf_hash({s3_sb_r, o_cand_sector});
+    if (enter) pf_hash_r[pf_ptr_r] <= pend_hash_r[1];
   end
 
   // ===========================================================================
@@ -275,20 +333,28 @@ module bdz_prefetcher
   logic              throttled_r;
   logic [       3:0] skip_r;
 
+  // Outcomes are judged a cycle after the action stage, and the throttle
+  // follows the judged bits a cycle later still, which keeps the shift and
+  // the count off the action stage.
+  logic              useful_r;
+  logic              wasted_r;
+
   always_comb begin
     judged_nxt = judged_r;
-    if (useful) judged_nxt = {judged_nxt[JUDGED-2:0], 1'b1};
-    if (wasted) judged_nxt = {judged_nxt[JUDGED-2:0], 1'b0};
+    if (useful_r) judged_nxt = {judged_nxt[JUDGED-2:0], 1'b1};
+    if (wasted_r) judged_nxt = {judged_nxt[JUDGED-2:0], 1'b0};
   end
 
-  // The throttle follows the judged bits one cycle late, which keeps the
-  // count off the action stage.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      useful_r    <= 1'b0;
+      wasted_r    <= 1'b0;
       judged_r    <= '1;
       throttled_r <= 1'b0;
       skip_r      <= '0;
     end else begin
+      useful_r    <= useful;
+      wasted_r    <= wasted;
       judged_r    <= judged_nxt;
       throttled_r <= $countones(judged_r) < int'(i_pf_threshold);
       if (!throttled_r) skip_r <= '0;
@@ -304,6 +370,9 @@ module bdz_prefetcher
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
+  a_drop_follows_issue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pf_drop |-> pend_valid_r[1]);
+
   a_issue_allowed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_s3_issue |-> (o_allow && o_cand_valid));
 

@@ -45,13 +45,14 @@ module bdz_regs
     // error injection pulses
     output logic [  NUM_SLICES-1:0] o_tag_inj_valid,
     output logic                    o_tag_inj_double,
+    input  logic [  NUM_SLICES-1:0] i_tag_inj_done,
     output logic [NUM_CHANNELS-1:0] o_data_inj_valid,
     output logic                    o_data_inj_double,
 
     // events
-    input chan_event_t  [NUM_CHANNELS-1:0]      i_chan_event,
-    input slice_event_t [  NUM_SLICES-1:0]      i_slice_event,
-    input err_event_t   [  NUM_SLICES-1:0][1:0] i_err_event
+    input chan_event_t  [NUM_CHANNELS-1:0]                      i_chan_event,
+    input slice_event_t [  NUM_SLICES-1:0]                      i_slice_event,
+    input err_event_t   [  NUM_SLICES-1:0][SLICE_ERR_LANES-1:0] i_err_event
 );
 
   // ===========================================================================
@@ -62,6 +63,7 @@ module bdz_regs
   localparam int LOG_SET_W = 16;
   localparam int LOG_ADDR_W = ADDR_W;
   localparam int NUM_ERR_CNT = 6;
+  localparam int ERR_INC_W = $clog2(NUM_SLICES * SLICE_ERR_LANES + 1);
   localparam int NUM_TIMINGS = 20;
   localparam int NUM_CH_CNT = 9;
   localparam int NUM_SL_CNT = 10;
@@ -127,27 +129,57 @@ module bdz_regs
   // APB transfer
   // ===========================================================================
 
-  logic                  pready_r;
-  logic [APB_DATA_W-1:0] prdata_r;
-  logic                  pslverr_r;
-  logic                  access;
-  logic                  write;
-  logic [APB_ADDR_W-1:0] addr;
-  logic [APB_DATA_W-1:0] byte_mask;
-  logic                  any_strobe;
-  logic [           1:0] unused_paddr;
+  logic                    pready_r;
+  logic [  APB_DATA_W-1:0] prdata_r;
+  logic                    pslverr_r;
+  logic                    setup;
+  logic                    access;
+  logic                    write;
+  logic [  APB_ADDR_W-1:0] addr;
+  logic [  APB_ADDR_W-1:2] paddr_r;
+  logic                    pwrite_r;
+  logic [  APB_DATA_W-1:0] pwdata_r;
+  logic [APB_DATA_W/8-1:0] pstrb_r;
+  logic [  APB_DATA_W-1:0] byte_mask;
+  logic                    any_strobe;
+  logic [             1:0] unused_paddr;
 
-  // The first access cycle does all the work and the second one answers
+  // The transfer is sampled in its setup phase, so the first access cycle
+  // works from flops and the second one answers.
+  assign setup = i_apb_psel && !i_apb_penable;
+
+  always_ff @(posedge i_clk) begin
+    if (setup) begin
+      paddr_r  <= i_apb_paddr[APB_ADDR_W-1:2];
+      pwrite_r <= i_apb_pwrite;
+      pwdata_r <= i_apb_pwdata;
+      pstrb_r  <= i_apb_pstrb;
+    end
+  end
+
   assign access       = i_apb_psel && i_apb_penable && !pready_r;
-  assign write        = access && i_apb_pwrite;
-  assign addr         = {i_apb_paddr[APB_ADDR_W-1:2], 2'b00};
-  assign any_strobe   = |i_apb_pstrb;
+  assign write        = access && pwrite_r;
+  assign addr         = {paddr_r, 2'b00};
+  assign any_strobe   = |pstrb_r;
 
   assign unused_paddr = i_apb_paddr[1:0];
 
+  // Events reach the counters, the error log and the interrupt status a
+  // cycle late, so the writes that clear them act a cycle late as well. The
+  // sampled transfer is still held in that cycle, the answer cycle.
+  logic write_late_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      write_late_r <= 1'b0;
+    end else begin
+      write_late_r <= write;
+    end
+  end
+
   always_comb begin
     for (int b = 0; b < APB_DATA_W / 8; b++) begin
-      byte_mask[8*b+:8] = {8{i_apb_pstrb[b]}};
+      byte_mask[8*b+:8] = {8{pstrb_r[b]}};
     end
   end
 
@@ -407,15 +439,14 @@ module bdz_regs
   logic             way_reject;
   logic             reject;
 
-  assign merged = (image & ~byte_mask) | (i_apb_pwdata & byte_mask);
-  assign set_bits = i_apb_pwdata[IRQ_W-1:0] & byte_mask[IRQ_W-1:0];
+  assign merged = (image & ~byte_mask) | (pwdata_r & byte_mask);
+  assign set_bits = pwdata_r[IRQ_W-1:0] & byte_mask[IRQ_W-1:0];
 
-  assign maint_start = write && (addr == ADDR_MAINT_CMD) && i_apb_pstrb[0] && i_apb_pwdata[0];
+  assign maint_start = write && (addr == ADDR_MAINT_CMD) && pstrb_r[0] && pwdata_r[0];
   assign maint_reject = maint_start && (maint_busy || way_busy || init);
 
-  assign way_cmd = write && (addr == ADDR_WAY_PWR_CMD) && i_apb_pstrb[0];
-  assign way_legal  = (i_apb_pwdata[2:0] == 3'd1) || (i_apb_pwdata[2:0] == 3'd2)
-      || (i_apb_pwdata[2:0] == 3'd4);
+  assign way_cmd = write && (addr == ADDR_WAY_PWR_CMD) && pstrb_r[0];
+  assign way_legal = (pwdata_r[2:0] == 3'd1) || (pwdata_r[2:0] == 3'd2) || (pwdata_r[2:0] == 3'd4);
   assign way_reject = way_cmd && (!way_legal || maint_busy || way_busy || init);
 
   assign reject = maint_reject || way_reject;
@@ -433,7 +464,7 @@ module bdz_regs
       pready_r <= access;
       if (access) begin
         pslverr_r <= !mapped || reject;
-        prdata_r  <= (i_apb_pwrite || !mapped) ? '0 : image;
+        prdata_r  <= (pwrite_r || !mapped) ? '0 : image;
       end
     end
   end
@@ -587,8 +618,8 @@ module bdz_regs
   logic near_fire;
   logic near_applied;
 
-  assign tag_fire = write && (addr == ADDR_ERR_INJ_TAG) && i_apb_pstrb[0] && i_apb_pwdata[0];
-  assign near_fire = write && (addr == ADDR_ERR_INJ_NEAR) && i_apb_pstrb[0] && i_apb_pwdata[0];
+  assign tag_fire = write && (addr == ADDR_ERR_INJ_TAG) && pstrb_r[0] && pwdata_r[0];
+  assign near_fire = write && (addr == ADDR_ERR_INJ_NEAR) && pstrb_r[0] && pwdata_r[0];
 
   // The channel takes a pulse for the next WR it decides after the pulse
   // cycle and reports that WR one cycle later, so WR events in the pulse
@@ -613,13 +644,14 @@ module bdz_regs
       near_pulse_r <= near_fire ? (NUM_CHANNELS'(1) << merged[5:4]) : '0;
       near_guard_r <= |near_pulse_r;
 
-      // The slice gives no word back when its tag write is corrupted, so
-      // arm drops once the request has been handed over.
+      // arm drops when the armed slice writes the corrupted entry. A write
+      // reported in the pulse cycle was corrupted by the injection that the
+      // pulse replaces.
       if (write && (addr == ADDR_ERR_INJ_TAG)) begin
         tag_arm_r    <= merged[0];
         tag_slice_r  <= merged[4];
         tag_double_r <= merged[8];
-      end else if (|tag_pulse_r) begin
+      end else if (i_tag_inj_done[tag_slice_r] && !(|tag_pulse_r)) begin
         tag_arm_r <= 1'b0;
       end
 
@@ -646,10 +678,10 @@ module bdz_regs
   // Error events and log
   // ===========================================================================
 
-  logic [NUM_ERR_CNT-1:0][2:0] err_inc;
-  logic                        log_clear;
+  logic [NUM_ERR_CNT-1:0][ERR_INC_W-1:0] err_inc;
+  logic                                  log_clear;
 
-  assign log_clear = write && (addr == ADDR_ERR_LOG_INFO) && i_apb_pstrb[0] && i_apb_pwdata[0];
+  assign log_clear = write_late_r && (addr == ADDR_ERR_LOG_INFO) && pstrb_r[0] && pwdata_r[0];
 
   bdz_regs_errlog #(
       .NUM_SETS(NUM_SETS)
@@ -674,11 +706,23 @@ module bdz_regs
 
   logic [IRQ_W-1:0] irq_set;
   logic [IRQ_W-1:0] irq_clear;
+  logic             maint_done_late_r;
+  logic             way_done_late_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      maint_done_late_r <= 1'b0;
+      way_done_late_r   <= 1'b0;
+    end else begin
+      maint_done_late_r <= i_maint_done;
+      way_done_late_r   <= i_way_done;
+    end
+  end
 
   always_comb begin
     irq_set                 = '0;
-    irq_set[IRQ_MAINT_DONE] = i_maint_done;
-    irq_set[IRQ_PWR_DONE]   = i_way_done;
+    irq_set[IRQ_MAINT_DONE] = maint_done_late_r;
+    irq_set[IRQ_PWR_DONE]   = way_done_late_r;
     irq_set[IRQ_TAG_UE]     = err_inc[1] != '0;
     irq_set[IRQ_NEAR_UE]    = err_inc[3] != '0;
     irq_set[IRQ_FAR_RD]     = err_inc[4] != '0;
@@ -686,7 +730,7 @@ module bdz_regs
     irq_set[IRQ_CE]         = (err_inc[0] != '0) || (err_inc[2] != '0);
   end
 
-  assign irq_clear = (write && (addr == ADDR_IRQ_STATUS)) ? set_bits : '0;
+  assign irq_clear = (write_late_r && (addr == ADDR_IRQ_STATUS)) ? set_bits : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -706,13 +750,27 @@ module bdz_regs
   // Counters
   // ===========================================================================
 
-  logic clear_any;
+  logic                            clear_any;
+  chan_event_t  [NUM_CHANNELS-1:0] chan_event_r;
+  slice_event_t [  NUM_SLICES-1:0] slice_event_r;
 
-  assign clear_any = write && any_strobe;
+  assign clear_any = write_late_r && any_strobe;
+
+  // Events are counted a cycle after they occur, so the counters' adders
+  // start from flops.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      chan_event_r  <= '0;
+      slice_event_r <= '0;
+    end else begin
+      chan_event_r  <= i_chan_event;
+      slice_event_r <= i_slice_event;
+    end
+  end
 
   for (genvar k = 0; k < NUM_ERR_CNT; k++) begin : g_err_cnt
     bdz_regs_counter #(
-        .INC_W(3)
+        .INC_W(ERR_INC_W)
     ) u_count (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
@@ -726,15 +784,15 @@ module bdz_regs
     logic [NUM_CH_CNT-1:0] ch_inc;
 
     assign ch_inc = {
-      i_chan_event[c].sr,
-      i_chan_event[c].pd,
-      i_chan_event[c].idle_up,
-      i_chan_event[c].postpone,
-      i_chan_event[c].refpb,
-      i_chan_event[c].refab,
-      i_chan_event[c].wr,
-      i_chan_event[c].rd,
-      i_chan_event[c].act
+      chan_event_r[c].sr,
+      chan_event_r[c].pd,
+      chan_event_r[c].idle_up,
+      chan_event_r[c].postpone,
+      chan_event_r[c].refpb,
+      chan_event_r[c].refab,
+      chan_event_r[c].wr,
+      chan_event_r[c].rd,
+      chan_event_r[c].act
     };
 
     for (genvar k = 0; k < NUM_CH_CNT; k++) begin : g_cnt
@@ -755,16 +813,16 @@ module bdz_regs
 
     // open-row hits are counted where the column command is issued
     assign sl_inc = {
-      {1'b0, i_slice_event[s].pf_throttled},
-      {1'b0, i_slice_event[s].far_wr},
-      {1'b0, i_slice_event[s].far_rd_prefetch},
-      {1'b0, i_slice_event[s].far_rd_demand},
-      {1'b0, i_slice_event[s].evict},
-      {1'b0, i_slice_event[s].alloc},
-      {1'b0, i_slice_event[s].miss},
-      2'(i_chan_event[2*s].row_hit) + 2'(i_chan_event[2*s+1].row_hit),
-      {1'b0, i_slice_event[s].hit},
-      {1'b0, i_slice_event[s].lookup}
+      {1'b0, slice_event_r[s].pf_throttled},
+      {1'b0, slice_event_r[s].far_wr},
+      {1'b0, slice_event_r[s].far_rd_prefetch},
+      {1'b0, slice_event_r[s].far_rd_demand},
+      {1'b0, slice_event_r[s].evict},
+      {1'b0, slice_event_r[s].alloc},
+      {1'b0, slice_event_r[s].miss},
+      2'(chan_event_r[2*s].row_hit) + 2'(chan_event_r[2*s+1].row_hit),
+      {1'b0, slice_event_r[s].hit},
+      {1'b0, slice_event_r[s].lookup}
     };
 
     for (genvar k = 0; k < NUM_SL_CNT; k++) begin : g_cnt
@@ -786,6 +844,15 @@ module bdz_regs
 `ifndef SYNTHESIS
   // APB handshake
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_apb_penable |-> i_apb_psel);
+  assume property (@(posedge i_clk) disable iff (!i_rst_n) (i_apb_psel && i_apb_penable && !$past(
+      i_apb_psel && i_apb_penable
+  )) |-> $past(
+      setup
+  ));
+  assume property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_apb_psel && i_apb_penable) |-> $stable(
+      {i_apb_paddr, i_apb_pwrite, i_apb_pwdata, i_apb_pstrb}
+  ));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) access |=> o_apb_pready);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_apb_pready |=> !o_apb_pready);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -5,15 +5,17 @@
 module bdz_regs_errlog
   import bdz_pkg::*;
 #(
-    parameter int NUM_SETS = 16384
+    parameter  int NUM_SETS  = 16384,
+    localparam int ERR_LANES = NUM_SLICES * SLICE_ERR_LANES,
+    localparam int INC_W     = $clog2(ERR_LANES + 1)
 ) (
-    input logic                             i_clk,
-    input logic                             i_rst_n,
-    input err_event_t [NUM_SLICES-1:0][1:0] i_err_event,
-    input logic                             i_clear,
+    input logic                                             i_clk,
+    input logic                                             i_rst_n,
+    input err_event_t [NUM_SLICES-1:0][SLICE_ERR_LANES-1:0] i_err_event,
+    input logic                                             i_clear,
 
     // per kind, in err_type_e order
-    output logic [5:0][2:0] o_err_inc,
+    output logic [5:0][INC_W-1:0] o_err_inc,
 
     // first error
     output logic              o_valid,
@@ -28,8 +30,8 @@ module bdz_regs_errlog
   localparam int SET_W = $clog2(NUM_SETS);
   localparam int LOG_SET_W = 16;
   localparam int LOG_ADDR_W = ADDR_W;
-  localparam int ERR_LANES = 2 * NUM_SLICES;
   localparam int NUM_ERR_CNT = 6;
+  localparam int LANE_W = $clog2(ERR_LANES);
 
   localparam logic [2:0] LOG_KIND_TAG = 3'd1;
   localparam logic [2:0] LOG_KIND_NEAR = 3'd2;
@@ -38,58 +40,76 @@ module bdz_regs_errlog
 
   logic                                    log_valid_r;
   logic                                    log_overflow_r;
-  logic       [                  2:0]      log_kind_r;
-  logic       [                  1:0]      log_unit_r;
-  logic       [            WAY_W-1:0]      log_way_r;
-  logic       [        LOG_SET_W-1:0]      log_set_r;
-  logic       [       LOG_ADDR_W-1:0]      log_addr_r;
+  logic       [            2:0]            log_kind_r;
+  logic       [            1:0]            log_unit_r;
+  logic       [      WAY_W-1:0]            log_way_r;
+  logic       [  LOG_SET_W-1:0]            log_set_r;
+  logic       [ LOG_ADDR_W-1:0]            log_addr_r;
 
   // ===========================================================================
   // Error events
   // ===========================================================================
 
-  err_event_t [        ERR_LANES-1:0]      lane;
-  logic       [        ERR_LANES-1:0]      lane_log;
-  logic       [      NUM_ERR_CNT-1:0][2:0] err_inc;
-  logic       [                  2:0]      log_count;
+  err_event_t [  ERR_LANES-1:0]            lane_r;
+  logic       [  ERR_LANES-1:0]            lane_log;
+  logic       [NUM_ERR_CNT-1:0][INC_W-1:0] err_inc;
+  logic       [NUM_ERR_CNT-1:0][INC_W-1:0] err_inc_r;
   logic                                    pick_found;
-  logic       [$clog2(ERR_LANES)-1:0]      pick;
+  logic                                    log_more;
+  logic       [     LANE_W-1:0]            pick;
   logic                                    log_empty;
 
-  // lane order: slice 0 lanes 0 and 1, then slice 1
+  // Events are taken into flops first, and so are their counts per kind,
+  // which keeps the counters' adders and the capture on this block's own
+  // registers. Lane order is slice 0 lanes, then slice 1.
   always_comb begin
+    err_inc = '0;
     for (int s = 0; s < NUM_SLICES; s++) begin
-      for (int l = 0; l < 2; l++) begin
-        lane[2*s+l] = i_err_event[s][l];
+      for (int l = 0; l < SLICE_ERR_LANES; l++) begin
+        if (i_err_event[s][l].valid) begin
+          case (i_err_event[s][l].kind)
+            ERR_TAG_CE:  err_inc[0] = err_inc[0] + INC_W'(1);
+            ERR_TAG_UE:  err_inc[1] = err_inc[1] + INC_W'(1);
+            ERR_DATA_CE: err_inc[2] = err_inc[2] + INC_W'(1);
+            ERR_DATA_UE: err_inc[3] = err_inc[3] + INC_W'(1);
+            ERR_FAR_RD:  err_inc[4] = err_inc[4] + INC_W'(1);
+            ERR_FAR_WR:  err_inc[5] = err_inc[5] + INC_W'(1);
+            default:     ;
+          endcase
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lane_r    <= '0;
+      err_inc_r <= '0;
+    end else begin
+      err_inc_r <= err_inc;
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        for (int l = 0; l < SLICE_ERR_LANES; l++) begin
+          lane_r[s*SLICE_ERR_LANES+l] <= i_err_event[s][l];
+        end
       end
     end
   end
 
   always_comb begin
-    err_inc    = '0;
     lane_log   = '0;
-    log_count  = '0;
     pick_found = 1'b0;
+    log_more   = 1'b0;
     pick       = '0;
     for (int k = 0; k < ERR_LANES; k++) begin
-      if (lane[k].valid) begin
-        case (lane[k].kind)
-          ERR_TAG_CE:  err_inc[0] = err_inc[0] + 3'd1;
-          ERR_TAG_UE:  err_inc[1] = err_inc[1] + 3'd1;
-          ERR_DATA_CE: err_inc[2] = err_inc[2] + 3'd1;
-          ERR_DATA_UE: err_inc[3] = err_inc[3] + 3'd1;
-          ERR_FAR_RD:  err_inc[4] = err_inc[4] + 3'd1;
-          ERR_FAR_WR:  err_inc[5] = err_inc[5] + 3'd1;
-          default:     ;
-        endcase
-        lane_log[k] = (lane[k].kind == ERR_TAG_UE) || (lane[k].kind == ERR_DATA_UE)
-            || (lane[k].kind == ERR_FAR_RD) || (lane[k].kind == ERR_FAR_WR);
-      end
+      lane_log[k] = lane_r[k].valid && ((lane_r[k].kind == ERR_TAG_UE) ||
+          (lane_r[k].kind == ERR_DATA_UE) || (lane_r[k].kind == ERR_FAR_RD) ||
+          (lane_r[k].kind == ERR_FAR_WR));
       if (lane_log[k]) begin
-        log_count = log_count + 3'd1;
-        if (!pick_found) begin
+        if (pick_found) begin
+          log_more = 1'b1;
+        end else begin
           pick_found = 1'b1;
-          pick       = k[$clog2(ERR_LANES)-1:0];
+          pick       = LANE_W'(k);
         end
       end
     end
@@ -107,9 +127,9 @@ module bdz_regs_errlog
   logic       [LOG_SET_W-1:0] first_set;
   logic                       unused_first_valid;
 
-  assign first              = lane[pick];
+  assign first              = lane_r[pick];
   assign unused_first_valid = first.valid;
-  assign first_slice        = pick[1];
+  assign first_slice        = (int'(pick) >= SLICE_ERR_LANES);
 
   always_comb begin
     first_unit = {1'b0, first_slice};
@@ -134,8 +154,9 @@ module bdz_regs_errlog
 
   assign log_empty = !log_valid_r || i_clear;
 
-  // An error in the cycle of the clearing write is kept, and errors that
-  // arrive together with an empty log beyond the first one set overflow.
+  // The log keeps the first logged event after a clear. Any further logged
+  // event sets overflow, including one that arrives together with the first
+  // and one in the cycle of the clearing write, which is then the new first.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       log_valid_r    <= 1'b0;
@@ -147,7 +168,7 @@ module bdz_regs_errlog
       log_addr_r     <= '0;
     end else if (pick_found && log_empty) begin
       log_valid_r    <= 1'b1;
-      log_overflow_r <= (log_count > 3'd1);
+      log_overflow_r <= log_more;
       log_kind_r     <= first_kind;
       log_unit_r     <= first_unit;
       log_way_r      <= first_way;
@@ -166,7 +187,7 @@ module bdz_regs_errlog
     end
   end
 
-  assign o_err_inc  = err_inc;
+  assign o_err_inc  = err_inc_r;
   assign o_valid    = log_valid_r;
   assign o_overflow = log_overflow_r;
   assign o_kind     = log_kind_r;
@@ -179,10 +200,33 @@ module bdz_regs_errlog
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
+  a_overflow_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) log_overflow_r |-> log_valid_r);
+
+  a_kind_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       log_valid_r |-> log_kind_r inside {LOG_KIND_TAG, LOG_KIND_NEAR, LOG_KIND_FAR_RD, LOG_KIND_FAR_WR});
+
+  a_first_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_found && log_empty |=> log_valid_r);
+
+  a_later_overflows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (pick_found && !log_empty) |=> log_overflow_r);
+
+  logic [ERR_LANES-1:0] lane_valid;
+  logic [    INC_W-1:0] inc_total;
+
+  always_comb begin
+    inc_total = '0;
+    for (int k = 0; k < NUM_ERR_CNT; k++) inc_total = inc_total + err_inc_r[k];
+    for (int k = 0; k < ERR_LANES; k++) lane_valid[k] = lane_r[k].valid;
+  end
+
+  a_counted_all :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) inc_total == INC_W'($countones(
+      lane_valid
+  )));
 `endif
 
 endmodule

@@ -10,9 +10,10 @@ module bdz_router
     input logic i_clk,
     input logic i_rst_n,
 
-    // sector requests from the host ports
+    // sector requests from the host ports, sent against queue credits
     input  logic  [NUM_PORTS-1:0]                    i_req_valid,
-    output logic  [NUM_PORTS-1:0]                    o_req_ready,
+    output logic  [NUM_PORTS-1:0][   NUM_SLICES-1:0] o_req_credit,
+    input  logic  [NUM_PORTS-1:0]                    i_req_slice,
     input  sreq_t [NUM_PORTS-1:0]                    i_req,
     input  logic  [NUM_PORTS-1:0][  SECTOR_BITS-1:0] i_req_data,
     input  logic  [NUM_PORTS-1:0][SECTOR_STRB_W-1:0] i_req_strb,
@@ -53,8 +54,11 @@ module bdz_router
     // hazard occupancy for the maintenance snapshot
     output logic [NUM_SLICES-1:0][WSLOTS-1:0] o_haz_busy,
 
-    // power-down exit hint per channel
-    output logic [NUM_CHANNELS-1:0] o_chan_wake
+    // power-down exit hint per channel, also from the read bursts' first
+    // sectors in their AR cycle
+    input  logic [   NUM_PORTS-1:0]              i_hint_valid,
+    input  logic [   NUM_PORTS-1:0][SADDR_W-1:0] i_hint_saddr,
+    output logic [NUM_CHANNELS-1:0]              o_chan_wake
 );
 
   // ===========================================================================
@@ -62,8 +66,8 @@ module bdz_router
   // ===========================================================================
 
   localparam int SET_W = $clog2(NUM_SETS);
-  localparam int QDEPTH = 2;
-  localparam int QIDX_W = 1;
+  localparam int QDEPTH = REQ_CREDITS;
+  localparam int QIDX_W = $clog2(QDEPTH);
   localparam int WAITERS = NUM_PORTS * QDEPTH;
   localparam int CHQ_CNT_W = $clog2(CHQ_DEPTH + 1);
   localparam int FARQ_CNT_W = $clog2(FARQ_DEPTH + 1);
@@ -75,83 +79,75 @@ module bdz_router
     logic [SECTOR_STRB_W-1:0] strb;
   } qent_t;
 
-  logic                                                                     run_r;
-
   // incoming requests
-  logic  [ NUM_PORTS-1:0]                                                   in_slice;
-  logic  [ NUM_PORTS-1:0]                                                   in_ch;
-  logic  [ NUM_PORTS-1:0]                                                   arrive;
-  logic  [ NUM_PORTS-1:0]                                                   push;
-  logic  [ NUM_PORTS-1:0][      WSLOTS-1:0]                                 table_hit;
-  logic  [ NUM_PORTS-1:0][      WSLOTS-1:0]                                 in_vec;
-  logic  [ NUM_PORTS-1:0][     WAITERS-1:0]                                 in_dep;
-  logic  [ NUM_PORTS-1:0]                                                   in_older;
-  qent_t [ NUM_PORTS-1:0]                                                   in_ent;
+  logic  [   NUM_PORTS-1:0]                                                   in_slice;
+  logic  [   NUM_PORTS-1:0]                                                   in_ch;
+  logic  [   NUM_PORTS-1:0]                                                   push;
+  logic  [   NUM_PORTS-1:0]                                                   in_older;
+  qent_t [   NUM_PORTS-1:0]                                                   in_ent;
+  logic  [   NUM_PORTS-1:0][      WSLOTS-1:0]                                 table_hit;
+  logic  [   NUM_PORTS-1:0][      WSLOTS-1:0]                                 in_vec;
+  logic  [   NUM_PORTS-1:0][     WAITERS-1:0]                                 in_dep;
 
   // queues per port and slice
-  logic  [ NUM_PORTS-1:0][  NUM_SLICES-1:0][   QDEPTH-1:0]                  q_valid_r;
-  qent_t [ NUM_PORTS-1:0][  NUM_SLICES-1:0][   QDEPTH-1:0]                  q_ent_r;
-  logic  [ NUM_PORTS-1:0][  NUM_SLICES-1:0][   QDEPTH-1:0][SECTOR_BITS-1:0] q_data_r;
-  logic  [ NUM_PORTS-1:0][  NUM_SLICES-1:0][   QDEPTH-1:0][     WSLOTS-1:0] q_vec_r;
-  logic  [ NUM_PORTS-1:0][  NUM_SLICES-1:0][   QDEPTH-1:0][    WAITERS-1:0] q_dep_r;
-  logic  [ NUM_PORTS-1:0][  NUM_SLICES-1:0][   QIDX_W-1:0]                  q_head_r;
-  logic  [ NUM_PORTS-1:0][  NUM_SLICES-1:0][   QIDX_W-1:0]                  q_tail_r;
-  logic  [ NUM_PORTS-1:0][  NUM_SLICES-1:0]                                 q_empty;
-  logic  [ NUM_PORTS-1:0][  NUM_SLICES-1:0]                                 pop;
-  logic  [ NUM_PORTS-1:0][  NUM_SLICES-1:0]                                 pop_queue;
-  logic  [ NUM_PORTS-1:0]                                                   bypass_take;
+  logic  [   NUM_PORTS-1:0][  NUM_SLICES-1:0][   QDEPTH-1:0]                  q_valid_r;
+  qent_t [   NUM_PORTS-1:0][  NUM_SLICES-1:0][   QDEPTH-1:0]                  q_ent_r;
+  logic  [   NUM_PORTS-1:0][  NUM_SLICES-1:0][   QDEPTH-1:0][SECTOR_BITS-1:0] q_data_r;
+  logic  [   NUM_PORTS-1:0][  NUM_SLICES-1:0][   QDEPTH-1:0][     WSLOTS-1:0] q_vec_r;
+  logic  [   NUM_PORTS-1:0][  NUM_SLICES-1:0][   QDEPTH-1:0][    WAITERS-1:0] q_dep_r;
+  logic  [   NUM_PORTS-1:0][  NUM_SLICES-1:0][   QIDX_W-1:0]                  q_head_r;
+  logic  [   NUM_PORTS-1:0][  NUM_SLICES-1:0][   QIDX_W-1:0]                  q_tail_r;
+  logic  [   NUM_PORTS-1:0][  NUM_SLICES-1:0]                                 q_empty;
+  logic  [   NUM_PORTS-1:0][  NUM_SLICES-1:0]                                 pop;
+  logic  [   NUM_PORTS-1:0][  NUM_SLICES-1:0]                                 pop_queue;
+  logic  [   NUM_PORTS-1:0]                                                   bypass_take;
+  logic  [   NUM_PORTS-1:0][  NUM_SLICES-1:0]                                 credit_r;
 
   // hazard tables
-  logic  [NUM_SLICES-1:0]                                                   haz_free_ok;
-  logic  [NUM_SLICES-1:0][     WSLOT_W-1:0]                                 haz_free_idx;
-  logic  [NUM_SLICES-1:0][      WSLOTS-1:0]                                 haz_busy;
-  logic  [NUM_SLICES-1:0][      WSLOTS-1:0]                                 haz_rel;
-  logic  [NUM_SLICES-1:0][      WSLOTS-1:0][  SADDR_W-1:0]                  haz_saddr;
+  logic  [  NUM_SLICES-1:0]                                                   haz_free_ok;
+  logic  [  NUM_SLICES-1:0][     WSLOT_W-1:0]                                 haz_free_idx;
+  logic  [  NUM_SLICES-1:0][      WSLOTS-1:0]                                 haz_busy;
+  logic  [  NUM_SLICES-1:0][      WSLOTS-1:0]                                 haz_rel;
+  logic  [  NUM_SLICES-1:0][      WSLOTS-1:0][  SADDR_W-1:0]                  haz_saddr;
 
   // admission per slice
-  logic  [NUM_SLICES-1:0][   NUM_PORTS-1:0]                                 cand;
-  logic  [NUM_SLICES-1:0][   NUM_PORTS-1:0]                                 bypass_cand;
-  logic  [NUM_SLICES-1:0]                                                   adm_bypass;
-  qent_t [NUM_SLICES-1:0][   NUM_PORTS-1:0]                                 src_ent;
-  logic  [ NUM_PORTS-1:0][  NUM_SLICES-1:0]                                 in_adm_hit;
-  logic  [ NUM_PORTS-1:0][  NUM_SLICES-1:0][   QDEPTH-1:0]                  q_adm_hit;
-  logic  [NUM_SLICES-1:0][   NUM_PORTS-1:0]                                 arb_req;
-  logic  [NUM_SLICES-1:0][   NUM_PORTS-1:0]                                 arb_grant;
-  logic  [NUM_SLICES-1:0][      PORT_W-1:0]                                 adm_port;
-  logic  [NUM_SLICES-1:0]                                                   adm;
-  logic  [NUM_SLICES-1:0]                                                   adm_write;
-  qent_t [NUM_SLICES-1:0]                                                   adm_ent;
-  logic  [NUM_SLICES-1:0][     WSLOT_W-1:0]                                 adm_wslot;
-  logic  [NUM_SLICES-1:0][     WAITERS-1:0]                                 adm_mask;
-  logic  [NUM_SLICES-1:0]                                                   hold_r;
-  logic  [NUM_SLICES-1:0][      PORT_W-1:0]                                 hold_port_r;
-  logic  [NUM_SLICES-1:0][     WSLOT_W-1:0]                                 hold_wslot_r;
+  logic  [  NUM_SLICES-1:0][   NUM_PORTS-1:0]                                 cand;
+  logic  [  NUM_SLICES-1:0][   NUM_PORTS-1:0]                                 bypass_cand;
+  qent_t [  NUM_SLICES-1:0][   NUM_PORTS-1:0]                                 src_ent;
+  logic  [   NUM_PORTS-1:0][  NUM_SLICES-1:0]                                 in_adm_hit;
+  logic  [   NUM_PORTS-1:0][  NUM_SLICES-1:0][   QDEPTH-1:0]                  q_adm_hit;
+  logic  [  NUM_SLICES-1:0][   NUM_PORTS-1:0]                                 arb_req;
+  logic  [  NUM_SLICES-1:0][   NUM_PORTS-1:0]                                 arb_grant;
+  logic  [  NUM_SLICES-1:0][      PORT_W-1:0]                                 adm_port;
+  logic  [  NUM_SLICES-1:0]                                                   adm;
+  logic  [  NUM_SLICES-1:0]                                                   adm_write;
+  qent_t [  NUM_SLICES-1:0]                                                   adm_ent;
+  logic  [  NUM_SLICES-1:0][     WSLOT_W-1:0]                                 adm_wslot;
+  logic  [  NUM_SLICES-1:0][     WAITERS-1:0]                                 adm_mask;
+  logic  [  NUM_SLICES-1:0]                                                   out_free;
+  logic  [  NUM_SLICES-1:0]                                                   out_valid_r;
+  lreq_t [  NUM_SLICES-1:0]                                                   out_req_r;
+  logic  [  NUM_SLICES-1:0][ SECTOR_BITS-1:0]                                 out_data_r;
+  logic  [NUM_CHANNELS-1:0]                                                   wake;
+  logic  [NUM_CHANNELS-1:0]                                                   wake_r;
 
   // credits
-  logic  [NUM_SLICES-1:0][CH_PER_SLICE-1:0][CHQ_CNT_W-1:0]                  chq_cnt_r;
-  logic  [NUM_SLICES-1:0][  FARQ_CNT_W-1:0]                                 farq_cnt_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      run_r <= 1'b0;
-    end else begin
-      run_r <= 1'b1;
-    end
-  end
+  logic  [  NUM_SLICES-1:0][CH_PER_SLICE-1:0][CHQ_CNT_W-1:0]                  chq_cnt_r;
+  logic  [  NUM_SLICES-1:0][  FARQ_CNT_W-1:0]                                 farq_cnt_r;
 
   // ===========================================================================
   // Incoming requests
   // ===========================================================================
 
-  // A request admitted straight from the port is not queued.
+  // A port sends only against a credit of the target queue, so a request is
+  // always taken. It goes straight to admission when its queue is empty and
+  // is queued otherwise. The port names the slice, which it keeps in a flop.
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      in_slice[p]    = slice_of(sb_of(i_req[p].saddr));
-      in_ch[p]       = chan_of(set_of(sb_of(i_req[p].saddr), SET_W), SET_W);
-      o_req_ready[p] = run_r && !(&q_valid_r[p][in_slice[p]]);
-      arrive[p]      = i_req_valid[p] && o_req_ready[p];
-      push[p]        = arrive[p] && !bypass_take[p];
-      in_ent[p]      = '{req: i_req[p], ch: in_ch[p], strb: i_req_strb[p]};
+      in_slice[p] = i_req_slice[p];
+      in_ch[p]    = chan_of(set_of(sb_of(i_req[p].saddr), SET_W), SET_W);
+      push[p]     = i_req_valid[p] && !bypass_take[p];
+      in_ent[p]   = '{req: i_req[p], ch: in_ch[p], strb: i_req_strb[p]};
     end
   end
 
@@ -193,7 +189,7 @@ module bdz_router
                 (q_ent_r[o][in_slice[p]][j].req.saddr == i_req[p].saddr)) begin
               in_dep[p][o*QDEPTH+j] = 1'b1;
             end
-            if ((o < p) && arrive[o] && (in_slice[o] == in_slice[p]) &&
+            if ((o < p) && i_req_valid[o] && (in_slice[o] == in_slice[p]) &&
                 (q_tail_r[o][in_slice[p]] == QIDX_W'(j)) &&
                 (i_req[o].saddr == i_req[p].saddr)) begin
               in_dep[p][o*QDEPTH+j] = 1'b1;
@@ -205,7 +201,7 @@ module bdz_router
   end
 
   // Any older request to the sector, popped this cycle or not, keeps the new
-  // one from going straight to the slice. Leaving out the pop keeps the
+  // one from going straight to admission. Leaving out the pop keeps the
   // arbitration out of this term.
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -218,7 +214,7 @@ module bdz_router
           end
         end
         if (o < p) begin
-          in_older[p] |= arrive[o] && (in_slice[o] == in_slice[p]) &&
+          in_older[p] |= i_req_valid[o] && (in_slice[o] == in_slice[p]) &&
                          (i_req[o].saddr == i_req[p].saddr);
         end
       end
@@ -320,22 +316,18 @@ module bdz_router
       end
     end
 
-    // A request that finds its queue empty competes in the same cycle. If the
-    // slice does not take it, it is queued and offered again from there.
+    // A request that finds its queue empty competes in the cycle it arrives.
     always_comb begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         q_empty[p][s] = !q_valid_r[p][s][q_head_r[p][s]];
-        bypass_cand[s][p] = arrive[p] && (in_slice[p] == 1'(s)) && q_empty[p][s] &&
+        bypass_cand[s][p] = i_req_valid[p] && (in_slice[p] == 1'(s)) && q_empty[p][s] &&
                             !(|table_hit[p]) && !in_older[p] &&
                             (chq_cnt_r[s][in_ch[p]] != '0) && (farq_cnt_r[s] != '0) &&
                             (!i_req[p].write || haz_free_ok[s]);
       end
     end
 
-    // A request offered to a slice that was not ready stays offered, with the
-    // same write slot.
-    assign arb_req[s] = hold_r[s] ? (cand[s] & (NUM_PORTS'(1) << hold_port_r[s])) :
-                                    (cand[s] | bypass_cand[s]);
+    assign arb_req[s] = cand[s] | bypass_cand[s];
 
     bdz_rr_arb #(
         .N(NUM_PORTS)
@@ -348,8 +340,11 @@ module bdz_router
         .o_grant_idx(adm_port[s])
     );
 
-    assign o_slc_valid[s] = |arb_req[s];
-    assign adm[s] = o_slc_valid[s] && i_slc_ready[s];
+    // The admitted request is written into the output register, so the slice
+    // sees only router flops.
+    assign out_free[s] = !out_valid_r[s] || i_slc_ready[s];
+    assign adm[s]      = out_free[s] && (|arb_req[s]);
+
     // offered entry of each port
     always_comb begin
       for (int p = 0; p < NUM_PORTS; p++) begin
@@ -357,7 +352,6 @@ module bdz_router
       end
     end
 
-    assign adm_bypass[s] = q_empty[adm_port[s]][s];
     assign adm_ent[s] = src_ent[s][adm_port[s]];
 
     // The admitted write is matched against waiting requests port by port and
@@ -379,7 +373,7 @@ module bdz_router
       end
     end
     assign adm_write[s] = adm[s] && adm_ent[s].req.write;
-    assign adm_wslot[s] = hold_r[s] ? hold_wslot_r[s] : haz_free_idx[s];
+    assign adm_wslot[s] = haz_free_idx[s];
 
     always_comb begin
       for (int p = 0; p < NUM_PORTS; p++) begin
@@ -390,33 +384,29 @@ module bdz_router
       adm_mask[s][adm_port[s]*QDEPTH+int'(q_head_r[adm_port[s]][s])] = adm[s];
     end
 
-    always_comb begin
-      o_slc_req[s]       = '0;
-      o_slc_req[s].req   = adm_ent[s].req;
-      o_slc_req[s].port  = adm_port[s];
-      o_slc_req[s].wslot = adm_ent[s].req.write ? adm_wslot[s] : '0;
-      o_slc_req[s].strb  = adm_ent[s].strb;
-    end
-
-    assign o_slc_data[s] = adm_bypass[s] ? i_req_data[adm_port[s]] :
-                                           q_data_r[adm_port[s]][s][q_head_r[adm_port[s]][s]];
-
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        hold_r[s]       <= 1'b0;
-        hold_port_r[s]  <= '0;
-        hold_wslot_r[s] <= '0;
-      end else begin
-        hold_r[s]       <= o_slc_valid[s] && !i_slc_ready[s];
-        hold_port_r[s]  <= adm_port[s];
-        hold_wslot_r[s] <= adm_wslot[s];
+        out_valid_r[s] <= 1'b0;
+      end else if (out_free[s]) begin
+        out_valid_r[s] <= adm[s];
       end
     end
 
-    // power-down exit starts with the admission
-    for (genvar c = 0; c < CH_PER_SLICE; c++) begin : g_wake
-      assign o_chan_wake[s*CH_PER_SLICE+c] = adm[s] && (adm_ent[s].ch == 1'(c));
+    always_ff @(posedge i_clk) begin
+      if (adm[s]) begin
+        out_req_r[s] <= '0;
+        out_req_r[s].req <= adm_ent[s].req;
+        out_req_r[s].port <= adm_port[s];
+        out_req_r[s].wslot <= adm_ent[s].req.write ? adm_wslot[s] : '0;
+        out_req_r[s].strb <= adm_ent[s].strb;
+        out_data_r[s]      <= q_empty[adm_port[s]][s] ? i_req_data[adm_port[s]] :
+            q_data_r[adm_port[s]][s][q_head_r[adm_port[s]][s]];
+      end
     end
+
+    assign o_slc_valid[s] = out_valid_r[s];
+    assign o_slc_req[s]   = out_req_r[s];
+    assign o_slc_data[s]  = out_data_r[s];
   end
 
   always_comb begin
@@ -427,6 +417,46 @@ module bdz_router
       end
     end
   end
+
+  // ===========================================================================
+  // Queue credits and power-down exit
+  // ===========================================================================
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      credit_r <= '0;
+    end else begin
+      credit_r <= pop;
+    end
+  end
+
+  assign o_req_credit = credit_r;
+
+  // The wake hint leaves a flop. A read's hint comes from its AR cycle, a
+  // cycle ahead of its admission, and every admission gives one as well.
+  always_comb begin
+    wake = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (i_hint_valid[p]) begin
+        wake[{
+          slice_of(sb_of(i_hint_saddr[p])), chan_of(set_of(sb_of(i_hint_saddr[p]), SET_W), SET_W)
+        }] = 1'b1;
+      end
+    end
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      if (adm[s]) wake[{1'(s), adm_ent[s].ch}] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wake_r <= '0;
+    end else begin
+      wake_r <= wake;
+    end
+  end
+
+  assign o_chan_wake = wake_r;
 
   // ===========================================================================
   // Credits
@@ -487,19 +517,14 @@ module bdz_router
 
     a_one_admission :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(arb_grant[s]));
-
     a_admitted_unblocked :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        adm[s] |-> (adm_bypass[s] ? bypass_cand[s][adm_port[s]] : cand[s][adm_port[s]]));
+        adm[s] |-> (q_empty[adm_port[s]][s] ? bypass_cand[s][adm_port[s]] :
+                                              cand[s][adm_port[s]]));
 
     a_bypass_not_queued :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (adm[s] && adm_bypass[s]) |-> (arrive[adm_port[s]] && !push[adm_port[s]]));
-
-    a_held_still_eligible :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        hold_r[s] |-> (cand[s][hold_port_r[s]] && (!adm_ent[s].req.write ||
-                                                    !haz_busy[s][hold_wslot_r[s]])));
+        (adm[s] && q_empty[adm_port[s]][s]) |-> (i_req_valid[adm_port[s]] && !push[adm_port[s]]));
 
     a_offer_stable :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -519,11 +544,16 @@ module bdz_router
         sb_of(adm_ent[s].req.saddr)
     ) == 1'(s)));
   end
-
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_check
-    a_req_stable_in :
-    assume property (@(posedge i_clk) disable iff (!i_rst_n)
-        (i_req_valid[p] && !o_req_ready[p]) |=> i_req_valid[p]);
+    a_named_slice :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_req_valid[p] |-> (i_req_slice[p] == slice_of(
+        sb_of(i_req[p].saddr)
+    )));
+
+    a_push_has_room :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        push[p] |-> !q_valid_r[p][in_slice[p]][q_tail_r[p][in_slice[p]]]);
   end
 `endif
 

@@ -4,6 +4,7 @@
 
 module bdz_slice
   import bdz_pkg::*;
+  import bdz_dp_pkg::*;
 #(
     parameter int NUM_SETS = 16384,
     parameter int SLICE_ID = 0
@@ -86,10 +87,11 @@ module bdz_slice
     input  logic [NUM_WAYS-1:0]                          i_way_alloc_en,
     input  logic                                         i_tag_inj_valid,
     input  logic                                         i_tag_inj_double,
+    output logic                                         o_tag_inj_done,
 
     // counter events and error log
     output slice_event_t                                 o_event,
-    output err_event_t [1:0]                             o_err_event
+    output err_event_t [DATA_ERR_SRC:0]                  o_err_event
 );
 
   // ===========================================================================
@@ -200,6 +202,7 @@ module bdz_slice
       .i_way_alloc_en       (i_way_alloc_en),
       .i_tag_inj_valid      (i_tag_inj_valid),
       .i_tag_inj_double     (i_tag_inj_double),
+      .o_tag_inj_done       (o_tag_inj_done),
       .o_event              (ctrl_event),
       .o_err_event          (o_err_event[0])
   );
@@ -284,7 +287,7 @@ module bdz_slice
       .i_far_rlast          (i_far_rlast),
       .i_far_ruser          (i_far_ruser),
       .o_event              (data_event),
-      .o_err_event          (o_err_event[1])
+      .o_err_event          (o_err_event[DATA_ERR_SRC:1])
   );
 
 endmodule

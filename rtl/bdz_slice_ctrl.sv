@@ -71,8 +71,9 @@ module bdz_slice_ctrl
     input  logic       [NUM_WAYS-1:0] i_way_alloc_en,
 
     // tag error injection
-    input logic i_tag_inj_valid,
-    input logic i_tag_inj_double,
+    input  logic i_tag_inj_valid,
+    input  logic i_tag_inj_double,
+    output logic o_tag_inj_done,
 
     // counter events and error log
     output slice_event_t o_event,
@@ -95,6 +96,10 @@ module bdz_slice_ctrl
   // ===========================================================================
 
   logic                                         q_valid;
+  logic                                         q_hint;
+  logic                                         q_replay;
+  logic         [        MT_W-1:0]              q_entry;
+  logic         [      NODE_W-1:0]              pop_node;
   logic                                         q_by_way;
   logic         [        SB_W-1:0]              q_sb;
   logic         [   SET_W_MAX-1:0]              q_set;
@@ -102,8 +107,6 @@ module bdz_slice_ctrl
   logic                                         own_hit;
   logic         [        MT_W-1:0]              own_id;
   logic         [    NUM_WAYS-1:0]              owned_ways;
-  logic                                         sel_replay;
-  logic         [        MT_W-1:0]              sel_entry;
   mt_state_t                                    sel;
   logic         [             1:0]              free_ok;
   logic         [             1:0][   MT_W-1:0] free_id;
@@ -202,7 +205,11 @@ module bdz_slice_ctrl
       .i_way_alloc_en   (i_way_alloc_en),
       .i_tag_inj_valid  (i_tag_inj_valid),
       .i_tag_inj_double (i_tag_inj_double),
+      .o_tag_inj_done   (o_tag_inj_done),
       .o_q_valid        (q_valid),
+      .o_q_hint         (q_hint),
+      .o_q_replay       (q_replay),
+      .o_q_entry        (q_entry),
       .o_q_by_way       (q_by_way),
       .o_q_sb           (q_sb),
       .o_q_set          (q_set),
@@ -210,8 +217,6 @@ module bdz_slice_ctrl
       .i_own_hit        (own_hit),
       .i_own_id         (own_id),
       .i_owned_ways     (owned_ways),
-      .o_sel_replay     (sel_replay),
-      .o_sel_entry      (sel_entry),
       .i_sel            (sel),
       .i_free_ok        (free_ok),
       .i_free_id        (free_id),
@@ -229,6 +234,7 @@ module bdz_slice_ctrl
       .o_join_word      (join_word),
       .o_pop_valid      (pop_valid),
       .o_pop_id         (pop_id),
+      .o_pop_node       (pop_node),
       .o_pop_maint      (pop_maint),
       .o_retire_valid   (retire_valid),
       .o_retire_squash  (retire_squash),
@@ -270,6 +276,9 @@ module bdz_slice_ctrl
       .i_clk                (i_clk),
       .i_rst_n              (i_rst_n),
       .i_q_valid            (q_valid),
+      .i_q_hint             (q_hint),
+      .i_q_replay           (q_replay),
+      .i_q_entry            (q_entry),
       .i_q_by_way           (q_by_way),
       .i_q_sb               (q_sb),
       .i_q_set              (q_set),
@@ -277,8 +286,6 @@ module bdz_slice_ctrl
       .o_own_hit            (own_hit),
       .o_own_id             (own_id),
       .o_owned_ways         (owned_ways),
-      .i_sel_replay         (sel_replay),
-      .i_sel_entry          (sel_entry),
       .o_sel                (sel),
       .o_free_ok            (free_ok),
       .o_free_id            (free_id),
@@ -296,6 +303,7 @@ module bdz_slice_ctrl
       .i_join_word          (join_word),
       .i_pop_valid          (pop_valid),
       .i_pop_id             (pop_id),
+      .i_pop_node           (pop_node),
       .i_pop_maint          (pop_maint),
       .i_retire_valid       (retire_valid),
       .i_retire_squash      (retire_squash),
@@ -354,7 +362,8 @@ module bdz_slice_ctrl
       .i_s3_access   (pf_access),
       .i_s3_pf_ok    (pf_ok),
       .i_s3_issue    (pf_issue),
-      .o_throttled   (pf_throttled)
+      .o_throttled   (pf_throttled),
+      .i_pf_drop     (pf_drop_valid)
   );
 
   // ===========================================================================
@@ -364,9 +373,18 @@ module bdz_slice_ctrl
   assign maint_mark      = i_maint_start || (i_maint_valid && o_maint_ready) || pipe_maint_busy;
   assign o_maint_pending = pipe_maint_busy || mt_maint_busy;
 
+  // The throttle event follows the outcome combinationally, so it is taken a
+  // cycle late like the pipeline's own events.
+  logic pf_throttled_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) pf_throttled_r <= 1'b0;
+    else pf_throttled_r <= pf_throttled;
+  end
+
   always_comb begin
     o_event              = pipe_event;
-    o_event.pf_throttled = pf_throttled;
+    o_event.pf_throttled = pf_throttled_r;
   end
 
 endmodule

@@ -98,11 +98,9 @@ module bdz_slice_data
     input  logic                i_far_ruser,
 
     // counter events and error log
-    output slice_event_t o_event,
-    output err_event_t   o_err_event
+    output slice_event_t                    o_event,
+    output err_event_t   [DATA_ERR_SRC-1:0] o_err_event
 );
-
-  localparam int ERR_SRC = 5;
 
   // ===========================================================================
   // Data side wiring
@@ -331,56 +329,12 @@ module bdz_slice_data
   // Error events
   // ===========================================================================
 
-  // Each source holds one event until the log takes it. A second event from
-  // a source whose last one is still held is lost, which only happens in
-  // bursts of errors on one unit.
-  err_event_t [        ERR_SRC-1:0] err_in;
-  err_event_t [        ERR_SRC-1:0] err_held_r;
-  logic       [        ERR_SRC-1:0] err_req;
-  logic       [        ERR_SRC-1:0] err_grant;
-  // verilator lint_off UNUSEDSIGNAL
-  logic       [$clog2(ERR_SRC)-1:0] err_idx;
-  // verilator lint_on UNUSEDSIGNAL
-
-  err_event_t                       err_out;
-
-  assign err_in = {far_err_wr, far_err_rd, ev_err, dp_err[1], dp_err[0]};
-
-  always_comb begin
-    err_out = '0;
-    for (int i = 0; i < ERR_SRC; i++) begin
-      if (err_grant[i]) err_out = err_out | err_held_r[i];
-    end
-  end
-
-  always_comb begin
-    for (int i = 0; i < ERR_SRC; i++) begin
-      err_req[i] = err_held_r[i].valid;
-    end
-  end
-
-  bdz_rr_arb #(
-      .N(ERR_SRC)
-  ) u_err_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (err_req),
-      .i_ack      (|err_req),
-      .o_grant    (err_grant),
-      .o_grant_idx(err_idx)
-  );
-
+  // One lane per source, each registered once
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      err_held_r  <= '0;
       o_err_event <= '0;
     end else begin
-      o_err_event <= err_out;
-      for (int i = 0; i < ERR_SRC; i++) begin
-        if (!err_held_r[i].valid || err_grant[i]) begin
-          err_held_r[i] <= err_in[i];
-        end
-      end
+      o_err_event <= {far_err_wr, far_err_rd, ev_err, dp_err[1], dp_err[0]};
     end
   end
 

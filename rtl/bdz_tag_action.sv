@@ -1,5 +1,5 @@
 // =============================================================================
-// bdz_tag_action.sv : action-stage outcome of one lookup
+// bdz_tag_action.sv : outcome of one lookup
 // =============================================================================
 
 module bdz_tag_action
@@ -70,7 +70,6 @@ module bdz_tag_action
     output logic       [SET_W_MAX-1:0] o_tag_wr_set,
     output logic       [    WAY_W-1:0] o_tag_wr_way,
     output tag_entry_t                 o_tag_wr_entry,
-    output logic                       o_tag_wr_new,
     output logic                       o_plru_hit,
     output logic       [    WAY_W-1:0] o_plru_way,
 
@@ -98,6 +97,7 @@ module bdz_tag_action
     output logic       o_used_farq,
     output logic       o_wdone,
     output logic       o_wdone_err,
+    output logic       o_rd_hit,
     output logic       o_ev_lookup,
     output logic       o_ev_hit,
     output logic       o_ev_miss,
@@ -113,7 +113,6 @@ module bdz_tag_action
     A_NONE,
     A_CANCEL,
     A_UE,
-    A_CE,
     A_JOIN,
     A_READ_HIT,
     A_WRITE_HIT,
@@ -223,7 +222,6 @@ module bdz_tag_action
           if (i_lk.from_replay && !replay_ok) action = A_CANCEL;
           else if (!i_lk.from_replay && !i_lk.from_retry && i_retry_match) action = A_CANCEL;
           else if (ue_any) action = A_UE;
-          else if (ce_any) action = A_CE;
           else if (owned) begin
             if (i_sel.done) action = A_JOIN;
             else if (!wr && hit_any && cur.present[sector] && !i_sel.pending[sector]
@@ -249,7 +247,6 @@ module bdz_tag_action
           if (i_lk.from_replay && !replay_ok) action = A_CANCEL;
           else if (i_lk.maint.op == MOP_INIT) action = A_M_INIT;
           else if (ue_any) action = A_UE;
-          else if (ce_any) action = A_CE;
           else if (owned) action = A_JOIN;
           else if (!i_lk.by_way && !hit_any) action = A_NONE;
           else if (!i_en[maint_way] || !maint_entry.valid) action = A_NONE;
@@ -260,7 +257,6 @@ module bdz_tag_action
         LK_FIXUP: begin
           if (!fix_ok) action = A_CANCEL;
           else if (ue_any) action = A_UE;
-          else if (ce_any) action = A_CE;
           else action = A_FIX;
         end
         default: action = A_NONE;
@@ -300,7 +296,7 @@ module bdz_tag_action
       A_M_CLEAN: short = !new_ok || !evict_ok;
       default: short = 1'b0;
     endcase
-    o_cancel = (action == A_CANCEL) || (action == A_CE) || short || ((action == A_UE) && !is_req);
+    o_cancel = (action == A_CANCEL) || short || ((action == A_UE) && !is_req);
   end
 
   // ===========================================================================
@@ -428,7 +424,7 @@ module bdz_tag_action
     o_alloc.ch             = ch;
     o_alloc.bank           = bank_of(i_lk.set, hit_way, SET_W);
 
-    if (!o_cancel || (action == A_CE) || (action == A_UE)) begin
+    if (!o_cancel || (action == A_UE)) begin
       unique case (action)
         A_UE: begin
           o_tag_wr_valid    = 1'b1;
@@ -448,14 +444,6 @@ module bdz_tag_action
             o_wdone      = 1'b1;
             o_wdone_err  = 1'b1;
           end
-        end
-        A_CE: begin
-          o_tag_wr_valid    = 1'b1;
-          o_tag_wr_way      = ce_way;
-          o_tag_wr_entry    = i_view[ce_way];
-          o_err_event.valid = 1'b1;
-          o_err_event.kind  = ERR_TAG_CE;
-          o_err_event.way   = ce_way;
         end
         A_JOIN: begin
           o_join_valid = 1'b1;
@@ -620,18 +608,32 @@ module bdz_tag_action
         default: ;
       endcase
     end
+
+    // A single error is corrected in the same pass. The corrected entry is
+    // written back when the lookup writes no tag of its own, and the lookup
+    // is never parked for it, so a stuck bit cannot hold a lookup forever.
+    if (i_valid && ce_any && !ue_any) begin
+      o_err_event.valid = 1'b1;
+      o_err_event.kind  = ERR_TAG_CE;
+      o_err_event.way   = ce_way;
+      if (!o_tag_wr_valid) begin
+        o_tag_wr_valid = 1'b1;
+        o_tag_wr_way   = ce_way;
+        o_tag_wr_entry = i_view[ce_way];
+      end
+    end
     o_farq_valid[1] = pf_issue;
   end
 
   // host lookups count once each pass, by the state of the sector they found
-  assign o_ev_lookup  = i_valid && is_req && !o_cancel;
-  assign o_ev_hit     = o_ev_lookup && (action != A_UE) && hit_any && cur.present[sector];
-  assign o_ev_miss    = o_ev_lookup && (action != A_UE) && !(hit_any && cur.present[sector]);
-  assign o_ev_evict   = o_ev_alloc && victim.valid;
+  assign o_ev_lookup = i_valid && is_req && !o_cancel;
+  assign o_ev_hit    = o_ev_lookup && (action != A_UE) && hit_any && cur.present[sector];
+  assign o_ev_miss   = o_ev_lookup && (action != A_UE) && !(hit_any && cur.present[sector]);
+  assign o_ev_evict  = o_ev_alloc && victim.valid;
 
-  assign o_tag_wr_new = action == A_ALLOC;
-  assign o_is_req     = is_req;
-  assign o_ch         = ch;
+  assign o_rd_hit    = action == A_READ_HIT;
+  assign o_is_req    = is_req;
+  assign o_ch        = ch;
 
   // ===========================================================================
   // Assertions

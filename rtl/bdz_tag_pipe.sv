@@ -1,5 +1,5 @@
 // =============================================================================
-// bdz_tag_pipe.sv : four-stage tag lookup and action
+// bdz_tag_pipe.sv : four-stage tag lookup, outcome and effects
 // =============================================================================
 
 module bdz_tag_pipe
@@ -52,9 +52,13 @@ module bdz_tag_pipe
     input  logic       [NUM_WAYS-1:0] i_way_alloc_en,
     input  logic                      i_tag_inj_valid,
     input  logic                      i_tag_inj_double,
+    output logic                      o_tag_inj_done,
 
     // miss tracker
     output logic                                 o_q_valid,
+    output logic                                 o_q_hint,
+    output logic                                 o_q_replay,
+    output logic       [     MT_W-1:0]           o_q_entry,
     output logic                                 o_q_by_way,
     output logic       [     SB_W-1:0]           o_q_sb,
     output logic       [SET_W_MAX-1:0]           o_q_set,
@@ -62,8 +66,6 @@ module bdz_tag_pipe
     input  logic                                 i_own_hit,
     input  logic       [     MT_W-1:0]           i_own_id,
     input  logic       [ NUM_WAYS-1:0]           i_owned_ways,
-    output logic                                 o_sel_replay,
-    output logic       [     MT_W-1:0]           o_sel_entry,
     // the set and way of the entry are not needed here
     /* verilator lint_off UNUSEDSIGNAL */
     input  mt_state_t                            i_sel,
@@ -84,6 +86,7 @@ module bdz_tag_pipe
     output wait_word_t                           o_join_word,
     output logic                                 o_pop_valid,
     output logic       [     MT_W-1:0]           o_pop_id,
+    output logic       [   NODE_W-1:0]           o_pop_node,
     output logic                                 o_pop_maint,
     output logic                                 o_retire_valid,
     output logic                                 o_retire_squash,
@@ -130,8 +133,6 @@ module bdz_tag_pipe
   localparam int PLRU_DEPTH = NUM_SETS / PLRU_PACK;
   localparam int PLRU_ADDR_W = $clog2(PLRU_DEPTH);
   localparam int PLRU_WORD_W = PLRU_PACK * PLRU_W;
-  localparam int EVICT_CRED_W = $clog2(EVQ_DEPTH + 1);
-  localparam int ROWWR_CRED_W = $clog2(ROWWR_DEPTH + 1);
 
   // tag_of leaves the bits above TAG_W clear
   function automatic logic [TAG_W_MAX-1:0] tag_bits(input logic [SB_W-1:0] sb);
@@ -143,81 +144,111 @@ module bdz_tag_pipe
   endfunction
 
   // ===========================================================================
+  // Stage registers and effects taps
+  // ===========================================================================
+
+  logic                                    s0_valid;
+  lookup_t                                 s0;
+  logic       [  SET_W_MAX-1:0]            s0_set;
+  logic                                    s1_valid_r;
+  lookup_t                                 s1_r;
+  logic       [   NUM_WAYS-1:0]            s1_en_r;
+  logic                                    s2_valid_r;
+  lookup_t                                 s2_r;
+  logic       [   NUM_WAYS-1:0]            s2_en_r;
+
+  // effects stage, one lookup ahead of S2
+  logic                                    e_valid;
+  lookup_t                                 e_lk;
+  logic                                    e_cancel;
+  logic                                    e_tw_valid;
+  logic       [  SET_W_MAX-1:0]            e_tw_set;
+  logic       [      WAY_W-1:0]            e_tw_way;
+  tag_entry_t                              e_tw_entry;
+  logic                                    e_plru_we;
+  logic       [PLRU_ADDR_W-1:0]            e_plru_addr;
+  logic       [PLRU_WORD_W-1:0]            e_plru_data;
+  logic                                    e_touch_valid;
+  logic       [       SB_W-1:0]            e_touch_sb;
+  logic                                    e_retry_push;
+  logic                                    e_retry_retire;
+  logic                                    e_retry_retire_pop;
+  logic                                    e_evict_ok;
+  logic                                    e_alloc_valid;
+  mt_alloc_t                               e_alloc;
+  logic                                    e_victim_valid;
+  mt_alloc_t                               e_victim;
+  logic                                    e_merge_valid;
+  logic       [       MT_W-1:0]            e_merge_id;
+  logic       [    SECTORS-1:0]            e_merge_mask;
+  logic                                    e_pop_valid;
+  logic       [       MT_W-1:0]            e_pop_id;
+  logic                                    e_fix_done_valid;
+  logic       [       MT_W-1:0]            e_fix_done_id;
+  logic                                    e_rowwr_ok;
+  logic                                    e_pf_slot_ok;
+
+  // ===========================================================================
   // Tag RAMs and update buffer
   // ===========================================================================
 
-  logic                                  s1_valid_r;
-  lookup_t                               s1_r;
-  logic       [ NUM_WAYS-1:0]            s1_en_r;
-  logic       [ NUM_WAYS-1:0][RAM_W-1:0] ram_rdata;
-  logic       [ NUM_WAYS-1:0]            fwd_hit;
-  tag_entry_t [ NUM_WAYS-1:0]            fwd_entry;
-  logic                                  tag_wr_valid;
-  logic       [SET_W_MAX-1:0]            tag_wr_set;
-  logic       [    WAY_W-1:0]            tag_wr_way;
-  tag_entry_t                            tag_wr_entry;
-  logic                                  ub_stall;
-  logic                                  ub_stall_nxt;
-  logic                                  init_busy;
-  logic       [SET_W_MAX-1:0]            init_set;
-  logic                                  s2_valid_r;
-  lookup_t                               s2_r;
-  logic       [ NUM_WAYS-1:0]            s2_en_r;
+  logic       [   NUM_WAYS-1:0][RAM_W-1:0] ram_rdata;
+  logic       [   NUM_WAYS-1:0]            fwd_hit;
+  tag_entry_t [   NUM_WAYS-1:0]            fwd_entry;
+  logic                                    ub_stall;
+  logic                                    ub_stall_nxt;
+  logic                                    init_busy;
+  logic       [  SET_W_MAX-1:0]            init_set;
 
   bdz_tag_ubuf #(
       .NUM_SETS(NUM_SETS)
   ) u_ubuf (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_rd_valid  (s1_valid_r),
-      .i_rd_set    (s1_r.set),
-      .i_rd_en     (s1_en_r),
+      .i_rd_valid  (s0_valid),
+      .i_rd_set    (s0_set),
+      .i_rd_en     (i_way_lookup_en),
       .o_rdata     (ram_rdata),
-      .i_q_set     (s2_r.set),
+      .i_q_set     (s1_r.set),
       .o_fwd_hit   (fwd_hit),
       .o_fwd_entry (fwd_entry),
-      .i_wr_valid  (tag_wr_valid),
-      .i_wr_set    (tag_wr_set),
-      .i_wr_way    (tag_wr_way),
-      .i_wr_entry  (tag_wr_entry),
+      .i_wr_valid  (e_tw_valid),
+      .i_wr_set    (e_tw_set),
+      .i_wr_way    (e_tw_way),
+      .i_wr_entry  (e_tw_entry),
       .o_stall     (ub_stall),
       .o_stall_nxt (ub_stall_nxt),
       .o_init_busy (init_busy),
       .o_init_set  (init_set),
       .o_init_done (o_init_done),
       .i_inj_valid (i_tag_inj_valid),
-      .i_inj_double(i_tag_inj_double)
+      .i_inj_double(i_tag_inj_double),
+      .o_inj_done  (o_tag_inj_done)
   );
 
   // ===========================================================================
   // Retry queue
   // ===========================================================================
 
-  logic    retry_push;
-  lookup_t retry_push_lookup;
   logic    retry_head_valid;
   lookup_t retry_head;
   logic    retry_issue;
-  logic    retry_retire;
-  logic    retry_retire_pop;
   logic    retry_match;
   logic    retry_empty;
   logic    retry_empty_nxt;
   logic    retry_has_maint;
-  logic    s3_valid_r;
-  lookup_t s3_r;
 
   bdz_tag_retry u_retry (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_push       (retry_push),
-      .i_push_lookup(retry_push_lookup),
+      .i_push       (e_retry_push),
+      .i_push_lookup(e_lk),
       .o_head_valid (retry_head_valid),
       .o_head       (retry_head),
       .i_issue      (retry_issue),
-      .i_retire     (retry_retire),
-      .i_retire_pop (retry_retire_pop),
-      .i_match_sb   (s2_r.sb),
+      .i_retire     (e_retry_retire),
+      .i_retire_pop (e_retry_retire_pop),
+      .i_match_sb   (s1_r.sb),
       .o_match      (retry_match),
       .o_empty      (retry_empty),
       .o_empty_nxt  (retry_empty_nxt),
@@ -225,19 +256,21 @@ module bdz_tag_pipe
   );
 
   // ===========================================================================
-  // S0 arbitration
+  // S0 arbitration and RAM read
   // ===========================================================================
 
-  logic          ready_r;
-  logic          take_router;
-  logic          take_replay;
-  logic          take_retry;
-  logic          take_maint;
-  logic          s0_valid;
-  lookup_t       s0;
-  logic    [2:0] maint_wait_r;
-  logic          maint_turn;
-  logic          s0_open;
+  logic                 ready_r;
+  logic                 take_router;
+  logic                 take_replay;
+  logic                 take_retry;
+  logic                 take_maint;
+  logic [          2:0] maint_wait_r;
+  logic                 maint_turn;
+  logic                 s0_open;
+  logic [SET_W_MAX-1:0] router_set;
+  logic [SET_W_MAX-1:0] replay_set;
+  logic [SET_W_MAX-1:0] retry_set;
+  logic [SET_W_MAX-1:0] maint_set;
 
   assign o_req_ready = ready_r;
   assign s0_open = o_init_done && !init_busy && !ub_stall && !i_touch_stall;
@@ -274,11 +307,23 @@ module bdz_tag_pipe
       s0.way    = i_maint.way;
       s0.by_way = !i_maint.by_sb;
     end
-    if (!s0.by_way) s0.set = set_of(s0.sb, SET_W);
+    s0.set = s0_set;
+  end
+
+  // The set of each source is formed before the choice, so only an AND-OR of
+  // one-hot selects lies between the arbitration and the RAM address.
+  always_comb begin
+    router_set = set_of(sb_of(i_req.req.saddr), SET_W);
+    replay_set = i_rp.by_way ? i_rp.set : set_of(i_rp.sb, SET_W);
+    retry_set = retry_head.by_way ? retry_head.set : set_of(retry_head.sb, SET_W);
+    maint_set = i_maint.by_sb ? set_of(i_maint.sb, SET_W) : i_maint.set;
+    s0_set     = ({SET_W_MAX{take_router}} & router_set) | ({SET_W_MAX{take_replay}} & replay_set)
+        | ({SET_W_MAX{take_retry}} & retry_set)
+        | ({SET_W_MAX{!take_router && !take_replay && !take_retry}} & maint_set);
   end
 
   // Router admission comes from a flop. Replays, retries, a maintenance turn
-  // and drain stalls all close it one cycle ahead.
+  // and buffer stalls all close it one cycle ahead.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ready_r      <= 1'b0;
@@ -292,14 +337,31 @@ module bdz_tag_pipe
     end
   end
 
-  // ===========================================================================
-  // S1 RAM read
-  // ===========================================================================
-
+  // pseudo-LRU array, written by the effects stage or cleared during tag init
   logic [PLRU_WORD_W-1:0] plru_rdata;
   logic                   plru_we;
   logic [PLRU_ADDR_W-1:0] plru_waddr;
   logic [PLRU_WORD_W-1:0] plru_wdata;
+
+  assign plru_we    = init_busy || e_plru_we;
+  assign plru_waddr = init_busy ? PLRU_ADDR_W'(init_set >> $clog2(PLRU_PACK)) : e_plru_addr;
+  assign plru_wdata = init_busy ? '0 : e_plru_data;
+
+  bdz_ram_1r1w #(
+      .DEPTH(PLRU_DEPTH),
+      .WIDTH(PLRU_WORD_W)
+  ) u_plru (
+      .i_clk  (i_clk),
+      .i_re   (s0_valid),
+      .i_raddr(plru_addr(s0_set)),
+      .o_rdata(plru_rdata),
+      .i_we   (plru_we),
+      .i_waddr(plru_waddr),
+      .i_wdata(plru_wdata)
+  );
+
+  assign o_touch_rd_valid = s0_valid && (s0.kind == LK_REQ);
+  assign o_touch_rd_sb    = s0.sb;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -314,52 +376,38 @@ module bdz_tag_pipe
     s1_en_r <= i_way_lookup_en;
   end
 
-  bdz_ram_1r1w #(
-      .DEPTH(PLRU_DEPTH),
-      .WIDTH(PLRU_WORD_W)
-  ) u_plru (
-      .i_clk  (i_clk),
-      .i_re   (s1_valid_r),
-      .i_raddr(plru_addr(s1_r.set)),
-      .o_rdata(plru_rdata),
-      .i_we   (plru_we),
-      .i_waddr(plru_waddr),
-      .i_wdata(plru_wdata)
-  );
-
-  assign o_touch_rd_valid = s1_valid_r && (s1_r.kind == LK_REQ);
-  assign o_touch_rd_sb    = s1_r.sb;
-
   // ===========================================================================
-  // S2 compare
+  // S1 compare
   // ===========================================================================
 
-  tag_entry_t [   NUM_WAYS-1:0] s2_view;
-  logic       [   NUM_WAYS-1:0] s2_ce;
-  logic       [   NUM_WAYS-1:0] s2_ue;
-  logic       [   NUM_WAYS-1:0] s2_hit;
-  logic       [PLRU_WORD_W-1:0] s2_plru;
-  logic                         lastw_valid_r;
-  logic       [PLRU_ADDR_W-1:0] lastw_addr_r;
-  logic       [PLRU_WORD_W-1:0] lastw_data_r;
+  tag_entry_t [   NUM_WAYS-1:0]              s1_view;
+  logic       [   NUM_WAYS-1:0]              s1_ce;
+  logic       [   NUM_WAYS-1:0]              s1_ue;
+  logic       [   NUM_WAYS-1:0]              s1_hit;
+  logic       [   NUM_WAYS-1:0]              s1_raw_hit;
+  logic       [   NUM_WAYS-1:0][SECTORS-1:0] s1_raw_present;
+  logic       [   NUM_WAYS-1:0]              pf_hit;
+  logic       [   NUM_WAYS-1:0][SECTORS-1:0] pf_present;
+  logic       [PLRU_WORD_W-1:0]              s1_plru;
+  logic                                      lastw_valid_r;
+  logic       [PLRU_ADDR_W-1:0]              lastw_addr_r;
+  logic       [PLRU_WORD_W-1:0]              lastw_data_r;
+  logic       [  TAG_W_MAX-1:0]              s1_tag;
+  logic                                      s1_tw_set;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      s2_valid_r <= 1'b0;
-    end else begin
-      s2_valid_r <= s1_valid_r;
-    end
-  end
+  assign s1_tag    = tag_bits(s1_r.sb);
+  assign s1_tw_set = e_tw_valid && (e_tw_set == s1_r.set);
 
-  always_ff @(posedge i_clk) begin
-    s2_r    <= s1_r;
-    s2_en_r <= s1_en_r;
-  end
-
+  // The compare uses the bits as read, with the check beside it. S2 compares
+  // a way with a single error again on its corrected entry, and a double
+  // error invalidates the way, so a wrong raw compare never reaches an effect.
   for (genvar w = 0; w < NUM_WAYS; w++) begin : g_check
     logic [DATA_BITS-1:0] fixed;
     logic                 single;
     logic                 double;
+    logic                 tw_hit;
+    logic [    TAG_W-1:0] raw_tag;
+    logic                 raw_valid;
 
     bdz_secded_dec #(
         .DATA_W(DATA_BITS)
@@ -371,189 +419,247 @@ module bdz_tag_pipe
         .o_check_err_double(double)
     );
 
+    assign tw_hit    = s1_tw_set && (e_tw_way == WAY_W'(w));
+    assign raw_tag   = ram_rdata[w][DATA_BITS-1-:TAG_W];
+    assign raw_valid = ram_rdata[w][2*SECTORS];
+
     always_comb begin
-      s2_view[w] = '0;
-      s2_ce[w]   = 1'b0;
-      s2_ue[w]   = 1'b0;
-      if (fwd_hit[w]) begin
-        s2_view[w] = fwd_entry[w];
-      end else if (s2_en_r[w]) begin
-        s2_view[w].tag     = TAG_W_MAX'(fixed[DATA_BITS-1-:TAG_W]);
-        s2_view[w].valid   = fixed[2*SECTORS];
-        s2_view[w].present = fixed[2*SECTORS-1-:SECTORS];
-        s2_view[w].dirty   = fixed[SECTORS-1:0];
-        s2_ce[w]           = single;
-        s2_ue[w]           = double;
+      s1_view[w] = '0;
+      s1_ce[w]   = 1'b0;
+      s1_ue[w]   = 1'b0;
+      if (tw_hit) begin
+        s1_view[w] = e_tw_entry;
+      end else if (fwd_hit[w]) begin
+        s1_view[w] = fwd_entry[w];
+      end else if (s1_en_r[w]) begin
+        s1_view[w].tag     = TAG_W_MAX'(fixed[DATA_BITS-1-:TAG_W]);
+        s1_view[w].valid   = fixed[2*SECTORS];
+        s1_view[w].present = fixed[2*SECTORS-1-:SECTORS];
+        s1_view[w].dirty   = fixed[SECTORS-1:0];
+        s1_ce[w]           = single;
+        s1_ue[w]           = double;
       end
-      s2_hit[w] = s2_en_r[w] && s2_view[w].valid && (s2_view[w].tag == tag_bits(s2_r.sb));
-    end
-  end
-
-  always_comb begin
-    s2_plru = plru_rdata;
-    if (lastw_valid_r && (lastw_addr_r == plru_addr(s2_r.set))) s2_plru = lastw_data_r;
-  end
-
-  // tracker, filter and prefetcher queries
-  assign o_q_valid  = s2_valid_r;
-  assign o_q_by_way = s2_r.by_way;
-  assign o_q_sb     = s2_r.sb;
-  assign o_q_set    = s2_r.set;
-  assign o_q_way    = s2_r.way;
-
-  // The candidate is chosen from the RAM bits as read, without the check.
-  // A lookup with a tag error is cancelled or prefetches nothing, and the
-  // action stage checks the sector again against its own view.
-  always_comb begin
-    o_pf_q_valid = s2_valid_r && (s2_r.kind == LK_REQ);
-    o_pf_q_saddr = s2_r.req.req.saddr;
-    for (int w = 0; w < NUM_WAYS; w++) begin
       if (fwd_hit[w]) begin
-        o_pf_q_hit[w]     = fwd_entry[w].valid && (fwd_entry[w].tag == tag_bits(s2_r.sb));
-        o_pf_q_present[w] = fwd_entry[w].present;
+        pf_hit[w]     = fwd_entry[w].valid && (fwd_entry[w].tag == s1_tag);
+        pf_present[w] = fwd_entry[w].present;
       end else begin
-        o_pf_q_hit[w] = s2_en_r[w] && ram_rdata[w][2*SECTORS]
-            && (ram_rdata[w][DATA_BITS-1-:TAG_W] == TAG_W'(tag_bits(s2_r.sb)));
-        o_pf_q_present[w] = ram_rdata[w][2*SECTORS-1-:SECTORS];
+        pf_hit[w]     = raw_valid && (raw_tag == TAG_W'(s1_tag));
+        pf_present[w] = ram_rdata[w][2*SECTORS-1-:SECTORS];
       end
+      if (tw_hit) begin
+        s1_raw_hit[w]     = e_tw_entry.valid && (e_tw_entry.tag == s1_tag);
+        s1_raw_present[w] = e_tw_entry.present;
+      end else begin
+        s1_raw_hit[w]     = pf_hit[w];
+        s1_raw_present[w] = pf_present[w];
+      end
+      s1_hit[w] = s1_en_r[w] && s1_raw_hit[w];
     end
   end
 
-  // ===========================================================================
-  // S3 registers and forwarding
-  // ===========================================================================
-
-  logic       [   NUM_WAYS-1:0] s3_en_r;
-  tag_entry_t [   NUM_WAYS-1:0] s3_way_r;
-  logic       [   NUM_WAYS-1:0] s3_ce_r;
-  logic       [   NUM_WAYS-1:0] s3_ue_r;
-  logic       [PLRU_WORD_W-1:0] s3_plru_r;
-  logic       [   NUM_WAYS-1:0] s3_hit_r;
-  logic                         tag_wr_new;
-  logic       [   NUM_WAYS-1:0] next_hit;
-  logic                         next_fwd;
-  logic                         next_fwd_r;
-  logic       [      WAY_W-1:0] next_fwd_way_r;
-  logic       [   NUM_WAYS-1:0] next_hit_r;
-  logic                         prevw_valid_r;
-  logic       [  SET_W_MAX-1:0] prevw_set_r;
-  logic       [      WAY_W-1:0] prevw_way_r;
-  tag_entry_t                   prevw_entry_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      s3_valid_r <= 1'b0;
-    end else begin
-      s3_valid_r <= s2_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    s3_r      <= s2_r;
-    s3_en_r   <= s2_en_r;
-    s3_way_r  <= s2_view;
-    s3_ce_r   <= s2_ce & s2_en_r;
-    s3_ue_r   <= s2_ue & s2_en_r;
-    s3_plru_r <= s2_plru;
-    s3_hit_r  <= s2_hit;
-  end
-
-  // The lookup in S2 compares its tags there. Only a write by the action
-  // stage in the same cycle can still change a hit, and it either installs
-  // this lookup's superblock, removes the entry, or keeps its tag.
+  // The pseudo-LRU array is read before the writes of its own cycle, so the
+  // last cycle's write and this cycle's write are both forwarded.
   always_comb begin
-    next_fwd = tag_wr_valid && (tag_wr_set == s2_r.set);
-    for (int w = 0; w < NUM_WAYS; w++) begin
-      if (!tag_wr_entry.valid) next_hit[w] = 1'b0;
-      else if (tag_wr_new) next_hit[w] = s2_en_r[w] && (s3_r.sb == s2_r.sb);
-      else next_hit[w] = s2_hit[w];
-    end
+    s1_plru = plru_rdata;
+    if (lastw_valid_r && (lastw_addr_r == plru_addr(s1_r.set))) s1_plru = lastw_data_r;
+    if (e_plru_we && (e_plru_addr == plru_addr(s1_r.set))) s1_plru = e_plru_data;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      next_fwd_r <= 1'b0;
-    end else begin
-      next_fwd_r <= next_fwd;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    next_fwd_way_r <= tag_wr_way;
-    next_hit_r     <= next_hit;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      prevw_valid_r <= 1'b0;
       lastw_valid_r <= 1'b0;
     end else begin
-      prevw_valid_r <= tag_wr_valid;
       lastw_valid_r <= plru_we;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    prevw_set_r   <= tag_wr_set;
-    prevw_way_r   <= tag_wr_way;
-    prevw_entry_r <= tag_wr_entry;
-    lastw_addr_r  <= plru_waddr;
-    lastw_data_r  <= plru_wdata;
+    lastw_addr_r <= plru_waddr;
+    lastw_data_r <= plru_wdata;
   end
 
-  // the lookup one stage ahead wrote last cycle
+  // Tracker query. The merge hint marks a read that hits a way without its
+  // sector, the only case in which S2 can merge into the owner. A check error
+  // sets it too, because the raw compare of that way may be wrong.
+  always_comb begin
+    o_q_hint = |s1_ce;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      if (s1_hit[w] && !s1_raw_present[w][sector_of(s1_r.req.req.saddr)]) o_q_hint = 1'b1;
+    end
+    o_q_hint = o_q_hint && s1_valid_r && (s1_r.kind == LK_REQ) && !s1_r.req.req.write;
+  end
+
+  assign o_q_valid      = s1_valid_r;
+  assign o_q_by_way     = s1_r.by_way;
+  assign o_q_sb         = s1_r.sb;
+  assign o_q_set        = s1_r.set;
+  assign o_q_way        = s1_r.way;
+  assign o_q_replay     = s1_r.from_replay;
+  assign o_q_entry      = s1_r.rp_entry;
+
+  // The candidate is chosen from the bits as read, without the check or the
+  // effects stage's write. A lookup with a tag error is cancelled or
+  // prefetches nothing, and S2 checks the sector again against its own view.
+  assign o_pf_q_valid   = s1_valid_r && (s1_r.kind == LK_REQ);
+  assign o_pf_q_saddr   = s1_r.req.req.saddr;
+  assign o_pf_q_hit     = pf_hit & s1_en_r;
+  assign o_pf_q_present = pf_present;
+
+  // ===========================================================================
+  // S2 registers and forwarding
+  // ===========================================================================
+
+  tag_entry_t [   NUM_WAYS-1:0] s2_way_r;
+  logic       [   NUM_WAYS-1:0] s2_ce_r;
+  logic       [   NUM_WAYS-1:0] s2_ue_r;
+  logic       [   NUM_WAYS-1:0] s2_hit_r;
+  logic       [   NUM_WAYS-1:0] s2_sec_present_r;
+  logic       [PLRU_WORD_W-1:0] s2_plru_r;
+  logic                         touch_last_valid_r;
+  logic       [       SB_W-1:0] touch_last_sb_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s2_valid_r         <= 1'b0;
+      touch_last_valid_r <= 1'b0;
+    end else begin
+      s2_valid_r         <= s1_valid_r;
+      touch_last_valid_r <= e_touch_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s2_r     <= s1_r;
+    s2_en_r  <= s1_en_r;
+    s2_way_r <= s1_view;
+    s2_ce_r  <= s1_ce & s1_en_r;
+    s2_ue_r  <= s1_ue & s1_en_r;
+    s2_hit_r <= s1_hit;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      s2_sec_present_r[w] <= s1_view[w].present[sector_of(s1_r.req.req.saddr)];
+    end
+    s2_plru_r       <= s1_plru;
+    touch_last_sb_r <= e_touch_sb;
+  end
+
+  // The effects stage holds the lookup one ahead. Its tag write replaces one
+  // way of the view, and the hit of that way is compared again on it.
   tag_entry_t [   NUM_WAYS-1:0] view;
   logic       [   NUM_WAYS-1:0] ce;
   logic       [   NUM_WAYS-1:0] ue;
   logic       [   NUM_WAYS-1:0] hit_vec;
   logic       [PLRU_WORD_W-1:0] plru_word;
   logic       [     PLRU_W-1:0] plru_bits;
-  logic       [  TAG_W_MAX-1:0] s3_tag;
+  logic       [  TAG_W_MAX-1:0] s2_tag;
+  logic                         s2_tw_set;
 
-  assign s3_tag = tag_bits(s3_r.sb);
+  assign s2_tag    = tag_bits(s2_r.sb);
+  assign s2_tw_set = e_tw_valid && (e_tw_set == s2_r.set);
 
   always_comb begin
-    view = s3_way_r;
-    ce   = s3_ce_r;
-    ue   = s3_ue_r;
-    if (prevw_valid_r && (prevw_set_r == s3_r.set)) begin
-      view[prevw_way_r] = prevw_entry_r;
-      ce[prevw_way_r]   = 1'b0;
-      ue[prevw_way_r]   = 1'b0;
+    view    = s2_way_r;
+    ce      = s2_ce_r;
+    ue      = s2_ue_r;
+    hit_vec = s2_hit_r;
+    // a way with a single error is compared again on its corrected entry
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      if (s2_ce_r[w]) hit_vec[w] = s2_en_r[w] && s2_way_r[w].valid && (s2_way_r[w].tag == s2_tag);
     end
-    hit_vec = s3_hit_r;
-    if (next_fwd_r) hit_vec[next_fwd_way_r] = next_hit_r[next_fwd_way_r];
-    plru_word = s3_plru_r;
-    if (lastw_valid_r && (lastw_addr_r == plru_addr(s3_r.set))) plru_word = lastw_data_r;
-    plru_bits = plru_word[PLRU_W*s3_r.set[3:0]+:PLRU_W];
+    if (s2_tw_set) begin
+      view[e_tw_way]    = e_tw_entry;
+      ce[e_tw_way]      = 1'b0;
+      ue[e_tw_way]      = 1'b0;
+      hit_vec[e_tw_way] = s2_en_r[e_tw_way] && e_tw_entry.valid && (e_tw_entry.tag == s2_tag);
+    end
+    plru_word = s2_plru_r;
+    if (e_plru_we && (e_plru_addr == plru_addr(s2_r.set))) plru_word = e_plru_data;
+    plru_bits = plru_word[PLRU_W*s2_r.set[3:0]+:PLRU_W];
+  end
+
+  // Retry match, filter answer and resources with the effects stage's share
+  logic retry_match_all;
+  logic touched;
+
+  assign retry_match_all = retry_match || (e_retry_push && !e_lk.by_way && (e_lk.sb == s2_r.sb));
+  assign touched = i_touched || (e_touch_valid && (e_touch_sb == s2_r.sb))
+      || (touch_last_valid_r && (touch_last_sb_r == s2_r.sb));
+
+
+  // Read hit of an unowned superblock, decided beside the outcome on short
+  // paths. It is exactly the outcome's read hit for such a lookup, and its
+  // channel command may leave from S2.
+  logic [NUM_WAYS-1:0] sec_present;
+  logic [   WAY_W-1:0] early_way;
+  logic                early_hit;
+  chq_t                early_chq;
+
+  always_comb begin
+    sec_present = s2_sec_present_r;
+    if (s2_tw_set) sec_present[e_tw_way] = e_tw_entry.present[sector_of(s2_r.req.req.saddr)];
+    early_way = '0;
+    for (int w = NUM_WAYS - 1; w >= 0; w--) begin
+      if (hit_vec[w]) early_way = WAY_W'(w);
+    end
+    early_hit = s2_valid_r && (s2_r.kind == LK_REQ) && !s2_r.req.req.write && !s2_r.from_replay
+        && !i_own_hit && (s2_r.from_retry || !retry_match_all) && (ue == '0)
+        && ((hit_vec & sec_present) != '0);
+    early_chq = '0;
+    early_chq.near = near_of(s2_r.set, early_way, sector_of(s2_r.req.req.saddr), SET_W);
+    early_chq.wslot = s2_r.req.wslot;
+    early_chq.port = s2_r.req.port;
+    early_chq.rslot = s2_r.req.req.rslot;
+    early_chq.dest = DEST_HOST;
+    early_chq.saddr = s2_r.req.req.saddr;
   end
 
   // ===========================================================================
-  // S3 action
+  // S2 outcome
   // ===========================================================================
 
-  logic                     plru_hit;
-  logic  [       WAY_W-1:0] plru_way;
-  logic                     cancel;
-  logic                     is_req;
-  logic                     ch;
-  logic                     used_chq;
-  logic                     used_farq;
-  logic                     wdone;
-  logic                     wdone_err;
-  logic                     ev_hit;
-  logic                     ev_miss;
-  logic                     ev_alloc;
-  logic                     ev_lookup;
-  logic                     ev_evict;
-  logic                     keep_credits;
-  logic  [EVICT_CRED_W-1:0] evict_cred_r;
-  logic  [ROWWR_CRED_W-1:0] rowwr_cred_r;
-  logic  [             1:0] act_farq_valid;
-  farq_t [             1:0] act_farq;
-  logic                     pf_slot_ok;
-  logic                     drop_valid;
-  logic  [     WSLOT_W-1:0] drop_wslot;
+  logic                       plru_hit;
+  logic       [    WAY_W-1:0] plru_way;
+  logic                       cancel;
+  logic                       is_req;
+  logic                       ch;
+  logic                       used_chq;
+  logic                       used_farq;
+  logic                       wdone;
+  logic                       wdone_err;
+  logic                       rd_hit;
+  logic                       ev_hit;
+  logic                       ev_miss;
+  logic                       ev_alloc;
+  logic                       ev_lookup;
+  logic                       ev_evict;
+  logic                       act_tw_valid;
+  logic       [SET_W_MAX-1:0] act_tw_set;
+  logic       [    WAY_W-1:0] act_tw_way;
+  tag_entry_t                 act_tw_entry;
+  logic                       act_chq_valid;
+  chq_t                       act_chq;
+  logic       [          1:0] act_farq_valid;
+  farq_t      [          1:0] act_farq;
+  logic                       act_rowwr_valid;
+  rowwr_t                     act_rowwr;
+  logic                       act_evict_valid;
+  evict_t                     act_evict;
+  logic                       act_errrsp_valid;
+  errrsp_t                    act_errrsp;
+  logic                       act_drop_valid;
+  logic       [  WSLOT_W-1:0] act_drop_wslot;
+  logic                       act_touch_valid;
+  logic       [     SB_W-1:0] act_touch_sb;
+  logic                       act_alloc_valid;
+  mt_alloc_t                  act_alloc;
+  logic                       act_victim_valid;
+  mt_alloc_t                  act_victim;
+  logic                       act_merge_valid;
+  logic       [     MT_W-1:0] act_merge_id;
+  logic       [  SECTORS-1:0] act_merge_mask;
+  logic                       act_join_valid;
+  logic       [     MT_W-1:0] act_join_id;
+  wait_word_t                 act_join_word;
+  err_event_t                 act_err_event;
 
   bdz_tag_action #(
       .NUM_SETS(NUM_SETS),
@@ -561,19 +667,19 @@ module bdz_tag_pipe
   ) u_action (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_valid          (s3_valid_r),
-      .i_lk             (s3_r),
+      .i_valid          (s2_valid_r),
+      .i_lk             (s2_r),
       .i_view           (view),
       .i_ce             (ce),
       .i_ue             (ue),
       .i_hit_vec        (hit_vec),
-      .i_en             (s3_en_r),
-      .i_tag            (s3_tag),
+      .i_en             (s2_en_r),
+      .i_tag            (s2_tag),
       .i_plru_bits      (plru_bits),
-      .i_touched        (i_touched),
-      .i_retry_match    (retry_match),
-      .i_evict_ok       (evict_cred_r != '0),
-      .i_rowwr_ok       (rowwr_cred_r != '0),
+      .i_touched        (touched),
+      .i_retry_match    (retry_match_all),
+      .i_evict_ok       (e_evict_ok),
+      .i_rowwr_ok       (e_rowwr_ok),
       .i_cfg            (i_cfg),
       .i_way_alloc_en   (i_way_alloc_en),
       .i_farq_pf_space  (i_farq_pf_space),
@@ -584,44 +690,43 @@ module bdz_tag_pipe
       .i_free_ok        (i_free_ok),
       .i_free_id        (i_free_id),
       .i_node_ok        (i_node_ok),
-      .o_alloc_valid    (o_alloc_valid),
-      .o_alloc          (o_alloc),
-      .o_victim_valid   (o_victim_valid),
-      .o_victim         (o_victim),
-      .o_merge_valid    (o_merge_valid),
-      .o_merge_id       (o_merge_id),
-      .o_merge_mask     (o_merge_mask),
-      .o_join_valid     (o_join_valid),
-      .o_join_id        (o_join_id),
-      .o_join_word      (o_join_word),
+      .o_alloc_valid    (act_alloc_valid),
+      .o_alloc          (act_alloc),
+      .o_victim_valid   (act_victim_valid),
+      .o_victim         (act_victim),
+      .o_merge_valid    (act_merge_valid),
+      .o_merge_id       (act_merge_id),
+      .o_merge_mask     (act_merge_mask),
+      .o_join_valid     (act_join_valid),
+      .o_join_id        (act_join_id),
+      .o_join_word      (act_join_word),
       .i_pf_cand_valid  (i_pf_cand_valid),
       .i_pf_cand_sector (i_pf_cand_sector),
       .i_pf_allow       (i_pf_allow),
-      .i_pf_slot_ok     (pf_slot_ok),
+      .i_pf_slot_ok     (e_pf_slot_ok),
       .o_pf_access      (o_pf_access),
       .o_pf_ok          (o_pf_ok),
       .o_pf_issue       (o_pf_issue),
-      .o_tag_wr_valid   (tag_wr_valid),
-      .o_tag_wr_set     (tag_wr_set),
-      .o_tag_wr_way     (tag_wr_way),
-      .o_tag_wr_entry   (tag_wr_entry),
-      .o_tag_wr_new     (tag_wr_new),
+      .o_tag_wr_valid   (act_tw_valid),
+      .o_tag_wr_set     (act_tw_set),
+      .o_tag_wr_way     (act_tw_way),
+      .o_tag_wr_entry   (act_tw_entry),
       .o_plru_hit       (plru_hit),
       .o_plru_way       (plru_way),
-      .o_chq_valid      (o_chq_valid),
-      .o_chq            (o_chq),
+      .o_chq_valid      (act_chq_valid),
+      .o_chq            (act_chq),
       .o_farq_valid     (act_farq_valid),
       .o_farq           (act_farq),
-      .o_rowwr_valid    (o_rowwr_valid),
-      .o_rowwr          (o_rowwr),
-      .o_evict_valid    (o_evict_valid),
-      .o_evict          (o_evict),
-      .o_errrsp_valid   (o_errrsp_valid),
-      .o_errrsp         (o_errrsp),
-      .o_drop_valid     (drop_valid),
-      .o_drop_wslot     (drop_wslot),
-      .o_touch_upd_valid(o_touch_upd_valid),
-      .o_touch_upd_sb   (o_touch_upd_sb),
+      .o_rowwr_valid    (act_rowwr_valid),
+      .o_rowwr          (act_rowwr),
+      .o_evict_valid    (act_evict_valid),
+      .o_evict          (act_evict),
+      .o_errrsp_valid   (act_errrsp_valid),
+      .o_errrsp         (act_errrsp),
+      .o_drop_valid     (act_drop_valid),
+      .o_drop_wslot     (act_drop_wslot),
+      .o_touch_upd_valid(act_touch_valid),
+      .o_touch_upd_sb   (act_touch_sb),
       .o_cancel         (cancel),
       .o_is_req         (is_req),
       .o_ch             (ch),
@@ -629,163 +734,177 @@ module bdz_tag_pipe
       .o_used_farq      (used_farq),
       .o_wdone          (wdone),
       .o_wdone_err      (wdone_err),
+      .o_rd_hit         (rd_hit),
       .o_ev_lookup      (ev_lookup),
       .o_ev_hit         (ev_hit),
       .o_ev_miss        (ev_miss),
       .o_ev_alloc       (ev_alloc),
       .o_ev_evict       (ev_evict),
-      .o_err_event      (o_err_event)
+      .o_err_event      (act_err_event)
   );
 
-  // ===========================================================================
-  // S4 prefetch issue
-  // ===========================================================================
-
-  // The action stage commits a prefetch, with its sector present and
-  // pending, and this stage sends it once the hazard probe has answered.
-  // A probe hit drops it as a failed sector, and the owner's fix-up then
-  // clears the present bit.
-  logic  pf_valid_r;
-  logic  pf_first_r;
-  farq_t pf_far_r;
-  logic  pf_push;
-
-  assign o_pf_drop_valid = pf_valid_r && pf_first_r && i_probe_hit;
-  assign pf_push         = pf_valid_r && !o_pf_drop_valid && i_farq_pf_space;
-  assign pf_slot_ok      = !pf_valid_r || o_pf_drop_valid || pf_push;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pf_valid_r <= 1'b0;
-      pf_first_r <= 1'b0;
-    end else begin
-      pf_first_r <= act_farq_valid[1];
-      if (act_farq_valid[1]) pf_valid_r <= 1'b1;
-      else if (o_pf_drop_valid || pf_push) pf_valid_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (act_farq_valid[1]) pf_far_r <= act_farq[1];
-  end
-
-  assign o_pf_drop = '{
-          mt_entry: pf_far_r.mt_entry,
-          sector: sector_of(pf_far_r.saddr),
-          err: 1'b1
-      };
+  // pseudo-LRU word with this lookup's touch
+  logic                   act_plru_we;
+  logic [PLRU_WORD_W-1:0] act_plru_data;
 
   always_comb begin
-    o_farq_valid = {pf_push, act_farq_valid[0]};
-    o_farq       = act_farq;
-    o_farq[1]    = pf_far_r;
+    act_plru_we = s2_valid_r && plru_hit;
+    act_plru_data = plru_word;
+    act_plru_data[PLRU_W*s2_r.set[3:0]+:PLRU_W] = plru_touch(plru_bits, plru_way);
   end
 
-  // ===========================================================================
-  // Credits, queues and replay bookkeeping
-  // ===========================================================================
-
-  assign keep_credits = cancel || o_join_valid;
-
-  // Unused credits go back a cycle late, from flops, because the outcome
-  // settles too close to the edge for the router's counters.
-  logic return_r;
-  logic return_ch_r;
-  logic return_chq_r;
-  logic return_farq_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      return_r <= 1'b0;
-    end else begin
-      return_r <= s3_valid_r && is_req && !keep_credits;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    return_ch_r   <= ch;
-    return_chq_r  <= !used_chq;
-    return_farq_r <= !used_farq;
-  end
+  slice_event_t act_event;
 
   always_comb begin
-    o_chq_unused              = '0;
-    o_chq_unused[return_ch_r] = return_r && return_chq_r;
-    o_farq_unused             = return_r && return_farq_r;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      evict_cred_r <= EVICT_CRED_W'(EVQ_DEPTH);
-      rowwr_cred_r <= ROWWR_CRED_W'(ROWWR_DEPTH);
-    end else begin
-      evict_cred_r <= evict_cred_r - EVICT_CRED_W'(o_evict_valid) + EVICT_CRED_W'(i_evict_credit);
-      rowwr_cred_r <= rowwr_cred_r - ROWWR_CRED_W'(o_rowwr_valid) + ROWWR_CRED_W'(i_rowwr_credit);
-    end
-  end
-
-  assign retry_push        = s3_valid_r && cancel && !s3_r.from_replay && !s3_r.from_retry
-      && (s3_r.kind != LK_FIXUP);
-  assign retry_push_lookup = s3_r;
-  assign retry_retire = s3_valid_r && s3_r.from_retry;
-  assign retry_retire_pop = !cancel;
-
-  assign o_sel_replay = s3_r.from_replay;
-  assign o_sel_entry = s3_r.rp_entry;
-  assign o_retire_valid = s3_valid_r && s3_r.from_replay;
-  assign o_retire_squash = cancel;
-  assign o_retire_id = s3_r.rp_entry;
-  assign o_pop_valid = o_retire_valid && !cancel && (s3_r.kind != LK_FIXUP);
-  assign o_pop_id = s3_r.rp_entry;
-  assign o_pop_maint = s3_r.kind == LK_MAINT;
-  assign o_fix_done_valid = o_retire_valid && !cancel && (s3_r.kind == LK_FIXUP);
-  assign o_fix_done_id = s3_r.rp_entry;
-
-  // a parked write gets its wdone at its final lookup, after the replay
-  // Write completions and drops leave from flops one cycle after the outcome.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_wdone_valid <= 1'b0;
-      o_drop_valid  <= 1'b0;
-    end else begin
-      o_wdone_valid <= s3_valid_r && wdone;
-      o_drop_valid  <= drop_valid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    o_wdone      <= '{port: s3_r.req.port, wtag: s3_r.req.req.wtag, err: wdone_err};
-    o_drop_wslot <= drop_wslot;
-  end
-
-  // pseudo-LRU write, or clear during tag init
-  always_comb begin
-    plru_we    = init_busy || (s3_valid_r && plru_hit);
-    plru_waddr = init_busy ? PLRU_ADDR_W'(init_set >> 4) : plru_addr(s3_r.set);
-    plru_wdata = '0;
-    if (!init_busy) begin
-      plru_wdata = plru_word;
-      plru_wdata[PLRU_W*s3_r.set[3:0]+:PLRU_W] = plru_touch(plru_bits, plru_way);
-    end
+    act_event        = '0;
+    act_event.lookup = ev_lookup;
+    act_event.hit    = s2_valid_r && ev_hit;
+    act_event.miss   = s2_valid_r && ev_miss;
+    act_event.alloc  = s2_valid_r && ev_alloc;
+    act_event.evict  = s2_valid_r && ev_evict;
   end
 
   // ===========================================================================
-  // Events
+  // S3 effects
+  // ===========================================================================
+
+  bdz_tag_effect #(
+      .NUM_SETS(NUM_SETS)
+  ) u_effect (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_valid           (s2_valid_r),
+      .i_lk              (s2_r),
+      .i_cancel          (cancel),
+      .i_is_req          (is_req),
+      .i_ch              (ch),
+      .i_used_chq        (used_chq),
+      .i_used_farq       (used_farq),
+      .i_wdone           (wdone),
+      .i_wdone_err       (wdone_err),
+      .i_rd_hit          (early_hit),
+      .i_rd_hit_chq      (early_chq),
+      .i_tag_wr_valid    (act_tw_valid),
+      .i_tag_wr_set      (act_tw_set),
+      .i_tag_wr_way      (act_tw_way),
+      .i_tag_wr_entry    (act_tw_entry),
+      .i_plru_we         (act_plru_we),
+      .i_plru_addr       (plru_addr(s2_r.set)),
+      .i_plru_data       (act_plru_data),
+      .i_chq_valid       (act_chq_valid),
+      .i_chq             (act_chq),
+      .i_farq_valid      (act_farq_valid),
+      .i_farq            (act_farq),
+      .i_rowwr_valid     (act_rowwr_valid),
+      .i_rowwr           (act_rowwr),
+      .i_evict_valid     (act_evict_valid),
+      .i_evict           (act_evict),
+      .i_errrsp_valid    (act_errrsp_valid),
+      .i_errrsp          (act_errrsp),
+      .i_drop_valid      (act_drop_valid),
+      .i_drop_wslot      (act_drop_wslot),
+      .i_touch_upd_valid (act_touch_valid),
+      .i_touch_upd_sb    (act_touch_sb),
+      .i_alloc_valid     (act_alloc_valid),
+      .i_alloc           (act_alloc),
+      .i_victim_valid    (act_victim_valid),
+      .i_victim          (act_victim),
+      .i_merge_valid     (act_merge_valid),
+      .i_merge_id        (act_merge_id),
+      .i_merge_mask      (act_merge_mask),
+      .i_join_valid      (act_join_valid),
+      .i_join_id         (act_join_id),
+      .i_join_word       (act_join_word),
+      .i_event           (act_event),
+      .i_err_event       (act_err_event),
+      .o_valid           (e_valid),
+      .o_lk              (e_lk),
+      .o_cancel          (e_cancel),
+      .o_tag_wr_valid    (e_tw_valid),
+      .o_tag_wr_set      (e_tw_set),
+      .o_tag_wr_way      (e_tw_way),
+      .o_tag_wr_entry    (e_tw_entry),
+      .o_plru_we         (e_plru_we),
+      .o_plru_addr       (e_plru_addr),
+      .o_plru_data       (e_plru_data),
+      .o_touch_upd_valid (e_touch_valid),
+      .o_touch_upd_sb    (e_touch_sb),
+      .o_alloc_valid     (e_alloc_valid),
+      .o_alloc           (e_alloc),
+      .o_victim_valid    (e_victim_valid),
+      .o_victim          (e_victim),
+      .o_merge_valid     (e_merge_valid),
+      .o_merge_id        (e_merge_id),
+      .o_merge_mask      (e_merge_mask),
+      .o_join_valid      (o_join_valid),
+      .o_join_id         (o_join_id),
+      .o_join_word       (o_join_word),
+      .o_pop_valid       (e_pop_valid),
+      .o_pop_id          (e_pop_id),
+      .o_pop_maint       (o_pop_maint),
+      .o_retire_valid    (o_retire_valid),
+      .o_retire_squash   (o_retire_squash),
+      .o_retire_id       (o_retire_id),
+      .o_fix_done_valid  (e_fix_done_valid),
+      .o_fix_done_id     (e_fix_done_id),
+      .o_retry_push      (e_retry_push),
+      .o_retry_retire    (e_retry_retire),
+      .o_retry_retire_pop(e_retry_retire_pop),
+      .o_evict_ok        (e_evict_ok),
+      .o_rowwr_ok        (e_rowwr_ok),
+      .o_pf_slot_ok      (e_pf_slot_ok),
+      .o_chq_valid       (o_chq_valid),
+      .o_chq             (o_chq),
+      .o_farq_valid      (o_farq_valid),
+      .o_farq            (o_farq),
+      .i_farq_pf_space   (i_farq_pf_space),
+      .i_probe_hit       (i_probe_hit),
+      .o_pf_drop_valid   (o_pf_drop_valid),
+      .o_pf_drop         (o_pf_drop),
+      .o_rowwr_valid     (o_rowwr_valid),
+      .o_rowwr           (o_rowwr),
+      .o_evict_valid     (o_evict_valid),
+      .o_evict           (o_evict),
+      .o_errrsp_valid    (o_errrsp_valid),
+      .o_errrsp          (o_errrsp),
+      .i_evict_credit    (i_evict_credit),
+      .i_rowwr_credit    (i_rowwr_credit),
+      .o_chq_unused      (o_chq_unused),
+      .o_farq_unused     (o_farq_unused),
+      .o_wdone_valid     (o_wdone_valid),
+      .o_wdone           (o_wdone),
+      .o_drop_valid      (o_drop_valid),
+      .o_drop_wslot      (o_drop_wslot),
+      .o_event           (o_event),
+      .o_err_event       (o_err_event)
+  );
+
+  assign o_alloc_valid     = e_alloc_valid;
+  assign o_alloc           = e_alloc;
+  assign o_victim_valid    = e_victim_valid;
+  assign o_victim          = e_victim;
+  assign o_merge_valid     = e_merge_valid;
+  assign o_merge_id        = e_merge_id;
+  assign o_merge_mask      = e_merge_mask;
+  assign o_pop_valid       = e_pop_valid;
+  assign o_pop_id          = e_pop_id;
+  assign o_pop_node        = e_lk.node;
+  assign o_fix_done_valid  = e_fix_done_valid;
+  assign o_fix_done_id     = e_fix_done_id;
+  assign o_touch_upd_valid = e_touch_valid;
+  assign o_touch_upd_sb    = e_touch_sb;
+
+  // ===========================================================================
+  // Maintenance status
   // ===========================================================================
 
   logic [2:0] maint_inflight;
 
   always_comb begin
-    o_event = '0;
-    o_event.lookup = ev_lookup;
-    o_event.hit = s3_valid_r && ev_hit;
-    o_event.miss = s3_valid_r && ev_miss;
-    o_event.alloc = s3_valid_r && ev_alloc;
-    o_event.evict = s3_valid_r && ev_evict;
     maint_inflight = {
       s1_valid_r && (s1_r.kind == LK_MAINT),
       s2_valid_r && (s2_r.kind == LK_MAINT),
-      s3_valid_r && (s3_r.kind == LK_MAINT)
+      e_valid && (e_lk.kind == LK_MAINT)
     };
     o_maint_busy = (maint_inflight != '0) || retry_has_maint;
   end
@@ -804,35 +923,25 @@ module bdz_tag_pipe
     return 1'b1;
   endfunction
 
-  a_tags_unique :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) s2_valid_r |-> tags_unique(
-      s2_view, s2_en_r & ~s2_ce & ~s2_ue
-  ));
-
-  a_evict_credit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (int'(evict_cred_r) <= EVQ_DEPTH) && (!o_evict_valid || (evict_cred_r != '0)));
-
-  a_rowwr_credit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (int'(rowwr_cred_r) <= ROWWR_DEPTH) && (!o_rowwr_valid || (rowwr_cred_r != '0)));
-
-  function automatic logic [NUM_WAYS-1:0] direct_hits();
+  function automatic logic [NUM_WAYS-1:0] direct_hits(input tag_entry_t [NUM_WAYS-1:0] v,
+                                                      input logic [NUM_WAYS-1:0] en,
+                                                      input logic [TAG_W_MAX-1:0] tag);
     logic [NUM_WAYS-1:0] hits;
-    for (int w = 0; w < NUM_WAYS; w++) begin
-      hits[w] = s3_en_r[w] && view[w].valid && (view[w].tag == s3_tag);
-    end
+    for (int w = 0; w < NUM_WAYS; w++) hits[w] = en[w] && v[w].valid && (v[w].tag == tag);
     return hits;
   endfunction
 
-  a_hit_precomputed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) s3_valid_r |-> (hit_vec == direct_hits()));
+  a_tags_unique :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s2_valid_r |-> tags_unique(
+      view, s2_en_r & ~ce & ~ue
+  ));
 
-  a_pf_commit_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) act_farq_valid[1] |-> pf_slot_ok);
-
-  a_pf_push_space :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_farq_valid[1] |-> i_farq_pf_space);
+  // the raw compare agrees with the corrected view on every way without error
+  a_hit_raw :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s2_valid_r |-> ((hit_vec & ~ce & ~ue) == (direct_hits(
+      view, s2_en_r, s2_tag
+  ) & ~ce & ~ue)));
 
   a_one_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
@@ -842,6 +951,13 @@ module bdz_tag_pipe
   a_ready_no_stall :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req_ready |-> s0_open);
 
+  a_early_is_read_hit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) early_hit |-> rd_hit);
+
+  a_cancel_no_update :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (e_valid && e_cancel) |-> !(e_alloc_valid || e_victim_valid || e_merge_valid || o_join_valid
+                                  || e_plru_we || o_rowwr_valid || o_evict_valid));
 `endif
 
 endmodule

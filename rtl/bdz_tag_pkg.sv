@@ -9,9 +9,10 @@ package bdz_tag_pkg;
   // Sizes
   // ===========================================================================
 
-  localparam int UB_DEPTH = 4;
-  localparam int UB_AGE_W = 5;
-  localparam int UB_AGE_LIMIT = 15;
+  localparam int UB_DEPTH = 8;
+  localparam int UB_STALL_FREE = 4;
+  localparam int UB_AGE_W = 7;
+  localparam int UB_AGE_LIMIT = 64;
   localparam int RETRY_DEPTH = 8;
   localparam int NODE_W = 7;
   localparam int PLRU_W = 3;

@@ -15,7 +15,7 @@ module bdz_tag_ubuf
     input logic i_clk,
     input logic i_rst_n,
 
-    // read in the RAM stage
+    // read in the arbitration stage
     input  logic                            i_rd_valid,
     // sets are carried at the widest size
     /* verilator lint_off UNUSEDSIGNAL */
@@ -29,7 +29,7 @@ module bdz_tag_ubuf
     output logic       [ NUM_WAYS-1:0] o_fwd_hit,
     output tag_entry_t [ NUM_WAYS-1:0] o_fwd_entry,
 
-    // write from the action stage
+    // write from the effects stage
     input logic                       i_wr_valid,
     input logic       [SET_W_MAX-1:0] i_wr_set,
     input logic       [    WAY_W-1:0] i_wr_way,
@@ -42,11 +42,14 @@ module bdz_tag_ubuf
     output logic                 o_init_done,
 
     // error injection on the next drained write
-    input logic i_inj_valid,
-    input logic i_inj_double
+    input  logic i_inj_valid,
+    input  logic i_inj_double,
+    output logic o_inj_done
 );
 
   localparam int UB_IDX_W = $clog2(UB_DEPTH);
+  localparam int UB_COUNT_W = $clog2(UB_DEPTH + 1);
+  localparam int TAG_LSB = 2 * SECTORS + 1;
 
   // ===========================================================================
   // Tag init
@@ -78,102 +81,74 @@ module bdz_tag_ubuf
   // Update buffer
   // ===========================================================================
 
-  logic       [UB_DEPTH-1:0]                ub_valid_r;
-  logic       [UB_DEPTH-1:0][SET_W_MAX-1:0] ub_set_r;
-  logic       [UB_DEPTH-1:0][    WAY_W-1:0] ub_way_r;
-  tag_entry_t [UB_DEPTH-1:0]                ub_entry_r;
-  logic       [UB_DEPTH-1:0][ UB_AGE_W-1:0] ub_age_r;
+  logic       [  UB_DEPTH-1:0]                ub_valid_r;
+  logic       [  UB_DEPTH-1:0][SET_W_MAX-1:0] ub_set_r;
+  logic       [  UB_DEPTH-1:0][    WAY_W-1:0] ub_way_r;
+  tag_entry_t [  UB_DEPTH-1:0]                ub_entry_r;
+  logic       [  UB_IDX_W-1:0]                head_r;
+  logic       [  UB_IDX_W-1:0]                tail_r;
+  logic       [UB_COUNT_W-1:0]                count_r;
 
-  logic                                     wr_match;
-  logic       [UB_IDX_W-1:0]                wr_match_idx;
-  logic                                     wr_free;
-  logic       [UB_IDX_W-1:0]                wr_free_idx;
-  logic                                     drain;
-  logic       [UB_IDX_W-1:0]                drain_idx;
-  logic                                     drain_ok_r;
-  logic       [UB_DEPTH-1:0]                drain_left;
-  logic       [UB_DEPTH-1:0]                oldest;
-  logic       [UB_DEPTH-1:0]                aged;
-  logic       [UB_DEPTH-1:0]                left_count;
-  logic       [UB_DEPTH-1:0]                valid_nxt;
-  logic       [UB_DEPTH-1:0][ UB_AGE_W-1:0] age_nxt;
+  logic                                       wr_match;
+  logic       [  UB_IDX_W-1:0]                wr_match_idx;
+  logic                                       wr_new;
+  logic                                       drain;
+  logic                                       drain_keep;
+  logic                                       pop;
+  logic       [  UB_IDX_W-1:0]                head_nxt;
+  logic       [UB_COUNT_W-1:0]                count_nxt;
+  logic                                       drain_ok_r;
+  logic       [ SET_W_MAX-1:0]                drain_set_r;
+  logic       [     WAY_W-1:0]                drain_way_r;
+  logic       [  UB_DEPTH-1:0][ UB_AGE_W-1:0] ub_age_r;
 
-  // coalesce by (set, way), else take a free slot
+  // merge by (set, way), else append at the tail
   always_comb begin
     wr_match     = 1'b0;
     wr_match_idx = '0;
-    wr_free      = 1'b0;
-    wr_free_idx  = '0;
-    for (int i = UB_DEPTH - 1; i >= 0; i--) begin
+    for (int i = 0; i < UB_DEPTH; i++) begin
       if (ub_valid_r[i] && (ub_set_r[i] == i_wr_set) && (ub_way_r[i] == i_wr_way)) begin
         wr_match     = 1'b1;
         wr_match_idx = UB_IDX_W'(i);
       end
-      if (!ub_valid_r[i]) begin
-        wr_free     = 1'b1;
-        wr_free_idx = UB_IDX_W'(i);
-      end
     end
+    wr_new = i_wr_valid && !wr_match;
   end
 
-  // The oldest entry is chosen a cycle ahead, among the entries that this
-  // cycle does not drain, which keeps the age compare off the RAM address.
-  // An entry written this cycle is left for the next choice.
-  assign drain = !init_r && !i_rd_valid && drain_ok_r;
-
-  always_comb begin
-    drain_left = ub_valid_r;
-    if (drain) drain_left[drain_idx] = 1'b0;
-    for (int i = 0; i < UB_DEPTH; i++) begin
-      oldest[i] = drain_left[i];
-      for (int j = 0; j < UB_DEPTH; j++) begin
-        if ((j != i) && drain_left[j]) begin
-          if ((ub_age_r[j] > ub_age_r[i]) || ((ub_age_r[j] == ub_age_r[i]) && (j < i))) begin
-            oldest[i] = 1'b0;
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      drain_ok_r <= 1'b0;
-      drain_idx  <= '0;
-    end else begin
-      drain_ok_r <= oldest != '0;
-      for (int i = 0; i < UB_DEPTH; i++) begin
-        if (oldest[i]) drain_idx <= UB_IDX_W'(i);
-      end
-    end
-  end
-
-  // A write that lands on the entry being drained keeps it, because the RAM
-  // only receives the older contents.
-  always_comb begin
-    valid_nxt = ub_valid_r;
-    age_nxt   = ub_age_r;
-    for (int i = 0; i < UB_DEPTH; i++) begin
-      if (ub_valid_r[i] && (ub_age_r[i] != '1)) age_nxt[i] = ub_age_r[i] + UB_AGE_W'(1);
-    end
-    if (drain) valid_nxt[drain_idx] = 1'b0;
-    if (i_wr_valid) begin
-      if (wr_match) begin
-        valid_nxt[wr_match_idx] = 1'b1;
-      end else begin
-        valid_nxt[wr_free_idx] = 1'b1;
-        age_nxt[wr_free_idx]   = '0;
-      end
-    end
-  end
+  // The head drains in a cycle without a read. A write that merges into it in
+  // the same cycle keeps it, because the RAM only receives the older contents.
+  assign drain      = !init_r && !i_rd_valid && drain_ok_r;
+  assign drain_keep = i_wr_valid && wr_match && (wr_match_idx == head_r);
+  assign pop        = drain && !drain_keep;
+  assign head_nxt   = head_r + UB_IDX_W'(pop);
+  assign count_nxt  = count_r + UB_COUNT_W'(wr_new) - UB_COUNT_W'(pop);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ub_valid_r <= '0;
-      ub_age_r   <= '0;
+      head_r     <= '0;
+      tail_r     <= '0;
+      count_r    <= '0;
     end else begin
-      ub_valid_r <= valid_nxt;
-      ub_age_r   <= age_nxt;
+      head_r  <= head_nxt;
+      count_r <= count_nxt;
+      if (pop) ub_valid_r[head_r] <= 1'b0;
+      if (wr_new) begin
+        ub_valid_r[tail_r] <= 1'b1;
+        tail_r             <= tail_r + UB_IDX_W'(1);
+      end
+    end
+  end
+
+  // ages count from the write that took the entry and saturate
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ub_age_r <= '0;
+    end else begin
+      for (int i = 0; i < UB_DEPTH; i++) begin
+        if (ub_valid_r[i] && (ub_age_r[i] != '1)) ub_age_r[i] <= ub_age_r[i] + UB_AGE_W'(1);
+      end
+      if (wr_new) ub_age_r[tail_r] <= '0;
     end
   end
 
@@ -182,22 +157,34 @@ module bdz_tag_ubuf
       if (wr_match) begin
         ub_entry_r[wr_match_idx] <= i_wr_entry;
       end else begin
-        ub_entry_r[wr_free_idx] <= i_wr_entry;
-        ub_set_r[wr_free_idx]   <= i_wr_set;
-        ub_way_r[wr_free_idx]   <= i_wr_way;
+        ub_entry_r[tail_r] <= i_wr_entry;
+        ub_set_r[tail_r]   <= i_wr_set;
+        ub_way_r[tail_r]   <= i_wr_way;
       end
     end
   end
 
-  // Stall the arbitration stage so that a drain slot comes in time. The
-  // late write only adds one, and a write that coalesces is counted as new.
-  always_comb begin
-    left_count = UB_DEPTH'($countones(drain_left));
-    for (int i = 0; i < UB_DEPTH; i++) begin
-      aged[i] = ub_valid_r[i] && (int'(ub_age_r[i]) >= UB_AGE_LIMIT - 1);
+  // The next head's address is loaded a cycle ahead, so only registers reach
+  // the RAM address. An entry appended this cycle waits for the next load.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drain_ok_r <= 1'b0;
+    end else begin
+      drain_ok_r <= (count_r - UB_COUNT_W'(pop)) != '0;
     end
-    o_stall_nxt = (int'(left_count) >= UB_DEPTH - 2) || (aged != '0)
-        || (i_wr_valid && (int'(left_count) == UB_DEPTH - 3));
+  end
+
+  always_ff @(posedge i_clk) begin
+    drain_set_r <= ub_set_r[head_nxt];
+    drain_way_r <= ub_way_r[head_nxt];
+  end
+
+  // S0 closes while fewer entries are free than lookups that can still write.
+  // It also closes for one cycle when the head has waited its limit, so an
+  // entry reaches the RAM in bounded time under full lookup traffic.
+  always_comb begin
+    o_stall_nxt = ((UB_DEPTH - int'(count_nxt)) < UB_STALL_FREE)
+        || (ub_valid_r[head_nxt] && (int'(ub_age_r[head_nxt]) >= UB_AGE_LIMIT - 1));
   end
 
   always_ff @(posedge i_clk) begin
@@ -236,6 +223,8 @@ module bdz_tag_ubuf
     end
   end
 
+  assign o_inj_done = drain && inj_armed_r;
+
   // ===========================================================================
   // Way RAMs
   // ===========================================================================
@@ -244,10 +233,15 @@ module bdz_tag_ubuf
   logic       [DATA_BITS-1:0] drain_data;
   logic       [  CHECK_W-1:0] drain_check;
   logic       [    RAM_W-1:0] drain_word;
+  logic       [    RAM_W-1:0] drain_word_r;
   logic       [  CHECK_W-1:0] init_check;
   logic       [    RAM_W-1:0] init_word;
 
-  assign drain_entry = ub_entry_r[drain_idx];
+  // The next head's word is encoded a cycle ahead, with a write that merges
+  // into that entry in the same cycle taken in, so only registers reach the
+  // RAM data pins.
+  assign drain_entry = (i_wr_valid && wr_match && (wr_match_idx == head_nxt))
+      ? i_wr_entry : ub_entry_r[head_nxt];
   assign drain_data = {
     drain_entry.tag[TAG_W-1:0], drain_entry.valid, drain_entry.present, drain_entry.dirty
   };
@@ -266,11 +260,15 @@ module bdz_tag_ubuf
       .o_check(init_check)
   );
 
+  always_ff @(posedge i_clk) begin
+    drain_word_r <= {drain_check, drain_data};
+  end
+
   always_comb begin
-    drain_word = {drain_check, drain_data};
+    drain_word = drain_word_r;
     if (inj_armed_r) begin
-      drain_word[0] = ~drain_word[0];
-      if (inj_double_r) drain_word[1] = ~drain_word[1];
+      drain_word[TAG_LSB] = ~drain_word[TAG_LSB];
+      if (inj_double_r) drain_word[TAG_LSB+1] = ~drain_word[TAG_LSB+1];
     end
     init_word = {init_check, DATA_BITS'(0)};
   end
@@ -280,24 +278,19 @@ module bdz_tag_ubuf
     logic             ram_we;
     logic [SET_W-1:0] ram_addr;
     logic [RAM_W-1:0] ram_wdata;
+    logic [SET_W-1:0] idle_addr;
+    logic             idle_en;
 
+    // The read of the arbitration stage is the late select, so the address
+    // of init and drain is chosen from registers ahead of it. Lookups never
+    // run during init.
     always_comb begin
-      ram_en    = 1'b0;
-      ram_we    = 1'b0;
-      ram_addr  = i_rd_set[SET_W-1:0];
-      ram_wdata = drain_word;
-      if (init_r) begin
-        ram_en    = 1'b1;
-        ram_we    = 1'b1;
-        ram_addr  = init_set_r;
-        ram_wdata = init_word;
-      end else if (i_rd_valid) begin
-        ram_en = i_rd_en[w];
-      end else if (drain && (ub_way_r[drain_idx] == WAY_W'(w))) begin
-        ram_en   = 1'b1;
-        ram_we   = 1'b1;
-        ram_addr = ub_set_r[drain_idx][SET_W-1:0];
-      end
+      ram_wdata = init_r ? init_word : drain_word;
+      idle_addr = init_r ? init_set_r : drain_set_r[SET_W-1:0];
+      idle_en   = init_r || (drain_ok_r && (drain_way_r == WAY_W'(w)));
+      ram_addr  = i_rd_valid ? i_rd_set[SET_W-1:0] : idle_addr;
+      ram_en    = i_rd_valid ? i_rd_en[w] : idle_en;
+      ram_we    = !i_rd_valid && idle_en;
     end
 
     bdz_ram_1p #(
@@ -324,7 +317,21 @@ module bdz_tag_ubuf
   // ===========================================================================
 `ifndef SYNTHESIS
   a_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_valid |-> (wr_match || wr_free));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wr_valid |-> (wr_match || (int'(count_r) < UB_DEPTH)));
+
+  a_count_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(count_r) == $countones(ub_valid_r));
+
+  a_drain_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      drain |-> (drain_word_r[DATA_BITS-1:0] == {ub_entry_r[head_r].tag[TAG_W-1:0],
+                 ub_entry_r[head_r].valid, ub_entry_r[head_r].present, ub_entry_r[head_r].dirty}));
+
+  a_drain_head_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      drain |-> (ub_valid_r[head_r] && (ub_set_r[head_r] == drain_set_r)
+                 && (ub_way_r[head_r] == drain_way_r)));
 
   a_no_write_in_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) init_r |-> !(i_wr_valid || i_rd_valid));

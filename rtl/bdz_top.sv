@@ -124,7 +124,10 @@ module bdz_top
   // ===========================================================================
 
   logic   [NUM_PORTS-1:0]                          port_req_valid;
-  logic   [NUM_PORTS-1:0]                          port_req_ready;
+  logic   [NUM_PORTS-1:0][NUM_SLICES-1:0]          port_req_credit;
+  logic   [NUM_PORTS-1:0]                          port_req_slice;
+  logic   [NUM_PORTS-1:0]                          port_hint_valid;
+  logic   [NUM_PORTS-1:0][SADDR_W-1:0]             port_hint_saddr;
   sreq_t  [NUM_PORTS-1:0]                          port_req;
   logic   [NUM_PORTS-1:0][SECTOR_BITS-1:0]         port_req_data;
   logic   [NUM_PORTS-1:0][SECTOR_STRB_W-1:0]       port_req_strb;
@@ -200,11 +203,12 @@ module bdz_top
   logic   [NUM_WAYS-1:0]                           way_alloc_en;
   logic   [NUM_SLICES-1:0]                         tag_inj_valid;
   logic                                            tag_inj_double;
+  logic   [NUM_SLICES-1:0]                         tag_inj_done;
   logic   [NUM_CHANNELS-1:0]                       data_inj_valid;
   logic                                            data_inj_double;
   chan_event_t  [NUM_CHANNELS-1:0]                 chan_event;
   slice_event_t [NUM_SLICES-1:0]                   slice_event;
-  err_event_t   [NUM_SLICES-1:0][1:0]              err_event;
+  err_event_t   [NUM_SLICES-1:0][SLICE_ERR_LANES-1:0] err_event;
 
   assign init_done = &slc_init_done;
 
@@ -252,11 +256,13 @@ module bdz_top
         .o_rdata      (o_host_rdata[p]),
         .o_rresp      (o_host_rresp[p]),
         .o_rlast      (o_host_rlast[p]),
-        .o_req_valid  (port_req_valid[p]),
-        .i_req_ready  (port_req_ready[p]),
+        .o_req_valid  (port_req_valid[p]),        .i_req_credit (port_req_credit[p]),
+        .o_req_slice  (port_req_slice[p]),
         .o_req        (port_req[p]),
         .o_req_data   (port_req_data[p]),
         .o_req_strb   (port_req_strb[p]),
+        .o_hint_valid (port_hint_valid[p]),
+        .o_hint_saddr (port_hint_saddr[p]),
         .i_rbeat_valid(port_rbeat_valid[p]),
         .i_rbeat      (port_rbeat[p]),
         .i_wdone_valid(port_wdone_valid[p]),
@@ -273,8 +279,8 @@ module bdz_top
   ) u_router (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_req_valid     (port_req_valid),
-      .o_req_ready     (port_req_ready),
+      .i_req_valid     (port_req_valid),      .o_req_credit    (port_req_credit),
+      .i_req_slice     (port_req_slice),
       .i_req           (port_req),
       .i_req_data      (port_req_data),
       .i_req_strb      (port_req_strb),
@@ -300,6 +306,8 @@ module bdz_top
       .i_probe_saddr   (slc_probe_saddr),
       .o_probe_hit     (slc_probe_hit),
       .o_haz_busy      (haz_busy),
+      .i_hint_valid    (port_hint_valid),
+      .i_hint_saddr    (port_hint_saddr),
       .o_chan_wake     (chan_wake)
   );
 
@@ -382,6 +390,7 @@ module bdz_top
         .i_way_alloc_en (way_alloc_en),
         .i_tag_inj_valid(tag_inj_valid[s]),
         .i_tag_inj_double(tag_inj_double),
+        .o_tag_inj_done (tag_inj_done[s]),
         .o_event        (slice_event[s]),
         .o_err_event    (err_event[s])
     );
@@ -493,6 +502,7 @@ module bdz_top
       .i_way_done            (way_done),
       .o_tag_inj_valid       (tag_inj_valid),
       .o_tag_inj_double      (tag_inj_double),
+      .i_tag_inj_done        (tag_inj_done),
       .o_data_inj_valid      (data_inj_valid),
       .o_data_inj_double     (data_inj_double),
       .i_chan_event          (chan_event),

@@ -12,7 +12,11 @@ rtl/bdz_ffs.sv
 rtl/bdz_tag_ubuf.sv
 rtl/bdz_tag_retry.sv
 rtl/bdz_tag_action.sv
+rtl/bdz_tag_effect.sv
 rtl/bdz_tag_pipe.sv
+rtl/bdz_mt_pick.sv
+rtl/bdz_mt_free.sv
+rtl/bdz_mt_replay.sv
 rtl/bdz_miss_tracker.sv
 rtl/bdz_alloc_filter.sv
 rtl/bdz_prefetcher.sv

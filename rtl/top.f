@@ -11,6 +11,7 @@ rtl/bdz_fifo.sv
 rtl/bdz_skid.sv
 rtl/bdz_rr_arb.sv
 rtl/bdz_ffs.sv
+rtl/bdz_clk_gate.sv
 rtl/bdz_host_order.sv
 rtl/bdz_host_read.sv
 rtl/bdz_host_write.sv
@@ -21,7 +22,11 @@ rtl/bdz_router.sv
 rtl/bdz_tag_ubuf.sv
 rtl/bdz_tag_retry.sv
 rtl/bdz_tag_action.sv
+rtl/bdz_tag_effect.sv
 rtl/bdz_tag_pipe.sv
+rtl/bdz_mt_pick.sv
+rtl/bdz_mt_free.sv
+rtl/bdz_mt_replay.sv
 rtl/bdz_miss_tracker.sv
 rtl/bdz_alloc_filter.sv
 rtl/bdz_prefetcher.sv

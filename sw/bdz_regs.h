@@ -159,6 +159,7 @@
 #define BDZ_IRQ_CE                      0x00000040u
 #define BDZ_IRQ_ALL                     0x0000007Fu
 
+/* arm reads 1 until the corrupted tag entry has been written */
 #define BDZ_ERR_INJ_TAG_ARM             0x00000001u
 #define BDZ_ERR_INJ_TAG_SLICE_SHIFT     4u
 #define BDZ_ERR_INJ_TAG_SLICE_MASK      0x00000010u
@@ -169,6 +170,11 @@
 #define BDZ_ERR_INJ_NEAR_CHANNEL_MASK   0x00000030u
 #define BDZ_ERR_INJ_NEAR_DOUBLE         0x00000100u
 
+/*
+ * The log keeps the first logged error after a clear. Any other logged
+ * error, even one in the same cycle, sets OVERFLOW and leaves the log as it
+ * is. The ERR_CNT registers count every error event.
+ */
 #define BDZ_ERR_LOG_VALID               0x00000001u
 #define BDZ_ERR_LOG_OVERFLOW            0x00000002u
 #define BDZ_ERR_LOG_KIND_SHIFT          4u

@@ -122,7 +122,10 @@ module tb_host;
   logic   [              1:0] rresp;
   logic                       rlast;
   logic                       req_valid;
-  logic                       req_ready;
+  logic   [   NUM_SLICES-1:0] req_credit;
+  logic                       req_slice;
+  logic                       hint_valid;
+  logic   [      SADDR_W-1:0] hint_saddr;
   sreq_t                      req;
   logic   [  SECTOR_BITS-1:0] req_data;
   logic   [SECTOR_STRB_W-1:0] req_strb;
@@ -171,10 +174,13 @@ module tb_host;
       .o_rresp      (rresp),
       .o_rlast      (rlast),
       .o_req_valid  (req_valid),
-      .i_req_ready  (req_ready),
+      .i_req_credit (req_credit),
+      .o_req_slice  (req_slice),
       .o_req        (req),
       .o_req_data   (req_data),
       .o_req_strb   (req_strb),
+      .o_hint_valid (hint_valid),
+      .o_hint_saddr (hint_saddr),
       .i_rbeat_valid(rbeat_valid),
       .i_rbeat      (rbeat),
       .i_wdone_valid(wdone_valid),
@@ -233,6 +239,7 @@ module tb_host;
   int                              rready_stall;
   int                              bready_stall;
   int                              req_stall;
+  int                              queue_used          [  NUM_SLICES];
 
   int unsigned                     serial_next;
   read_burst                       read_list           [           $];
@@ -274,7 +281,6 @@ module tb_host;
   sreq_t                           seen_req;
   logic        [  SECTOR_BITS-1:0] seen_req_data;
   logic        [SECTOR_STRB_W-1:0] seen_req_strb;
-  logic                            seen_req_ready;
 
   // ===========================================================================
   // Memory model
@@ -436,6 +442,7 @@ module tb_host;
     rready_stall = 0;
     bready_stall = 0;
     req_stall    = 0;
+    for (int s = 0; s < NUM_SLICES; s++) queue_used[s] = 0;
     read_list.delete();
     write_list.delete();
     w_order.delete();
@@ -548,7 +555,7 @@ module tb_host;
       arvalid     = 1'b0;
       rready      = 1'b0;
       bready      = 1'b0;
-      req_ready   = 1'b0;
+      req_credit  = '0;
       rbeat_valid = '0;
       wdone_valid = '0;
       return;
@@ -644,9 +651,12 @@ module tb_host;
     end
 
     // response ready
-    rready    = !stalled(rready_stall, rready_rate);
-    bready    = !stalled(bready_stall, bready_rate);
-    req_ready = !stalled(req_stall, req_ready_rate);
+    rready = !stalled(rready_stall, rready_rate);
+    bready = !stalled(bready_stall, bready_rate);
+    // the modelled router queue of each slice hands back one credit per pop
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      req_credit[s] = (queue_used[s] > 0) && !stalled(req_stall, req_ready_rate);
+    end
 
     // read beats on both lanes
     pick_beats();
@@ -1034,28 +1044,6 @@ module tb_host;
               rlast == seen_rlast,
             "R changed while waiting for RREADY");
       end
-      if (seen_req_valid && !seen_req_ready) begin
-        check(
-            req_valid === 1'b1 && req.saddr === seen_req.saddr && req.write === seen_req.write &&
-              req.alloc === seen_req.alloc && req.part === seen_req.part,
-            "sector request changed while waiting for ready");
-
-        // only the slot or tag of the request's own direction, and only
-        // strobed data bytes, are defined
-        if (seen_req.write) begin
-          check(req.wtag === seen_req.wtag && req_strb === seen_req_strb,
-                "write sector tag or strobes changed while waiting for ready");
-          for (int byte_index = 0; byte_index < SECTOR_STRB_W; byte_index++) begin
-            if (seen_req_strb[byte_index] &&
-                req_data[byte_index*8+:8] !== seen_req_data[byte_index*8+:8]) begin
-              check(1'b0, $sformatf(
-                    "write sector byte %0d changed while waiting for ready", byte_index));
-            end
-          end
-        end else begin
-          check(req.rslot === seen_req.rslot, "read sector slot changed while waiting for ready");
-        end
-      end
     end
 
     // no address or data before the slices are ready
@@ -1078,7 +1066,6 @@ module tb_host;
     seen_req       = req;
     seen_req_data  = req_data;
     seen_req_strb  = req_strb;
-    seen_req_ready = req_ready;
     rst_low_before = rst_edge;
 
     // transactions in flight at reset are abandoned
@@ -1088,12 +1075,28 @@ module tb_host;
       return;
     end
 
+    check(hint_valid == (arvalid && arready), "power-down hint without its AR handshake");
+    if (hint_valid) begin
+      check(hint_saddr == araddr[ADDR_W-1:6], "power-down hint names another sector");
+    end
     if (arvalid && arready) on_ar();
     if (awvalid && awready) on_aw();
     if (wvalid && wready) on_w();
-    if (req_valid && req_ready) begin
+    // requests only against credits, every one taken
+    if (req_valid) begin
+      int target;
+      target = int'(slice_of(sb_of(req.saddr)));
+      check(int'(req_slice) == target, $sformatf(
+            "sector request names slice %0d, its address maps to slice %0d", req_slice, target));
+      check(queue_used[target] < REQ_CREDITS, $sformatf(
+            "sector request to slice %0d with no queue credit", target));
+      queue_used[target]++;
+      if (queue_used[target] == REQ_CREDITS) hit("router queue credits used up");
       if (req.write) on_write_request();
       else on_read_request();
+    end
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      if (req_credit[s]) queue_used[s]--;
     end
 
     // conditions worth seeing
@@ -1104,7 +1107,6 @@ module tb_host;
     if (&wdone_valid && wdone[0].wtag == wdone[1].wtag) hit("both lanes done for one burst");
     if (rvalid && !rready) hit("R stalled");
     if (bvalid && !bready) hit("B stalled");
-    if (req_valid && !req_ready) hit("sector request stalled");
     for (int lane = 0; lane < RB_LANES; lane++) begin
       pending_beat entry;
       pending_beat other;
@@ -1310,7 +1312,7 @@ module tb_host;
     require("write sector with error");
     require("R stalled");
     require("B stalled");
-    require("sector request stalled");
+    require("router queue credits used up");
   endtask
 
   task automatic test_narrow_unaligned();
@@ -1572,7 +1574,7 @@ module tb_host;
     require("W offered ahead of its AW");
     require("R stalled");
     require("B stalled");
-    require("sector request stalled");
+    require("router queue credits used up");
   endtask
 
   task automatic test_reset_mid_traffic();
@@ -1621,7 +1623,6 @@ module tb_host;
     seen_rvalid        = 1'b0;
     seen_rready        = 1'b0;
     seen_req_valid     = 1'b0;
-    seen_req_ready     = 1'b0;
     read_requests_seen = 0;
     zero_sectors_sent  = 0;
     rst_low_before     = 1'b0;
@@ -1633,7 +1634,7 @@ module tb_host;
     arvalid            = 1'b0;
     rready             = 1'b0;
     bready             = 1'b0;
-    req_ready          = 1'b0;
+    req_credit         = '0;
     rbeat_valid        = '0;
     rbeat              = '0;
     wdone_valid        = '0;

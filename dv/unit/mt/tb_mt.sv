@@ -88,6 +88,9 @@ module tb_mt;
 
   logic                                         rst_n;
   logic                                         q_valid;
+  logic                                         q_hint;
+  logic                                         q_replay;
+  logic       [        MT_W-1:0]                q_entry;
   logic                                         q_by_way;
   logic       [        SB_W-1:0]                q_sb;
   logic       [   SET_W_MAX-1:0]                q_set;
@@ -95,8 +98,6 @@ module tb_mt;
   logic                                         own_hit;
   logic       [        MT_W-1:0]                own_id;
   logic       [    NUM_WAYS-1:0]                owned_ways;
-  logic                                         sel_replay;
-  logic       [        MT_W-1:0]                sel_entry;
   mt_state_t                                    sel;
   logic       [             1:0]                free_ok;
   logic       [             1:0][     MT_W-1:0] free_id;
@@ -114,6 +115,7 @@ module tb_mt;
   wait_word_t                                   join_word;
   logic                                         pop_valid;
   logic       [        MT_W-1:0]                pop_id;
+  logic       [      NODE_W-1:0]                pop_node;
   logic                                         pop_maint;
   logic                                         retire_valid;
   logic                                         retire_squash;
@@ -140,6 +142,9 @@ module tb_mt;
       .i_clk                (clk),
       .i_rst_n              (rst_n),
       .i_q_valid            (q_valid),
+      .i_q_hint             (q_hint),
+      .i_q_replay           (q_replay),
+      .i_q_entry            (q_entry),
       .i_q_by_way           (q_by_way),
       .i_q_sb               (q_sb),
       .i_q_set              (q_set),
@@ -147,8 +152,6 @@ module tb_mt;
       .o_own_hit            (own_hit),
       .o_own_id             (own_id),
       .o_owned_ways         (owned_ways),
-      .i_sel_replay         (sel_replay),
-      .i_sel_entry          (sel_entry),
       .o_sel                (sel),
       .o_free_ok            (free_ok),
       .o_free_id            (free_id),
@@ -166,6 +169,7 @@ module tb_mt;
       .i_join_word          (join_word),
       .i_pop_valid          (pop_valid),
       .i_pop_id             (pop_id),
+      .i_pop_node           (pop_node),
       .i_pop_maint          (pop_maint),
       .i_retire_valid       (retire_valid),
       .i_retire_squash      (retire_squash),
@@ -220,9 +224,10 @@ module tb_mt;
   longint                                         done_seen_at  [  MT_ENTRIES];
   int                                             maint_waiters;
 
-  // entries re-armed at the last edge with their old set and way
-  bit                                             rearm_moved   [  MT_ENTRIES];
-  model_entry_t                                   rearm_old     [  MT_ENTRIES];
+  // entries and lists as the outcome stage sees them, after the effects
+  // stage's writes of the cycle
+  model_entry_t                                   view_ent      [  MT_ENTRIES];
+  int                                             view_q        [  MT_ENTRIES] [$];
 
   logic                                           admit_exp;
   logic         [CH_PER_SLICE-1:0][NUM_BANKS-1:0] hold_exp;
@@ -278,9 +283,10 @@ module tb_mt;
 
   function automatic void reset_model();
     for (int e = 0; e < MT_ENTRIES; e++) begin
-      ent[e]          = '0;
-      ent_prev[e]     = '0;
-      rearm_moved[e]  = 1'b0;
+      ent[e]      = '0;
+      ent_prev[e] = '0;
+      view_ent[e] = '0;
+      view_q[e].delete();
       eligible_for[e] = 0;
       runs_passed[e]  = 0;
       done_seen_at[e] = -1;
@@ -410,6 +416,7 @@ module tb_mt;
     int                   rp_entry;
     int                   serial;
     bit                   is_maint;
+    bit                   hint;
   } lookup_m;
 
   lookup_m stage   [4];
@@ -424,7 +431,38 @@ module tb_mt;
     bit     read_out;
   } evict_m;
 
-  evict_m                  evq               [$];
+  evict_m evq[$];
+
+  // Effects-stage writes, decided in the outcome stage one cycle earlier
+  typedef struct {
+    logic               alloc_valid;
+    mt_alloc_t          alloc;
+    logic               victim_valid;
+    mt_alloc_t          victim;
+    logic               merge_valid;
+    logic [MT_W-1:0]    merge_id;
+    logic [SECTORS-1:0] merge_mask;
+    logic               join_valid;
+    logic [MT_W-1:0]    join_id;
+    wait_word_t         join_word;
+    int                 join_serial;
+    logic               pop_valid;
+    logic [MT_W-1:0]    pop_id;
+    logic [NODE_W-1:0]  pop_node;
+    logic               pop_maint;
+    int                 pop_serial;
+    logic               retire_valid;
+    logic               retire_squash;
+    logic [MT_W-1:0]    retire_id;
+    logic               fix_done_valid;
+    logic [MT_W-1:0]    fix_done_id;
+    int                 commit_entry;
+    logic [SECTORS-1:0] commit_mask;
+  } writes_m;
+
+  writes_m                 s3_writes;
+  writes_m                 s3_next;
+  int                      s2_nodes_free;
 
   // side information of the cycle, used by the model at the next edge
   int                      join_serial;
@@ -440,6 +478,9 @@ module tb_mt;
 
   // answer bookkeeping
   bit                      q_last;
+  bit                      q_last_hint;
+  bit                      q_last_replay;
+  int                      q_last_entry;
   bit                      q_last_by_way;
   logic    [     SB_W-1:0] q_last_sb;
   logic    [SET_W_MAX-1:0] q_last_set;
@@ -447,6 +488,8 @@ module tb_mt;
   bit                      ref_query;
   int                      ref_own;
   int                      ref_sel;
+  bit                      ref_hint;
+  int                      sel_shown;
   int                      scan_ptr;
 
   // replay runs as seen on o_rp
@@ -473,6 +516,7 @@ module tb_mt;
     lk.rp_entry   = 0;
     lk.serial     = -1;
     lk.is_maint   = 1'b0;
+    lk.hint       = 1'b0;
     return lk;
   endfunction
 
@@ -485,6 +529,7 @@ module tb_mt;
     lk.set      = set_of(sb, SET_W_MAX);
     lk.by_way   = 1'b0;
     lk.is_maint = src != SRC_REQ;
+    lk.hint     = src == SRC_REQ && chance(70);
     return lk;
   endfunction
 
@@ -650,7 +695,7 @@ module tb_mt;
     ev.row_entry   = row_entry;
     ev.row_gen     = generation[row_entry] + 1;
     ev.owner       = owner;
-    ev.readout_due = cycle_count + readout_delay();
+    ev.readout_due = cycle_count + 1 + readout_delay();
     ev.wb_due      = 0;
     ev.read_out    = 1'b0;
     evq.push_back(ev);
@@ -725,7 +770,7 @@ module tb_mt;
   // ===========================================================================
 
   function automatic void join_to(int e, lookup_m lk);
-    if (free_nodes() == 0) begin
+    if (s2_nodes_free == 0) begin
       hit("join refused, store full");
       return;
     end
@@ -739,8 +784,6 @@ module tb_mt;
 
   function automatic void act_replay(lookup_m lk);
     int e = lk.rp_entry;
-    sel_replay   = 1'b1;
-    sel_entry    = MT_W'(e);
     retire_valid = 1'b1;
     retire_id    = MT_W'(e);
     if (lk.rp_kind == LK_FIXUP) begin
@@ -767,6 +810,7 @@ module tb_mt;
       retire_squash = 1'b0;
       pop_valid     = 1'b1;
       pop_id        = MT_W'(e);
+      pop_node      = NODE_W'(waiter_node[lk.serial]);
       pop_maint     = waiter_word[lk.serial].is_maint;
       pop_serial    = lk.serial;
       hit(pop_maint ? "maintenance waiter popped" : "request waiter popped");
@@ -796,8 +840,8 @@ module tb_mt;
       int roll = below(100);
       if (lk.action == ACT_JOIN) begin
         join_to(owner, lk);
-      end else if (lk.action == ACT_AUTO && ent[owner].kind == MT_FILL && !ent[owner].done &&
-                   roll < merge_pct && ~ent[owner].pending != '0) begin
+      end else if (lk.action == ACT_AUTO && lk.hint && ent[owner].kind == MT_FILL &&
+                   !ent[owner].done && roll < merge_pct && ~ent[owner].pending != '0) begin
         merge_valid = 1'b1;
         merge_id    = MT_W'(owner);
         merge_mask  = random_mask(ent[owner].pending, 2);
@@ -874,8 +918,8 @@ module tb_mt;
     end
   endfunction
 
-  function automatic void act_s3();
-    lookup_m lk = stage[3];
+  function automatic void act_s2();
+    lookup_m lk = stage[2];
     int      owner;
     if (!lk.valid) return;
     if (lk.src == SRC_REPLAY) begin
@@ -1050,12 +1094,13 @@ module tb_mt;
 
   function automatic void drive_idle();
     q_valid        = 1'b0;
+    q_hint         = 1'b0;
+    q_replay       = 1'b0;
+    q_entry        = '0;
     q_by_way       = 1'b0;
     q_sb           = '0;
     q_set          = '0;
     q_way          = '0;
-    sel_replay     = 1'b0;
-    sel_entry      = '0;
     alloc_valid    = 1'b0;
     alloc          = '0;
     victim_valid   = 1'b0;
@@ -1068,6 +1113,7 @@ module tb_mt;
     join_word      = '0;
     pop_valid      = 1'b0;
     pop_id         = '0;
+    pop_node       = '0;
     pop_maint      = 1'b0;
     retire_valid   = 1'b0;
     retire_squash  = 1'b0;
@@ -1089,21 +1135,165 @@ module tb_mt;
     readout_stale  = 1'b0;
   endfunction
 
+  function automatic writes_m idle_writes();
+    writes_m w;
+    w.alloc_valid    = 1'b0;
+    w.alloc          = '0;
+    w.victim_valid   = 1'b0;
+    w.victim         = '0;
+    w.merge_valid    = 1'b0;
+    w.merge_id       = '0;
+    w.merge_mask     = '0;
+    w.join_valid     = 1'b0;
+    w.join_id        = '0;
+    w.join_word      = '0;
+    w.join_serial    = -1;
+    w.pop_valid      = 1'b0;
+    w.pop_id         = '0;
+    w.pop_node       = '0;
+    w.pop_maint      = 1'b0;
+    w.pop_serial     = -1;
+    w.retire_valid   = 1'b0;
+    w.retire_squash  = 1'b0;
+    w.retire_id      = '0;
+    w.fix_done_valid = 1'b0;
+    w.fix_done_id    = '0;
+    w.commit_entry   = -1;
+    w.commit_mask    = '0;
+    return w;
+  endfunction
+
+  function automatic writes_m capture_writes();
+    writes_m w;
+    w.alloc_valid    = alloc_valid;
+    w.alloc          = alloc;
+    w.victim_valid   = victim_valid;
+    w.victim         = victim;
+    w.merge_valid    = merge_valid;
+    w.merge_id       = merge_id;
+    w.merge_mask     = merge_mask;
+    w.join_valid     = join_valid;
+    w.join_id        = join_id;
+    w.join_word      = join_word;
+    w.join_serial    = join_serial;
+    w.pop_valid      = pop_valid;
+    w.pop_id         = pop_id;
+    w.pop_node       = pop_node;
+    w.pop_maint      = pop_maint;
+    w.pop_serial     = pop_serial;
+    w.retire_valid   = retire_valid;
+    w.retire_squash  = retire_squash;
+    w.retire_id      = retire_id;
+    w.fix_done_valid = fix_done_valid;
+    w.fix_done_id    = fix_done_id;
+    w.commit_entry   = commit_entry;
+    w.commit_mask    = commit_mask;
+    return w;
+  endfunction
+
+  function automatic void apply_writes(writes_m w);
+    alloc_valid    = w.alloc_valid;
+    alloc          = w.alloc;
+    victim_valid   = w.victim_valid;
+    victim         = w.victim;
+    merge_valid    = w.merge_valid;
+    merge_id       = w.merge_id;
+    merge_mask     = w.merge_mask;
+    join_valid     = w.join_valid;
+    join_id        = w.join_id;
+    join_word      = w.join_word;
+    join_serial    = w.join_serial;
+    pop_valid      = w.pop_valid;
+    pop_id         = w.pop_id;
+    pop_node       = w.pop_node;
+    pop_maint      = w.pop_maint;
+    pop_serial     = w.pop_serial;
+    retire_valid   = w.retire_valid;
+    retire_squash  = w.retire_squash;
+    retire_id      = w.retire_id;
+    fix_done_valid = w.fix_done_valid;
+    fix_done_id    = w.fix_done_id;
+    commit_entry   = w.commit_entry;
+    commit_mask    = w.commit_mask;
+  endfunction
+
+  // Entries and lists after the effects-stage writes w, without the
+  // completions and releases of the cycle
+  function automatic void build_view(writes_m w);
+    view_ent = ent;
+    view_q   = list_q;
+    if (w.pop_valid) void'(view_q[w.pop_id].pop_front());
+    if (w.join_valid) view_q[w.join_id].push_back(w.join_serial);
+    if (w.merge_valid) view_ent[w.merge_id].pending |= w.merge_mask;
+    if (w.fix_done_valid) begin
+      view_ent[w.fix_done_id].err   = '0;
+      view_ent[w.fix_done_id].fixup = 1'b0;
+    end
+    if (w.alloc_valid) view_ent[w.alloc.id] = load_entry(w.alloc);
+    if (w.victim_valid) view_ent[w.victim.id] = load_entry(w.victim);
+  endfunction
+
+  // The outcome stage decides on the view, and its writes are held for the
+  // effects stage of the next cycle.
+  function automatic writes_m decide_outcome();
+    writes_m      driven = capture_writes();
+    writes_m      decided;
+    model_entry_t saved                     [MT_ENTRIES];
+    int           saved_q                   [MT_ENTRIES] [$];
+    s2_nodes_free = free_nodes() - int'(driven.join_valid);
+    build_view(driven);
+    saved  = ent;
+    saved_q = list_q;
+    ent    = view_ent;
+    list_q = view_q;
+    apply_writes(idle_writes());
+    act_s2();
+    decided = capture_writes();
+    ent    = saved;
+    list_q = saved_q;
+    apply_writes(driven);
+    return decided;
+  endfunction
+
+  function automatic int written_entry(writes_m w);
+    int named[$];
+    if (w.alloc_valid) named.push_back(int'(w.alloc.id));
+    if (w.victim_valid) named.push_back(int'(w.victim.id));
+    if (w.merge_valid) named.push_back(int'(w.merge_id));
+    if (w.join_valid) named.push_back(int'(w.join_id));
+    if (w.pop_valid) named.push_back(int'(w.pop_id));
+    if (w.fix_done_valid) named.push_back(int'(w.fix_done_id));
+    return (named.size() == 0) ? -1 : named[below(named.size())];
+  endfunction
+
   function automatic void decide();
     stage[0]          = no_lookup();
     commit_entry_prev = commit_entry;
     commit_mask_prev  = commit_mask;
-    commit_entry      = -1;
-    commit_mask       = '0;
-    act_s3();
+    s3_next           = decide_outcome();
 
-    // compare stage query
-    if (stage[2].valid) begin
+    // compare stage query, or an entry shown on o_sel when it has no lookup
+    if (stage[1].valid) begin
       q_valid  = 1'b1;
-      q_by_way = stage[2].by_way;
-      q_sb     = stage[2].sb;
-      q_set    = stage[2].set;
-      q_way    = stage[2].way;
+      q_hint   = stage[1].hint;
+      q_replay = stage[1].src == SRC_REPLAY;
+      q_entry  = MT_W'(stage[1].rp_entry);
+      q_by_way = stage[1].by_way;
+      q_sb     = stage[1].sb;
+      q_set    = stage[1].set;
+      q_way    = stage[1].way;
+    end else begin
+      int target = written_entry(s3_next);
+      q_replay = 1'b1;
+      if (scan_pin >= 0) begin
+        q_entry = MT_W'(scan_pin);
+      end else if (target >= 0 && chance(50)) begin
+        // the entry that the effects stage writes while the answer is shown
+        q_entry = MT_W'(target);
+      end else begin
+        q_entry  = MT_W'(scan_ptr);
+        scan_ptr = (scan_ptr + 1) % MT_ENTRIES;
+      end
     end
 
     arbitrate();
@@ -1116,17 +1306,6 @@ module tb_mt;
     for (int s = 1; s < 4; s++) if (stage[s].valid && stage[s].is_maint) maint_mark = 1'b1;
     if (stage[0].valid && stage[0].is_maint) maint_mark = 1'b1;
     if (rp_take && rp.kind == LK_MAINT) maint_mark = 1'b1;
-
-    // entry shown on o_sel when the action stage has no lookup
-    if (!stage[3].valid) begin
-      sel_replay = 1'b1;
-      if (scan_pin >= 0) begin
-        sel_entry = MT_W'(scan_pin);
-      end else begin
-        sel_entry = MT_W'(scan_ptr);
-        scan_ptr  = (scan_ptr + 1) % MT_ENTRIES;
-      end
-    end
   endfunction
 
   // ===========================================================================
@@ -1141,8 +1320,7 @@ module tb_mt;
     ent_prev = ent;
     hold_exp = '0;
     for (int e = 0; e < MT_ENTRIES; e++) begin
-      nxt[e]         = ent[e];
-      rearm_moved[e] = 1'b0;
+      nxt[e] = ent[e];
       if (ent[e].valid && ent[e].has_way && ent[e].pending != '0) begin
         hold_exp[ent[e].ch][ent[e].bank] = 1'b1;
       end
@@ -1153,7 +1331,7 @@ module tb_mt;
 
     // release
     for (int e = 0; e < MT_ENTRIES; e++) begin
-      bit referenced = ref_query && (e == ref_own || e == ref_sel);
+      bit referenced = (ref_query && (e == ref_own || e == ref_sel)) || named_by_writes(e);
       if (ent[e].valid && ent[e].done && list_q[e].size() == 0 && !ent[e].fixup) begin
         if (!referenced) nxt[e].valid = 1'b0;
         else hit("release held by a reference");
@@ -1184,9 +1362,14 @@ module tb_mt;
       if (!ent[e].valid || !nxt[e].valid) continue;
       if (!ent[e].done && nxt[e].pending == '0 && !nxt[e].wb_wait &&
           (!nxt[e].has_way || nxt[e].row_ready)) begin
-        nxt[e].done  = 1'b1;
-        nxt[e].fixup = nxt[e].err != '0;
-        if (nxt[e].fixup) hit("entry done with far errors");
+        // the owner answered to a lookup with the merge hint stays busy
+        if (ref_query && ref_hint && e == ref_own) begin
+          hit("done held by a merge hint");
+        end else begin
+          nxt[e].done  = 1'b1;
+          nxt[e].fixup = nxt[e].err != '0;
+          if (nxt[e].fixup) hit("entry done with far errors");
+        end
       end
       if (ent[e].kind == MT_VICTIM && !ent[e].done && maint_mark) begin
         nxt[e].marked = 1'b1;
@@ -1212,8 +1395,7 @@ module tb_mt;
     if (alloc_valid) begin
       if (alloc.rearm && (alloc.set != ent[alloc.id].set || alloc.way != ent[alloc.id].way ||
                           alloc.has_way != ent[alloc.id].has_way)) begin
-        rearm_moved[alloc.id] = 1'b1;
-        rearm_old[alloc.id]   = ent[alloc.id];
+        hit("re-arm to another set or way");
       end
       nxt[alloc.id] = load_entry(alloc);
       generation[alloc.id]++;
@@ -1226,10 +1408,17 @@ module tb_mt;
     ent = nxt;
 
     // pipeline advance
+    s3_writes = s3_next;
     stage[3] = stage[2];
     stage[2] = stage[1];
     stage[1] = stage[0];
     stage[0] = no_lookup();
+  endfunction
+
+  function automatic bit named_by_writes(int e);
+    return (alloc_valid && int'(alloc.id) == e) || (victim_valid && int'(victim.id) == e) ||
+        (merge_valid && int'(merge_id) == e) || (join_valid && int'(join_id) == e) ||
+        (pop_valid && int'(pop_id) == e) || (fix_done_valid && int'(fix_done_id) == e);
   endfunction
 
   function automatic model_entry_t load_entry(mt_alloc_t a);
@@ -1271,6 +1460,12 @@ module tb_mt;
 
   function automatic void check_sel(int e);
     model_entry_t m = ent[e];
+    if (merge_valid && int'(merge_id) == e) hit("o_sel forwards a merge");
+    if (join_valid && int'(join_id) == e) hit("o_sel forwards a join");
+    if (pop_valid && int'(pop_id) == e) hit("o_sel forwards a pop");
+    if (fix_done_valid && int'(fix_done_id) == e) hit("o_sel forwards a fix-up done");
+    if (alloc_valid && int'(alloc.id) == e) hit("o_sel forwards an allocation");
+    if (victim_valid && int'(victim.id) == e) hit("o_sel forwards a victim");
     check(sel.valid == m.valid, $sformatf(
           "o_sel of entry %0d: valid %0d, expected %0d", e, sel.valid, m.valid));
     if (!m.valid || !sel.valid) return;
@@ -1304,16 +1499,9 @@ module tb_mt;
     int                  exp_id;
     logic [NUM_WAYS-1:0] ways_min;
     logic [NUM_WAYS-1:0] ways_max;
-    bit                  loose_hit = 1'b0;
     ways_min = ways_owned(q_last_set);
     ways_max = ways_min;
-    for (int e = 0; e < MT_ENTRIES; e++) begin
-      if (rearm_moved[e] && rearm_old[e].has_way && rearm_old[e].set == q_last_set) begin
-        ways_max[rearm_old[e].way] = 1'b1;
-        if (q_last_by_way && rearm_old[e].way == q_last_way) loose_hit = 1'b1;
-      end
-    end
-    exp_id = q_last_by_way ? owner_of_way(q_last_set, q_last_way) : owner_of_sb(q_last_sb);
+    exp_id   = q_last_by_way ? owner_of_way(q_last_set, q_last_way) : owner_of_sb(q_last_sb);
     if (exp_id >= 0) begin
       check(own_hit && int'(own_id) == exp_id, $sformatf(
             "%s query (sb %h set %h way %0d): hit %0d id %0d, expected entry %0d",
@@ -1325,7 +1513,7 @@ module tb_mt;
             own_id,
             exp_id
             ));
-    end else if (!loose_hit) begin
+    end else begin
       check(!own_hit, $sformatf(
             "%s query (sb %h set %h way %0d): hit entry %0d, expected no owner",
             q_last_by_way ? "by-way" : "by-superblock",
@@ -1339,16 +1527,20 @@ module tb_mt;
           "o_owned_ways of set %h: %b, expected %b", q_last_set, owned_ways, ways_min));
   endfunction
 
+  // Free entries and nodes are offered to the outcome stage net of what the
+  // effects stage takes in the same cycle.
   function automatic void check_state_outputs();
-    int free_now = free_entries();
+    int free_now = 0;
     int ok_count = int'(free_ok[0]) + int'(free_ok[1]);
-    check(node_ok == (free_nodes() > 0), $sformatf(
-          "o_node_ok %0d with %0d free nodes", node_ok, free_nodes()));
+    int nodes_left = free_nodes() - int'(join_valid);
+    for (int e = 0; e < MT_ENTRIES; e++) if (!view_ent[e].valid) free_now++;
+    check(node_ok == (nodes_left > 0), $sformatf(
+          "o_node_ok %0d with %0d free nodes after the join", node_ok, nodes_left));
     check(admit_ok == admit_exp, $sformatf("o_admit_ok %0d, expected %0d", admit_ok, admit_exp));
     for (int i = 0; i < 2; i++) begin
       if (free_ok[i])
-        check(!ent[free_id[i]].valid, $sformatf(
-              "o_free_id[%0d] = %0d names a valid entry", i, free_id[i]));
+        check(!view_ent[free_id[i]].valid, $sformatf(
+              "o_free_id[%0d] = %0d names an entry that is valid or allocated now", i, free_id[i]));
     end
     if (free_ok == 2'b11) check(free_id[0] != free_id[1], "o_free_id names one entry twice");
     check(ok_count >= ((free_now < 2) ? free_now : 2), $sformatf(
@@ -1587,16 +1779,27 @@ module tb_mt;
 
     check_state_outputs();
     check_invariants();
-    if (q_last) check_answer();
 
-    // o_sel of an owner is defined only while o_own_hit is high
-    if (sel_replay) begin
-      selected = sel_entry;
-    end else if (q_last && own_hit) begin
-      selected = q_last_by_way ? owner_of_way(q_last_set, q_last_way) : owner_of_sb(q_last_sb);
-      if (selected < 0 && q_last_by_way && rearm_moved[own_id]) selected = own_id;
+    // The answer shows the entries after this cycle's effects-stage writes.
+    // o_sel of an owner is defined only while o_own_hit is high.
+    begin
+      model_entry_t saved  [MT_ENTRIES];
+      int           saved_q[MT_ENTRIES] [$];
+      saved   = ent;
+      saved_q = list_q;
+      ent     = view_ent;
+      list_q  = view_q;
+      if (q_last) check_answer();
+      if (q_last_replay) begin
+        selected = q_last_entry;
+      end else if (q_last && own_hit) begin
+        selected = q_last_by_way ? owner_of_way(q_last_set, q_last_way) : owner_of_sb(q_last_sb);
+      end
+      if (selected >= 0) check_sel(selected);
+      ent    = saved;
+      list_q = saved_q;
     end
-    if (selected >= 0) check_sel(selected);
+    sel_shown = selected;
 
     watch_replays();
     if (retire_valid && retire_squash && run_active && int'(retire_id) == run_entry &&
@@ -1620,9 +1823,13 @@ module tb_mt;
 
     // references for the release at the next edge
     ref_query     = q_last;
-    ref_own       = own_id;
-    ref_sel       = sel_replay ? int'(sel_entry) : int'(own_id);
+    ref_hint      = q_last_hint;
+    ref_own       = own_hit ? int'(own_id) : -1;
+    ref_sel       = q_last_replay ? q_last_entry : ref_own;
     q_last        = q_valid;
+    q_last_hint   = q_hint;
+    q_last_replay = q_replay;
+    q_last_entry  = int'(q_entry);
     q_last_by_way = q_by_way;
     q_last_sb     = q_sb;
     q_last_set    = q_set;
@@ -1654,6 +1861,7 @@ module tb_mt;
       rst_n = 1'b1;
       cycle_count++;
       drive_idle();
+      apply_writes(s3_writes);
       #1;
       decide();
       #6;
@@ -1684,7 +1892,11 @@ module tb_mt;
     run_active    = 1'b0;
     run_squash_at = -1;
     q_last        = 1'b0;
+    q_last_replay = 1'b0;
     ref_query     = 1'b0;
+    sel_shown     = -1;
+    s3_writes     = idle_writes();
+    s3_next       = idle_writes();
   endfunction
 
   // The lookup given is placed in the compare stage, so the tracker sees a
@@ -1693,7 +1905,7 @@ module tb_mt;
     in_reset = 1'b1;
     run_cycles(cycles);
     clear_slice();
-    stage[2] = first;
+    stage[1] = first;
     in_reset = 1'b0;
     cycle();
   endtask
@@ -1759,7 +1971,7 @@ module tb_mt;
     reset_dut(4, new_lookup(SRC_REQ, sb, ACT_ALLOC));
     check(admit_ok, "o_admit_ok low in the first cycle after reset");
     check(free_ok == 2'b11 && node_ok, "free outputs not full in the first cycle after reset");
-    run_cycles(2);
+    run_cycles(3);
     check(owner_of_sb(sb) >= 0, "fill from the first cycle after reset not allocated");
 
     // one entry watched through o_sel until it is released
@@ -2011,7 +2223,7 @@ module tb_mt;
       if (failed_at < 0 && ent[fill_entry].pending == '0) failed_at = cycle_count;
       if (readout_valid && int'(readout_entry) == fill_entry) readout_at = cycle_count;
       if (failed_at >= 0 && readout_at < 0) begin
-        if (sel_replay && int'(sel_entry) == fill_entry) begin
+        if (sel_shown == fill_entry) begin
           check(sel.valid && !sel.done, $sformatf(
                 "failed fill %0d shows valid %0d done %0d before its read-out",
                 fill_entry,
@@ -2032,7 +2244,7 @@ module tb_mt;
 
     // done one cycle after the read-out, then the fix-up and the release
     cycle();
-    if (sel_replay && int'(sel_entry) == fill_entry)
+    if (sel_shown == fill_entry)
       check(sel.valid && sel.done && sel.fixup, $sformatf(
             "failed fill %0d after its read-out: valid %0d done %0d fixup %0d",
             fill_entry,
@@ -2065,7 +2277,7 @@ module tb_mt;
       if (mt1_landed && readout_at < 0 && ent[fill_entry].valid && ent[fill_entry].sb == reused) begin
         check(!row_ready[fill_entry], $sformatf(
               "entry %0d shows o_row_ready before its own victim's read-out", fill_entry));
-        if (sel_replay && int'(sel_entry) == fill_entry) begin
+        if (sel_shown == fill_entry) begin
           check(sel.valid && !sel.done, $sformatf(
                 "reused entry %0d done before its own read-out", fill_entry));
         end
@@ -2104,6 +2316,13 @@ module tb_mt;
     require("replay starts a run");
     require("re-arm");
     require("alloc VICTIM");
+    require("done held by a merge hint");
+    require("o_sel forwards a merge");
+    require("o_sel forwards a join");
+    require("o_sel forwards a pop");
+    require("o_sel forwards a fix-up done");
+    require("o_sel forwards an allocation");
+    require("o_sel forwards a victim");
   endtask
 
   // ===========================================================================

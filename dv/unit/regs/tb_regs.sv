@@ -33,37 +33,38 @@ module tb_regs;
   // Device under test
   // ===========================================================================
 
-  logic                                 psel;
-  logic                                 penable;
-  logic                                 pwrite;
-  logic         [  APB_ADDR_W-1:0]      paddr;
-  logic         [  APB_DATA_W-1:0]      pwdata;
-  logic         [APB_DATA_W/8-1:0]      pstrb;
-  logic                                 pready;
-  logic         [  APB_DATA_W-1:0]      prdata;
-  logic                                 pslverr;
-  logic                                 irq;
-  chan_cfg_t                            chan_cfg;
-  slice_cfg_t                           slice_cfg;
-  logic                                 maint_cmd_valid;
-  logic                                 maint_cmd_invalidate;
-  logic                                 maint_cmd_range;
-  logic         [        SB_W-1:0]      maint_range_start;
-  logic         [        SB_W-1:0]      maint_range_end;
-  logic                                 maint_busy;
-  logic                                 maint_done;
-  logic                                 way_cmd_valid;
-  logic         [    NUM_WAYS-1:0]      way_target;
-  logic         [    NUM_WAYS-1:0]      ways_enabled;
-  logic                                 way_busy;
-  logic                                 way_done;
-  logic         [  NUM_SLICES-1:0]      tag_inj_valid;
-  logic                                 tag_inj_double;
-  logic         [NUM_CHANNELS-1:0]      data_inj_valid;
-  logic                                 data_inj_double;
-  chan_event_t  [NUM_CHANNELS-1:0]      chan_event;
-  slice_event_t [  NUM_SLICES-1:0]      slice_event;
-  err_event_t   [  NUM_SLICES-1:0][1:0] err_event;
+  logic                                                 psel;
+  logic                                                 penable;
+  logic                                                 pwrite;
+  logic         [  APB_ADDR_W-1:0]                      paddr;
+  logic         [  APB_DATA_W-1:0]                      pwdata;
+  logic         [APB_DATA_W/8-1:0]                      pstrb;
+  logic                                                 pready;
+  logic         [  APB_DATA_W-1:0]                      prdata;
+  logic                                                 pslverr;
+  logic                                                 irq;
+  chan_cfg_t                                            chan_cfg;
+  slice_cfg_t                                           slice_cfg;
+  logic                                                 maint_cmd_valid;
+  logic                                                 maint_cmd_invalidate;
+  logic                                                 maint_cmd_range;
+  logic         [        SB_W-1:0]                      maint_range_start;
+  logic         [        SB_W-1:0]                      maint_range_end;
+  logic                                                 maint_busy;
+  logic                                                 maint_done;
+  logic                                                 way_cmd_valid;
+  logic         [    NUM_WAYS-1:0]                      way_target;
+  logic         [    NUM_WAYS-1:0]                      ways_enabled;
+  logic                                                 way_busy;
+  logic                                                 way_done;
+  logic         [  NUM_SLICES-1:0]                      tag_inj_valid;
+  logic                                                 tag_inj_double;
+  logic         [  NUM_SLICES-1:0]                      tag_inj_done;
+  logic         [NUM_CHANNELS-1:0]                      data_inj_valid;
+  logic                                                 data_inj_double;
+  chan_event_t  [NUM_CHANNELS-1:0]                      chan_event;
+  slice_event_t [  NUM_SLICES-1:0]                      slice_event;
+  err_event_t   [  NUM_SLICES-1:0][SLICE_ERR_LANES-1:0] err_event;
 
   bdz_regs #(
       .NUM_SETS(NUM_SETS)
@@ -96,6 +97,7 @@ module tb_regs;
       .i_way_done            (way_done),
       .o_tag_inj_valid       (tag_inj_valid),
       .o_tag_inj_double      (tag_inj_double),
+      .i_tag_inj_done        (tag_inj_done),
       .o_data_inj_valid      (data_inj_valid),
       .o_data_inj_double     (data_inj_double),
       .i_chan_event          (chan_event),
@@ -352,6 +354,7 @@ module tb_regs;
     chan_event  = '0;
     slice_event = '0;
     err_event   = '0;
+    tag_inj_done = '0;
     maint_done  = 1'b0;
     way_done    = 1'b0;
   endtask
@@ -380,7 +383,7 @@ module tb_regs;
       sl_model[s][7] += slice_event[s].far_rd_prefetch;
       sl_model[s][8] += slice_event[s].far_wr;
       sl_model[s][9] += slice_event[s].pf_throttled;
-      for (int l = 0; l < 2; l++) begin
+      for (int l = 0; l < SLICE_ERR_LANES; l++) begin
         if (err_event[s][l].valid) err_model[int'(err_event[s][l].kind)]++;
       end
     end
@@ -814,6 +817,55 @@ module tb_regs;
     expect_reg(12'h0C0, 32'h1 | (32'd4 << 4) | (32'd1 << 8), "error held over the clear");
     expect_reg(12'h0C8, 32'h30 << 6, "held error address");
     wr(12'h0C0, 32'h1);
+
+    // every lane of a slice in one cycle: each event counted, the lowest
+    // lane logged, overflow set
+    begin
+      logic [31:0] tag_ue_before;
+      logic [31:0] far_rd_before;
+      logic [31:0] far_wr_before;
+      logic [31:0] count;
+      rd(12'h0E4, tag_ue_before);
+      rd(12'h0F0, far_rd_before);
+      rd(12'h0F4, far_wr_before);
+      saddr = 38'h15_2468_ACE0;
+      set   = model_set(saddr);
+      @(negedge clk);
+      err_event[1][0] = make_err(ERR_TAG_UE, saddr, 2'd1);
+      for (int l = 1; l < SLICE_ERR_LANES; l++) begin
+        err_event[1][l] = make_err(ERR_FAR_RD, 38'(l), 2'd0);
+      end
+      count_events();
+      @(negedge clk);
+      idle_events();
+      expect_reg(12'h0C0, 32'h3 | (32'd1 << 4) | (32'd1 << 8) | (32'd1 << 12),
+                 "lowest lane of simultaneous errors logged");
+      expect_reg(12'h0C4, 32'(set), "lowest lane set logged");
+      rd(12'h0E4, count);
+      check(count == tag_ue_before + 1, $sformatf(
+            "tag UE counted %0d times, expected 1", count - tag_ue_before));
+      rd(12'h0F0, count);
+      check(count == far_rd_before + 32'(SLICE_ERR_LANES - 1), $sformatf(
+            "far read errors of one cycle counted %0d times, expected %0d",
+            count - far_rd_before,
+            SLICE_ERR_LANES - 1
+            ));
+
+      // back-to-back events of one source, with the log full
+      for (int i = 0; i < 4; i++) begin
+        @(negedge clk);
+        err_event[0][SLICE_ERR_LANES-1] = make_err(ERR_FAR_WR, 38'(i), 2'd0);
+        count_events();
+      end
+      @(negedge clk);
+      idle_events();
+      rd(12'h0F4, count);
+      check(count == far_wr_before + 4, $sformatf(
+            "back-to-back far write errors counted %0d times, expected 4", count - far_wr_before));
+      expect_reg(12'h0C0, 32'h3 | (32'd1 << 4) | (32'd1 << 8) | (32'd1 << 12),
+                 "first error kept under later errors");
+    end
+    wr(12'h0C0, 32'h1);
     wr(12'h080, 32'h7F);
   endtask
 
@@ -831,6 +883,41 @@ module tb_regs;
     wr(12'h0A0, 32'h110);
     @(negedge clk);
     check(tag_pulses[0] + tag_pulses[1] == 2, "tag write without arm pulsed");
+
+    // tag arm stays set until the armed slice reports the corrupted write
+    wr(12'h0A0, 32'h011);
+    @(negedge clk);
+    check(tag_pulses[1] == 2 && !last_tag_double, "tag injection on slice 1, single");
+    repeat (5) @(negedge clk);
+    expect_reg(12'h0A0, 32'h011, "tag arm held until the corrupted write");
+    tag_inj_done[0] = 1'b1;
+    @(negedge clk);
+    tag_inj_done = '0;
+    expect_reg(12'h0A0, 32'h011, "tag arm held over a corrupted write of the other slice");
+    tag_inj_done[1] = 1'b1;
+    @(negedge clk);
+    tag_inj_done = '0;
+    expect_reg(12'h0A0, 32'h010, "tag arm cleared by the corrupted write");
+
+    // a report in the pulse cycle belongs to the injection being replaced
+    hook_armed = 1'b1;
+    fork
+      wr(12'h0A0, 32'h011);
+      begin
+        wait (hook_now);
+        @(negedge clk);
+        tag_inj_done[1] = 1'b1;
+        @(negedge clk);
+        tag_inj_done = '0;
+      end
+    join
+    hook_armed = 1'b0;
+    check(tag_pulses[1] == 3, "tag re-arm pulse");
+    expect_reg(12'h0A0, 32'h011, "tag arm held over a report in the pulse cycle");
+    tag_inj_done[1] = 1'b1;
+    @(negedge clk);
+    tag_inj_done = '0;
+    expect_reg(12'h0A0, 32'h010, "tag arm cleared after re-arm");
 
     // near injection stays armed until the channel issues its WR
     wr(12'h0A4, 32'h021);
@@ -889,7 +976,7 @@ module tb_regs;
       chan_event  = $bits(chan_event)'({$urandom, $urandom});
       slice_event = $bits(slice_event)'($urandom);
       for (int s = 0; s < NUM_SLICES; s++) begin
-        for (int l = 0; l < 2; l++) begin
+        for (int l = 0; l < SLICE_ERR_LANES; l++) begin
           if ($urandom_range(3) == 0) begin
             err_event[s][l] = make_err(err_type_e'($urandom_range(5)), 38'($urandom), 2'd0);
           end else begin
