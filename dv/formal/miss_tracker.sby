@@ -1,0 +1,32 @@
+[tasks]
+bmc9
+cover
+
+[options]
+bmc9: mode bmc
+bmc9: depth 9
+cover: mode cover
+cover: depth 16
+
+[engines]
+bmc9: smtbmc yices
+cover: smtbmc yices
+
+[script]
+read_slang -D SYNTHESIS -D FORMAL bdz_pkg.sv bdz_tag_pkg.sv bdz_ram_1p.sv bdz_ram_1r1w.sv bdz_fifo.sv bdz_rr_arb.sv bdz_ffs.sv bdz_mt_pick.sv bdz_mt_free.sv bdz_mt_replay.sv bdz_miss_tracker.sv bdz_miss_tracker_props.sv bdz_miss_tracker_formal.sv --top bdz_miss_tracker_formal
+prep -top bdz_miss_tracker_formal
+
+[files]
+../../rtl/bdz_pkg.sv
+../../rtl/bdz_tag_pkg.sv
+../../rtl/bdz_ram_1p.sv
+../../rtl/bdz_ram_1r1w.sv
+../../rtl/bdz_fifo.sv
+../../rtl/bdz_rr_arb.sv
+../../rtl/bdz_ffs.sv
+../../rtl/bdz_mt_pick.sv
+../../rtl/bdz_mt_free.sv
+../../rtl/bdz_mt_replay.sv
+../../rtl/bdz_miss_tracker.sv
+bdz_miss_tracker_props.sv
+bdz_miss_tracker_formal.sv

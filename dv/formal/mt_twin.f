@@ -1,0 +1,3 @@
+-f dv/unit/mt/mt.f
+dv/formal/bdz_miss_tracker_props.sv
+dv/formal/bdz_miss_tracker_bind.sv
