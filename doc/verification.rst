@@ -48,7 +48,8 @@ Stacked DRAM        4      DramChannel of dv/models/dram_model.h, which holds th
 APB requester       1      one transfer at a time, for settings, maintenance, counters
                            and status
 Reference model     1      dv/models/ref_model.h, the memory image per byte as a chain of
-                           write versions per sector
+                           write versions per sector, and the residency, present and
+                           dirty sectors of every superblock
 ==================  =====  ===============================================================
 
 Sectors never written read from the far image as a hash of their address, so
@@ -94,6 +95,54 @@ tag error drops dirty data (E2), the test appends a version equal to the one
 last written to far memory, and a far write of the dropped data then fails
 the far-write check.
 
+1.3 Superblock state
+--------------------
+
+The model also keeps, per superblock, whether it is resident, where (slice,
+set and way), and its present and dirty sectors. Allocations and departures
+are taken from a probe of the tag RAMs (1.4), and the rules they must obey
+are checked against the specification. Everything else follows the ports,
+as listed below.
+
+======================  =================================================================
+Event                   Effect on the model
+======================  =================================================================
+Tag write, new tag      the superblock is resident with no sector present (L7). The one it
+                        replaces departs, and its dirty sectors are owed to far memory
+Tag write, valid low    the superblock departs with its dirty sectors owed, or with
+                        nothing owed after an injected uncorrectable tag error (E2)
+Host write B, OKAY      sectors present and dirty, when the superblock was resident
+                        before the AW handshake
+Far read, last beat     sector present, unless it failed (E7) or a read that met the
+                        superblock before its allocation is still open
+Far write               dirty sector of a resident superblock cleaned, or an owed
+                        write-back paid, or a write-around
+======================  =================================================================
+
+A request that met a superblock while its residency changed may have hit,
+missed or gone around, and the ports cannot tell which. Its sectors are then
+marked as possibly present or dirty, and once a sector has had no request,
+far read or far write for 64 cycles, the model takes the value that the tag
+shows, provided it lies between the certain and the possible sets. Each log
+prints how many sectors were settled this way. A tag may mark a sector
+present before its fill reaches far memory, so a present bit that the model
+cannot explain must be met by a far read or host write of the sector within
+8,192 cycles, or be withdrawn from the tag.
+
+1.4 Tag probe
+-------------
+
+dv/tb/tag_probe.sv binds a write monitor to every instance of the one-port RAM
+wrapper. The monitors of the 100-bit wrappers in each slice and way report
+every write to the testbench, which keeps a copy of every tag entry since
+reset and decodes it with the layout of the tag package. No RTL file is
+changed. An armed tag injection corrupts one entry written later in its
+slice, so every entry that the slice writes within 8,192 cycles of the
+injection is left out of the checks until it is written again, and a
+superblock invalidated from such an entry owes no write-back (E2). A way
+emptied by a departure is left out of the lowest-invalid-way rule for 4,096
+cycles, because it may still be owned.
+
 2. Checks
 =========
 
@@ -136,16 +185,39 @@ Initialization         ID and CONFIG read correctly, MAINT_STATUS.init clears by
 APB                    every transfer has exactly one wait state (section 13.1)
 Maintenance            the clean is accepted, completes with done and maint_done, o_irq
                        follows, and IRQ_STATUS clears on a write of 1
-Completion bound       every request completes within the bound of section 10.3, plus
-                       the cycles in which the testbench held a ready low
+Completion bound       every burst completes within the joint bound of section 10.4 for
+                       its own writes ahead, plus the cycles in which the testbench held
+                       a ready low. A failure names the ID, address and age
+Far reads              a far read of a sector that the model holds present needs a host
+                       request to its superblock that was looked up before the sector
+                       became present (a bypass, a fill or its prefetch), open or done
+                       within 4,096 cycles. So a hit never reads far memory
+Write-backs            a far write of a resident superblock's sector must clean a dirty
+                       sector, or be a write-around decided before the allocation, or
+                       follow a failed fetch (E7). After a departure every dirty sector
+                       is written once, and none is owed when the superblock is allocated
+                       again or at the end of the test
+Allocation             a superblock is never allocated while resident, lands in an
+                       enabled way that some partition allows, and not above a lower way
+                       that every partition allows and that stays invalid for 64 cycles
+Tag entries            a tag write of a superblock whose sectors have been quiet for 64
+                       cycles marks no sector dirty without a host write, and drops no
+                       installed sector
+Tag backdoor           once the ports are idle, before and after the final clean, every
+                       enabled way of every set was written since reset, no superblock
+                       has two entries, dirty sectors are present, and residency, present
+                       and dirty sectors equal the model. After the clean no sector is
+                       dirty
 Progress               a run in which no host response arrives for 100,000 cycles while
                        requests are open is stopped as a hang
 =====================  ======================================================================
 
-The completion bound is computed from the formulas of section 10 with the
-default registers and with L_far equal to the far model's longest latency
-plus 128 cycles of R queueing. It is several million cycles, so in practice
-the progress check finds a hang first.
+The completion bound is computed from the formulas of section 10.4 with the
+registers that the test has written and with L_far equal to the far model's
+longest latency plus 128 cycles of R queueing. A burst is checked while open
+and again when it completes, and each log ends with its longest burst and the
+bound of a one-sector read with no write ahead. That bound is over 100,000
+cycles, so in practice the progress check finds a hang first.
 
 3. Tests
 ========
@@ -155,6 +227,10 @@ top_small (NUM_SETS = 32), so that a few hundred superblocks cause evictions,
 and performance tests use top_full (NUM_SETS = 16384). Every test starts from
 random initial state (the seed of the run also seeds the initial values), and
 every test ends with a whole-cache clean and the comparison of far memory.
+Each random test runs on seeds 1, 2 and 3, as rows named with the suffixes
+_s2 and _s3 (for example rand_small_mixed_s2), with random back-pressure on
+the host R and B channels and the far AR, AW and W channels, and random far
+latency.
 
 =====================  ===========  =========================================================
 Test                   Harness      Covers
@@ -165,6 +241,11 @@ rand_small_mixed       top_small    1,500 random bursts per port over 384 superb
                                     far latency of 60 to 180 cycles. Requires evictions
 rand_bursts            top_small    1,200 bursts per port, mostly narrow, unaligned, WRAP
                                     and FIXED, sparse strobes, 256 IDs, exclusive accesses
+rand_features          top_small    random bursts on four ports over 96 superblocks per
+                                    slice, mixed with range and whole-cache clean and
+                                    clean-invalidate, way shrink to two or one ways and
+                                    grow, random way masks, failing far reads and writes,
+                                    and tag and near-data injections (see below)
 reset_mid_traffic      top_small    reset with reads and writes open on every port, reset
                                     during the tag initialization, and an AXI and an APB
                                     access in the first cycle after each reset
@@ -194,6 +275,25 @@ sample the test waits until the channel is in power-down again, because every
 forced refresh takes it out for a while. At least four samples must remain in
 every case. The streaming tests warm up for 3,000 cycles and measure over
 30,000.
+
+rand_features runs 14 random actions per seed and then one of each kind of
+error, a far error phase and a way power cycle. Bursts stay inside their
+superblock, so a pool of one slice never reaches the other. For a tag or
+near-data injection the traffic moves to the other slice, and the test waits
+until the injected slice has no request open and its far port is idle. It
+then writes a fresh superblock with partition 15, whose mask always keeps
+four ways, finds its way in the DRAM model, arms the injection, and makes the
+write that takes it. A double tag error must give SLVERR to the read that
+finds it and lose the superblock's dirty data, and a single one must be
+corrected. A double near error must give SLVERR to the host read and be
+written to far memory poisoned by a range clean of the superblock, and both
+near reads are counted. The log is checked exactly after each injection
+unless a far error came in between. A host read may get SLVERR only on a
+sector whose far read failed while the read was open. At the end every
+error counter must equal the count of events seen at the ports, and the
+interrupt bits of every kind seen must be set. Range and whole-cache
+maintenance is checked with the clean guarantee of section 8.3, and no ACT
+may open a row of a removed way from 2,000 cycles after a shrink.
 
 3.1 Directed tests
 ------------------
@@ -301,6 +401,14 @@ far_write_mix                     one allowed way, 240 allocating writes into on
                                   Far writes take 400 cycles, so write-backs and
                                   write-arounds are outstanding together (sections 5.5,
                                   5.6 and 12.3). At least 16 evictions are required
+fill_turns_channels               prefetch, power-down and self-refresh off, far reads of
+                                  exactly 100 cycles, and four ports streaming allocating
+                                  reads at unit stride into channel 0 of slice 0. Twelve
+                                  single allocating reads of channel 1 are dropped into
+                                  the stream, and the WR of each fill must follow the last
+                                  R beat of its far read within 64 cycles (section 5.7).
+                                  A sample with a refresh on channel 1 in between is left
+                                  out, and at least six must remain
 model_m5_clean_waits_eviction     one allowed way holding A with sector 1 clean and sector
                                   0 dirty, far writes held, a whole-cache clean and an
                                   allocating read of B in set 31 to 28 that evicts A, the
@@ -341,6 +449,96 @@ model_p6_plru_forward             sets of four clean ways, each taking two alloc
                                   orders. SL_EVICT must rise by two, and both new
                                   superblocks must then hit, because tree pseudo-LRU never
                                   replaces the way just filled (P6)
+pf_throttle_recover               demand fills of sector 0 in fresh superblocks of one
+                                  slice, whose prefetches of sector 1 are first never used
+                                  and then always hit. A model of the 64-entry table and
+                                  of the last 16 outcomes gives the state of the throttle
+                                  before each candidate. At full rate every candidate must
+                                  be fetched, while throttled one in 16 (3 to 5 of 64),
+                                  and SL_PF_DROP must count exactly the dropped ones
+pf_hazard_drop_not_wasted         80 candidates dropped because a write-around of their
+                                  sector is held at the far port (C12), then 20 demand
+                                  fills. All 20 must prefetch, and SL_PF_DROP must not rise
+refresh_row_hit_stream            three ports reading one resident superblock in a loop
+                                  for (P + 5) x t_refi cycles, with ref_postpone 8 and 2.
+                                  The bank's debt in the DRAM model may not pass P + 1, the
+                                  bank must be refreshed at least three times, its next RD
+                                  must follow each refresh within t_rfcpb + t_rcd + 64
+                                  cycles, and the stream must keep 0.5 R beats per cycle
+                                  (C19)
+dr09_tag_ce_streaming             ports 0 and 1 read a superblock H in a loop and ports 2
+                                  and 3 read superblocks on the slice's other channel, so
+                                  the slice looks up in every cycle. A single-bit tag
+                                  injection is taken by a write of H's absent sector 31.
+                                  The R rate after it must keep 80% of the rate before,
+                                  ERR_CNT_TAG_CE must count the error and not rise again,
+                                  and the tag probe must see H's new entry in the tag RAM
+                                  within 64 cycles of the write's B. The probe does not
+                                  show the injected flip, so the write-back of the
+                                  corrected entry itself is not observed
+dr13_plru_order                   one set holding four dirty superblocks, 24 trials of two
+                                  to eight back-to-back read hits to random ways from one
+                                  port, then one or two allocating writes back to back.
+                                  Each victim, seen through its far write-back and
+                                  through the way of the new superblock in DRAM, must be
+                                  the way that a model of the tree of section 5.3 gives
+age_cap_bank_conflict             three ports streaming row hits to one bank while a
+                                  fourth reads another row of it, 16 samples with age_cap
+                                  256 and 32. Each read must finish within 4 x T_SLOT +
+                                  T_CH + t_rl + 16 cycles (section 10.2), and the smaller
+                                  cap must give a shorter worst case (C18)
+wb_behind_prefetch_full           far reads of 2,500 cycles, 80 allocating reads with
+                                  dirty victims, bypass reads of all sectors of V queued
+                                  behind them, V written whole and evicted (one allowed
+                                  way), so that its write-backs wait behind reads of
+                                  their own sectors (section 12.3), then a fill with its
+                                  prefetch, a write of the prefetched sector and 16 more
+                                  allocations. All 163 requests must complete
+err_log_same_source               two far read errors of one slice two cycles apart, two
+                                  far write errors answered back to back, and far read
+                                  errors of both slices in one cycle followed by another.
+                                  Every event must be counted, and the log must keep the
+                                  first with overflow set
+err_inj_tag_arm_hold              ERR_INJ_TAG.arm must read 1 for 800 cycles with no tag
+                                  write and after a read hit, and 0 after the write that
+                                  takes the corruption, which a later read then finds
+dr20_evict_read_after_write       one allowed way holding X with sector 5 clean. A full or
+                                  partial write hit of sector 5 meets an allocating read
+                                  that evicts X, or a range clean of X, and a read hit of
+                                  sector 5 meets an allocating full write of the same
+                                  column, each at offsets of -4 to +10 cycles. The
+                                  write-back must carry the write, and the read must
+                                  return X's data
+dr21_replay_cancel_order          a dirty victim Y held by far writes of 3,000 cycles, with
+                                  an allocating read, a write-around and a read of Y
+                                  waiting on it, while 0 to 48 allocations with dirty
+                                  victims use up the eviction credits. All must complete
+dr22_tag_ue_stale_word            a double tag injection armed while 24 writes hit X back
+                                  to back and three ports keep the slice busy, six times.
+                                  An error that a lookup finds loses X's dirty data (E2),
+                                  and ERR_CNT_TAG_UE must equal the SLVERR responses to
+                                  X. The ports cannot tell a lookup that forwarded X's
+                                  entry from one that read the RAM word, so that rule is
+                                  left to the tag pipeline's own assertion
+dr23_tag_ce_stuck_bit             a single tag injection re-armed before each of 50 reads
+                                  of X, so that every corrected write-back is corrupted
+                                  again, with reads of other sets on three ports. Each
+                                  read of X must be OKAY and add exactly one to SL_LOOKUP
+                                  and to ERR_CNT_TAG_CE
+model_p8_s1_tag_forward           two lookups of one set submitted -3 to +6 cycles apart:
+                                  a write hit that sets a new dirty bit and a read of the
+                                  sector or a write of another sector, and two allocating
+                                  writes into a full set. Each sector is read back (P8)
+model_p10_plru_forward            a set of four dirty ways, two allocating writes 0 to 6
+                                  cycles apart from two ports and then a third. The new
+                                  superblocks must land in the ways that the tree of
+                                  section 5.3 gives for one of the two arrival orders, with
+                                  the first allocation's way owned, and the third in the
+                                  way it gives after both (P10)
+model_p11_drain_merge             twelve write hits setting new dirty bits of X at gaps of
+                                  0 to 5 cycles while three ports keep the slice busy,
+                                  then a range clean of X. Each dirty sector must be
+                                  written back exactly once, and no other sector (P11)
 ================================  =========================================================
 
 The protocol-model tests (``model_*``) recreate counterexamples of the protocol
@@ -381,6 +579,27 @@ pointer_chase_far_bytes  top_full     2,500 allocating single-sector reads, one 
                                       sectors read divided by the demand misses must be at
                                       most 1.15, and SL_FAR_PF must count the far reads
                                       beyond demand
+stream_write_4port       top_full     four ports each writing 512-byte full-sector bursts
+                                      once through its own 384 KiB of resident clean data,
+                                      so that every write sets a new dirty bit. Host W beats
+                                      over four beats per cycle, with refresh running, must
+                                      reach 85%
+stream_mix_4port         top_full     the same with read and write bursts alternating, the
+                                      reads looping over the first 64 KiB of each region.
+                                      R and W beats together must reach 85%
+write_hit_lookup_rate    top_small    one-beat writes that cover four words of a new clean
+                                      sector each (L2), from four ports. SL_LOOKUP of each
+                                      slice must reach 0.85 per cycle over 2,000 cycles. A
+                                      second pass over the same sectors, now dirty, is
+                                      printed for comparison
+energy_idle_counters     top_small    twelve bursts of up to 24 reads, 6,000 cycles apart.
+                                      Prints the activates per sector transfer, the far
+                                      bytes beyond demand and the powered-up idle channel
+                                      cycles read over APB. CH_ACT, CH_RD and CH_WR must
+                                      equal the DRAM models' counts, CH_PD and CH_SR must be
+                                      within 8 cycles of them, CH_IDLE may not exceed the
+                                      DRAM's powered-up NOP cycles, and SL_FAR_DMD plus
+                                      SL_FAR_PF must equal the far reads
 =======================  ===========  =======================================================
 
 dr05_write_around_rate runs on top_small because no sector is installed, so
@@ -396,6 +615,16 @@ write and the later read of a prefetched sector count separately.
 The review case of four ports streaming at a spacing of 1 MiB (DR-10) is the
 test stream_pow2_spacing, which checks the 85% target and the share of every
 channel.
+
+The regions of stream_write_4port and stream_mix_4port are filled by
+allocating reads, so every sector is present and clean, and no eviction may
+be counted. Their writes never wrap, and the test fails if one would. They
+warm up for 1,000 cycles and measure over 10,000, which spans five refresh
+intervals, because each written sector must still be clean and the fill of
+larger regions from far memory would dominate the run time. write_hit_lookup_rate
+judges lookups against 0.85 of one per cycle, because the two channels of a
+slice take at most one WR per cycle between them, so a write hit cannot be
+looked up faster.
 
 3.3 Measured targets
 --------------------
@@ -419,11 +648,36 @@ miss_stream_activates    one ACT per 18.5 sector transfers   at most one per 8  
                          with one read outstanding, one per
                          48.0 with 16
 pointer_chase_far_bytes  1.062 times the demand-miss bytes   at most 1.15          pass
+stream_write_4port       44.1% of peak                       at least 85%          fail
+stream_mix_4port         56.7% of peak                       at least 85%          fail
+write_hit_lookup_rate    0.363 and 0.396 lookups per cycle   at least 0.85 per     fail
+                         (slices 0 and 1), 0.458 and 0.454   slice
+                         over sectors already dirty
 =======================  ==================================  ====================  ======
 
 dr05_write_around_rate fails because write-arounds leave as one-sector
 bursts, so the 32 bursts that a far manager may have outstanding carry only
 64 beats per round trip.
+
+stream_write_4port, stream_mix_4port and write_hit_lookup_rate fail because a
+slice looks up write hits at about one every two to three cycles, against one
+per cycle for read hits (stream_resident_4port), and a write is answered
+within about 40 cycles, so the ports do not run out of write IDs.
+
+The energy figures printed by energy_idle_counters (make test, seed 1) are
+listed below. They have no target. The load reads 280 sectors in bursts
+6,000 cycles apart over 75,938 cycles.
+
+==========================================  ==========================================
+Figure                                      Value
+==========================================  ==========================================
+ACT per sector transfer (CH_ACT over        0.061 (23 ACT, 376 RD and WR)
+CH_RD plus CH_WR)
+Far bytes beyond demand (SL_FAR_PF)         6,144 bytes against 6,144 demand bytes,
+                                            every prefetched sector later read
+Powered-up idle channel cycles (CH_IDLE)    3,006, 1.0% of the channel cycles
+Power-down and self-refresh (CH_PD, CH_SR)  34.4% and 63.2% of the channel cycles
+==========================================  ==========================================
 
 3.4 Plusargs
 ------------
@@ -445,27 +699,48 @@ Plusarg         Effect
 4. Cover points
 ===============
 
-The random tests print the slice counters (lookups, hits, misses,
-allocations, evictions, far reads on demand and by prefetch, far writes) and
-the far and DRAM statistics, so the cases below can be read from each log.
+The cover points of the test plan are cover properties in bind modules under
+dv/coverage/, one file per bound module, so no RTL file changes. They are
+compiled into every build of make coverage that contains the bound module,
+and each one is counted as reached when it held in at least one cycle of any
+test. make coverage lists every cover point not reached and fails. The
+bound signals are the ports of the units and the types of the packages,
+never internal names.
 
-===================================  ==========================================
-Cover point                          Where it is reached
-===================================  ==========================================
-eviction with dirty sectors          rand_small_mixed (checked)
-write-around and bypass read         rand_small_mixed, rand_bursts
-prefetch fill                        rand_small_mixed, rand_bursts
-WRAP burst meeting one sector twice  rand_bursts
-FIXED read and write                 rand_bursts
-zero-strobe write beat               rand_bursts (sparse strobes)
-far R beats interleaved              rand_small_mixed, rand_bursts
-refresh under streaming              stream tests (checked)
-power-down exit on a read            lat_closed_bank_hit (checked)
-reset with bursts open               reset_mid_traffic
-===================================  ==========================================
+The groups are listed below.
 
-Cover points other than those marked as checked are not yet measured. The
-corner cases of the requirements have the directed tests of section 3.1,
+=========================  ==================  =====  ===========================================
+Group                      Bound module        Count  Cover points
+=========================  ==================  =====  ===========================================
+Channel command pairs      bdz_chan_sched      44     each command after each command that may
+                                                      precede it on one channel (ACT, RD, WR,
+                                                      PRE, PREA, REFAB, REFPB, PDE, PDX, SRE,
+                                                      SRX), and REFPB with a request waiting
+Tag pipeline outcomes      bdz_tag_action      25     hit, fill, read-merge-write, victim, dirty
+                                                      eviction, join, merge, bypass, write-
+                                                      around, prefetch, error response and
+                                                      cancel of new host lookups, and the
+                                                      possible outcomes of replays, retry
+                                                      re-issues, maintenance and fix-up lookups
+Error kinds                bdz_regs_errlog     12     each of the six error kinds from each slice
+Host and far ports         bdz_top             12     WRAP burst meeting its first sector twice,
+                                                      FIXED read and write, zero-strobe beat,
+                                                      SLVERR on R and B, far R beats interleaved,
+                                                      far read error and poison, far write
+                                                      poison, far write error
+Maintenance and way power  bdz_top             7      clean and clean-invalidate, whole and by
+under traffic                                         range, and way power to 2, 1 and 4 ways,
+                                                      each written while host bursts are open
+Reset                      bdz_top             1      reset with host bursts open
+=========================  ==================  =====  ===========================================
+
+The last run of make coverage (section 8) reached 97 of the 101 cover
+points. Four were not reached, so make coverage fails: REFAB after SRX, a
+join by a replayed lookup, a write-around by a lookup re-issued from the
+retry queue, and a whole-cache clean-invalidate written while host bursts
+are open. No test has been written for them yet.
+
+The corner cases of the requirements have the directed tests of section 3.1,
 except refresh falling due inside a long row-hit stream, which only the
 channel testbench covers (chan_row_hit_refresh).
 
@@ -497,12 +772,14 @@ Host          INCR, WRAP and FIXED bursts of 1 to 256 beats, sizes 1 to 32
               AxCACHE and AxUSER at random, W data that may lead its AW,
               random gaps on AR, AW and W, random RREADY and BREADY with long
               stalls
-Router        random back-pressure on i_req_ready, a sparse memory of
-              sectors, both beats of each read sector returned after a random
-              delay in any order (beat 1 may come first, and sectors of
-              younger bursts may come first), write completions on a random
-              slice lane after a random delay, sometimes on both lanes in one
-              cycle, and SLVERR on a few sectors of each kind
+Router        one two-entry queue per slice that hands back a credit per
+              request after a random delay with long stalls, a sparse
+              memory of sectors, both beats of each read sector returned
+              after a random delay in any order (beat 1 may come first,
+              and sectors of younger bursts may come first), write
+              completions on a random slice lane after a random delay,
+              sometimes on both lanes in one cycle, and SLVERR on a few
+              sectors of each kind
 ============  ===============================================================
 
 The router model delivers read beats on both lanes of i_rbeat. In a cycle
@@ -540,12 +817,12 @@ R channel               data of the whole 32-byte word, RRESP per beat from
 B channel               AW order per ID, only after every sector with strobes
                         is done, SLVERR if any sector had an error
 Flow control            no AR or AW handshake at 32 bursts outstanding, no W
-                        handshake ahead of its AW
+                        handshake ahead of its AW, no sector request to a
+                        slice whose queue credits are used up
 Reset                   every READY, VALID and o_req_valid low from the second
                         reset edge through cycle 0, and READY low while
                         i_init_done is low
-Stability               R, B and the sector request held with a stable
-                        payload until their READY
+Stability               R and B held with a stable payload until their READY
 Progress                a burst outstanding for 40,000 cycles, or traffic not
                         drained in time, fails the test
 ======================  =====================================================
@@ -799,9 +1076,12 @@ read beat due).
 
 The proofs are run by SymbiYosys at small sizes by make formal. Each harness in
 dv/formal/ models the unit's neighbours by assumptions and checks its
-properties with immediate assertions. Every proof below is unbounded (abc pdr,
-or k-induction that closed), and each has a cover task that reaches its corner.
-The following table lists the results of make formal.
+properties with immediate assertions. A proof is either unbounded (abc pdr, or
+k-induction that closed) or bounded, in which case the table gives its depth
+in cycles from reset and the task name carries it. Every proof file has a
+cover task that reaches its corners, so a proof that holds only because the
+harness blocks the case is caught. The following table lists the results of
+make formal.
 
 =============================================  ======================  ================  ======  ========
 Property                                       Unit                    Proof             Result  Time
@@ -825,60 +1105,163 @@ Each bank's owed count equals the ticks less   bdz_chan_refresh        abc pdr  
 the refreshes, within -1 and min(P, 8) + 1     (t_refi 2 to 6)
 Interval ticks come exactly t_refi cycles      bdz_chan_refresh        abc pdr           pass    8 s
 apart
+No superblock and no set and way has two       bdz_miss_tracker        bounded, depth 9  pass    16 s
+valid entries                                  (ENTRIES 4, NODES 8)
+An entry is released only when its sectors,    bdz_miss_tracker        bounded, depth 9  pass    16 s
+write-backs, read-out and fix-up are done and
+its list is empty
+A waiter keeps its entry valid until popped,   bdz_miss_tracker        bounded, depth 9  pass    16 s
+and is never replayed after its pop
+A later waiter of an entry is replayed only    bdz_miss_tracker        bounded, depth 9  pass    16 s
+after a new replay of each earlier one, or
+after the earlier one was popped
+The head of an ID is its oldest open burst,    bdz_host_order          bounded, depth    pass    4 s
+one head per ID, and occupancy matches the     (ENTRIES 4, two IDs)    11
+allocations
+A far read ID and a far write ID are issued    bdz_far_mgr             bounded, depth    pass    80 s
+only while not open                                                    12
+The AW of a sector waits while a far read of   bdz_far_wr (RD_N 4)     bounded, depth    pass    17 s
+it is queued or open                                                   10
 =============================================  ======================  ================  ======  ========
+
+The times of the last four proofs are the wall time of their proof file in
+one run of make formal on a machine shared with other jobs (load average about
+40 on 8 cores), and that whole run took 4 min 7 s. The time on two free cores
+was not measured. A bounded depth counts the
+cycles from reset, the first of which is a reset cycle.
 
 The refresh proof assumes that the scheduler refreshes a forced bank before the
 next interval tick. That assumption is checked in simulation by the assertion
 a_forced_refreshed_in_time. The harnesses read the RTL with SYNTHESIS defined,
 because the proof front end does not take the RTL's own concurrent assertions.
-Every property in the table has a simulation twin among the assertions at
-the end of its module (for example a_tracked_item_in_order, a_granted_within_n,
-a_probe_matches_table and a_tick_spacing), which run in every test. The twin
-of the owed-count equality is the pair of floor and ceiling bounds. The miss
-tracker has no proof yet.
+Every property of the FIFO, arbiter, hazard table and refresh rows has a
+simulation twin among the assertions at the end of its module (for example
+a_tracked_item_in_order, a_granted_within_n, a_probe_matches_table and
+a_tick_spacing), which run in every test. The twin
+of the owed-count equality is the pair of floor and ceiling bounds.
+
+The miss tracker and far manager properties are kept in one checker per unit
+(dv/formal/bdz_*_props.sv), which holds immediate assertions for the proof and
+concurrent assertions for simulation. The host port checker runs in
+simulation only. The order table proof has its assertions in its harness,
+and bdz_host_order_props checks the same rules in simulation. The checkers are
+bound into the unit testbenches and the top level by the files listed below.
+Each prints at the end of a run how often its checks fired, so a run that
+checked nothing is seen.
+
+==============================  ======================  ==================================
+Checker                         Bound by                Tests
+==============================  ======================  ==================================
+bdz_miss_tracker_props          mt_twin.f               mt_rand_twin,
+                                                        mt_wait_replay_order_twin
+bdz_host_port_props,            host_twin.f             host_rand_twin,
+bdz_host_order_props                                    host_backpressure_twin
+bdz_far_mgr_props,              bdz_far_bind.sv         rand_small_mixed_twin,
+bdz_far_wr_props                (harness top_twin)      far_write_mix_twin,
+                                                        model_m6_far_write_hold_twin
+==============================  ======================  ==================================
+
+The proofs rest on the assumptions below, each of which is a rule of a
+neighbour. In simulation the far manager checker asserts the hazard rule for a
+watched sector that moves to each newly queued read when the last one has
+nothing open (a_far_read_not_behind_write), and the far write checker asserts
+the write order for every sector (a_far_wr_after_reads).
+
+- Miss tracker: the pipeline allocates only a superblock that the answer of
+  the cycle before reported unowned, in a way outside o_owned_ways, and
+  victims carry superblocks that no entry owns. A replay passes only as the
+  head of a done entry. Merges, hints, fix-ups, read-outs and maintenance are
+  not driven.
+- Host order table: only a head that was not allocated in the same cycle
+  retires.
+- Far manager and far write path: a read of the watched sector does not enter
+  while a write of it is in flight, far memory answers only open IDs, and
+  sectors lie in eight sectors of one superblock.
+
+The checks listed below are not proved, and are covered by simulation only.
+
+- The host port at its AXI ports: same-ID R and B order, at most 32 reads and
+  32 writes open, and no return buffer slot written while its data is unread.
+  A bounded proof with tagged read data did not reach the order corners
+  within the time limit, and abc pdr did not close the limits. The limits,
+  and that no R or B arrives without a request of its ID, are checked by
+  bdz_host_port_props in the host tests. Order and the return buffer are
+  checked there only through the testbench's data model.
+- The channel scheduler's completion bound (age cap plus the refresh
+  postponement). At two queue places and the smallest timings the bound is
+  still about 50 cycles, beyond a bounded proof in the time limit.
+- The far manager's feed of queued and open reads to the far write path (the
+  order proof drives that vector freely).
 
 8. Line and branch coverage
 ===========================
 
 Coverage is measured with Verilator 5.052 by make coverage, which calls
-dv/coverage/run_coverage.py. The script builds every testbench in
-dv/tests.list with line and branch coverage and the assertions enabled, runs
-each test from a random initial state with the seed given, and merges the
-counts. A line counts as reached when a statement on it ran in any instance,
-and a branch when its arm was taken in any instance. Branches are the arms of
-if, case and conditional operators. Continuous assignments without a
-conditional operator are not measured by the tool, so the figures below cover
-procedural code and conditional operators only. The run fails if a test leaves
-no data, a file of rtl/ is in no build, an exclusion matches nothing, a failing
-test is not a known issue, or the total of lines or branches is below 90%.
+dv/coverage/run_coverage.py. The script builds every testbench of
+dv/tests.list with line, branch and user coverage and with the assertions
+enabled, runs every test of the list from a random initial state with the
+seed given, merges the data with verilator_coverage into one lcov file and
+takes every figure from lcov's summary. A line counts as reached when a
+statement on it ran in any instance, and a branch when its arm was taken in
+any instance. Branches are the arms of if, case and conditional operators.
+Continuous assignments without a conditional operator are not measured by
+the tool.
 
-Every exclusion is listed with its reason in dv/coverage/exclusions.txt. Only
-two kinds of code are excluded: the assertion sections with their shadow
-state, and constant functions evaluated during elaboration.
+The long random tests run shorter under coverage, with the extra arguments of
+dv/coverage/short_runs.txt, and every other test runs as in make test with
+three times its time limit. The shorter runs are listed below.
 
-The table below gives one measurement, on an earlier commit of this session,
-without the full-size performance tests (lat_* and stream_*) and without the
-two miss tracker tests that failed then and left no data.
+=========================  ===================  ===================
+Test                       make test            make coverage
+=========================  ===================  ===================
+rand_small_mixed           1,500 bursts a port  600 bursts a port
+rand_bursts                1,200 bursts a port  500 bursts a port
+pointer_chase_far_bytes    2,500 reads          1,000 reads
+=========================  ===================  ===================
 
-========================================================  ======  ========
-Unit                                                      Lines   Branches
-========================================================  ======  ========
-host port, router, filter, eviction, far manager, slice   100%    100%
-tag pipeline                                              99.1%   100%
-miss tracker                                              99.6%   97.9%
-prefetcher                                                100%    97.4%
-data path                                                 99.0%   96.4%
-channel scheduler                                         100%    97.4%
-maintenance and power                                     99.2%   100%
-registers                                                 93.1%   100%
-common blocks                                             100%    100%
-total                                                     99.0%   98.8%
-========================================================  ======  ========
+Code is left out only by the rules of dv/coverage/exclusions.txt, each with
+its reason, which the script turns into coverage-off line ranges before the
+build. Two kinds of code are excluded: the assertion sections of every RTL
+file, which are compiled only without SYNTHESIS, with their shadow state, and
+constant functions evaluated during elaboration. The harnesses are compiled at -O1, and the
+SystemVerilog testbenches at -O0 because they run briefly.
 
-Not yet reached: read-back of the DRAM timing registers, tag errors met by
-maintenance and fix-up lookups, and an error completion while both channel
-lanes complete. make coverage is not part of CI, and it was not run on the
-final commit.
+make coverage fails if a testbench does not build, a test fails and is not a
+known issue, a test leaves no data, a file of rtl/ other than a package has
+no data, lcov gives no figure, the lines or the branches are below 90%, or a
+cover point of section 4 is not reached. The annotated sources are written to
+the build folder (html/index.html).
+
+The figures below were measured by make coverage with seed 1 on the commit
+that states the performance targets as the design's own, before the
+re-pipelining of the tag pipeline, tracker, host ports and data side. Every
+test of the list passed and left data.
+
+==================  ===============  =================
+Unit                Lines            Branches
+==================  ===============  =================
+host port           332/332 100%     799/800 99.9%
+router              200/200 100%     465/471 98.7%
+tag pipeline        696/702 99.1%    2,527/2,810 89.9%
+miss tracker        280/281 99.6%    680/686 99.1%
+allocation filter   76/76 100%       171/182 94.0%
+prefetcher          115/115 100%     49/49 100%
+eviction engine     147/147 100%     365/368 99.2%
+data path           336/340 98.8%    1,270/1,364 93.1%
+far manager         344/344 100%     168/169 99.4%
+channel scheduler   528/528 100%     1,272/1,288 98.8%
+maintenance, power  123/124 99.2%    432/465 92.9%
+registers           312/335 93.1%    875/1,143 76.6%
+slice, top          13/13 100%       62/64 96.9%
+common blocks       89/89 100%       1,376/1,380 99.7%
+total               3,637/3,672      10,608/11,359
+                    99.0%            93.4%
+==================  ===============  =================
+
+The totals meet the 90% target. The branches of the registers and of the tag
+pipeline are below it as units. The run took 54 minutes of wall time on a
+shared 8-core machine that was fully loaded, with 2 jobs, of which 22 minutes
+of processor time. It was not repeated on the re-pipelined RTL.
 
 9. Miss tracker testbench
 =========================
@@ -886,7 +1269,9 @@ final commit.
 The miss tracker is verified on its own by tb_mt (dv/unit/mt/). The
 testbench drives the tracker as the tag pipeline and the data side do, from a
 four-stage model of the slice pipeline and a model of sector completions,
-evictions and prefetch drops. A reference model of the entries and wait lists
+evictions and prefetch drops. The model queries in the compare stage, decides
+in the outcome stage on the entries after the effects-stage writes of the
+same cycle, and drives those decisions as writes one cycle later. A reference model of the entries and wait lists
 is written from doc/miss_tracker.rst and updated at every clock edge. Every
 output is compared with it in every cycle. Stimulus comes from a seeded
 xorshift generator, so both simulators see the same sequence.
@@ -899,13 +1284,17 @@ The checks below run in every test.
 ======================  =====================================================
 Check                   Rule
 ======================  =====================================================
-Ownership answer        hit, entry and owned ways equal the entries valid in
-                        the next cycle, with the old way allowed after a
-                        re-arm (section 4 of the tracker specification)
-o_sel                   equals the model entry when selected for replay or
-                        while o_own_hit is high
-Free outputs            free entries distinct and free, o_node_ok, and
-                        o_admit_ok from the counts of the previous cycle
+Ownership answer        hit, entry and owned ways equal the entries after the
+                        effects-stage writes of the same cycle (section 4 of
+                        the tracker specification)
+o_sel                   equals that model entry when selected for replay or
+                        while o_own_hit is high. With no lookup in the
+                        compare stage, an entry that the next effects-stage
+                        write names is selected in half of the cycles
+Free outputs            free entries distinct, free and not allocated in the
+                        same cycle, two offered whenever two exist, o_node_ok
+                        net of the join of the same cycle, and o_admit_ok
+                        from the counts of the previous cycle
 Row control             o_row_ready of every valid entry and o_row_hold
 Completion              an entry that owns a way is done only once its row
                         is ready, and every read-out names a valid entry
@@ -945,36 +1334,122 @@ mt_rand, mt_rand_s2 and         random phases of all of the above
 mt_rand_s3
 ==============================  ============================================
 
-All eight tests pass in the simulator of make test. The testbench's Verilator
-build for line and branch coverage has not been completed, because the
-generated model did not compile within 20 minutes.
+All eight tests pass in the simulator of make test. The testbench also
+builds under Verilator with the coverage options of make coverage (about
+three minutes on two cores), and all eight tests pass there with the same
+check and cover counts as in the simulator of make test. make coverage
+itself was not run on the testbench.
 
 10. Mutants
 ===========
 
-dv/mutants/mutants.tsv lists deliberate test bugs, each a one-line change
-applied only to a copy of the design by dv/mutants/run.py, with the test that
-must fail on it. make mutants runs the rows of units whose tests pass. Rows
-that survive are checked against the RTL with eqy, on their own module at
-default parameters (dv/formal/eqy/run_eqy.sh). The mutated copy is built in
-the build folder. Where a loop bound is widened by one, the extra iteration
-only writes an element past the end of an array, which the language defines as
-no operation, and the front end removes that iteration. The check treats any
-undefined value in the mutant as a free input, so a proof holds whatever an
-out-of-range read returns.
+dv/mutants/mutants.tsv lists deliberate test bugs. Each row is a one-line
+change drawn by dv/mutants/draw.sh and the test that must fail on it.
+dv/mutants/run.py applies a row to a copy of rtl/ and dv/ in the build folder,
+never to the design itself, checks that the copy builds and runs the row's
+test there. make mutants runs every row of the table, and CI runs make
+mutants.
 
-The surviving rows and their status are listed below.
+The last column of a row says how it is closed. A killed row must make its
+test fail with a failure that the testbench reports (a failed check, an
+assertion or the cycle watchdog). An equivalent row survives its test, and
+dv/formal/eqy/run_eqy.sh must then prove the mutated module equal to the
+design with eqy, at default parameters. A waived row survives its test and
+gives its reason, and at most two rows are waived. A row fails when its copy
+does not build, its line is gone, its test reaches the wall-clock limit, its
+result cannot be read from the test's output, or it survives without a proof
+or a waiver. Where a line has moved since the draw, the nearest line with the
+same text is changed.
 
-=====  ====================  ==========================================================
-Row    Module                Status
-=====  ====================  ==========================================================
-M30    bdz_router_rsp        proved equivalent by eqy
-M19    bdz_router            equivalence run stopped unfinished, no partition failed
-M21    bdz_far_mgr           equivalence run stopped unfinished, no partition failed
-M23    bdz_dp_chan           equivalence run stopped unfinished, no partition failed
-M02    bdz_far_wr            induction on the output queue storage did not close
-M25    bdz_datapath          not equivalent: with both channels requesting in
-                             consecutive cycles the mutant gives the fill buffer to
-                             channel 0 twice where the design alternates
-=====  ====================  ==========================================================
+The rows that survive their tests are listed below.
 
+=====  ===============  ===============================================================
+Row    Module           Closure
+=====  ===============  ===============================================================
+M02    bdz_far_wr       open. eqy splits the module into 3,110 partitions.
+                        With bounded induction the four partitions of
+                        the output queue storage stay unknown, and no run
+                        here finished (20 minutes, and 5 minutes with
+                        the pdr fallback)
+M19    bdz_router       waived. The loop bound is widened by one and the extra
+                        iteration only writes past the end of an array, which the
+                        language defines as no write
+M21    bdz_far_mgr      waived, for the same reason as M19
+M23    bdz_dp_chan      open. The loop bound is widened by one as in
+                        M19. eqy splits the module into about 9,600
+                        partitions and did not finish here
+M30    bdz_router_rsp   open in this run. eqy proved it equivalent on an
+                        earlier commit, and here it split the module
+                        into 7,494 partitions and was stopped unfinished
+=====  ===============  ===============================================================
+
+M25, which lets one channel of a slice keep the fill buffer, survived the
+random tests and is killed by fill_turns_channels (section 3.1). On the
+design that test measured a worst fill latency of 14 cycles against the bound
+of 64, and on the mutant 151 cycles.
+
+make mutants was run with seed 1 on the commit that states the performance
+targets as the design's own. Every row other than the five above was killed,
+M25 by fill_turns_channels. M02, M23 and M30 are open, so make mutants fails
+until their proofs finish or the rows are closed otherwise. The lines of M22
+and M31 have since been rewritten by the re-pipelining, which is not yet
+committed. Once it is, those two rows leave the table, make mutants must be
+run again on the new RTL, and draw.sh adds two rows with a new seed.
+
+10.1 Protocol-model faults
+--------------------------
+
+dv/mutants/model_faults.tsv puts back, one at a time, the faults that the
+protocol models found (doc/protocol_models.rst). Each fault removes one rule
+of the models and may change several lines, which are applied together by
+the same runner (make model-faults). The fault must make its counterexample
+test fail. These are deliberate test bugs and never a switch of the design.
+
+The faults, the change that puts each one back, and the result of its test
+are listed below. DR-01, DR-02, DR-07, M5, M6, P3, P4 and P5 were run on the
+RTL of the commit that states the performance targets as the design's own.
+DR-03, M7, P2 and P6 were run on the re-pipelined tag pipeline before it was
+committed, on which dr03_retry_queue_order, model_p2_retry_push_forward and
+model_p6_plru_forward pass without the fault.
+
+=====  ======================  ===================================  =================================
+Fault  Rule removed            Change to the copy                   Result of the test
+=====  ======================  ===================================  =================================
+DR-01  NEW_ROW_WAITS_READOUT   every tracker entry reports its row  fails: far write not justified by
+                               ready                                a host write, and read data of
+                                                                    no allowed version
+DR-02  RMW_OWNS_SUPERBLOCK     the owner and owned-way answers      fails, by the tracker assertion
+                               leave out read-merge-write entries   of one owner per superblock
+DR-03  RETRY_JOIN              no lookup joins the retry queue      fails, by the data-path assertion
+                                                                    that a row write waits for its
+                                                                    row
+DR-07  CLEAN_WAITS_FAR_ACK     the clean no longer waits for the    fails: range clean completed with
+                               hazard entries open at the command   its write-around not acknowledged
+M5     CLEAN_WAITS_EVICTIONS   victims are marked only at the       fails: clean completed with the
+                               command                              write-back of A held
+M6     FAR_WRITE_HOLD          a far write is never held by an      fails: far write while a read of
+                               open read of its sector              its sector is open
+M7     PREFETCH_SKIPS_HAZARD   a prefetch is never dropped on a     fails: far read of B sector 1
+                               hazard                               over the held write, SL_FAR_PF
+                                                                    rises,
+                                                                    and a later read returns stale
+                                                                    data
+P2     FWD_RETRY_PUSH          the lookup being parked does not     fails: far read while a write of
+                               count as a retry-queue match         its sector is open
+P3     RETRY_HEAD_STAYS        the retry head leaves the queue at   fails, by the progress watchdog.
+                               its re-issue                         The run hangs instead of showing
+                                                                    the data loss of the model
+P4     OWNER_HOLDS_REPLAYS     a done entry is released with its    fails, by its own wait limit and
+                               waiters still listed                 the progress watchdog
+P5     FWD_TRACKER_RELEASE     an entry answered in the compare     passes
+                               stage may be released in that cycle
+P6     FWD_PLRU_PREVIOUS       the pseudo-LRU write of the last     passes
+                               cycle is not forwarded
+=====  ======================  ===================================  =================================
+
+model_p5_tracker_release_forward and model_p6_plru_forward pass on their
+faults and have not been reworked. DR-02 with only the owner answer changed
+also passes dr02_rmw_victim_race, because the owned-way answer still keeps
+the way from being chosen as a victim. The tests of DR-02, DR-03, P3 and P4
+fail through an assertion or the watchdog rather than through the data check
+of the counterexample.

@@ -4,6 +4,8 @@
 
 #include "models/ref_model.h"
 
+#include "models/placement.h"
+
 #include <cstdio>
 #include <sstream>
 
@@ -242,6 +244,333 @@ void RefModel::for_each_sector(
     const std::function<void(uint64_t, const Sector&, uint64_t)>& visit) const {
   for (const auto& [address, line] : chains_)
     visit(address, line.versions.back().bytes, line.versions.back().unknown);
+}
+
+// =============================================================================
+// Residency
+// =============================================================================
+
+namespace {
+
+constexpr int64_t QUIET_CYCLES = 64;
+
+const char* sector_list(uint32_t mask, char* text, size_t size) {
+  size_t used = 0;
+  text[0] = 0;
+  for (unsigned sector = 0; sector < 32 && used + 4 < size; ++sector)
+    if ((mask >> sector) & 1)
+      used += std::snprintf(text + used, size - used, used ? " %u" : "%u", sector);
+  return text;
+}
+
+}  // namespace
+
+SuperblockState& RefModel::state(uint64_t sb) {
+  auto found = superblocks_.find(sb);
+  if (found != superblocks_.end()) return found->second;
+  SuperblockState& fresh = superblocks_[sb];
+  fresh.far_fail.fill(std::numeric_limits<int64_t>::min());
+  fresh.last_event.fill(std::numeric_limits<int64_t>::min() / 2);
+  return fresh;
+}
+
+const SuperblockState* RefModel::superblock(uint64_t sb) const {
+  auto found = superblocks_.find(sb);
+  return found == superblocks_.end() ? nullptr : &found->second;
+}
+
+// Requests done more than PREFETCH_SLACK cycles ago can no longer explain a
+// far read
+std::vector<SuperblockRequest>& RefModel::requests(uint64_t sb, int64_t now) {
+  std::vector<SuperblockRequest>& list = requests_[sb];
+  size_t kept = 0;
+  for (size_t index = 0; index < list.size(); ++index)
+    if (list[index].done_cycle == CYCLE_NEVER || list[index].done_cycle + PREFETCH_SLACK >= now)
+      list[kept++] = list[index];
+  list.resize(kept);
+  return list;
+}
+
+// Sectors of open requests of one kind whose address handshake came before
+// the given cycle
+uint32_t RefModel::open_sectors(uint64_t sb, bool writes, int64_t before, int64_t now) {
+  uint32_t sectors = 0;
+  for (const SuperblockRequest& request : requests(sb, now))
+    if (request.write == writes && request.done_cycle == CYCLE_NEVER && request.addr_cycle < before)
+      sectors |= request.sectors;
+  return sectors;
+}
+
+bool RefModel::allocate(uint64_t sb, unsigned slice, uint32_t set, unsigned way, int64_t cycle,
+                        std::string* why) {
+  SuperblockState& sbs = state(sb);
+  char list[128];
+  bool good = true;
+  std::ostringstream text;
+  if (sbs.resident) {
+    text << "superblock 0x" << std::hex << sb << std::dec << " allocated in slice " << slice
+         << " set " << set << " way " << way << " while it holds slice " << sbs.slice << " set "
+         << sbs.set << " way " << sbs.way;
+    good = false;
+  } else if (sbs.writeback) {
+    text << "superblock 0x" << std::hex << sb << std::dec << " allocated again with dirty sectors "
+         << sector_list(sbs.writeback, list, sizeof list) << " of its eviction at cycle "
+         << sbs.left << " not yet written back";
+    good = false;
+  }
+  if (!good && why) *why = text.str();
+
+  sbs.resident        = true;
+  sbs.slice           = slice;
+  sbs.set             = set;
+  sbs.way             = way;
+  sbs.since           = cycle;
+  sbs.present         = 0;
+  sbs.dirty           = 0;
+  sbs.writeback       = 0;
+  sbs.maybe_writeback = 0;
+
+  // Requests in flight, or done so recently that their tag update may still
+  // be on its way, may have made the allocation or may wait on it
+  uint32_t writing = 0, recent = sbs.far_open;
+  for (const SuperblockRequest& request : requests(sb, cycle)) {
+    const bool live = request.done_cycle == CYCLE_NEVER || request.done_cycle + QUIET_CYCLES > cycle;
+    if (live && request.write) writing |= request.sectors;
+  }
+  for (unsigned sector = 0; sector < 32; ++sector)
+    if (sbs.last_event[sector] + QUIET_CYCLES > cycle) recent |= 1u << sector;
+  sbs.maybe_present = writing | recent;
+  sbs.maybe_dirty   = writing;
+  return good;
+}
+
+void RefModel::depart(uint64_t sb, int64_t cycle, bool dropped) {
+  SuperblockState& sbs = state(sb);
+  if (!sbs.resident) return;
+  sbs.resident        = false;
+  sbs.left            = cycle;
+  sbs.claimed         = 0;
+  sbs.writeback       = dropped ? 0 : sbs.dirty;
+  sbs.maybe_writeback = dropped ? 0 : sbs.maybe_dirty & ~sbs.dirty;
+  sbs.present = sbs.dirty = sbs.maybe_present = sbs.maybe_dirty = 0;
+}
+
+void RefModel::request_open(uint64_t key, uint64_t sb, uint32_t sectors, bool write,
+                            int64_t cycle) {
+  requests(sb, cycle).push_back(SuperblockRequest{key, write, sectors, cycle, CYCLE_NEVER});
+  SuperblockState& sbs = state(sb);
+  for (unsigned sector = 0; sector < 32; ++sector)
+    if ((sectors >> sector) & 1) sbs.last_event[sector] = cycle;
+  if (write) sbs.claimed &= ~sectors;
+  if (write && sbs.resident) {
+    sbs.maybe_present |= sectors & ~sbs.present;
+    sbs.maybe_dirty |= sectors & ~sbs.dirty;
+  }
+}
+
+// A write that completes OKAY into a superblock resident since before its AW
+// handshake hit, so its sectors are present and dirty. Any other outcome is
+// left open until the tag probe settles it.
+void RefModel::request_done(uint64_t key, uint64_t sb, uint32_t sectors, bool write, bool okay,
+                            int64_t addr_cycle, int64_t cycle) {
+  for (SuperblockRequest& request : requests(sb, cycle))
+    if (request.key == key && request.done_cycle == CYCLE_NEVER) request.done_cycle = cycle;
+  SuperblockState& sbs = state(sb);
+  for (unsigned sector = 0; sector < 32; ++sector)
+    if ((sectors >> sector) & 1) sbs.last_event[sector] = cycle;
+  if (!write || !sbs.resident) return;
+  for (unsigned sector = 0; sector < 32; ++sector) {
+    const uint32_t bit = 1u << sector;
+    if (!(sectors & bit)) continue;
+    const bool hit = okay && sbs.since < addr_cycle && sbs.far_fail[sector] < addr_cycle;
+    if (!hit) {
+      sbs.maybe_present |= bit & ~sbs.present;
+      sbs.maybe_dirty |= bit & ~sbs.dirty;
+      continue;
+    }
+    if (!(sbs.present & bit)) sbs.present_since[sector] = cycle;
+    sbs.present |= bit;
+    sbs.dirty |= bit;
+    sbs.maybe_present &= ~bit;
+    sbs.maybe_dirty &= ~bit;
+  }
+}
+
+// A far read of a present sector needs a request to the superblock that was
+// looked up before the sector became present: a bypass, a fill or the
+// prefetch of a fill that met the sector absent.
+bool RefModel::far_read_issued(uint64_t sector_addr, int64_t cycle, std::string* why) {
+  const uint64_t sb = superblock_of(sector_addr);
+  const unsigned sector = sector_index_of(sector_addr);
+  SuperblockState& sbs = state(sb);
+  sbs.far_open |= 1u << sector;
+  sbs.claimed &= ~(1u << sector);
+  ++sbs.far_reads[sector];
+  sbs.last_event[sector] = cycle;
+  if (!sbs.resident) return true;
+  if (!(sbs.present & (1u << sector))) {
+    sbs.maybe_present |= 1u << sector;
+    return true;
+  }
+  for (const SuperblockRequest& request : requests(sb, cycle))
+    if (request.addr_cycle <= sbs.present_since[sector]) return true;
+  if (why) {
+    std::ostringstream text;
+    text << "far read of sector 0x" << std::hex << sector_addr << std::dec
+         << ", present since cycle " << sbs.present_since[sector] << " in slice " << sbs.slice
+         << " set " << sbs.set << " way " << sbs.way
+         << ", and no request to the superblock is older";
+    *why = text.str();
+  }
+  return false;
+}
+
+// A good far read installs its sector unless a read that may have bypassed
+// the cache, because it met the superblock before this allocation, is open
+void RefModel::far_read_done(uint64_t sector_addr, bool okay, int64_t ar_cycle, int64_t cycle) {
+  const uint64_t sb = superblock_of(sector_addr);
+  const unsigned sector = sector_index_of(sector_addr);
+  const uint32_t bit = 1u << sector;
+  SuperblockState& sbs = state(sb);
+  if (sbs.far_reads[sector] && --sbs.far_reads[sector] == 0) sbs.far_open &= ~bit;
+  sbs.last_event[sector] = cycle;
+  if (!okay) sbs.far_fail[sector] = cycle;
+  if (!sbs.resident) return;
+  // A partial write whose fetch fails goes around instead (E7), even after
+  // its B, so the sector is no longer certain
+  if (!okay) {
+    sbs.maybe_present |= bit;
+    sbs.maybe_dirty |= sbs.dirty & bit;
+    sbs.present &= ~bit;
+    sbs.dirty &= ~bit;
+    return;
+  }
+  const bool bypass = (open_sectors(sb, false, sbs.since, cycle) & bit) || ar_cycle < sbs.since;
+  if (bypass || (sbs.present & bit)) {
+    sbs.maybe_present |= bit & ~sbs.present;
+    return;
+  }
+  sbs.present |= bit;
+  sbs.maybe_present &= ~bit;
+  sbs.present_since[sector] = cycle;
+  ++installs_;
+}
+
+uint64_t RefModel::last_far_aw(uint64_t sector_addr) {
+  Chain& line = chain(sector_addr);
+  return line.last_far >= line.base ? line.at(line.last_far).aw_cycle : CYCLE_NEVER;
+}
+
+// A far write of a resident superblock is a clean write-back of a dirty
+// sector, a write-around decided before the allocation, or a partial write
+// whose fetch failed. Of a departed one it is a write-back owed by the
+// eviction, or else a write-around.
+bool RefModel::far_write_sector(uint64_t sector_addr, int64_t cycle, std::string* why) {
+  const uint64_t sb = superblock_of(sector_addr);
+  const unsigned sector = sector_index_of(sector_addr);
+  const uint32_t bit = 1u << sector;
+  SuperblockState& sbs = state(sb);
+  sbs.last_event[sector] = cycle;
+  if (!sbs.resident) {
+    if ((sbs.writeback | sbs.maybe_writeback) & bit) {
+      sbs.writeback &= ~bit;
+      sbs.maybe_writeback &= ~bit;
+      ++writebacks_;
+    } else {
+      ++write_arounds_;
+    }
+    return true;
+  }
+
+  const bool rewriting = open_sectors(sb, true, CYCLE_NEVER, cycle) & bit;
+  if ((sbs.dirty | sbs.maybe_dirty) & bit) {
+    sbs.dirty &= ~bit;
+    sbs.maybe_dirty = rewriting ? (sbs.maybe_dirty | bit) : (sbs.maybe_dirty & ~bit);
+    ++clean_writebacks_;
+    return true;
+  }
+  const int64_t version_aw = static_cast<int64_t>(last_far_aw(sector_addr));
+  if (version_aw < sbs.since || sbs.far_fail[sector] >= sbs.since) {
+    ++write_arounds_;
+    return true;
+  }
+  if (why) {
+    std::ostringstream text;
+    text << "far write of sector 0x" << std::hex << sector_addr << std::dec
+         << ", which is resident in slice " << sbs.slice << " set " << sbs.set << " way "
+         << sbs.way << " since cycle " << sbs.since << " and not dirty";
+    *why = text.str();
+  }
+  return false;
+}
+
+bool RefModel::owed_writebacks(uint64_t sb, std::string* why) const {
+  const SuperblockState* sbs = superblock(sb);
+  if (!sbs || !sbs->writeback) return false;
+  if (why) {
+    char list[128];
+    std::ostringstream text;
+    text << "superblock 0x" << std::hex << sb << std::dec << " left the cache at cycle "
+         << sbs->left << " and dirty sectors " << sector_list(sbs->writeback, list, sizeof list)
+         << " never reached far memory";
+    *why = text.str();
+  }
+  return true;
+}
+
+// Quiet sectors take the outcome that the tag entry shows, where the model
+// allows either
+uint32_t RefModel::quiet_sectors(uint64_t sb, int64_t cycle) {
+  SuperblockState& sbs = state(sb);
+  uint32_t busy = sbs.far_open;
+  for (const SuperblockRequest& request : requests(sb, cycle))
+    if (request.done_cycle == CYCLE_NEVER) busy |= request.sectors;
+  for (unsigned sector = 0; sector < 32; ++sector)
+    if (sbs.last_event[sector] + QUIET_CYCLES > cycle) busy |= 1u << sector;
+  return ~busy;
+}
+
+// A tag may mark a sector present before its fill is sent to far memory, so
+// an unexplained present bit is held as a claim that a far read or a host
+// write must meet
+void RefModel::claim_present(uint64_t sb, uint32_t sectors, int64_t cycle) {
+  SuperblockState& sbs = state(sb);
+  for (unsigned sector = 0; sector < 32; ++sector) {
+    const uint32_t bit = 1u << sector;
+    if (!(sectors & bit) || (sbs.claimed & bit)) continue;
+    sbs.claimed |= bit;
+    sbs.claimed_at[sector] = cycle;
+  }
+  sbs.maybe_present |= sectors & ~sbs.present;
+}
+
+void RefModel::withdraw_claims(uint64_t sb, uint32_t sectors) { state(sb).claimed &= ~sectors; }
+
+std::vector<std::pair<uint64_t, uint32_t>> RefModel::stale_claims(int64_t before) {
+  std::vector<std::pair<uint64_t, uint32_t>> stale;
+  for (auto& [sb, sbs] : superblocks_) {
+    if (!sbs.claimed) continue;
+    uint32_t old = 0;
+    for (unsigned sector = 0; sector < 32; ++sector)
+      if (((sbs.claimed >> sector) & 1) && sbs.claimed_at[sector] < before) old |= 1u << sector;
+    if (old) stale.emplace_back(sb, old);
+  }
+  return stale;
+}
+
+uint32_t RefModel::settle(uint64_t sb, uint32_t present, uint32_t dirty, int64_t cycle) {
+  SuperblockState& sbs = state(sb);
+  if (!sbs.resident) return 0;
+  const uint32_t quiet = quiet_sectors(sb, cycle) & ~sbs.claimed;
+  const uint32_t open_present = sbs.maybe_present & quiet;
+  const uint32_t open_dirty = sbs.maybe_dirty & quiet;
+  for (unsigned sector = 0; sector < 32; ++sector)
+    if ((open_present & present & ~sbs.present) & (1u << sector)) sbs.present_since[sector] = cycle;
+  sbs.present |= open_present & present;
+  sbs.dirty |= open_dirty & dirty;
+  sbs.maybe_present &= ~open_present;
+  sbs.maybe_dirty &= ~open_dirty;
+  return open_present | open_dirty;
 }
 
 }  // namespace bdz

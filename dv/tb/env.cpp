@@ -54,12 +54,22 @@ Env::Env(const Options& options, VerilatedContext* context)
                                          uint8_t poison) {
       far_written(port, sector, data, mask, poison);
     };
+    fars_[port]->on_read_accept = [this, port](uint64_t sector) {
+      std::string why;
+      const bool good = ref_.far_read_issued(sector, cycle_, &why);
+      checker_.check(good, "far %u: %s", port, why.c_str());
+    };
+    fars_[port]->on_read_done = [this](uint64_t sector, int64_t ar_cycle, bool okay) {
+      ref_.far_read_done(sector, okay, ar_cycle, cycle_);
+    };
   }
+  TagProbe::active = &probe_;
   dut_->i_clk   = 0;
   dut_->i_rst_n = 0;
 }
 
 Env::~Env() {
+  if (TagProbe::active == &probe_) TagProbe::active = nullptr;
   dut_->final();
   delete dut_;
 }
@@ -243,6 +253,11 @@ void Env::step(unsigned cycles) {
     dut_->eval();
     ++cycle_;
     context_->time(cycle_);
+    if (in_reset_) {
+      probe_.take();
+    } else {
+      take_tag_writes();
+    }
 
     check_drams();
     if (!in_reset_ && cycle_ % 256 == 0) check_watchdog();
@@ -298,6 +313,19 @@ void Env::reset(unsigned cycles) {
   locks_.clear();
   dram_reads_ = {};
   step(cycles);
+  probe_.forget();
+  slots_.clear();
+  victim_checks_.clear();
+  inject_pending_ = {};
+  inject_until_   = {-1, -1};
+  way_masks_      = {0xFFFFFFFFu, 0xFFFFFFFFu};
+  alloc_ways_     = 4;
+  ways_changed_   = cycle_;
+  timing_regs_    = DramTiming();
+  age_cap_        = 256;
+  ref_postpone_   = 8;
+  bound_state_.clear();
+  aw_count_.clear();
   in_reset_          = false;
   release_cycle_     = cycle_;
   first_ready_cycle_ = -1;
@@ -367,7 +395,39 @@ uint32_t Env::apb_read(uint16_t addr, bool* slverr) {
 bool Env::apb_write(uint16_t addr, uint32_t data, uint8_t strb) {
   apb_.start(true, addr, data, strb);
   run_until([this] { return !apb_.busy(); }, 64, "an APB write");
-  return !apb_.slverr();
+  if (apb_.slverr()) return false;
+  snoop_register(addr, data, strb);
+  return true;
+}
+
+// Settings that the tag checks depend on
+void Env::snoop_register(uint16_t addr, uint32_t data, uint8_t strb) {
+  uint32_t bytes = 0;
+  for (unsigned lane = 0; lane < 4; ++lane)
+    if ((strb >> lane) & 1) bytes |= 0xFFu << (8 * lane);
+  if (addr == reg::WAY_MASK0 || addr == reg::WAY_MASK1) {
+    uint32_t& mask = way_masks_[addr == reg::WAY_MASK1];
+    mask = (mask & ~bytes) | (data & bytes);
+  }
+  if (addr == reg::WAY_PWR_CMD && (strb & 1)) {
+    alloc_ways_   = data & 7;
+    ways_changed_ = cycle_;
+  }
+  if (addr == reg::SCHED_CTRL && (strb & 3)) age_cap_ = data & 0x3FF;
+  if (addr == reg::REF_CTRL && (strb & 1)) ref_postpone_ = data & 0xF;
+  if (addr >= reg::T_RCD && addr <= reg::T_INIT && addr % 4 == 0 && (strb & 3)) {
+    static constexpr uint32_t DramTiming::*FIELDS[] = {
+        &DramTiming::t_rcd, &DramTiming::t_rp,    &DramTiming::t_ras,   &DramTiming::t_rc,
+        &DramTiming::t_rl,  &DramTiming::t_wl,    &DramTiming::t_ccd,   &DramTiming::t_rrd,
+        &DramTiming::t_faw, &DramTiming::t_wr,    &DramTiming::t_rtp,   &DramTiming::t_wtr,
+        &DramTiming::t_rtw, &DramTiming::t_refi,  &DramTiming::t_rfcab, &DramTiming::t_rfcpb,
+        &DramTiming::t_xp,  &DramTiming::t_xs,    &DramTiming::t_cke,   &DramTiming::t_init};
+    timing_regs_.*FIELDS[(addr - reg::T_RCD) / 4] = data & 0xFFF;
+  }
+  if (addr == reg::ERR_INJ_TAG && (strb & 1) && (data & 1)) {
+    inject_pending_[(data >> 4) & 1] = (data & 0x100) ? 3 : 1;
+    inject_until_[(data >> 4) & 1]   = cycle_ + INJECT_WINDOW;
+  }
 }
 
 // =============================================================================
@@ -459,9 +519,33 @@ void Env::prime_hosts() {
   for (auto& host : hosts_) host->prepare();
 }
 
+// Sectors of a burst by superblock, for the residency model. A write sector
+// with no strobe set completes without a lookup.
+void Env::track_requests(const AxiTxn& txn, bool done) {
+  std::map<uint64_t, uint32_t> touched;
+  if (txn.write) {
+    for (const SectorPiece& piece : sector_pieces(txn))
+      if (piece.mask) touched[superblock_of(piece.sector)] |= 1u << sector_index_of(piece.sector);
+  } else {
+    for (uint64_t sector : sectors_of(txn))
+      touched[superblock_of(sector)] |= 1u << sector_index_of(sector);
+  }
+  const uint64_t key = (uint64_t(txn.port) << 56) | txn.serial;
+  const bool okay = txn.write && txn.bresp == RESP_OKAY;
+  for (const auto& [sb, sectors] : touched) {
+    if (done) {
+      ref_.request_done(key, sb, sectors, txn.write, okay, txn.addr_cycle, cycle_);
+    } else {
+      ref_.request_open(key, sb, sectors, txn.write, cycle_);
+    }
+  }
+}
+
 // The write's sectors become new versions at its AW handshake
 void Env::address_done(AxiTxn& txn) {
   txn.stall_base = stall_cycles_[txn.port] + far_stall_cycles_;
+  track_requests(txn, false);
+  note_bound_start(txn);
   if (!txn.write) {
     unsigned earlier = 0;
     hosts_[txn.port]->for_each_open([&](const AxiTxn& other) {
@@ -477,12 +561,34 @@ void Env::address_done(AxiTxn& txn) {
   }
 }
 
+// A completed burst is held to the same bound as an open one
+void Env::check_bound(const AxiTxn& txn) {
+  compute_bounds();
+  const int64_t since = txn.write ? txn.last_w_cycle : txn.addr_cycle;
+  const int64_t stalls = stall_cycles_[txn.port] + far_stall_cycles_ - txn.stall_base;
+  const int64_t limit = txn_bound(txn) + stalls;
+  const uint64_t key = (uint64_t(txn.port) << 60) | txn.serial;
+  if (since >= 0 && !reported_.count(key))
+    checker_.check(txn.done_cycle - since <= limit,
+                   "host %u: %s ID 0x%02x at 0x%llx took %lld cycles, over its bound of %lld cycles "
+                   "with %u writes ahead (address handshake at %lld)",
+                   txn.port, txn.write ? "write" : "read", txn.id,
+                   static_cast<unsigned long long>(txn.addr),
+                   static_cast<long long>(txn.done_cycle - txn.addr_cycle),
+                   static_cast<long long>(limit), writes_ahead(txn),
+                   static_cast<long long>(txn.addr_cycle));
+  max_age_ = std::max(max_age_, txn.done_cycle - txn.addr_cycle);
+  bound_state_.erase((uint64_t(txn.port) << 56) | txn.serial);
+}
+
 void Env::txn_done(AxiTxn& txn) {
   if (options_.verbose)
     checker_.note("host %u %s id 0x%02x addr 0x%011llx len %u size %u burst %u done after %lld",
                   txn.port, txn.write ? "write" : "read", txn.id,
                   static_cast<unsigned long long>(txn.addr), txn.len, txn.size, txn.burst,
                   static_cast<long long>(txn.done_cycle - txn.addr_cycle));
+  track_requests(txn, true);
+  check_bound(txn);
 
   if (txn.write) {
     if (!expect_errors && !txn.may_fail)
@@ -534,6 +640,9 @@ void Env::far_written(unsigned port, uint64_t sector, const Sector& data, uint64
   std::string why;
   const bool good = ref_.far_write(sector, data, mask, poison, &why);
   checker_.check(good, "far %u: write not justified by a host write: %s", port, why.c_str());
+  std::string where;
+  const bool counted = ref_.far_write_sector(sector, cycle_, &where);
+  checker_.check(counted, "far %u: %s", port, where.c_str());
 }
 
 // =============================================================================
@@ -559,41 +668,82 @@ void Env::check_drams() {
   }
 }
 
-// Completion bound of the specification (section 10) for the default
-// registers, with L_far the far model's worst round trip including queueing
+// Completion bound of section 10.4 for the registers written so far, with
+// L_far the far model's longest latency plus 128 cycles of R queueing
 void Env::compute_bounds() {
-  const DramTiming t;
-  const int64_t age_cap = 256, postpone = 8;
+  const DramTiming& t = timing_regs_;
   const int64_t q_pq = 4, w_s = 128, r_q = 64, m = 64, q_ch = 64, q_f = 64, f_r = 64, f_w = 32,
                 e = 32;
+  const int64_t postpone = std::min<int64_t>(ref_postpone_, 8);
   int64_t l_far = 0;
-  for (auto& far : fars_) l_far = std::max<int64_t>(l_far, far->settings().latency_max + 2 * 64);
+  for (auto& far : fars_) {
+    const FarSettings& settings = far->settings();
+    l_far = std::max<int64_t>(l_far, settings.latency_max + 2 * 64);
+    l_far = std::max<int64_t>(l_far, settings.write_latency + 2 * 64);
+  }
   auto ceil_div = [](int64_t a, int64_t b) { return (a + b - 1) / b; };
 
   const int64_t c_cmd = std::max<int64_t>(t.t_rc, t.t_rcd + t.t_wl + 2 + t.t_wr + t.t_rp) +
                         std::max<int64_t>(t.t_rtw, t.t_wl + 2 + t.t_wtr);
-  const int64_t t_ch  = ceil_div((age_cap + q_ch * c_cmd + t.t_cke + t.t_xs) * t.t_refi,
-                                 t.t_refi - t.t_rfcab) + (postpone + 1) * t.t_rfcab;
-  const int64_t t_ro  = ceil_div(32 * m, f_w) * (l_far + 8) + t_ch + 64;
-  const int64_t t_fr  = t_ro + ceil_div(q_f + 1, f_r) * (l_far + 2);
-  const int64_t t_fw  = t_fr + ceil_div(q_f + e, f_w) * (l_far + 8);
-  const int64_t t_own = t_ro + t_fw;
+  const int64_t t_ch  = ceil_div((age_cap_ + q_ch * c_cmd + t.t_cke + t.t_xs) * t.t_refi,
+                                 std::max<int64_t>(1, int64_t(t.t_refi) - t.t_rfcab)) +
+                       (postpone + 1) * t.t_rfcab;
+  const int64_t d_w    = ceil_div(32 * m + q_f + e, f_w) * (l_far + 8);
+  const int64_t d_r    = ceil_div(q_f + 1, f_r) * (l_far + 2);
+  const int64_t t_own  = t_ch + d_w + 12;
+  const int64_t t_fr   = d_w + t_ch + d_r;
   const int64_t t_slot = ceil_div(16 * (w_s + r_q + 4), 7);
-  const int64_t t_rel = 4 + 2 * t_own + t_fr + t_ch;
-  const int64_t t_adm = q_pq * t_slot + t_rel;
-  const int64_t t_0   = t_adm + 4 + 2 * t_own + t_fr + 2 * t_ch + t.t_rl + 12;
-  const int64_t t_h   = t_adm + t_rel;
-  bound_sector_ = t_0 + 16 * t_h;
-  bound_write_  = 16 * t_h + t_adm + 4 + 2 * t_own + 32;
+  const int64_t t_rel  = 4 + 2 * t_own + t_fr + t_ch;
+  const int64_t t_adm  = q_pq * t_slot + t_rel;
+  bound_.t_0   = t_adm + 4 + 2 * t_own + t_fr + 2 * t_ch + t.t_rl + 12;
+  bound_.t_h   = t_adm + t_rel;
+  bound_.write = t_adm + 4 + 2 * t_own + 32;
 }
 
-int64_t Env::read_bound(const AxiTxn& txn) const {
-  return (int64_t(txn.bound_sectors) + 127) / 128 * (bound_sector_ + 256);
+// Writes to the burst's sectors that may be admitted ahead of it: those open
+// at its address handshake and those whose AW came later, at most 16
+unsigned Env::writes_ahead(const AxiTxn& txn) const {
+  auto found = bound_state_.find((uint64_t(txn.port) << 56) | txn.serial);
+  if (found == bound_state_.end()) return 16;
+  unsigned ahead = 0;
+  for (const auto& [sector, state] : found->second) {
+    auto count = aw_count_.find(sector);
+    const uint64_t later = count == aw_count_.end() ? 0 : count->second - state.second;
+    ahead = std::max<unsigned>(ahead, state.first + unsigned(later));
+  }
+  return std::min(ahead, 16u);
 }
 
-// Every request must complete within the specification's bound, plus the
+void Env::note_bound_start(const AxiTxn& txn) {
+  std::map<uint64_t, std::pair<unsigned, uint64_t>> sectors;
+  for (uint64_t sector : sectors_of(txn)) {
+    if (txn.write) ++aw_count_[sector];
+    sectors[sector] = {0, aw_count_[sector]};
+  }
+  for (auto& host : hosts_)
+    host->for_each_open([&](const AxiTxn& other) {
+      if (!other.write || other.addr_cycle < 0 || other.done ||
+          (other.port == txn.port && other.serial == txn.serial))
+        return;
+      for (uint64_t sector : sectors_of(other)) {
+        auto found = sectors.find(sector);
+        if (found != sectors.end()) ++found->second.first;
+      }
+    });
+  bound_state_[(uint64_t(txn.port) << 56) | txn.serial] = sectors;
+}
+
+// A read burst waits for the K earlier sectors of its port as well
+int64_t Env::txn_bound(const AxiTxn& txn) const {
+  const int64_t ahead = writes_ahead(txn);
+  if (txn.write) return ahead * bound_.t_h + bound_.write;
+  const int64_t sector = bound_.t_0 + ahead * bound_.t_h;
+  return (int64_t(txn.bound_sectors) + 127) / 128 * (sector + 256);
+}
+
+// Every request must complete within the bound of section 10.4, plus the
 // cycles in which the testbench held a ready low. A run with no host response
-// at all for PROGRESS_LIMIT cycles is stopped as a hang.
+// at all for the watchdog's cycles is stopped as a hang.
 void Env::check_watchdog() {
   compute_bounds();
   int64_t oldest_read = cycle_;
@@ -602,26 +752,27 @@ void Env::check_watchdog() {
     hosts_[port]->for_each_open([&](const AxiTxn& txn) {
       open = true;
       if (!txn.write) oldest_read = std::min(oldest_read, txn.addr_cycle);
+      if (txn.addr_cycle < 0) return;
       const int64_t stalls = stall_cycles_[port] + far_stall_cycles_ - txn.stall_base;
-      int64_t limit, since;
+      int64_t since;
       if (txn.write) {
         if (txn.last_w_cycle < 0) return;
-        limit = bound_write_ + stalls;
         since = txn.last_w_cycle;
       } else {
-        limit = read_bound(txn) + stalls;
         since = txn.addr_cycle;
       }
+      const int64_t limit = txn_bound(txn) + stalls;
       if (cycle_ - since <= limit) return;
       const uint64_t key = (uint64_t(txn.port) << 60) | txn.serial;
       if (reported_.count(key)) return;
       reported_.insert(key);
       checker_.check(false,
-                     "host %u: %s ID 0x%02x at 0x%llx open for more than its bound of %lld "
-                     "cycles (address handshake at %lld)",
+                     "host %u: %s ID 0x%02x at 0x%llx open for %lld cycles, over its bound of %lld "
+                     "cycles with %u writes ahead (address handshake at %lld)",
                      txn.port, txn.write ? "write" : "read", txn.id,
-                     static_cast<unsigned long long>(txn.addr), static_cast<long long>(limit),
-                     static_cast<long long>(txn.addr_cycle));
+                     static_cast<unsigned long long>(txn.addr),
+                     static_cast<long long>(cycle_ - txn.addr_cycle), static_cast<long long>(limit),
+                     writes_ahead(txn), static_cast<long long>(txn.addr_cycle));
     });
   }
   ref_.set_oldest_open_read(oldest_read);
@@ -635,6 +786,289 @@ void Env::check_watchdog() {
                 static_cast<unsigned long long>(checker_.failed()));
     std::exit(1);
   }
+}
+
+// =============================================================================
+// Tag backdoor
+// =============================================================================
+
+namespace {
+
+uint64_t slot_key(unsigned slice, unsigned way, uint32_t set) {
+  return (uint64_t(slice) << 40) | (uint64_t(way) << 32) | set;
+}
+
+std::string sector_names(uint32_t mask) {
+  std::string text;
+  for (unsigned sector = 0; sector < 32; ++sector)
+    if ((mask >> sector) & 1) text += (text.empty() ? "" : " ") + std::to_string(sector);
+  return text;
+}
+
+}  // namespace
+
+// Rebuilds the superblock of a tag entry (section 4.5)
+uint64_t Env::superblock_at(unsigned slice, uint32_t set, uint32_t tag) const {
+  const unsigned width = set_w_;
+  const uint32_t low   = (1u << width) - 1;
+  uint64_t sb = (uint64_t(tag) << (width + 1)) | (uint64_t((set ^ tag) & low) << 1);
+  sb |= (slice ^ parity64(sb)) & 1;
+  return sb;
+}
+
+// Every tag RAM write moves the model's residency: a new tag is an
+// allocation, and the superblock it replaces departs with its dirty sectors
+// owed to far memory. An armed tag injection corrupts one later write of its
+// slice. A write of that slice within INJECT_WINDOW cycles whose tag differs
+// from the entry's own by the flipped bits keeps its superblock, and every
+// such write is held as possibly corrupted: it is not checked, and if it is
+// then invalidated nothing is owed.
+void Env::take_tag_writes() {
+  for (TagWrite& write : probe_.take()) {
+    ++tag_writes_;
+    TagSlot& slot = slots_[slot_key(write.slice, write.way, write.set)];
+    const unsigned flipped = cycle_ <= inject_until_[write.slice] ? inject_pending_[write.slice] : 0;
+    if (flipped && write.entry.valid && slot.known && slot.valid &&
+        slot.sb == superblock_at(write.slice, write.set, write.entry.tag ^ flipped))
+      write.entry.tag ^= flipped;
+    const TagEntry& entry = write.entry;
+
+    uint64_t sb = 0;
+    if (entry.valid) {
+      sb = superblock_at(write.slice, write.set, entry.tag);
+      checker_.check(entry.tag >> (32 - set_w_) == 0,
+                     "slice %u set %u way %u: stored tag 0x%x is wider than %u bits", write.slice,
+                     write.set, write.way, entry.tag, 32 - set_w_);
+    }
+    const bool same = slot.known && slot.valid && entry.valid && slot.sb == sb;
+    if (slot.known && slot.valid && !same) {
+      ref_.depart(slot.sb, cycle_, slot.corrupt == 3 || flipped == 3);
+      if (!entry.valid) slot.emptied = cycle_;
+    }
+    if (entry.valid && !same) {
+      ++allocations_;
+      check_victim(write, sb);
+      std::string why;
+      const bool good = ref_.allocate(sb, write.slice, write.set, write.way, cycle_, &why);
+      checker_.check(good, "tag probe: %s", why.c_str());
+    }
+
+    // sectors that have been quiet for a while must agree with the model
+    if (entry.valid && !slot.corrupt && !flipped) {
+      const SuperblockState& model = *ref_.superblock(sb);
+      const uint32_t quiet = ref_.quiet_sectors(sb, cycle_);
+      const uint32_t extra_present = entry.present & ~(model.present | model.maybe_present) & quiet;
+      const uint32_t extra_dirty   = entry.dirty & ~(model.dirty | model.maybe_dirty) & quiet;
+      const uint32_t lost_present  = model.present & ~entry.present & quiet;
+      const char* where = "superblock 0x%llx in slice %u set %u way %u: tag marks %s sectors %s";
+      const unsigned long long name = static_cast<unsigned long long>(sb);
+      ref_.claim_present(sb, extra_present, cycle_);
+      checker_.check(!extra_dirty, where, name, write.slice, write.set, write.way, "dirty",
+                     (sector_names(extra_dirty) + " with no host write").c_str());
+      checker_.check(!lost_present, where, name, write.slice, write.set, write.way, "absent",
+                     (sector_names(lost_present) + " that were installed").c_str());
+      settled_ += __builtin_popcount(ref_.settle(sb, entry.present, entry.dirty, cycle_));
+    }
+
+    slot.known   = true;
+    slot.valid   = entry.valid;
+    slot.sb      = sb;
+    slot.changed = cycle_;
+    slot.corrupt = flipped;
+  }
+
+  // a present bit that no far read or host write explained in time
+  if (cycle_ % 256 == 0) check_claims(cycle_ - CLAIM_LIMIT);
+
+  // a lower way that stayed invalid should have been chosen
+  for (size_t index = 0; index < victim_checks_.size();) {
+    VictimCheck& pending = victim_checks_[index];
+    if (pending.due > cycle_) {
+      ++index;
+      continue;
+    }
+    const TagSlot& slot = slots_[slot_key(pending.slice, pending.way, pending.set)];
+    checker_.check(slot.valid || slot.changed > pending.due - 2 * VICTIM_SETTLE, "%s",
+                   pending.text.c_str());
+    victim_checks_.erase(victim_checks_.begin() + index);
+  }
+}
+
+// A claim is met when the tag no longer marks the sector present either
+void Env::check_claims(int64_t before) {
+  for (const auto& [sb, sectors] : ref_.stale_claims(before)) {
+    const SuperblockState& model = *ref_.superblock(sb);
+    const TagEntry& entry = probe_.entry(model.slice, model.way, model.set);
+    const bool shown = model.resident && entry.valid &&
+                       superblock_at(model.slice, model.set, entry.tag) == sb;
+    const uint32_t unmet = shown ? sectors & entry.present : 0;
+    checker_.check(!unmet,
+                   "superblock 0x%llx in slice %u set %u way %u: tag marks sectors %s present, "
+                   "and no fill, prefetch or write of them followed within %lld cycles",
+                   static_cast<unsigned long long>(sb), model.slice, model.set, model.way,
+                   sector_names(unmet).c_str(), static_cast<long long>(CLAIM_LIMIT));
+    ref_.withdraw_claims(sb, sectors);
+  }
+}
+
+// Victim rules of section 5.3 that the tag writes show: the way is enabled
+// and allowed by some partition, and no lower way that every partition allows
+// stays invalid. Pseudo-LRU order among valid ways is not checked.
+void Env::check_victim(const TagWrite& write, uint64_t sb) {
+  uint32_t any = 0, every = 0xF;
+  for (unsigned part = 0; part < 16; ++part) {
+    const uint32_t mask = (way_masks_[part / 8] >> (4 * (part % 8))) & 0xF;
+    any |= mask;
+    every &= mask;
+  }
+  const bool settled = cycle_ > ways_changed_ + VICTIM_SETTLE;
+  if (settled)
+    checker_.check(write.way < alloc_ways_,
+                   "superblock 0x%llx allocated in way %u of slice %u set %u with %u ways enabled",
+                   static_cast<unsigned long long>(sb), write.way, write.slice, write.set,
+                   alloc_ways_);
+  checker_.check((any >> write.way) & 1,
+                 "superblock 0x%llx allocated in way %u, which no partition's way mask allows",
+                 static_cast<unsigned long long>(sb), write.way);
+  if (!settled) return;
+  for (unsigned lower = 0; lower < write.way && lower < alloc_ways_; ++lower) {
+    if (!((every >> lower) & 1)) continue;
+    auto found = slots_.find(slot_key(write.slice, lower, write.set));
+    if (found == slots_.end() || !found->second.known || found->second.valid ||
+        found->second.changed + VICTIM_SETTLE > cycle_ ||
+        found->second.emptied + OWNED_AFTER_EMPTY > cycle_)
+      continue;
+    const SuperblockState* before = ref_.superblock(found->second.sb);
+    if (before && (before->writeback | before->maybe_writeback)) continue;
+    char text[256];
+    std::snprintf(text, sizeof text,
+                  "superblock 0x%llx allocated in way %u of slice %u set %u at cycle %lld while "
+                  "way %u was invalid",
+                  static_cast<unsigned long long>(sb), write.way, write.slice, write.set,
+                  static_cast<long long>(cycle_), lower);
+    victim_checks_.push_back(
+        VictimCheck{write.slice, lower, write.set, cycle_ + VICTIM_SETTLE, text});
+    break;
+  }
+}
+
+// Host ports and far ports quiet, then time for the tag update buffer
+bool Env::wait_idle(int64_t limit) {
+  if (!drain(limit)) return false;
+  const bool quiet = run_until(
+      [this] {
+        for (auto& far : fars_)
+          if (!far->idle()) return false;
+        return true;
+      },
+      limit, "the far ports to go idle");
+  step(IDLE_SETTLE);
+  return quiet;
+}
+
+// Every enabled way of every set against the model: no superblock twice, the
+// model's residency, present and dirty sectors, and no write-back still owed
+bool Env::compare_tags(const char* when, bool cleaned) {
+  if (!checker_.check(probe_.complete() && probe_.depth() == num_sets(),
+                      "tag probe attached %u RAMs of depth %u, expected %u of depth %u",
+                      probe_.attached(), probe_.depth(), TagProbe::SLICES * TagProbe::WAYS,
+                      num_sets()))
+    return false;
+  const unsigned ways = apb_read(reg::WAY_PWR_STATUS) & 7;
+  checker_.check(ways == 1 || ways == 2 || ways == 4, "WAY_PWR_STATUS.ways reads %u", ways);
+
+  std::map<uint64_t, std::string> seen;
+  uint64_t valid = 0, settled = 0, wrong = 0;
+  char place_text[96];
+  for (unsigned slice = 0; slice < TagProbe::SLICES; ++slice) {
+    for (unsigned way = 0; way < ways && way < TagProbe::WAYS; ++way) {
+      for (uint32_t set = 0; set < num_sets(); ++set) {
+        const TagEntry& entry = probe_.entry(slice, way, set);
+        std::snprintf(place_text, sizeof place_text, "slice %u set %u way %u", slice, set, way);
+        if (!checker_.check(entry.written, "%s: tag entry %s not written since reset", when,
+                            place_text)) {
+          ++wrong;
+          continue;
+        }
+        if (!entry.valid) continue;
+        const uint64_t sb = superblock_at(slice, set, entry.tag);
+        auto slot = slots_.find(slot_key(slice, way, set));
+        if (slot != slots_.end() && slot->second.corrupt) {
+          seen.emplace(sb, place_text);
+          checker_.note("%s: %s may hold an injected tag error, not compared", when, place_text);
+          continue;
+        }
+        ++valid;
+        auto twice = seen.emplace(sb, place_text);
+        bool good = checker_.check(twice.second, "%s: superblock 0x%llx in two tag entries, %s and %s",
+                                   when, static_cast<unsigned long long>(sb),
+                                   twice.first->second.c_str(), place_text);
+        good = checker_.check(!(entry.dirty & ~entry.present),
+                              "%s: %s dirty sectors %s not present", when, place_text,
+                              sector_names(entry.dirty & ~entry.present).c_str()) &&
+               good;
+        const SuperblockState* model = ref_.superblock(sb);
+        if (!model || !model->resident || model->slice != slice || model->set != set ||
+            model->way != way) {
+          checker_.check(false, "%s: %s holds superblock 0x%llx, which the model does not place there",
+                         when, place_text, static_cast<unsigned long long>(sb));
+          ++wrong;
+          continue;
+        }
+        settled += __builtin_popcount(ref_.settle(sb, entry.present, entry.dirty, cycle_));
+        good = checker_.check(entry.present == model->present,
+                              "%s: %s superblock 0x%llx present sectors 0x%08x, model 0x%08x", when,
+                              place_text, static_cast<unsigned long long>(sb), entry.present,
+                              model->present) &&
+               good;
+        good = checker_.check(entry.dirty == model->dirty,
+                              "%s: %s superblock 0x%llx dirty sectors 0x%08x, model 0x%08x", when,
+                              place_text, static_cast<unsigned long long>(sb), entry.dirty,
+                              model->dirty) &&
+               good;
+        if (cleaned)
+          good = checker_.check(entry.dirty == 0, "%s: %s superblock 0x%llx still dirty (0x%08x)",
+                                when, place_text, static_cast<unsigned long long>(sb),
+                                entry.dirty) &&
+                 good;
+        wrong += !good;
+      }
+    }
+  }
+
+  check_claims(CYCLE_NEVER);
+
+  // the model holds nothing that the tags lost, and owes no write-back
+  uint64_t resident = 0;
+  for (const auto& [sb, model] : ref_.superblocks()) {
+    std::string why;
+    if (ref_.owed_writebacks(sb, &why)) {
+      checker_.check(false, "%s: %s", when, why.c_str());
+      ++wrong;
+    }
+    if (!model.resident) continue;
+    ++resident;
+    if (!seen.count(sb)) {
+      checker_.check(false, "%s: the model holds superblock 0x%llx in slice %u set %u way %u, the "
+                     "tags do not",
+                     when, static_cast<unsigned long long>(sb), model.slice, model.set, model.way);
+      ++wrong;
+    }
+  }
+  checker_.note("tag compare %s: %u ways, %llu valid entries, %llu resident in the model, %llu "
+                "entries wrong, %llu sectors settled now and %llu during the run, %llu tag "
+                "writes, %llu allocations, %llu write-backs, %llu clean write-backs, %llu "
+                "write-arounds, %llu installs",
+                when, ways, static_cast<unsigned long long>(valid),
+                static_cast<unsigned long long>(resident), static_cast<unsigned long long>(wrong),
+                static_cast<unsigned long long>(settled), static_cast<unsigned long long>(settled_),
+                static_cast<unsigned long long>(tag_writes_),
+                static_cast<unsigned long long>(allocations_),
+                static_cast<unsigned long long>(ref_.writebacks()),
+                static_cast<unsigned long long>(ref_.clean_writebacks()),
+                static_cast<unsigned long long>(ref_.write_arounds()),
+                static_cast<unsigned long long>(ref_.installs()));
+  return wrong == 0;
 }
 
 // =============================================================================
@@ -687,6 +1121,8 @@ bool Env::clean_covers(int64_t command_cycle, const std::function<bool(uint64_t)
 
 bool Env::clean_and_compare() {
   if (!drain()) return false;
+  wait_idle(200000);
+  compare_tags("before the final clean", false);
 
   checker_.check(apb_write(reg::MAINT_CMD, 0x1), "MAINT_CMD clean refused");
   const int64_t start = cycle_;
@@ -709,6 +1145,8 @@ bool Env::clean_and_compare() {
   apb_write(reg::IRQ_STATUS, irq);
   step(2);
   checker_.check(apb_read(reg::IRQ_STATUS) == 0, "IRQ_STATUS not cleared by writing 1");
+  wait_idle(200000);
+  compare_tags("after the final clean", true);
 
   // every write acknowledged before the command is in far memory now
   uint64_t compared = 0, wrong = 0;
@@ -763,6 +1201,10 @@ int Env::finish() {
                   static_cast<unsigned long long>(stats.write_sectors), stats.peak_reads,
                   stats.peak_writes);
   }
+  compute_bounds();
+  checker_.note("completion: longest burst %lld cycles from its address handshake, bound of a "
+                "one-sector read with no write ahead %lld (section 10.4)",
+                static_cast<long long>(max_age_), static_cast<long long>(bound_.t_0 + 256));
   checker_.check(checker_.passed() > 0, "the test made no checks");
   std::printf("%s: %llu passed, %llu failed\n", options_.test.c_str(),
               static_cast<unsigned long long>(checker_.passed()),

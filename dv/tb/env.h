@@ -20,6 +20,7 @@
 #include "tb/checker.h"
 #include "tb/far_memory.h"
 #include "tb/host_port.h"
+#include "tb/tag_probe.h"
 #include "verilated.h"
 
 namespace bdz {
@@ -27,6 +28,17 @@ namespace bdz {
 constexpr unsigned HOST_PORTS      = 4;
 constexpr unsigned FAR_PORTS       = 2;
 constexpr unsigned CHANNELS        = 4;
+
+// cycles allowed for a tag update to reach the RAM
+constexpr int64_t VICTIM_SETTLE   = 64;
+constexpr int64_t IDLE_SETTLE     = 256;
+constexpr int64_t CLAIM_LIMIT     = 8192;
+constexpr int64_t INJECT_WINDOW   = 8192;
+
+// A way emptied by a departure may stay owned until the write-backs of the
+// superblock that left it are acknowledged, so it is not held to the
+// lowest-invalid-way rule for this long
+constexpr int64_t OWNED_AFTER_EMPTY = 4096;
 
 // =============================================================================
 // Register offsets
@@ -62,7 +74,10 @@ constexpr uint16_t ERR_CNT_NEAR_CE = 0x0E8;
 constexpr uint16_t ERR_CNT_NEAR_UE = 0x0EC;
 constexpr uint16_t ERR_CNT_FAR_RD  = 0x0F0;
 constexpr uint16_t ERR_CNT_FAR_WR  = 0x0F4;
+constexpr uint16_t SCHED_CTRL      = 0x020;
+constexpr uint16_t REF_CTRL        = 0x028;
 constexpr uint16_t T_RCD           = 0x100;
+constexpr uint16_t T_INIT          = 0x14C;
 constexpr uint16_t CHANNEL_BASE    = 0x200;
 constexpr uint16_t SLICE_BASE      = 0x300;
 constexpr uint16_t CH_ACT          = 0x00;
@@ -157,6 +172,11 @@ class Env {
   bool clean_covers(int64_t command_cycle, const std::function<bool(uint64_t)>& in_scope);
   bool irq() const { return dut_->o_irq; }
 
+  // Tag backdoor
+  bool compare_tags(const char* when, bool cleaned);
+  bool wait_idle(int64_t limit);
+  uint64_t superblock_at(unsigned slice, uint32_t set, uint32_t tag) const;
+
   // End of test
   bool clean_and_compare();
   int finish();
@@ -192,12 +212,20 @@ class Env {
   void check_watchdog();
   void check_running_outputs();
   void compute_bounds();
-  int64_t read_bound(const AxiTxn& txn) const;
+  unsigned writes_ahead(const AxiTxn& txn) const;
+  void note_bound_start(const AxiTxn& txn);
+  int64_t txn_bound(const AxiTxn& txn) const;
+  void check_bound(const AxiTxn& txn);
   void address_done(AxiTxn& txn);
   void txn_done(AxiTxn& txn);
   void far_written(unsigned port, uint64_t sector, const Sector& data, uint64_t mask,
                    uint8_t poison);
   void release_locks(const AxiTxn& txn);
+  void track_requests(const AxiTxn& txn, bool done);
+  void take_tag_writes();
+  void check_victim(const TagWrite& write, uint64_t sb);
+  void check_claims(int64_t before);
+  void snoop_register(uint16_t addr, uint32_t data, uint8_t strb);
 
   Options            options_;
   VerilatedContext*  context_;
@@ -227,6 +255,34 @@ class Env {
   std::map<uint64_t, Lock> locks_;
   std::set<uint64_t>       reported_;
 
+  // tag entries as last written since reset, by slice, way and set
+  struct TagSlot {
+    bool     known   = false;
+    bool     valid   = false;
+    uint64_t sb      = 0;
+    int64_t  changed = 0;
+    int64_t  emptied = -OWNED_AFTER_EMPTY;
+    unsigned corrupt = 0;
+  };
+  struct VictimCheck {
+    unsigned    slice;
+    unsigned    way;
+    uint32_t    set;
+    int64_t     due;
+    std::string text;
+  };
+  TagProbe                     probe_;
+  std::map<uint64_t, TagSlot>  slots_;
+  std::vector<VictimCheck>     victim_checks_;
+  std::array<unsigned, 2>      inject_pending_{};
+  std::array<int64_t, 2>       inject_until_{-1, -1};
+  std::array<uint32_t, 2>      way_masks_{0xFFFFFFFFu, 0xFFFFFFFFu};
+  unsigned                     alloc_ways_     = 4;
+  int64_t                      ways_changed_   = 0;
+  uint64_t                     tag_writes_     = 0;
+  uint64_t                     allocations_    = 0;
+  uint64_t                     settled_        = 0;
+
   bool     in_reset_          = true;
   bool     powered_           = false;
   unsigned reset_cycles_      = 0;
@@ -236,8 +292,20 @@ class Env {
   bool     set_w_known_       = false;
   int64_t  last_progress_     = 0;
   int64_t  far_stall_cycles_  = 0;
-  int64_t  bound_sector_      = 0;
-  int64_t  bound_write_       = 0;
+  int64_t  max_age_           = 0;
+
+  // completion bound terms of section 10.4 and the settings they use
+  struct BoundTerms {
+    int64_t t_0   = 0;
+    int64_t t_h   = 0;
+    int64_t write = 0;
+  };
+  BoundTerms  bound_;
+  DramTiming  timing_regs_;
+  int64_t     age_cap_      = 256;
+  int64_t     ref_postpone_ = 8;
+  std::map<uint64_t, std::map<uint64_t, std::pair<unsigned, uint64_t>>> bound_state_;
+  std::map<uint64_t, uint64_t> aw_count_;
   std::array<int64_t, HOST_PORTS> stall_cycles_{};
   std::array<int64_t, CHANNELS>   last_refresh_{-1000000, -1000000, -1000000, -1000000};
 };

@@ -89,7 +89,9 @@ void FarMemory::edge(const FarSense& sense) {
   // read data
   if (drive_.rvalid && sense.rready) {
     Read& read = reads_.at(static_cast<uint8_t>(r_current_));
+    read.failed = read.failed || drive_.rresp != RESP_OKAY || drive_.ruser;
     if (++read.beat == 2) {
+      if (on_read_done) on_read_done(read.addr, read.accepted, !read.failed);
       reads_.erase(static_cast<uint8_t>(r_current_));
       r_current_ = -1;
     }
@@ -157,6 +159,7 @@ void FarMemory::accept_read(const FarSense& sense) {
 
   const unsigned fixed = read_latency ? read_latency(sector) : 0;
   Read read{sense.arid, sector, cycle_ + (fixed ? fixed : latency())};
+  read.accepted = cycle_;
   std::uniform_real_distribution<double> chance(0.0, 1.0);
   read.error  = chance(random_) < settings_.read_slverr;
   read.poison = chance(random_) < settings_.read_poison;
@@ -168,6 +171,7 @@ void FarMemory::accept_read(const FarSense& sense) {
   reads_[sense.arid] = read;
   ++stats_.reads;
   stats_.peak_reads = std::max<unsigned>(stats_.peak_reads, reads_.size());
+  if (on_read_accept) on_read_accept(sector);
   if (on_read) on_read(sector);
 }
 

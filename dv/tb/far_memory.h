@@ -141,13 +141,18 @@ class FarMemory {
   bool read_open(uint64_t sector_addr) const;
   // called for every far read address handshake
   std::function<void(uint64_t sector_addr)> on_read;
+  // the environment's own read hooks, which tests leave alone
+  std::function<void(uint64_t sector_addr)> on_read_accept;
+  std::function<void(uint64_t sector_addr, int64_t ar_cycle, bool okay)> on_read_done;
 
  private:
   struct Read {
     uint8_t  id;
     uint64_t addr;
     int64_t  ready;
+    int64_t  accepted = 0;
     unsigned beat = 0;
+    bool     failed = false;
     bool     error  = false;
     bool     poison = false;
     bool     sampled = false;

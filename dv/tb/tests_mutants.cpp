@@ -4,6 +4,7 @@
 
 #include <algorithm>
 #include <cstdio>
+#include <functional>
 #include <set>
 #include <string>
 #include <vector>
@@ -265,6 +266,123 @@ int far_write_mix(Env& env) {
   return env.finish();
 }
 
+// =============================================================================
+// Fill-buffer turns between the two channels of a slice
+// =============================================================================
+
+// Channel A of slice 0 takes a dense stream of allocating read misses, so the
+// fill buffer's read port is busy with demand responses and A's fill writes.
+// Single misses to channel B are dropped into the stream, and each B fill
+// must reach its DRAM channel within 64 cycles of its last far R beat
+// (section 5.7). Far reads take a fixed 100 cycles so data returns at full
+// rate.
+int fill_turns_channels(Env& env) {
+  constexpr unsigned SAMPLES = 12;
+  constexpr int64_t  BOUND   = 64;
+
+  if (!begin(env)) return env.finish();
+  cache_ctrl(env, true, false, false);
+  env.checker().check(env.apb_write(reg::PD_CTRL, 0x00400000), "PD_CTRL write refused");
+  env.checker().check(env.apb_write(reg::SR_CTRL, 0x10000000), "SR_CTRL write refused");
+  for (unsigned port = 0; port < FAR_PORTS; ++port) {
+    FarSettings& far = env.far(port).settings();
+    far.latency_min  = 100;
+    far.latency_max  = 100;
+  }
+
+  // Superblocks of slice 0 by channel
+  std::vector<uint64_t> stream_sbs, probe_sbs;
+  unsigned channel_a = 0, channel_b = 1;
+  for (uint64_t sb = 4096; stream_sbs.size() < 4096 || probe_sbs.size() < SAMPLES; ++sb) {
+    const Placement where = place(sb, env.set_w());
+    if (where.slice != 0) continue;
+    if (where.channel == channel_a && stream_sbs.size() < 4096) stream_sbs.push_back(sb);
+    if (where.channel == channel_b && probe_sbs.size() < SAMPLES) probe_sbs.push_back(sb);
+  }
+
+  // Far read of the probe: seen at its AR, done when its last R beat is taken
+  uint64_t probe_sector = ~0ull;
+  bool     probe_seen   = false;
+  int64_t  probe_ready  = -1;
+  std::function<void(uint64_t)> saved[FAR_PORTS];
+  for (unsigned port = 0; port < FAR_PORTS; ++port) {
+    saved[port] = env.far(port).on_read;
+    env.far(port).on_read = [&, port](uint64_t sector) {
+      if (saved[port]) saved[port](sector);
+      if (sector == probe_sector) probe_seen = true;
+    };
+  }
+
+  // Stream of unit-stride allocating reads, 16 open per port
+  size_t   next_sb = 0;
+  unsigned next_sector[HOST_PORTS] = {};
+  uint64_t port_sb[HOST_PORTS]     = {};
+  for (unsigned port = 0; port < HOST_PORTS; ++port) port_sb[port] = stream_sbs[next_sb++];
+  bool streaming = true;
+
+  // Channel B commands: first WR and any refresh since the probe's far data
+  int64_t b_write   = -1;
+  bool    b_refresh = false;
+
+  env.on_cycle = [&] {
+    if (probe_seen && probe_ready < 0 && !env.far(0).read_open(probe_sector) &&
+        !env.far(1).read_open(probe_sector))
+      probe_ready = env.cycle();
+    const DramPins& pins = env.dram_pins(channel_b);
+    if (probe_ready >= 0 && b_write < 0) {
+      if (pins.cmd == DRAM_REFAB || pins.cmd == DRAM_REFPB) b_refresh = true;
+      if (pins.cmd == DRAM_WR) b_write = env.cycle();
+    }
+    if (!streaming) return;
+    for (unsigned port = 0; port < HOST_PORTS; ++port) {
+      HostPort& host = env.host(port);
+      while (host.open_reads() + host.queued() < 16 && next_sb < stream_sbs.size()) {
+        env.submit(port, make_read(sector_addr(port_sb[port], next_sector[port]), 0, 5,
+                                   BURST_INCR, uint8_t(port), READ_ALLOC));
+        if (++next_sector[port] == SECTORS_PER_SB) {
+          next_sector[port] = 0;
+          port_sb[port]     = stream_sbs[next_sb++];
+        }
+      }
+    }
+  };
+
+  unsigned measured = 0, over = 0;
+  int64_t  worst = 0;
+  env.step(2000);
+  for (unsigned sample = 0; sample < SAMPLES; ++sample) {
+    probe_sector = sector_addr(probe_sbs[sample], sample % SECTORS_PER_SB);
+    probe_seen   = false;
+    probe_ready  = -1;
+    b_write      = -1;
+    b_refresh    = false;
+    TxnPtr read  = make_read(probe_sector, 0, 5, BURST_INCR, 0xF0, READ_ALLOC);
+    if (!env.checker().check(env.submit(sample % HOST_PORTS, read), "probe read not queued"))
+      break;
+    env.run_until([&] { return probe_ready >= 0; }, 20000, "the probe's far read");
+    env.run_until([&] { return b_write >= 0; }, 20000, "the probe's fill write");
+    env.run_until([&] { return read->done; }, 20000, "the probe read");
+    if (b_write < 0 || b_refresh) continue;
+    const int64_t wait = b_write - probe_ready;
+    ++measured;
+    worst = std::max(worst, wait);
+    if (wait > BOUND) ++over;
+    env.checker().check(wait <= BOUND, "sample %u: fill WR on channel %u %lld cycles after its far data",
+                        sample, channel_b, static_cast<long long>(wait));
+    env.step(500 + 97 * sample);
+  }
+
+  streaming = false;
+  env.on_cycle = nullptr;
+  std::printf("fill_turns_channels: %u samples, worst %lld cycles against %lld, %u over\n",
+              measured, static_cast<long long>(worst), static_cast<long long>(BOUND), over);
+  env.checker().check(measured >= SAMPLES / 2, "only %u samples without a refresh", measured);
+  settle(env);
+  for (unsigned port = 0; port < FAR_PORTS; ++port) env.far(port).on_read = saved[port];
+  env.clean_and_compare();
+  return env.finish();
+}
+
 }  // namespace
 
 // =============================================================================
@@ -275,6 +393,7 @@ const std::vector<TestEntry>& mutant_tests() {
   static const std::vector<TestEntry> list = {
       {"pf_stride_rule", pf_stride_rule},
       {"far_write_mix", far_write_mix},
+      {"fill_turns_channels", fill_turns_channels},
   };
   return list;
 }

@@ -281,18 +281,236 @@ int pointer_chase_far_bytes(Env& env) {
   return env.finish();
 }
 
+// =============================================================================
+// Streaming over resident clean data
+// =============================================================================
+
+// Allocating read bursts from the four ports make [base, base + bytes)
+// present and clean. An eviction would leave part of it absent.
+bool prefill_clean(Env& env, uint64_t base, uint64_t bytes) {
+  const unsigned burst = 512;
+  const uint64_t share = bytes / HOST_PORTS;
+  for (uint64_t offset = 0; offset < share; offset += burst) {
+    for (unsigned port = 0; port < HOST_PORTS; ++port) {
+      env.run_until([&] { return env.host(port).queued() < 8; }, 100000, "a prefill slot");
+      env.submit(port, make_read(base + port * share + offset, 15, 5, BURST_INCR,
+                                 offset / burst % 8, 0x4));
+    }
+  }
+  env.drain(1000000);
+  env.run_until([&] { return env.far(0).idle() && env.far(1).idle(); }, 50000,
+                "far memory to go idle");
+  env.step(2000);
+  const uint32_t evictions =
+      env.slice_counter(0, reg::SL_EVICT) + env.slice_counter(1, reg::SL_EVICT);
+  return env.checker().check(evictions == 0, "%u evictions while the streaming data was filled",
+                             evictions);
+}
+
+uint64_t write_beats(const std::vector<TxnPtr>& writes) {
+  uint64_t beats = 0;
+  for (const TxnPtr& txn : writes) beats += txn->beats_sent;
+  return beats;
+}
+
+// Each port streams over its own quarter of a resident clean region. Writes
+// are 512-byte full-sector bursts that walk forward once, so each sets new
+// dirty bits. In the mixed stream read and write bursts alternate, the reads
+// loop over the first 64 KiB of the quarter and the writes start after it.
+// Bandwidth is host R and W beats over four beats per cycle.
+int stream_resident(Env& env, bool mixed, const char* name) {
+  if (!start(env)) return env.finish();
+  quiet_hosts(env);
+  const uint64_t base      = 0x60000000;
+  const uint64_t share     = 384 * 1024;
+  const uint64_t read_area = 64 * 1024;
+  const unsigned burst     = 512;
+  if (!prefill_clean(env, base, HOST_PORTS * share)) return env.finish();
+
+  std::array<uint64_t, HOST_PORTS> next_read{}, next_write{};
+  std::array<uint64_t, HOST_PORTS> issued{};
+  std::vector<TxnPtr> writes;
+  bool wrapped = false;
+  env.on_cycle = [&] {
+    for (unsigned port = 0; port < HOST_PORTS; ++port) {
+      HostPort& host = env.host(port);
+      while (host.queued() < 4) {
+        const uint64_t region = base + port * share;
+        const bool read = mixed && issued[port]++ % 2 == 0;
+        if (read) {
+          env.submit(port, make_read(region + next_read[port], 15, 5, BURST_INCR,
+                                     next_read[port] / burst % 4, 0x4));
+          next_read[port] = (next_read[port] + burst) % read_area;
+          continue;
+        }
+        const uint64_t offset = mixed ? read_area + next_write[port] : next_write[port];
+        if (offset + burst > share) wrapped = true;
+        TxnPtr write = make_write(region + offset % share, 15, 5, BURST_INCR,
+                                  8 + next_write[port] / burst % 4, 0x8, env.random());
+        writes.push_back(write);
+        env.submit(port, write);
+        next_write[port] += burst;
+      }
+    }
+  };
+
+  const int64_t warmup = 1000, window = 10000;
+  env.step(warmup);
+  uint64_t read_before = 0;
+  for (unsigned port = 0; port < HOST_PORTS; ++port) read_before += env.read_beats(port);
+  const uint64_t write_before = write_beats(writes);
+  std::array<DramStats, CHANNELS> before;
+  for (unsigned c = 0; c < CHANNELS; ++c) before[c] = env.dram(c).stats();
+  env.step(window);
+  uint64_t read_after = 0;
+  for (unsigned port = 0; port < HOST_PORTS; ++port) read_after += env.read_beats(port);
+  const uint64_t reads  = read_after - read_before;
+  const uint64_t wrote  = write_beats(writes) - write_before;
+  env.on_cycle = nullptr;
+
+  uint64_t refreshes = 0, columns = 0, activates = 0;
+  for (unsigned c = 0; c < CHANNELS; ++c) {
+    const DramStats& after = env.dram(c).stats();
+    refreshes += after.refreshes_all_bank - before[c].refreshes_all_bank +
+                 after.refreshes_per_bank - before[c].refreshes_per_bank;
+    columns += after.reads + after.writes - before[c].reads - before[c].writes;
+    activates += after.activates - before[c].activates;
+  }
+  const double share_of_peak = double(reads + wrote) / double(CHANNELS * window);
+  std::printf("%s bandwidth: %.1f%% of the four channels' peak (%llu read and %llu write beats "
+              "in %lld cycles, %llu column commands, %llu activates, %llu refreshes), target "
+              "85%%, measured by make test\n",
+              name, 100.0 * share_of_peak, static_cast<unsigned long long>(reads),
+              static_cast<unsigned long long>(wrote), static_cast<long long>(window),
+              static_cast<unsigned long long>(columns), static_cast<unsigned long long>(activates),
+              static_cast<unsigned long long>(refreshes));
+
+  env.checker().check(!wrapped, "the write stream ran past its clean region");
+  env.checker().check(refreshes > 0, "no refresh ran during the measurement");
+  env.checker().check(wrote > 0, "no write beat in the window");
+  if (mixed) env.checker().check(reads > 0, "no read beat in the window");
+  env.checker().check(share_of_peak >= 0.85, "%s bandwidth %.1f%% below the 85%% target", name,
+                      100.0 * share_of_peak);
+  env.drain(400000);
+  env.clean_and_compare();
+  return env.finish();
+}
+
+int stream_write_4port(Env& env) { return stream_resident(env, false, "streaming write"); }
+
+int stream_mix_4port(Env& env) { return stream_resident(env, true, "streaming read and write"); }
+
+// =============================================================================
+// Lookup rate of write hits
+// =============================================================================
+
+// One-beat writes cover four words of a clean present sector whole (L2), so
+// every lookup of the first pass is a hit that sets a new dirty bit. The four
+// ports offer up to two sector requests per cycle to each slice, and each
+// slice's two channels take one WR per cycle between them, so one lookup per
+// cycle is the limit. A second pass over the same sectors, already dirty, is
+// measured for comparison only.
+struct LookupRate {
+  std::array<double, 2> rate{};
+  double   b_latency = 0.0;
+  uint64_t writes    = 0;
+};
+
+LookupRate write_hit_pass(Env& env, uint64_t base, uint64_t share, bool* wrapped) {
+  std::array<uint64_t, HOST_PORTS> next{};
+  std::vector<TxnPtr> writes;
+  env.on_cycle = [&] {
+    for (unsigned port = 0; port < HOST_PORTS; ++port) {
+      while (env.host(port).queued() < 4) {
+        if (next[port] + 64 > share) *wrapped = true;
+        const uint64_t addr = base + port * share + next[port] % share + 32 * (next[port] / 64 % 2);
+        TxnPtr write = make_write(addr, 0, 5, BURST_INCR, next[port] / 64 % 8, 0x8, env.random());
+        writes.push_back(write);
+        env.submit(port, write);
+        next[port] += 64;
+      }
+    }
+  };
+
+  const int64_t warmup = 500, window = 2000;
+  env.step(warmup);
+  std::array<uint32_t, 2> lookups{};
+  for (unsigned slice = 0; slice < 2; ++slice)
+    lookups[slice] = env.slice_counter(slice, reg::SL_LOOKUP);
+  const int64_t begin = env.cycle();
+  env.step(window);
+  LookupRate result;
+  for (unsigned slice = 0; slice < 2; ++slice) {
+    const uint32_t counted = env.slice_counter(slice, reg::SL_LOOKUP) - lookups[slice];
+    result.rate[slice] = double(counted) / double(env.cycle() - begin);
+  }
+  const int64_t end = env.cycle();
+  env.on_cycle = nullptr;
+  env.drain(400000);
+
+  int64_t total = 0;
+  for (const TxnPtr& txn : writes) {
+    if (txn->addr_cycle < begin || txn->addr_cycle >= end) continue;
+    total += txn->done_cycle - txn->addr_cycle;
+    ++result.writes;
+  }
+  result.b_latency = result.writes ? double(total) / double(result.writes) : 0.0;
+  return result;
+}
+
+int write_hit_lookup_rate(Env& env) {
+  if (!start(env)) return env.finish();
+  quiet_hosts(env);
+  const uint64_t base  = 0x1000000;
+  const uint64_t share = 96 * 1024;
+  if (!prefill_clean(env, base, HOST_PORTS * share)) return env.finish();
+
+  const uint32_t misses = env.slice_counter(0, reg::SL_MISS) + env.slice_counter(1, reg::SL_MISS);
+  bool wrapped = false;
+  const LookupRate first  = write_hit_pass(env, base, share, &wrapped);
+  const LookupRate second = write_hit_pass(env, base, share, &wrapped);
+  const uint32_t missed =
+      env.slice_counter(0, reg::SL_MISS) + env.slice_counter(1, reg::SL_MISS) - misses;
+  for (const LookupRate* pass : {&first, &second})
+    std::printf("write-hit lookups per cycle, %s: slice 0 %.3f, slice 1 %.3f, AW to B %.1f "
+                "cycles on average over %llu writes, target 0.85 of one per cycle for new dirty "
+                "bits, measured by make test\n",
+                pass == &first ? "new dirty bits" : "sectors already dirty", pass->rate[0],
+                pass->rate[1], pass->b_latency, static_cast<unsigned long long>(pass->writes));
+
+  env.checker().check(!wrapped, "the write stream ran past its clean region");
+  env.checker().check(missed == 0, "%u write lookups missed over resident data", missed);
+  for (unsigned slice = 0; slice < 2; ++slice)
+    env.checker().check(first.rate[slice] >= 0.85,
+                        "slice %u: %.3f write-hit lookups per cycle that set new dirty bits, "
+                        "below 0.85", slice, first.rate[slice]);
+  env.clean_and_compare();
+  return env.finish();
+}
+
 }  // namespace
 
 // =============================================================================
 // Registry
 // =============================================================================
 
+const std::vector<TestEntry>& feature_tests();
+
+// The feature, prefetch, refresh and review-case tests join this list
 const std::vector<TestEntry>& perf_tests() {
-  static const std::vector<TestEntry> list = {
+  static std::vector<TestEntry> list = {
       {"dr05_write_around_rate", dr05_write_around_rate},
       {"miss_stream_activates", miss_stream_activates},
       {"pointer_chase_far_bytes", pointer_chase_far_bytes},
+      {"stream_write_4port", stream_write_4port},
+      {"stream_mix_4port", stream_mix_4port},
+      {"write_hit_lookup_rate", write_hit_lookup_rate},
   };
+  static const bool joined = [] {
+    for (const TestEntry& entry : feature_tests()) list.push_back(entry);
+    return true;
+  }();
+  (void)joined;
   return list;
 }
 

@@ -1,0 +1,73 @@
+// =============================================================================
+// tag_probe.h : tag RAM contents seen through the RAM write ports
+// =============================================================================
+
+#pragma once
+
+#include <cstdint>
+#include <string>
+#include <vector>
+
+namespace bdz {
+
+// =============================================================================
+// Tag entry
+// =============================================================================
+
+// Entry layout of the tag package: check bits above tag, valid, present and
+// dirty, with the tag as wide as the set count leaves it
+struct TagEntry {
+  bool     written = false;
+  uint32_t tag     = 0;
+  bool     valid   = false;
+  uint32_t present = 0;
+  uint32_t dirty   = 0;
+  uint8_t  check   = 0;
+};
+
+struct TagWrite {
+  unsigned slice;
+  unsigned way;
+  uint32_t set;
+  TagEntry entry;
+};
+
+// =============================================================================
+// Probe
+// =============================================================================
+
+class TagProbe {
+ public:
+  static constexpr int      FIXED_BITS = 1 + 32 + 32 + 8;
+  static constexpr unsigned MAX_TAG    = 27;
+  static constexpr unsigned SLICES      = 2;
+  static constexpr unsigned WAYS        = 4;
+
+  static TagProbe* active;
+
+  int attach(const std::string& path, int depth, int width);
+  void write(int handle, uint32_t addr, const uint32_t words[4]);
+
+  std::vector<TagWrite> take();
+  const TagEntry& entry(unsigned slice, unsigned way, uint32_t set) const;
+  unsigned attached() const { return static_cast<unsigned>(rams_.size()); }
+  uint32_t depth() const { return rams_.empty() ? 0 : rams_[0].entries.size(); }
+  bool complete() const;
+  void forget();
+
+  static TagEntry decode(const uint32_t words[4], unsigned tag_bits);
+
+ private:
+  struct Ram {
+    unsigned              slice;
+    unsigned              way;
+    unsigned              tag_bits;
+    std::vector<TagEntry> entries;
+  };
+
+  std::vector<Ram>      rams_;
+  std::vector<TagWrite> pending_;
+  TagEntry              unknown_;
+};
+
+}  // namespace bdz
