@@ -1,5 +1,5 @@
 # =============================================================================
-# synth.mk : synthesis and layout targets with gatesyn and laypnr
+# synth.mk : synthesis, layout and netlist checks
 # =============================================================================
 
 SYN_BUILD    ?= $(BUILD)/syn
@@ -22,19 +22,20 @@ SYN_LIBS      = $(addprefix $(ASAP7_LIBS)/asap7sc7p5t_,$(SYN_CELL_LIBS)) \
                 $(addprefix $(ASAP7_LIBS)/,$(addsuffix .lib,$(SYN_MACROS)))
 SYN_DONT_USE  = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
-# synth_run(top, file list, parameters, output folder)
+# synth_run(top, file list, parameters, output folder, further words)
 define synth_run
 	@test -d "$(ASAP7_LIBS)" || { echo "ASAP7 libraries not found under FLOW_HOME='$(FLOW_HOME)'"; exit 1; }
 	@mkdir -p $(4)
 	$(SYNTH) tools/synth.tcl top=$(1) list=$(2) sdc=syn/bdz.sdc out=$(4) \
 	    "params=$(3)" defines=BDZ_ASAP7_MACROS reset=i_rst_n \
 	    threads=$(SYN_THREADS) effort=$(SYN_EFFORT) \
-	    "libs=$(SYN_LIBS)" "dont_use=$(SYN_DONT_USE)" \
+	    "libs=$(SYN_LIBS)" "dont_use=$(SYN_DONT_USE)" $(5) \
 	    > $(4)/synth.log 2>&1 || { tail -20 $(4)/synth.log; exit 1; }
 	$(PYTHON) tools/synth_report.py $(4)/synth.log $(SYN_PERIOD) $(4)/summary.txt
 endef
 
-.PHONY: synth pnr pnr-slice pnr-chan synth-slice synth-chan
+.PHONY: synth pnr pnr-slice pnr-chan synth-slice synth-chan equiv-slice equiv-chan \
+        gls gls-reset gls-smoke
 
 # =============================================================================
 # Full design
@@ -52,10 +53,23 @@ PNR_TOP_chan     = bdz_chan_sched
 PNR_LIST_chan    = rtl/chan.f
 PNR_PARAMS_chan  =
 
-pnr: pnr-chan pnr-slice
+PNR_BLOCKS       = chan slice
+PNR_NETLIST      = $(abspath $(PNR_BUILD)/$(1)/results/asap7/$(1)/base/6_final.v)
 
+# Figures and proofs are all taken before the target fails, so one run shows
+# every miss.
+pnr: $(addprefix pnr-,$(PNR_BLOCKS))
+	@status=0; \
+	$(PYTHON) syn/pnr_report.py $(addprefix $(PNR_BUILD)/,$(PNR_BLOCKS)) || status=1; \
+	for block in $(PNR_BLOCKS); do \
+	    $(MAKE) --no-print-directory equiv-$$block || status=1; \
+	done; \
+	exit $$status
+
+# Inner stages of synthesis guide the equivalence check
 synth-slice synth-chan: synth-%:
-	$(call synth_run,$(PNR_TOP_$*),$(PNR_LIST_$*),$(PNR_PARAMS_$*),$(abspath $(PNR_BUILD)/$*))
+	rm -rf $(abspath $(PNR_BUILD)/$*)/stages
+	$(call synth_run,$(PNR_TOP_$*),$(PNR_LIST_$*),$(PNR_PARAMS_$*),$(abspath $(PNR_BUILD)/$*),stages=$(abspath $(PNR_BUILD)/$*)/stages)
 
 # The netlist from synth-% replaces the flow's own synthesis
 pnr-slice pnr-chan: pnr-%: synth-%
@@ -65,3 +79,48 @@ pnr-slice pnr-chan: pnr-%: synth-%
 	    WORK_HOME=$(abspath $(PNR_BUILD)/$*) \
 	    OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(JOBS) \
 	    > $(PNR_BUILD)/$*/flow.log 2>&1 || { tail -30 $(PNR_BUILD)/$*/flow.log; exit 1; }
+
+# Routed netlist against the RTL
+equiv-slice equiv-chan: equiv-%:
+	tools/equiv.sh $(abspath $(PNR_BUILD)/$*/equiv) $(call PNR_NETLIST,$*) \
+	    $(PNR_TOP_$*) $(PNR_LIST_$*) "$(PNR_PARAMS_$*)" BDZ_ASAP7_MACROS \
+	    "$(SYN_LIBS)" $(abspath $(PNR_BUILD)/$*)/stages
+
+# =============================================================================
+# Netlist simulation
+# =============================================================================
+GLS_BUILD    ?= $(BUILD)/gls
+GLS_NETLIST  ?= $(SYN_BUILD)/top/bdz_top.v
+GLS_CELLS     = $(sort $(wildcard $(ASAP7_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)) \
+                $(ASAP7_DIR)/verilog/stdcell/empty.v
+GLS_MACROS    = $(addprefix dv/macros/,$(addsuffix .sv,$(SYN_MACROS)))
+GLS_HARNESS   = $(wildcard dv/tb/*.cpp) dv/models/ref_model.cpp dv/models/dram_model.cpp
+
+gls: gls-reset gls-smoke
+
+gls-reset gls-smoke: $(GLS_NETLIST)
+
+$(GLS_NETLIST):
+	@echo "$@ is missing: run make synth first"; exit 1
+
+# From X, with timing checks off, through reset and the cycles after it
+gls-reset:
+	@mkdir -p $(GLS_BUILD)
+	$(SIM_SV) -nospecify --top tb_reset_x rtl/bdz_pkg.sv $(GLS_CELLS) $(GLS_MACROS) \
+	    $(GLS_NETLIST) syn/gls/tb_reset_x.sv > $(GLS_BUILD)/reset_x.log 2>&1 \
+	    || { tail -30 $(GLS_BUILD)/reset_x.log; exit 1; }
+	@grep -q "TEST PASSED" $(GLS_BUILD)/reset_x.log || { tail -30 $(GLS_BUILD)/reset_x.log; exit 1; }
+	@grep "TEST PASSED" $(GLS_BUILD)/reset_x.log
+
+# The top-level harness on the full-size netlist
+gls-smoke:
+	@mkdir -p $(GLS_BUILD)
+	$(SIM_CXX) $(SIM_CXX_FLAGS) --top-module bdz_top --Mdir $(GLS_BUILD)/harness -o sim \
+	    -CFLAGS -I$(CURDIR)/dv --x-initial unique --x-assign unique \
+	    $(GLS_CELLS) $(GLS_MACROS) $(GLS_NETLIST) $(GLS_HARNESS) \
+	    > $(GLS_BUILD)/build.log 2>&1 || { tail -30 $(GLS_BUILD)/build.log; exit 1; }
+	$(GLS_BUILD)/harness/sim +seed=$(SEED) +test=smoke_write_read > $(GLS_BUILD)/smoke_write_read.log 2>&1 \
+	    || { tail -30 $(GLS_BUILD)/smoke_write_read.log; exit 1; }
+	@grep -q -E "\b0 failed\b|TEST PASSED" $(GLS_BUILD)/smoke_write_read.log \
+	    || { tail -30 $(GLS_BUILD)/smoke_write_read.log; exit 1; }
+	@tail -3 $(GLS_BUILD)/smoke_write_read.log

@@ -13,6 +13,7 @@ array set opt {
   dont_use {}
   reset    {}
   paths    10
+  stages   {}
 }
 foreach word $argv {
   set cut [string first = $word]
@@ -80,7 +81,12 @@ read_rtl {*}$read_args $files
 link_design $opt(top)
 read_sdc $opt(sdc)
 
-synthesize -effort $opt(effort)
+# Inner stages guide the equivalence check and leave the netlist unchanged
+set build_args [list -effort $opt(effort)]
+if {$opt(stages) ne ""} {
+  lappend build_args -stages $opt(stages)
+}
+synthesize {*}$build_args
 write_netlist $opt(out)/$opt(top).v
 
 # =============================================================================

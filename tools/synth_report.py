@@ -57,6 +57,7 @@ FORMS = {
         rf"^\s+{NUM}\s+{NUM} [v^]\s+{NUM}\s+{NUM}\s+{NUM}\s+{NAME}( -> {NAME})? \({NAME}\)( {NAME})?$",
         rf"^\s+{NUM}\s+{NUM} [v^]\s+{NUM}\s+{NUM}\s+{NUM}\s+{NAME}( -> {NAME})?( {NAME})?$",
         rf"^\s+{NUM}\s+{NUM}\s+input delay and latency$",
+        rf"^\s+{NUM}\s+{NUM}\s+clock latency$",
         rf"^\s+{NUM}\s+arrival at {NAME}( \({NAME}\))?$",
         rf"^\s+{NUM}\s+required$",
         rf"^\s+{NUM}\s+slack \((MET|met|VIOLATED|violated)\)$",
