@@ -13,7 +13,12 @@ export VERILOG_FILES       = $(SYNTH_NETLIST_FILES)
 # Macros
 # =============================================================================
 export GDS_ALLOW_EMPTY     = fake.*
-export MACRO_PLACE_HALO    = 8 8
+
+# The register-file macros have all their signal pins on one edge, on M4 and
+# between the macro's own supply straps. A halo of 16 um keeps a channel for
+# their wires where two macros face each other, because at 8 um the router
+# left a few hundred spacing violations at those pins.
+export MACRO_PLACE_HALO    = 16 16
 
 # =============================================================================
 # Corners
@@ -32,4 +37,13 @@ export CORE_UTILIZATION   ?= 40
 export CORE_ASPECT_RATIO   = 1
 export CORE_MARGIN         = 2
 export PLACE_DENSITY      ?= 0.55
-export HOLD_SLACK_MARGIN  ?= 10
+
+# Hold repair aims 30 ps past the limit, because extraction after detailed
+# routing read fast-corner hold 20 ps worse than the global-route estimate
+# that the repair had worked to.
+export HOLD_SLACK_MARGIN  ?= 30
+
+# =============================================================================
+# Reports
+# =============================================================================
+export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))final_checks.tcl
