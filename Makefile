@@ -5,6 +5,7 @@
 BUILD   ?= build
 SEED    ?= 1
 ONLY    ?=
+ROWS    ?=
 JOBS    ?= $(shell nproc)
 
 include tools/tools.mk
@@ -25,7 +26,7 @@ PYTHON       ?= python3
 
 export SIM_SV SIM_SV_FLAGS SIM_CXX SIM_CXX_FLAGS BUILD SEED JOBS
 
-.PHONY: all lint test elab model mutants formal coverage clean $(addprefix lint-,$(BUILDS))
+.PHONY: all lint test elab model mutants model-faults formal coverage clean $(addprefix lint-,$(BUILDS))
 
 all: lint test elab
 
@@ -59,14 +60,19 @@ elab:
 # =============================================================================
 
 mutants:
-	$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --seed $(SEED) --jobs $(JOBS)
+	$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --seed $(SEED) --jobs $(JOBS) --only "$(ROWS)"
+
+model-faults:
+	$(PYTHON) dv/mutants/run.py --table dv/mutants/model_faults.tsv --build $(BUILD)/model_faults \
+	    --seed $(SEED) --jobs $(JOBS) --only "$(ROWS)"
 
 # =============================================================================
 # Line and branch coverage of the test list
 # =============================================================================
 
 coverage:
-	$(PYTHON) dv/coverage/run_coverage.py --build $(BUILD)/coverage --seed $(SEED) --jobs $(JOBS)
+	$(PYTHON) dv/coverage/run_coverage.py --build $(BUILD)/coverage --seed $(SEED) --jobs $(JOBS) \
+	    --only "$(ONLY)"
 
 # =============================================================================
 # Formal proofs at small sizes

@@ -8,6 +8,8 @@ module bdz_cov_dump;
 
   // The C++ benches never write coverage themselves, so every model that is
   // bound to this module saves its counts from its own final block.
+  /*verilator coverage_off*/
   final bdz_cov_write();
+  /*verilator coverage_on*/
 
 endmodule

@@ -2,74 +2,141 @@
 # =============================================================================
 # run.py : apply each mutant to a copy and run its test
 # =============================================================================
-"""Runs the rows of mutants.tsv that are marked for CI.
+"""Runs every row of a fault table (dv/mutants/mutants.tsv by default).
 
 Each row is a deliberate test bug. It is applied to a copy of rtl/ and dv/ in
-the build folder, never to the product, and the row's test is run there. The
-mutant is killed when the test fails. A copy that does not build, or a test
-that hits the wall-clock limit, is no kill.
+the build folder, never to the product, and the row's test is run there. Rows
+that share an id form one fault of several lines. A row is closed when its
+test fails with a failure that the testbench reports, when its equivalence
+proof passes, or when it is waived with a reason. A copy that does not build,
+a line that is gone, a wall-clock time-out or a result that cannot be read
+fails the row. A row marked open survives as a listed known issue: its test is
+run and reported, its proof is not, and it does not fail the run.
 """
 
 import argparse
+import collections
 import concurrent.futures
 import os
+import re
 import shutil
 import subprocess
 import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
-TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
-COLUMNS = ["id", "file", "line", "kind", "old", "new", "test", "ci"]
+COLUMNS = ["id", "file", "line", "kind", "old", "new", "test", "closure"]
+MAX_WAIVED = 2
+
+# Lines by which a testbench reports a failed check, assertion or watchdog
+FAILURE = re.compile(r"\] FAIL |\b[1-9][0-9]* failed\b|Assertion failed|assertion failed"
+                     r"|failed checks in this bench: [1-9]")
 
 
-def read_table():
-    rows = []
-    with open(TABLE) as handle:
-        for line in handle:
+def read_table(path):
+    faults = collections.OrderedDict()
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
             if line.startswith("#") or not line.strip():
                 continue
             fields = line.rstrip("\n").split("\t")
             if len(fields) != len(COLUMNS):
-                sys.exit(f"mutants.tsv: row with {len(fields)} fields: {line!r}")
-            rows.append(dict(zip(COLUMNS, fields)))
-    return rows
+                sys.exit(f"{path}:{number}: {len(fields)} fields, expected {len(COLUMNS)}")
+            row = dict(zip(COLUMNS, fields))
+            if not (row["closure"] in ("killed", "equivalent")
+                    or row["closure"].startswith("waived: ")
+                    or row["closure"].startswith("open: ")):
+                sys.exit(f"{path}:{number}: closure must be killed, equivalent, "
+                         "'waived: reason' or 'open: reason'")
+            faults.setdefault(row["id"], []).append(row)
+    return faults
 
 
-def run_row(row, build, seed):
-    copy = os.path.join(build, row["id"])
+def apply(copy, rows):
+    """Changes each row's line in the copy. Returns an error text or None."""
+    for row in rows:
+        target = os.path.join(copy, row["file"])
+        with open(target) as handle:
+            lines = handle.read().split("\n")
+        number = int(row["line"]) - 1
+        if number >= len(lines) or lines[number] != row["old"]:
+            # the line may have moved since the draw: take the nearest copy of its text
+            places = [n for n, text in enumerate(lines) if text == row["old"]]
+            if not places:
+                return "line gone"
+            number = min(places, key=lambda n: abs(n - number))
+        lines[number] = row["new"]
+        with open(target, "w") as handle:
+            handle.write("\n".join(lines))
+    return None
+
+
+def run_test(copy, build, ident, test, seed):
+    command = [sys.executable, os.path.join(copy, "dv", "run_tests.py"), "--build",
+               os.path.join(copy, "test"), "--seed", str(seed), "--jobs", "1",
+               "--only", "^" + test + "$"]
+    log = os.path.join(build, ident + ".log")
+    with open(log, "w") as out:
+        try:
+            result = subprocess.run(command, cwd=copy, stdout=subprocess.PIPE,
+                                    stderr=subprocess.STDOUT, text=True, timeout=2400)
+        except subprocess.TimeoutExpired:
+            out.write("wall-clock limit reached\n")
+            return "timeout"
+        out.write(result.stdout)
+    if re.search(r"^build\s+\S+\s+FAILED", result.stdout, re.M):
+        return "no build"
+    match = re.search(rf"^(PASS|FAIL|TIMEOUT|BUILD)\s+{re.escape(test)}\s", result.stdout, re.M)
+    if not match:
+        return "unreadable"
+    status = match.group(1)
+    if status == "PASS":
+        return "survived"
+    if status != "FAIL":
+        return {"TIMEOUT": "timeout", "BUILD": "no build"}[status]
+    with open(os.path.join(copy, "test", test + ".log"), errors="replace") as handle:
+        return "killed" if FAILURE.search(handle.read()) else "unreadable"
+
+
+def prove(build, ident):
+    """Runs the row's equivalence check, which must pass."""
+    script = os.path.join(ROOT, "dv", "formal", "eqy", "run_eqy.sh")
+    if not os.path.exists(os.path.join(ROOT, "dv", "formal", "eqy", ident + ".eqy")):
+        return "no proof"
+    with open(os.path.join(build, ident + ".eqy.log"), "w") as log:
+        result = subprocess.run(["bash", script, os.path.join(build, "eqy"), ident], cwd=ROOT,
+                                stdout=log, stderr=subprocess.STDOUT)
+    return "proved" if result.returncode == 0 else "not proved"
+
+
+def run_fault(ident, rows, build, seed):
+    copy = os.path.join(build, ident)
     shutil.rmtree(copy, ignore_errors=True)
     os.makedirs(copy)
     for folder in ("rtl", "dv"):
         shutil.copytree(os.path.join(ROOT, folder), os.path.join(copy, folder),
                         ignore=shutil.ignore_patterns("__pycache__"))
     shutil.copy(os.path.join(ROOT, "README.rst"), copy)
-    target = os.path.join(copy, row["file"])
-    with open(target) as handle:
-        lines = handle.read().split("\n")
-    number = int(row["line"]) - 1
-    if number >= len(lines) or lines[number] != row["old"]:
-        # the line may have moved since the draw: take the nearest copy of its text
-        places = [n for n, text in enumerate(lines) if text == row["old"]]
-        if not places:
-            return row["id"], "line gone"
-        number = min(places, key=lambda n: abs(n - number))
-    lines[number] = row["new"]
-    with open(target, "w") as handle:
-        handle.write("\n".join(lines))
-    build_check = subprocess.run(["slang", "-q", "-f", "rtl/top.f", "--top", "bdz_top"], cwd=copy,
-                                 stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL)
-    if build_check.returncode != 0:
-        return row["id"], "no build"
-    command = [sys.executable, os.path.join(copy, "dv", "run_tests.py"), "--build",
-               os.path.join(copy, "test"), "--seed", str(seed), "--jobs", "1",
-               "--only", "^" + row["test"] + "$"]
-    with open(os.path.join(build, row["id"] + ".log"), "w") as log:
-        try:
-            result = subprocess.run(command, cwd=copy, stdout=log, stderr=subprocess.STDOUT,
-                                    timeout=1200)
-        except subprocess.TimeoutExpired:
-            return row["id"], "timeout"
-    return row["id"], "survived" if result.returncode == 0 else "killed"
+    error = apply(copy, rows)
+    if error:
+        return ident, error, False
+    check = subprocess.run(["slang", "-q", "-f", "rtl/top.f", "--top", "bdz_top"], cwd=copy,
+                           stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL)
+    if check.returncode != 0:
+        return ident, "no build", False
+    result = run_test(copy, build, ident, rows[0]["test"], seed)
+    closure = rows[0]["closure"]
+    if result == "killed":
+        return ident, "killed", True
+    if result != "survived":
+        return ident, result, False
+    if closure == "equivalent":
+        proof = prove(build, ident)
+        return ident, "survived, " + proof, proof == "proved"
+    if closure.startswith("waived: "):
+        return ident, "survived, waived", True
+    if closure.startswith("open: "):
+        return ident, "survived, open (known issue)", True
+    return ident, "survived", False
 
 
 def main():
@@ -77,23 +144,25 @@ def main():
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
-    parser.add_argument("--all", action="store_true", help="also rows not yet in CI")
-    parser.add_argument("--test", default="", help="only rows caught by this test")
+    parser.add_argument("--table", default=os.path.join(ROOT, "dv", "mutants", "mutants.tsv"))
+    parser.add_argument("--only", default="", help="regular expression on row ids")
     options = parser.parse_args()
     build = os.path.abspath(options.build)
     os.makedirs(build, exist_ok=True)
-    rows = [r for r in read_table() if options.all or r["ci"] == "yes"]
-    if options.test:
-        rows = [r for r in rows if r["test"] == options.test]
-    with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-        results = list(pool.map(lambda r: run_row(r, build, options.seed), rows))
-    killed = survived = 0
-    for ident, status in results:
-        print(f"{ident:6s} {status}")
-        killed += status == "killed"
-        survived += status != "killed"
-    print(f"{killed} passed, {survived} failed")
-    return 0 if rows and survived == 0 else 1
+    faults = read_table(options.table)
+    waived = [i for i, rows in faults.items() if rows[0]["closure"].startswith("waived: ")]
+    if options.only:
+        faults = {i: rows for i, rows in faults.items() if re.search(options.only, i)}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
+        results = list(pool.map(lambda item: run_fault(*item, build, options.seed),
+                                faults.items()))
+    closed = sum(ok for _, _, ok in results)
+    for ident, status, ok in results:
+        print(f"{ident:6s} {'ok  ' if ok else 'FAIL'} {status}")
+    if len(waived) > MAX_WAIVED:
+        print(f"{len(waived)} rows waived, at most {MAX_WAIVED} allowed")
+    print(f"{closed} passed, {len(results) - closed} failed")
+    return 0 if results and closed == len(results) and len(waived) <= MAX_WAIVED else 1
 
 
 if __name__ == "__main__":

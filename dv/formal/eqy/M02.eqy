@@ -33,3 +33,10 @@ gate-nomatch u_wout.i_data*
 [strategy sat]
 use sat
 depth 5
+
+# The queue storage needs an invariant that links the two holding registers,
+# which induction of bounded depth does not find, so those partitions fall
+# back to property-directed reachability.
+[strategy pdr]
+use sby
+engine abc pdr

@@ -43,7 +43,7 @@ for id in "${ids[@]}"; do
   # Gate files are read from the build folder
   sed "s|build/eqy/$id/|$work/|" "$here/$id.eqy" >"$work/$id.eqy"
   start=$SECONDS
-  timeout 1500 eqy -j "${EQY_JOBS:-2}" -f "$work/$id.eqy" -d "$work/run" >"$work/eqy.log" 2>&1
+  timeout "${EQY_TIMEOUT:-1500}" eqy -j "${EQY_JOBS:-2}" -f "$work/$id.eqy" -d "$work/run" >"$work/eqy.log" 2>&1
   result=$(cat "$work/run/status" 2>/dev/null || echo NONE)
   [ -f "$work/run/PASS" ] && result=PASS
   printf '%-6s %-8s %ss\n' "$id" "$result" "$((SECONDS - start))"
