@@ -32,10 +32,10 @@ Message   dv/model/bdz_msg.m   One slice at message level: host requests, router
                                write-around, far reads and writes, clean and
                                clean-invalidate, uncorrectable tag error.
 Pipeline  dv/model/bdz_pipe.m  Tag pipeline of one slice, cycle by cycle:
-                               arbitration, RAM read, compare and action stages,
-                               update buffer, pseudo-LRU array, tracker
-                               allocation and completion, wait-list replay, retry
-                               queue.
+                               arbitration with the RAM read, compare, outcome
+                               and effects stages, update buffer, pseudo-LRU
+                               array, tracker allocation and completion,
+                               wait-list replay, retry queue.
 ========  ===================  ==================================================
 
 2. Message Model
@@ -142,26 +142,31 @@ only while the tracker has a free entry and the retry queue is empty, and an
 admitted write holds its superblock against later requests until it is
 released.
 
-The RAM-read stage reads the tag RAM and the pseudo-LRU array as they were
-before the writes of the same cycle. When that stage holds no lookup, the
-oldest update-buffer entry drains into the tag RAM. The compare stage builds
-its view from the RAM data, the update buffer, the tag update of the action
-stage, the pseudo-LRU writes of the action stage and of the previous cycle,
-and the tracker with the allocations and releases of the action stage. It
-decides the outcome, and the action stage applies it. Every tag change goes
-through the update buffer, which coalesces by way. A bubble is inserted at
-arbitration when the buffer is full or its oldest entry has waited its
-limit.
+The stages are those of the architecture (section 2.3): S0 chooses a lookup
+and reads the tag RAM and the pseudo-LRU array as they were before the writes
+of the same cycle, S1 compares, S2 decides and registers the outcome, and S3
+applies it. S1 builds its view from the tag write of S3 in the same cycle, the
+update buffer and the RAM word, and for the pseudo-LRU state from the write of
+S3, the write of the previous cycle and the RAM word. S2 takes the tag and
+pseudo-LRU writes of S3 in the same cycle over the view that S1 registered,
+and the tracker with the allocations and releases of S3. Every tag change goes
+through the update buffer, which coalesces by way. The oldest entry drains in
+a cycle in which S0 takes no lookup, from the second cycle after it was
+written, because its address is registered a cycle ahead. A write that merges
+into the head in its drain cycle keeps the head for a later drain.
+Arbitration stops only while the buffer is full. The design also forces a
+drain when an entry has waited 63 cycles, which only adds drain cycles, so the
+model leaves it out.
 
 A tracker completion passes through the pipeline like a lookup, sets the
 present bit of a fill and marks the entry done. A done entry keeps its
 superblock while its waiters replay in order from the head of its list. A
 replay acts as if its own owner had released the superblock, re-arms that
 owner when it needs one for the same superblock, and is cancelled when it no
-longer heads the list. A new lookup whose superblock matches the retry queue,
-or the lookup that the action stage is parking there, joins the queue. The
-retry head is re-issued one at a time and leaves the queue only when it
-passes.
+longer heads the list as S2 sees it after the pop that S3 makes in the same
+cycle. A new lookup whose superblock matches the retry queue, or the lookup
+that S3 is parking there, joins the queue. The retry head is re-issued one at
+a time and leaves the queue only when it passes.
 
 3.2 Sizes
 ---------
@@ -178,7 +183,7 @@ Sectors           1 per superblock
 Requests          4 per run
 Tracker entries   2
 Retry queue       2 lookups
-Update buffer     2 entries, drain forced after 2 cycles (16 in the design)
+Update buffer     2 entries, no forced drain (eight entries in the design)
 ================  =============================================================
 
 3.3 Bypasses and Rules
@@ -189,16 +194,21 @@ The switches of the pipeline model are listed below.
 =====================  ========================================================
 Switch                 Bypass or rule
 =====================  ========================================================
-FWD_UPDATE_BUFFER      Update-buffer entries of the set are forwarded to the
-                       compare stage.
-FWD_ACTION_TAG         The tag update of the action stage is forwarded to the
-                       compare stage.
+FWD_UPDATE_BUFFER      Update-buffer entries of the set are forwarded to S1.
+FWD_S1_ACTION_TAG      The tag write of S3 is forwarded to S1.
+FWD_ACTION_TAG         The tag write of S3 is forwarded to S2.
+FWD_S1_ACTION_PLRU     The pseudo-LRU write of S3 is forwarded to S1.
+FWD_ACTION_PLRU        The pseudo-LRU write of S3 is forwarded to S2.
+DRAIN_KEEPS_MERGED     A write that merges into the head in its drain cycle
+                       keeps the head for a later drain.
+REPLAY_HEAD_AT_S2      A replay passes only if it heads its list after the S3
+                       pop of the same cycle, and is cancelled otherwise.
 FWD_TRACKER_ALLOC      Tracker allocations by the action stage are forwarded to
                        the compare stage.
 FWD_TRACKER_RELEASE    Tracker releases by the action stage are forwarded to
                        the compare stage.
 FWD_PLRU_PREVIOUS      The pseudo-LRU write of the previous cycle is held in a
-                       register and forwarded.
+                       register and forwarded to S1.
 RETRY_JOIN             DR-03. A new lookup whose superblock matches a
                        retry-queue entry joins the queue behind it.
 FWD_RETRY_PUSH         The lookup that the action stage parks in the retry
@@ -293,13 +303,22 @@ finish its search or runs past the limit.
 Model     States      Rules fired  Check time  Result
 ========  ==========  ===========  ==========  ==========================
 bdz_msg   11,594,571  48,948,821   144 s       no error
-bdz_pipe  4,053,487   9,190,972    89 s        no error, liveness proved
+bdz_pipe  6,412,243   14,950,660   299 s       no error, liveness proved
 ========  ==========  ===========  ==========  ==========================
 
 The check times are from a machine shared with other jobs. Over several runs
-of the same models they ranged from 81 s to 148 s for the message model and
-from 72 s to 92 s for the pipeline model. Translation and compilation add
-about a minute per model.
+of the same models they ranged from 81 s to 148 s for the message model. The
+pipeline model of the four-stage pipeline with the registered outcome was
+checked once, on a machine loaded about four times over, and its liveness
+search took most of the 299 s, close to the limit. Translation and
+compilation add about a minute per model.
+
+With each switch of the pipeline model set false in turn, the checker reports
+the failure of section 6 within seconds: FWD_UPDATE_BUFFER,
+FWD_S1_ACTION_TAG and FWD_ACTION_TAG (P8), FWD_S1_ACTION_PLRU and
+FWD_ACTION_PLRU (P10), FWD_PLRU_PREVIOUS (P6) and DRAIN_KEEPS_MERGED (P11).
+REPLAY_HEAD_AT_S2 set false gives no error within the model's sizes (section
+8).
 
 6. Counterexamples
 ==================
@@ -400,23 +419,24 @@ P5   FWD_TRACKER_RELEASE    Read of A in the        The read sees     The read j
                             cycle the completion                      released entry and
                             of A's fill entry                         is lost.
                             releases it.
-P6   FWD_PLRU_PREVIOUS      Allocation that writes  The compare sees  It sees the old
-                            the pseudo-LRU array    the new           state, because the
-                            in the cycle the next   pseudo-LRU        array returns old
-                            lookup reads it, with   state.            data on a read in
-                            no lookup in the                          the cycle of a
-                            action stage at that                      write.
-                            lookup's compare.
+P6   FWD_PLRU_PREVIOUS      Allocation that writes  S1 sees the new   It sees the old
+                            the pseudo-LRU array    pseudo-LRU        state, because the
+                            from S3 in the cycle    state.            array returns old
+                            the next lookup reads                     data on a read in
+                            it in S0, with no                         the cycle of a
+                            lookup in S3 at that                      write.
+                            lookup's S1.
 P7   FWD_TRACKER_ALLOC      Allocating read of A    The second read   It misses the
                             in the action stage     waits on the new  allocation and takes
                             while a read of A is    fill entry of A.  the same tracker
                             in the compare stage.                     entry again.
-P8   FWD_UPDATE_BUFFER or   Two lookups of one      The second        The compare stage
-     FWD_ACTION_TAG         set, the second         lookup sees the   works on a stale
-                            compared while the      change.           tag.
-                            first's tag change is
-                            in the action stage or
-                            the update buffer.
+P8   FWD_UPDATE_BUFFER,     Two lookups of one      The second        S2 works on a stale
+     FWD_S1_ACTION_TAG or   set, the second in S1   lookup sees the   tag.
+     FWD_ACTION_TAG         or S2 while the tag     change.
+                            write of the first is
+                            in S3, or in S1 while
+                            it is in the update
+                            buffer.
 P9   none                   A newer request to C    The older         The two park behind
                             is parked for retry     request passes    each other in turn
                             behind an older replay  first.            for ever (liveness
@@ -424,6 +444,17 @@ P9   none                   A newer request to C    The older         The two pa
                             compared while the                        therefore never join
                             newer one is queued,                      the retry queue.
                             would join behind it.
+P10  FWD_S1_ACTION_PLRU or  Two allocations in one  The second        S2 chooses its victim
+     FWD_ACTION_PLRU        set, the second in S1   allocation sees   from a stale
+                            or S2 while the first   the new           pseudo-LRU state.
+                            writes the pseudo-LRU   pseudo-LRU
+                            array from S3.          state.
+P11  DRAIN_KEEPS_MERGED     A write hit sets a      The buffer keeps  The buffer drops the
+                            dirty bit in way 0,     the merged entry  entry after the
+                            and a second write hit  and drains it     drain, and the RAM
+                            to the same way merges  again.            holds the older tag,
+                            into the head entry in                    so the newer dirty
+                            the cycle it drains.                      bit is lost.
 ===  =====================  ======================  ================  ====================
 
 7. Decisions
@@ -522,10 +553,16 @@ Pipeline  One sector per superblock and no data. Read-merge-writes and fill
           merges are absent, and fills, write-backs and write releases are free
           events.
 Pipeline  One set, so the update buffer holds at most one entry per way and
-          cannot overflow. The drain age limit is 2 cycles.
+          cannot overflow. The close rule of the design (fewer than four
+          entries free) is never reached and is argued, not checked.
 Pipeline  Maintenance lookups, tag errors and the correction replay of DR-09.
           Admission stops only for a full tracker or a non-empty retry queue,
           without the margins of the design.
 Pipeline  More than four requests. The data loss behind P4 needs five and is
-          checked only as an order violation.
+          checked only as an order violation. The cancelled replay of DR-21
+          needs a dirty victim for a replay while both tracker entries are
+          busy, which takes five requests, so REPLAY_HEAD_AT_S2 set false
+          reports no error. DR-21 is covered by its directed test only.
+Pipeline  The read hit's channel command from S2 and the order of commands
+          to the data side. The model has no commands.
 ========  =====================================================================

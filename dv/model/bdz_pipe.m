@@ -14,12 +14,18 @@ const
   MAX_REQUESTS : 4;
   RETRY_DEPTH  : 2;
   UB_DEPTH     : 2;
-  UB_AGE_LIMIT : 2;
+  UB_AGE_MAX : 2;
+  DRAIN_DELAY  : 2;
 
   -- Each switch is true in the shipped design. Setting one false removes
   -- that bypass or rule so the checker can show the failure it prevents.
   FWD_UPDATE_BUFFER   : true;
+  FWD_S1_ACTION_TAG   : true;
   FWD_ACTION_TAG      : true;
+  FWD_S1_ACTION_PLRU  : true;
+  FWD_ACTION_PLRU     : true;
+  DRAIN_KEEPS_MERGED  : true;
+  REPLAY_HEAD_AT_S2   : true;
   FWD_TRACKER_ALLOC   : true;
   FWD_TRACKER_RELEASE : true;
   FWD_PLRU_PREVIOUS   : true;
@@ -43,7 +49,7 @@ type
   rq_idx_t : 0..RETRY_DEPTH-1;
   ub_cnt_t : 0..UB_DEPTH;
   ub_idx_t : 0..UB_DEPTH-1;
-  age_t    : 0..UB_AGE_LIMIT;
+  age_t    : 0..UB_AGE_MAX;
   free_t   : 0..NUM_ENTRIES;
 
   op_t     : enum { OP_READ, OP_WRITE };
@@ -140,12 +146,17 @@ var
   ub_count  : ub_cnt_t;
   ub        : array [ub_idx_t] of ub_entry_t;
   plru_prev : record valid : boolean; value : way_t; end;
+  ub_head_merged : boolean;
 
   entry     : array [entry_t] of entry_rec_t;
   replay_q  : record count : count_t; item : array [req_t] of req_t; end;
   retry_q   : record count : rq_cnt_t; busy : boolean; item : array [rq_idx_t] of req_t; end;
 
+  -- S1 holds the pseudo-LRU word read in S0, S2 the view that S1 built.
+  -- The tag RAM is written only by a drain, in a cycle with no lookup in S0,
+  -- so S1 reads it as it was in S0 and needs no copy of the word.
   rd_stage  : stage_t;
+  rd_plru   : way_t;
   cmp_stage : stage_t;
   cmp_tags  : array [way_t] of tag_t;
   cmp_plru  : way_t;
@@ -205,20 +216,39 @@ begin
   error "update buffer has no entry for the way";
 end;
 
+-- One set of two ways never fills the buffer, so the close rule of the
+-- design (fewer than four entries free) is not reached here. The forced drain
+-- of an old entry only adds drain cycles and is left out.
 function ub_stall() : boolean;
 begin
-  if ub_count = UB_DEPTH then
-    return true;
-  endif;
-  if ub_count > 0 then
-    return ub[0].age = UB_AGE_LIMIT;
-  endif;
-  return false;
+  return ub_count = UB_DEPTH;
 end;
 
 function is_lookup_act() : boolean;
 begin
   return act_stage.valid & !act_stage.complete;
+end;
+
+-- S2 sees the list after the pop that S3 makes in the same cycle
+function s2_replay_heads(e : entry_t; r : req_t) : boolean;
+var k : count_t;
+begin
+  if !entry[e].valid then
+    return false;
+  endif;
+  if !entry[e].done then
+    return false;
+  endif;
+  k := 0;
+  if is_lookup_act() & act_stage.replay & act_stage.entry = e then
+    if act_stage.outcome != O_CANCEL then
+      k := 1;
+    endif;
+  endif;
+  if entry[e].count <= k then
+    return false;
+  endif;
+  return entry[e].waiter[k] = r;
 end;
 
 -- A replay passes only while its owner is done and it heads the list
@@ -283,15 +313,38 @@ begin
       endif;
     endif;
   endif;
-  if FWD_UPDATE_BUFFER & ub_has(w) then
-    return ub_value(w);
-  endif;
   return cmp_tags[w];
 end;
 
 function view_plru() : way_t;
 begin
-  if act_stage.valid then
+  if FWD_ACTION_PLRU & act_stage.valid then
+    if act_stage.has_plru then
+      return act_stage.plru;
+    endif;
+  endif;
+  return cmp_plru;
+end;
+
+-- S1 view: S3 write of this cycle, update buffer, RAM word read in S0
+function s1_tag(w : way_t) : tag_t;
+begin
+  if FWD_S1_ACTION_TAG & act_stage.valid then
+    if act_stage.has_update then
+      if act_stage.way = w then
+        return act_stage.update;
+      endif;
+    endif;
+  endif;
+  if FWD_UPDATE_BUFFER & ub_has(w) then
+    return ub_value(w);
+  endif;
+  return tag_ram[w];
+end;
+
+function s1_plru() : way_t;
+begin
+  if FWD_S1_ACTION_PLRU & act_stage.valid then
     if act_stage.has_plru then
       return act_stage.plru;
     endif;
@@ -299,7 +352,7 @@ begin
   if FWD_PLRU_PREVIOUS & plru_prev.valid then
     return plru_prev.value;
   endif;
-  return cmp_plru;
+  return rd_plru;
 end;
 
 function fwd_alloc(e : entry_t) : boolean;
@@ -554,6 +607,14 @@ begin
     a.entry := cmp_stage.entry;
   endif;
 
+  -- A replay that does not head its list is cancelled and stays listed
+  if held & REPLAY_HEAD_AT_S2 then
+    if !s2_replay_heads(cmp_stage.entry, r) then
+      a.outcome := O_CANCEL;
+      return;
+    endif;
+  endif;
+
   -- New lookups queue behind a parked one
   if RETRY_JOIN & !cmp_stage.retry & !held & retry_match(b) then
     a.outcome := O_RETRY;
@@ -688,6 +749,9 @@ begin
       if ub[i].way = w then
         ub[i].value := t;
         done := true;
+        if i = 0 then
+          ub_head_merged := true;
+        endif;
       endif;
     endif;
   endfor;
@@ -1124,6 +1188,8 @@ begin
   retry_q.busy := false;
   undefine rd_stage;
   rd_stage.valid := false;
+  undefine rd_plru;
+  ub_head_merged := false;
   undefine cmp_stage;
   cmp_stage.valid := false;
   undefine cmp_tags;
@@ -1187,58 +1253,70 @@ rule "clock"
 var
   next_act  : action_t;
   next_rd   : stage_t;
-  view      : tag_t;
-  read_tags : array [way_t] of tag_t;
+  next_cmp  : array [way_t] of tag_t;
+  next_plru : way_t;
   read_plru : way_t;
+  view      : tag_t;
+  drain     : boolean;
+  head      : ub_entry_t;
 begin
-  -- A replay that no longer heads its list is cancelled in the action stage
-  if OWNER_HOLDS_REPLAYS & is_lookup_act() & act_stage.replay then
+  -- Without the S2 head rule, the old check in S3 is gone too
+  if !REPLAY_HEAD_AT_S2 & OWNER_HOLDS_REPLAYS & is_lookup_act() & act_stage.replay then
     if act_stage.outcome != O_CANCEL & !replay_ok(act_stage.entry, act_stage.req) then
-      act_stage.outcome := O_CANCEL;
-      act_stage.has_update := false;
-      undefine act_stage.update;
-      act_stage.has_plru := false;
-      undefine act_stage.plru;
-      act_stage.has_alloc := false;
-      act_stage.rearm := false;
-      act_stage.has_victim := false;
+      error "replay passes that is not the head of its wait list";
     endif;
   endif;
 
-  -- Compare, checked against the tags as if every lookup ahead took effect
+  -- S2 outcome, checked against the tags as if every lookup ahead took effect
   if cmp_stage.valid then
     for w : way_t do
       view := view_tag(w);
       if act_stage.valid & act_stage.has_update & act_stage.way = w then
         if !same_tag(view, act_stage.update) then
-          error "compare stage misses a tag change";
+          error "outcome stage misses a tag change";
         endif;
       elsif !same_tag(view, arch_tags[w]) then
-        error "compare stage misses a tag change";
+        error "outcome stage misses a tag change";
       endif;
     endfor;
     if act_stage.valid & act_stage.has_plru then
       if view_plru() != act_stage.plru then
-        error "compare stage misses a pseudo-LRU change";
+        error "outcome stage misses a pseudo-LRU change";
       endif;
     elsif view_plru() != arch_plru then
-      error "compare stage misses a pseudo-LRU change";
+      error "outcome stage misses a pseudo-LRU change";
     endif;
   endif;
   compare(next_act);
 
-  -- RAM reads see the arrays before this cycle's writes
-  undefine read_tags;
-  undefine read_plru;
+  -- S1 builds its view before this cycle's writes reach the buffer
+  undefine next_cmp;
+  undefine next_plru;
   if rd_stage.valid then
-    read_tags := tag_ram;
+    for w : way_t do
+      next_cmp[w] := s1_tag(w);
+    endfor;
+    next_plru := s1_plru();
+  endif;
+
+  -- S0 arbitration and RAM read, before this cycle's writes
+  arbitrate(next_rd);
+  undefine read_plru;
+  if next_rd.valid then
     read_plru := plru_ram;
   endif;
 
-  -- Arbitration before the action stage fills the queues
-  arbitrate(next_rd);
+  -- The drain address was loaded a cycle ahead, from the head as it was
+  drain := false;
+  undefine head;
+  if !next_rd.valid & ub_count > 0 then
+    if ub[0].age >= DRAIN_DELAY then
+      drain := true;
+      head := ub[0];
+    endif;
+  endif;
 
-  -- Action
+  -- S3 effects
   if act_stage.valid & act_stage.has_plru then
     plru_prev.valid := true;
     plru_prev.value := act_stage.plru;
@@ -1246,12 +1324,13 @@ begin
     undefine plru_prev;
     plru_prev.valid := false;
   endif;
+  ub_head_merged := false;
   action();
 
-  -- Drain when the tag RAM port is free
-  if !rd_stage.valid then
-    if ub_count > 0 then
-      tag_ram[ub[0].way] := ub[0].value;
+  -- A write that merged into the draining head keeps it for a later drain
+  if drain then
+    tag_ram[head.way] := head.value;
+    if !(DRAIN_KEEPS_MERGED & ub_head_merged) then
       for i : 0..UB_DEPTH-2 do
         if i + 1 < ub_count then
           ub[i] := ub[i + 1];
@@ -1261,23 +1340,28 @@ begin
       undefine ub[ub_count];
     endif;
   endif;
+  ub_head_merged := false;
   for i : ub_idx_t do
     if i < ub_count then
-      if ub[i].age < UB_AGE_LIMIT then
+      if ub[i].age < UB_AGE_MAX then
         ub[i].age := ub[i].age + 1;
       endif;
     endif;
   endfor;
 
   -- Advance
+  act_stage := next_act;
   undefine cmp_tags;
   undefine cmp_plru;
   if rd_stage.valid then
-    cmp_tags := read_tags;
-    cmp_plru := read_plru;
+    cmp_tags := next_cmp;
+    cmp_plru := next_plru;
   endif;
-  act_stage := next_act;
   cmp_stage := rd_stage;
+  undefine rd_plru;
+  if next_rd.valid then
+    rd_plru := read_plru;
+  endif;
   rd_stage := next_rd;
 end;
 
