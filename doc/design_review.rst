@@ -134,35 +134,35 @@ DR-19  A write whose lookup finds an       hang        The write is dropped, its
        defined outcome, and its hazard                 write buffer slot are released
        entry and write buffer slot are                 when the outcome is recorded.
        never released.
-DR-20  A write hit sets dirty[5] of X in   data        Requests that name one bank, row    dr20_evict_read_after_write: written
-       S3, and the next lookup evicts      corruption  and column reach the scheduler in   from this case, not yet run
-       that way one cycle later. The                   the order the slice produced them.
-       eviction read of sector 5 reaches               Eviction and clean reads and new-
+DR-20  A write hit sets dirty[5] of X in   data        Requests that name one bank, row    dr20_evict_read_after_write: pass,
+       S3, and the next lookup evicts      corruption  and column reach the scheduler in   but the fix is not built and the
+       that way one cycle later. The                   the order the slice produced them.  sweep does not reach the case
+       eviction read of sector 5 reaches               Eviction and clean reads and new-   (README known issues)
        the scheduler ahead of the write,               row writes pass only behind every
        which still waits in the channel                earlier channel-queue command, and
        queue, and carries the old data to              the scheduler keeps same-column
        far memory. A read hit sent from                order.
        S2 can likewise be passed by a
        write into the new row.
-DR-21  A replay is cancelled in S2 while   hang        A replay passes only when its node  dr21_replay_cancel_order: written
-       the younger replays of its run are              is the head of its list as S2 sees  from this case, not yet run
-       in S0 and S1. If a younger one                  it, after the S3 pop of that
+DR-21  A replay is cancelled in S2 while   hang        A replay passes only when its node  dr21_replay_cancel_order: pass (a
+       the younger replays of its run are              is the head of its list as S2 sees  sweep, which does not show that the
+       in S0 and S1. If a younger one                  it, after the S3 pop of that        cancel happened)
        passed and popped, the head would               cycle, and S3 pops only the head.
        move past the cancelled node,                   The younger replays find the
        whose request would never replay.               cancelled node at the head and are
                                                        cancelled too.
-DR-22  An entry waits in the update        data        A way forwarded from S3 or the      dr22_tag_ue_stale_word: case sent to
-       buffer while S0 is busy, and its    corruption  update buffer carries no check      the test writers, not yet written
-       stale RAM word takes a double                   flag, in S1 and in S2 (assertion
-       error. A lookup that forwards the               a_fwd_no_error).
+DR-22  An entry waits in the update        data        A way forwarded from S3 or the      dr22_tag_ue_stale_word: pass. The
+       buffer while S0 is busy, and its    corruption  update buffer carries no check      ports cannot tell the loss from a
+       stale RAM word takes a double                   flag, in S1 and in S2 (assertion    legal error, so the assertion
+       error. A lookup that forwards the               a_fwd_no_error).                    a_fwd_no_error is the check
        good entry but takes the RAM
        word's check flag invalidates the
        way, and the dirty sectors are
        lost.
-DR-23  A stuck tag bit makes every read    hang        S2 compares a way with a single     dr23_tag_ce_stuck_bit: case sent to
-       of a way a correctable error. A                 error again on its corrected entry  the test writers, not yet written
-       lookup that is parked for each                  and performs the lookup in the
-       correction is re-issued, finds the              same pass. The corrected entry is
+DR-23  A stuck tag bit makes every read    hang        S2 compares a way with a single     dr23_tag_ce_stuck_bit: its checks
+       of a way a correctable error. A                 error again on its corrected entry  during the run pass, and it fails
+       lookup that is parked for each                  and performs the lookup in the      in the testbench's end-of-test tag
+       correction is re-issued, finds the              same pass. The corrected entry is   compare (README known issues)
        error again and never passes, and               written back when the lookup
        the router stays closed while the               writes no tag of its own.
        retry queue is not empty.
