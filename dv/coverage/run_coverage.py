@@ -331,11 +331,19 @@ def main():
             if match:
                 label = source_lines[int(match.group(1)) - 1].strip()
                 unreached.append(f"{os.path.basename(current)}:{match.group(1)} {label}")
-    # A cover point named in the README's known issues is listed, not failed
+    # A cover point named in the README's known issues is listed, not failed.
+    # A point written by a macro is named as the macro names its label.
     known_points = []
     for point in unreached:
-        label = re.match(r"\S+ (\w+)", point)
-        if label and label.group(1) in waived:
+        text = point.split(" ", 1)[1] if " " in point else ""
+        macro = re.match(r"`BDZ_(PAIR|COVER)\((\w+),\s*(\w+)", text)
+        if macro:
+            name = ("c_" + macro.group(2) + "_" + macro.group(3) if macro.group(1) == "PAIR"
+                    else "c_" + macro.group(2))
+        else:
+            label = re.match(r"(\w+)\s*:", text)
+            name = label.group(1) if label else ""
+        if name in waived:
             known_points.append(point)
             print("NOT REACHED (known issue) " + point)
         else:
