@@ -12,4 +12,6 @@ export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x34.lib \
                          $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib \
                          $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib
 
+export MACRO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))macros_slice.tcl
+
 include $(dir $(DESIGN_CONFIG))config.mk
