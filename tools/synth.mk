@@ -119,7 +119,7 @@ gls-smoke:
 	    -CFLAGS -I$(CURDIR)/dv --x-initial unique --x-assign unique \
 	    $(GLS_CELLS) $(GLS_MACROS) $(GLS_NETLIST) $(GLS_HARNESS) \
 	    > $(GLS_BUILD)/build.log 2>&1 || { tail -30 $(GLS_BUILD)/build.log; exit 1; }
-	$(GLS_BUILD)/harness/sim +seed=$(SEED) +test=smoke_write_read > $(GLS_BUILD)/smoke_write_read.log 2>&1 \
+	$(GLS_BUILD)/harness/sim +seed=$(SEED) +netlist +test=smoke_write_read > $(GLS_BUILD)/smoke_write_read.log 2>&1 \
 	    || { tail -30 $(GLS_BUILD)/smoke_write_read.log; exit 1; }
 	@grep -q -E "\b0 failed\b|TEST PASSED" $(GLS_BUILD)/smoke_write_read.log \
 	    || { tail -30 $(GLS_BUILD)/smoke_write_read.log; exit 1; }

@@ -13,7 +13,7 @@ SIM_CXX_FLAGS ?= --cc --exe --build --assert -O2 -Wno-fatal \
 
 # synthesis front end as the design-rule check of make elab
 ELAB       ?= gatesyn lint
-ELAB_FLAGS ?= --rules chip --no-latches --check-all --blackbox bdz_clk_gate
+ELAB_FLAGS ?= --rules chip --no-latches --check-all
 
 # synthesis of the full design and of the layout blocks
 SYNTH      ?= gatesyn
