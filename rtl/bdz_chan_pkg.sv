@@ -69,6 +69,25 @@ package bdz_chan_pkg;
     logic [COL_W-1:0]  col;
   } chan_issue_t;
 
+  // the same command decoded, one bit per bank for each bank command (PREA
+  // sets every bank's PRE) and one bit for each channel command
+  typedef struct packed {
+    logic [NUM_BANKS-1:0] act;
+    logic [NUM_BANKS-1:0] pre;
+    logic [NUM_BANKS-1:0] rd;
+    logic [NUM_BANKS-1:0] wr;
+    logic [NUM_BANKS-1:0] refpb;
+    logic                 any_act;
+    logic                 any_rd;
+    logic                 any_wr;
+    logic                 any_refpb;
+    logic                 prea;
+    logic                 refab;
+    logic                 pdx;
+    logic                 srx;
+    logic                 power_entry;
+  } chan_decoded_t;
+
   // timer loads, each a wait of T cycles held as T - 1
   typedef struct packed {
     logic [CHAN_CNT_W-1:0] rcd;
@@ -99,6 +118,12 @@ package bdz_chan_pkg;
     logic [CHAN_CNT_W-1:0] step;
     step = (count != '0) ? count - CHAN_CNT_W'(1) : '0;
     return (load && (value > step)) ? value : step;
+  endfunction
+
+  // whether that step leaves the counter at zero
+  function automatic logic wait_done_next(input logic [CHAN_CNT_W-1:0] count, input logic load,
+                                          input logic [CHAN_CNT_W-1:0] value);
+    return (count <= CHAN_CNT_W'(1)) && !(load && (value != '0));
   endfunction
 
   // a wait of T cycles is loaded as T - 1

@@ -36,16 +36,19 @@ module bdz_chan_queue
     input logic                            i_rd_ready,
     input logic                            i_wr_ready,
 
-    // command issued this cycle
-    input dram_cmd_e              i_issue_cmd,
-    input logic      [BANK_W-1:0] i_issue_bank,
-    input logic      [ ROW_W-1:0] i_issue_row,
-    input logic                   i_col_take,
+    // row commands issued this cycle, PREA as PRE to every bank
+    input logic [NUM_BANKS-1:0] i_act_banks,
+    input logic [NUM_BANKS-1:0] i_pre_banks,
+    input logic [    ROW_W-1:0] i_act_row,
+    input logic                 i_col_take,
 
     // candidates
     output logic                        o_col_valid,
     output chan_entry_t                 o_col_entry,
+    output logic                        o_col_write,
+    output logic        [NUM_BANKS-1:0] o_col_banks,
     output logic                        o_act_valid,
+    output logic        [NUM_BANKS-1:0] o_act_banks,
     output logic        [   BANK_W-1:0] o_act_bank,
     output logic        [    ROW_W-1:0] o_act_row,
     output logic                        o_pre_valid,
@@ -77,6 +80,8 @@ module bdz_chan_queue
   logic        [       N-1:0] older_nxt       [N];
   logic        [       N-1:0] dep_r           [N];
   logic        [       N-1:0] dep_nxt         [N];
+  logic        [       N-1:0] nodep_r;
+  logic        [       N-1:0] nodep_nxt;
   logic        [   AGE_W-1:0] age_r           [N];
   logic        [   AGE_W-1:0] age_nxt         [N];
 
@@ -87,6 +92,7 @@ module bdz_chan_queue
   logic        [       N-1:0] free_entries;
   chan_entry_t                new_entry;
   logic                       new_hit;
+  logic        [       N-1:0] column_match;
   logic        [       N-1:0] same_column;
   logic        [       N-1:0] retire;
 
@@ -94,18 +100,43 @@ module bdz_chan_queue
   // Admission
   // ===========================================================================
 
+  // exactly one entry set
+  function automatic logic only_one(input logic [N-1:0] entries);
+    return (entries != '0) && ((entries & (entries - N'(1))) == '0);
+  endfunction
+
+  // lowest set bit, with the entries below each one found by doubling shifts
+  // rather than a carry chain
+  function automatic logic [N-1:0] lowest_onehot(input logic [N-1:0] entries);
+    logic [N-1:0] below;
+    below = entries << 1;
+    for (int shift = 1; shift < N; shift = 2 * shift) begin
+      below = below | (below << shift);
+    end
+    return entries & ~below;
+  endfunction
+
   assign taken        = i_req_valid && ready_r;
   assign accept       = taken && !i_bypass;
   assign o_req_ready  = ready_r;
 
   assign free_entries = ~valid_r;
-  assign alloc_onehot = free_entries & (~free_entries + N'(1));
+  assign alloc_onehot = lowest_onehot(free_entries);
   assign alloc_found  = (free_entries != '0);
 
   // The new request is compared with the bank state before this cycle's
   // command, which is then applied to it like to any other entry.
-  assign new_hit      = i_bank_open[i_req.bank] && (i_open_row[i_req.bank] == i_req.row);
-  assign o_new_hit    = new_hit;
+  // every bank's row is compared at once and the bank only selects
+  logic [NUM_BANKS-1:0] row_match;
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      row_match[b] = i_bank_open[b] && (i_open_row[b] == i_req.row);
+    end
+  end
+
+  assign new_hit   = row_match[i_req.bank];
+  assign o_new_hit = new_hit;
 
   always_comb begin
     new_entry          = '0;
@@ -124,10 +155,11 @@ module bdz_chan_queue
   // Same column as the new request
   always_comb begin
     for (int i = 0; i < N; i++) begin
-      same_column[i] = valid_r[i] && !retire[i] &&
+      column_match[i] = valid_r[i] &&
           (entry_r[i].bank == i_req.bank) &&
           (entry_r[i].row == i_req.row) &&
           (entry_r[i].col == i_req.col);
+      same_column[i] = column_match[i] && !retire[i];
     end
   end
 
@@ -135,21 +167,30 @@ module bdz_chan_queue
   // Occupancy and write drain
   // ===========================================================================
 
-  logic col_is_write;
-  assign col_is_write = i_col_take && o_col_entry.write;
+  logic                col_is_write;
+  logic                write_taken;
+  logic [QCOUNT_W-1:0] occupancy_kept;
+  logic [QCOUNT_W-1:0] occupancy_added;
+  logic                room_kept;
+  logic                room_added;
+
+  // The bypass decision comes late from the input, so both counts are formed
+  // ahead of it and it only selects. A bypassed request is a read, so the
+  // write count does not wait for it.
+  assign col_is_write    = i_col_take && o_col_entry.write;
+  assign write_taken     = taken && i_req.write;
+  assign occupancy_kept  = i_col_take ? occupancy_r - QCOUNT_W'(1) : occupancy_r;
+  assign occupancy_added = i_col_take ? occupancy_r : occupancy_r + QCOUNT_W'(1);
+  assign room_kept       = (occupancy_kept < QCOUNT_W'(N));
+  assign room_added      = (occupancy_added < QCOUNT_W'(N));
 
   always_comb begin
-    occupancy_nxt = occupancy_r;
-    if (accept && !i_col_take) begin
-      occupancy_nxt = occupancy_r + QCOUNT_W'(1);
-    end else if (!accept && i_col_take) begin
-      occupancy_nxt = occupancy_r - QCOUNT_W'(1);
-    end
+    occupancy_nxt   = accept ? occupancy_added : occupancy_kept;
 
     write_count_nxt = write_count_r;
-    if ((accept && i_req.write) && !col_is_write) begin
+    if (write_taken && !col_is_write) begin
       write_count_nxt = write_count_r + QCOUNT_W'(1);
-    end else if (!(accept && i_req.write) && col_is_write) begin
+    end else if (!write_taken && col_is_write) begin
       write_count_nxt = write_count_r - QCOUNT_W'(1);
     end
 
@@ -170,7 +211,7 @@ module bdz_chan_queue
       write_count_r <= '0;
       drain_r       <= 1'b0;
     end else begin
-      ready_r       <= i_init_done && (occupancy_nxt < QCOUNT_W'(N)) && !(taken && i_req.write);
+      ready_r       <= i_init_done && (accept ? room_added : room_kept) && !write_taken;
       occupancy_r   <= occupancy_nxt;
       write_count_r <= write_count_nxt;
       drain_r       <= drain_nxt;
@@ -184,13 +225,35 @@ module bdz_chan_queue
   logic [N-1:0] col_onehot;
   assign retire = i_col_take ? col_onehot : '0;
 
+  // Row commands reach the hit bits a cycle late, from flops, so the hit
+  // bits do not wait for the pick. In that cycle a closed bank's requests
+  // still read as hits, which nothing uses, since a closed bank takes no
+  // column command and no conflict PRE. An opened bank's requests still read
+  // as misses. No column command can reach the bank then unless tRCD is one
+  // cycle, and its conflict PRE is held off for the cycle, so the bank's
+  // requests are served as if the hits were current, at most a cycle later.
+  // The hit bit of a free entry is never read.
+  logic [NUM_BANKS-1:0] act_banks_r;
+  logic [NUM_BANKS-1:0] pre_banks_r;
+  logic [    ROW_W-1:0] act_row_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      act_banks_r <= '0;
+      pre_banks_r <= '0;
+      act_row_r   <= '0;
+    end else begin
+      act_banks_r <= i_act_banks;
+      pre_banks_r <= i_pre_banks;
+      act_row_r   <= i_act_row;
+    end
+  end
+
   always_comb begin
     for (int i = 0; i < N; i++) begin
-      logic              is_new;
-      logic              is_slot;
-      logic              hit;
-      logic [BANK_W-1:0] bank;
-      logic [ ROW_W-1:0] row;
+      logic is_new;
+      logic is_slot;
+      logic hit;
 
       // The free entry takes the payload, hit bit, order, dependencies and
       // age on every handshake, so that the bypass decision, which comes
@@ -199,29 +262,32 @@ module bdz_chan_queue
       is_new       = accept && alloc_onehot[i];
       is_slot      = taken && alloc_onehot[i];
       valid_nxt[i] = (valid_r[i] && !retire[i]) || is_new;
-      bank         = is_slot ? i_req.bank : entry_r[i].bank;
-      row          = is_slot ? i_req.row : entry_r[i].row;
-      hit          = is_slot ? new_hit : hit_r[i];
 
-      // row state change of this cycle
-      if ((i_issue_cmd == CMD_ACT) && (i_issue_bank == bank)) begin
-        hit = (i_issue_row == row);
-      end else if ((i_issue_cmd == CMD_PRE) && (i_issue_bank == bank)) begin
-        hit = 1'b0;
-      end else if (i_issue_cmd == CMD_PREA) begin
+      // Row commands of the last cycle. The new request's hit already
+      // counts them, since it is taken from the bank state.
+      hit          = hit_r[i];
+      if (act_banks_r[entry_r[i].bank]) begin
+        hit = (act_row_r == entry_r[i].row);
+      end else if (pre_banks_r[entry_r[i].bank]) begin
         hit = 1'b0;
       end
-      hit_nxt[i] = hit && ((valid_r[i] && !retire[i]) || is_slot);
+      hit_nxt[i] = is_slot ? new_hit : hit;
 
       // age order, dependencies and age counter
+      // An entry is freed of its dependencies when it had none or when its
+      // only one retires now. The column take then comes in last.
       if (is_slot) begin
         older_nxt[i] = valid_r & ~retire;
-        dep_nxt[i]   = same_column;
-        age_nxt[i]   = i_age_cap;
+        dep_nxt[i] = same_column;
+        nodep_nxt[i] = (column_match == '0) ||
+            (i_col_take && only_one(column_match) && ((column_match & col_onehot) != '0));
+        age_nxt[i] = i_age_cap;
       end else begin
         older_nxt[i] = older_r[i] & ~(taken ? alloc_onehot : '0);
-        dep_nxt[i]   = dep_r[i] & ~retire;
-        age_nxt[i]   = (age_r[i] != '0) ? age_r[i] - AGE_W'(1) : '0;
+        dep_nxt[i] = dep_r[i] & ~retire;
+        nodep_nxt[i] = nodep_r[i] ||
+            (i_col_take && only_one(dep_r[i]) && ((dep_r[i] & col_onehot) != '0));
+        age_nxt[i] = (age_r[i] != '0) ? age_r[i] - AGE_W'(1) : '0;
       end
     end
   end
@@ -239,14 +305,21 @@ module bdz_chan_queue
   end
 
   // The reduction runs over the entries that stay, and a new entry joins it
-  // at the end, which keeps the late handshake off the wide OR.
-  logic [N-1:0] aged_stay;
+  // at the end, which keeps the late handshake off the wide OR. An entry
+  // that retires drops out only when it is the one entry near the cap, so
+  // the column take comes in last.
+  logic [N-1:0] aged_soon;
+  logic         aged_stay;
 
   always_comb begin
     for (int i = 0; i < N; i++) begin
-      aged_stay[i] = valid_r[i] && !retire[i] && (age_r[i] <= AGE_W'(1));
+      aged_soon[i] = valid_r[i] && (age_r[i] <= AGE_W'(1));
     end
   end
+
+  assign aged_stay = (aged_soon != '0) && !(i_col_take && only_one(
+      aged_soon
+  ) && ((aged_soon & col_onehot) != '0));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -254,7 +327,7 @@ module bdz_chan_queue
       cap_r  <= 1'b0;
     end else begin
       aged_r <= aged_nxt;
-      cap_r  <= (|aged_stay) || (accept && (i_age_cap == '0));
+      cap_r  <= aged_stay || (accept && (i_age_cap == '0));
     end
   end
 
@@ -262,6 +335,7 @@ module bdz_chan_queue
     if (!i_rst_n) begin
       valid_r <= '0;
       hit_r   <= '0;
+      nodep_r <= '1;
       for (int i = 0; i < N; i++) begin
         older_r[i] <= '0;
         dep_r[i]   <= '0;
@@ -270,6 +344,7 @@ module bdz_chan_queue
     end else begin
       valid_r <= valid_nxt;
       hit_r   <= hit_nxt;
+      nodep_r <= nodep_nxt;
       for (int i = 0; i < N; i++) begin
         older_r[i] <= older_nxt[i];
         dep_r[i]   <= dep_nxt[i];
@@ -297,28 +372,51 @@ module bdz_chan_queue
   logic [N-1:0] col_ready;
   logic [N-1:0] act_ready;
   logic [N-1:0] direction;
-  logic         any_read_free;
-  logic         any_write_free;
-  logic         write_mode;
   logic         cap;
 
   always_comb begin
     for (int i = 0; i < N; i++) begin
-      free_of_deps[i] = (dep_r[i] == '0);
+      free_of_deps[i] = nodep_r[i];
       is_write[i] = entry_r[i].write;
-      col_ready[i]    = i_bank_col_ready[entry_r[i].bank] &&
-          (entry_r[i].write ? i_wr_ready : i_rd_ready);
+      col_ready[i]    = i_bank_col_ready[entry_r[i].bank];
       act_ready[i] = i_bank_act_ready[entry_r[i].bank];
     end
   end
 
-  // Writes go first above the high watermark, or when no read can go
-  assign any_read_free  = |(valid_r & ~is_write & free_of_deps);
-  assign any_write_free = |(valid_r & is_write & free_of_deps);
-  assign write_mode     = any_write_free && (drain_r || !any_read_free);
-  assign cap            = cap_r;
-  assign aged           = aged_r;
-  assign direction      = write_mode ? is_write : ~is_write;
+  // Writes go first above the high watermark, or when no read can go. The
+  // choice is made a cycle ahead from the entries that stay and the new one,
+  // as if no column command went this cycle. After a column command it is
+  // then a cycle stale, while tCCD keeps the next column command out, so only
+  // that cycle's ACT and PRE choices see the older direction. Each entry keeps
+  // its own copy of the outcome, which spares the pick a broadcast.
+  logic         read_free_nxt;
+  logic         write_free_nxt;
+  logic         new_free;
+  logic         write_mode_nxt;
+  logic         write_mode_r;
+  logic [N-1:0] direction_r;
+
+  assign new_free       = taken && (column_match == '0);
+  assign read_free_nxt  = (|(valid_r & ~is_write & free_of_deps)) || (new_free && !i_req.write);
+  assign write_free_nxt = (|(valid_r & is_write & free_of_deps)) || (new_free && i_req.write);
+  assign write_mode_nxt = write_free_nxt && (drain_nxt || !read_free_nxt);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      write_mode_r <= 1'b0;
+      direction_r  <= '1;
+    end else begin
+      write_mode_r <= write_mode_nxt;
+      for (int i = 0; i < N; i++) begin
+        direction_r[i] <= write_mode_nxt == ((taken && alloc_onehot[i]) ? i_req.write :
+            entry_r[i].write);
+      end
+    end
+  end
+
+  assign cap       = cap_r;
+  assign aged      = aged_r;
+  assign direction = direction_r;
 
   // ===========================================================================
   // Oldest-first selection
@@ -334,44 +432,61 @@ module bdz_chan_queue
   endfunction
 
   logic [N-1:0] oldest_onehot;
-  logic [N-1:0] col_candidates;
-  logic [N-1:0] act_candidates;
   logic [N-1:0] act_onehot;
 
   assign oldest_onehot = oldest_of(valid_r, older_r);
 
+  // Every column candidate has the same direction, the oldest request's
+  // over the cap and the write mode's otherwise, so the read and write
+  // windows are applied once to the candidates as a whole.
+  logic type_write;
+  logic type_ready;
+
+  assign type_write  = cap ? ((oldest_onehot & is_write) != '0) : write_mode_r;
+  assign type_ready  = type_write ? i_wr_ready : i_rd_ready;
+  assign o_col_write = type_write;
+
   // Over the age cap only the oldest request gets a column command, while
-  // rows are opened for every request over the cap, oldest first.
-  always_comb begin
-    if (cap) begin
-      col_candidates = oldest_onehot & hit_r & col_ready;
-      act_candidates = aged & act_ready;
-    end else begin
-      col_candidates = valid_r & hit_r & free_of_deps & direction & col_ready;
-      act_candidates = valid_r & direction & act_ready;
-    end
-  end
+  // rows are opened for every request over the cap, oldest first. Both
+  // choices are made and the cap selects last, which keeps its wide fan-out
+  // off the start of the pick.
+  logic [N-1:0] col_normal;
+  logic [N-1:0] col_capped;
+  logic [N-1:0] act_normal;
+  logic [N-1:0] act_capped;
+  logic         col_any;
 
-  assign col_onehot = oldest_of(col_candidates, older_r);
-  assign act_onehot = oldest_of(act_candidates, older_r);
+  assign col_normal = valid_r & hit_r & free_of_deps & direction & col_ready;
+  assign col_capped = oldest_onehot & hit_r & col_ready;
+  assign act_normal = valid_r & direction & act_ready;
+  assign act_capped = aged & act_ready;
 
+  assign col_any    = cap ? (col_capped != '0) : (col_normal != '0);
+  assign col_onehot = cap ? col_capped : oldest_of(col_normal, older_r);
+  assign act_onehot = cap ? oldest_of(act_capped, older_r) : oldest_of(act_normal, older_r);
+
+  // Banks also leave one-hot, so the timers need no decode after the pick
   always_comb begin
     o_col_entry = '0;
+    o_col_banks = '0;
+    o_act_banks = '0;
     o_act_bank  = '0;
     o_act_row   = '0;
     for (int i = 0; i < N; i++) begin
       if (col_onehot[i]) begin
         o_col_entry = o_col_entry | entry_r[i];
+        o_col_banks = o_col_banks | (NUM_BANKS'(1) << entry_r[i].bank);
       end
       if (act_onehot[i]) begin
-        o_act_bank = o_act_bank | entry_r[i].bank;
-        o_act_row  = o_act_row | entry_r[i].row;
+        o_act_banks = o_act_banks | (NUM_BANKS'(1) << entry_r[i].bank);
+        o_act_bank  = o_act_bank | entry_r[i].bank;
+        o_act_row   = o_act_row | entry_r[i].row;
       end
     end
   end
 
-  assign o_col_valid = |col_candidates;
-  assign o_act_valid = |act_candidates;
+  assign o_col_valid = type_ready && col_any;
+  assign o_act_valid = cap ? (act_capped != '0) : (act_normal != '0);
 
   // ===========================================================================
   // Precharge on conflict
@@ -418,7 +533,7 @@ module bdz_chan_queue
   // oldest request closes its bank whatever else hits there, or the two
   // would wait on each other.
   assign conflict = (cap ? (oldest_conflict | (aged_miss & ~aged_hit)) :
-      (bank_busy_dir & ~bank_hit_dir)) & i_bank_open & i_bank_pre_ready;
+      (bank_busy_dir & ~bank_hit_dir)) & i_bank_open & i_bank_pre_ready & ~act_banks_r;
 
   assign o_pre_valid = (conflict != '0);
   assign o_pre_bank = lowest_bank(conflict);
@@ -478,6 +593,59 @@ module bdz_chan_queue
   a_col_no_older_same_column :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_col_valid |-> ((col_onehot & ~free_of_deps) == '0));
+
+  // direction as the entries give it now, exact unless a column command went
+  logic col_take_r;
+  logic any_read_free;
+  logic any_write_free;
+
+  assign any_read_free  = |(valid_r & ~is_write & free_of_deps);
+  assign any_write_free = |(valid_r & is_write & free_of_deps);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      col_take_r <= 1'b0;
+    end else begin
+      col_take_r <= i_col_take;
+    end
+  end
+
+  a_direction_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !col_take_r |-> (((direction ^ ((any_write_free && (drain_r || !any_read_free)) ? is_write :
+                                      ~is_write)) & valid_r) == '0));
+
+  for (genvar i = 0; i < N; i++) begin : g_dep_check
+    a_nodep_matches :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) nodep_r[i] == (dep_r[i] == '0));
+  end
+
+  logic [N-1:0] col_candidates;
+  assign col_candidates = cap ? col_capped : col_normal;
+
+  a_col_one_direction :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (col_candidates & (type_write ? ~is_write : is_write)) == '0);
+
+  a_col_banks_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_col_banks == ((col_candidates != '0) ? (NUM_BANKS'(1) << o_col_entry.bank) : '0));
+
+  a_act_banks_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_act_banks == (o_act_valid ? (NUM_BANKS'(1) << o_act_bank) : '0));
+
+  for (genvar i = 0; i < N; i++) begin : g_hit_check
+    a_hit_is_open_row :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (valid_r[i] && !act_banks_r[entry_r[i].bank] && !pre_banks_r[entry_r[i].bank]) |->
+        (hit_r[i] == (i_bank_open[entry_r[i].bank] &&
+                      (i_open_row[entry_r[i].bank] == entry_r[i].row))));
+
+    a_hit_late_is_miss :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (valid_r[i] && act_banks_r[entry_r[i].bank]) |-> !hit_r[i]);
+  end
 
   a_ready_in_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_init_done |-> !ready_r);

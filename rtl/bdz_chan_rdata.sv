@@ -104,15 +104,24 @@ module bdz_chan_rdata
   assign tag_count = tag_count_r;
   assign tag_head  = tags_r[tag_rd_r];
 
+  // Sums are formed ahead of the RD decision, which only selects
+  logic [      TAG_W-1:0] tag_wr_next;
+  logic [TAG_COUNT_W-1:0] tag_count_kept;
+  logic [TAG_COUNT_W-1:0] tag_count_added;
+
+  assign tag_wr_next     = tag_wr_r + TAG_W'(1);
+  assign tag_count_kept  = pop_last ? tag_count_r - TAG_COUNT_W'(1) : tag_count_r;
+  assign tag_count_added = pop_last ? tag_count_r : tag_count_r + TAG_COUNT_W'(1);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       tag_wr_r    <= '0;
       tag_rd_r    <= '0;
       tag_count_r <= '0;
     end else begin
-      tag_wr_r    <= tag_wr_r + TAG_W'(i_issue);
+      tag_wr_r    <= i_issue ? tag_wr_next : tag_wr_r;
       tag_rd_r    <= tag_rd_r + TAG_W'(pop_last);
-      tag_count_r <= tag_count_r + TAG_COUNT_W'(i_issue) - TAG_COUNT_W'(pop_last);
+      tag_count_r <= i_issue ? tag_count_added : tag_count_kept;
     end
   end
 
@@ -135,8 +144,20 @@ module bdz_chan_rdata
   // ===========================================================================
 
   logic [  CREDIT_W-1:0] credit_r;
+  logic [  CREDIT_W-1:0] credit_kept;
+  logic [  CREDIT_W-1:0] credit_taken;
   logic [INFLIGHT_W-1:0] inflight_r;
+  logic [INFLIGHT_W-1:0] inflight_kept;
+  logic [INFLIGHT_W-1:0] inflight_added;
+  logic                  read_done;
   logic                  in_second_r;
+
+  // both outcomes of this cycle's RD decision
+  assign read_done      = i_dram_rvalid && in_second_r;
+  assign credit_kept    = pop_last ? credit_r + CREDIT_W'(1) : credit_r;
+  assign credit_taken   = pop_last ? credit_r : credit_r - CREDIT_W'(1);
+  assign inflight_kept  = read_done ? inflight_r - INFLIGHT_W'(1) : inflight_r;
+  assign inflight_added = read_done ? inflight_r : inflight_r + INFLIGHT_W'(1);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -145,17 +166,8 @@ module bdz_chan_rdata
       in_second_r  <= 1'b0;
       out_second_r <= 1'b0;
     end else begin
-      if (i_issue && !pop_last) begin
-        credit_r <= credit_r - CREDIT_W'(1);
-      end else if (!i_issue && pop_last) begin
-        credit_r <= credit_r + CREDIT_W'(1);
-      end
-
-      if (i_issue && !(i_dram_rvalid && in_second_r)) begin
-        inflight_r <= inflight_r + INFLIGHT_W'(1);
-      end else if (!i_issue && (i_dram_rvalid && in_second_r)) begin
-        inflight_r <= inflight_r - INFLIGHT_W'(1);
-      end
+      credit_r   <= i_issue ? credit_taken : credit_kept;
+      inflight_r <= i_issue ? inflight_added : inflight_kept;
 
       if (i_dram_rvalid) begin
         in_second_r <= !in_second_r;

@@ -142,62 +142,72 @@ module bdz_chan_sched
   // Units
   // ===========================================================================
 
-  chan_issue_t                              issue;
-  logic                                     col_take;
-  logic                                     opp_take;
-  chan_power_e                              power_r;
+  chan_issue_t                                issue;
+  chan_decoded_t                              decoded;
+  logic                                       col_take;
+  logic                                       opp_take;
+  chan_power_e                                power_r;
 
-  logic                                     accept_write;
-  logic        [WBUF_SLOT_W-1:0]            alloc_slot;
-  logic                                     col_valid;
-  chan_entry_t                              col_entry;
-  logic                                     act_valid;
-  logic        [     BANK_W-1:0]            act_bank;
-  logic        [      ROW_W-1:0]            act_row;
-  logic                                     pre_valid;
-  logic        [     BANK_W-1:0]            pre_bank;
-  logic        [  NUM_BANKS-1:0]            bank_busy;
-  logic                                     queue_empty;
-  logic                                     new_hit;
-  logic                                     bypass_read;
-  logic                                     bypass_act;
-  logic                                     late_r;
-  chan_issue_t                              late_issue_r;
-  logic        [  CH_RTAG_W-1:0]            late_rtag_r;
+  logic                                       accept_write;
+  logic          [WBUF_SLOT_W-1:0]            alloc_slot;
+  logic                                       col_valid;
+  chan_entry_t                                col_entry;
+  logic                                       col_write;
+  logic          [  NUM_BANKS-1:0]            col_banks;
+  logic                                       act_valid;
+  logic          [  NUM_BANKS-1:0]            act_banks;
+  logic          [     BANK_W-1:0]            act_bank;
+  logic          [      ROW_W-1:0]            act_row;
+  logic                                       pre_valid;
+  logic          [     BANK_W-1:0]            pre_bank;
+  logic          [  NUM_BANKS-1:0]            bank_busy;
+  logic                                       queue_empty;
+  logic                                       new_hit;
+  logic                                       bypass_read;
+  logic                                       bypass_act;
+  logic                                       late_r;
+  chan_issue_t                                late_issue_r;
+  logic          [  CH_RTAG_W-1:0]            late_rtag_r;
+  logic          [      ROW_W-1:0]            issue_act_row;
+  logic                                       late_act;
+  logic                                       late_rd;
+  dram_cmd_e                                  refresh_cmd;
+  logic          [     BANK_W-1:0]            refresh_bank;
 
-  logic        [  NUM_BANKS-1:0]            bank_open;
-  logic        [  NUM_BANKS-1:0][ROW_W-1:0] open_row;
-  logic        [  NUM_BANKS-1:0]            bank_act_ok;
-  logic        [  NUM_BANKS-1:0]            bank_col_ok;
-  logic        [  NUM_BANKS-1:0]            bank_pre_ok;
-  logic        [  NUM_BANKS-1:0]            idle_close;
-  logic                                     all_pre_ok;
-  logic                                     rd_ok;
-  logic                                     wr_ok;
-  logic                                     act_ok;
-  logic                                     nop_ok;
-  logic                                     refpb_ok;
-  logic                                     cke_ok;
+  logic          [  NUM_BANKS-1:0]            bank_open;
+  logic          [  NUM_BANKS-1:0][ROW_W-1:0] open_row;
+  logic          [  NUM_BANKS-1:0]            bank_act_ok;
+  logic          [  NUM_BANKS-1:0]            bank_col_ok;
+  logic          [  NUM_BANKS-1:0]            bank_pre_ok;
+  logic          [  NUM_BANKS-1:0]            idle_close;
+  logic                                       all_pre_ok;
+  logic                                       rd_ok;
+  logic                                       wr_ok;
+  logic                                       act_ok;
+  logic                                       nop_ok;
+  logic                                       refpb_ok;
+  logic                                       cke_ok;
 
-  logic        [  NUM_BANKS-1:0]            forced;
-  logic                                     force_pre_valid;
-  logic        [     BANK_W-1:0]            force_pre_bank;
-  logic                                     force_ref_valid;
-  logic        [     BANK_W-1:0]            force_ref_bank;
-  logic                                     opp_ref_valid;
-  logic        [     BANK_W-1:0]            opp_ref_bank;
-  logic                                     opp_pre_valid;
-  logic        [     BANK_W-1:0]            opp_pre_bank;
-  logic                                     refab_ok;
-  logic                                     refresh_needed;
-  logic                                     refresh_forced;
-  logic                                     held_open;
-  logic                                     postpone;
+  logic          [  NUM_BANKS-1:0]            forced;
+  logic                                       force_pre_valid;
+  logic          [     BANK_W-1:0]            force_pre_bank;
+  logic                                       force_ref_valid;
+  logic          [     BANK_W-1:0]            force_ref_bank;
+  logic                                       opp_ref_valid;
+  logic          [     BANK_W-1:0]            opp_ref_bank;
+  logic                                       opp_pre_valid;
+  logic          [     BANK_W-1:0]            opp_pre_bank;
+  logic                                       refab_ok;
+  logic                                       refresh_needed;
+  logic                                       refresh_forced;
+  logic                                       held_open;
+  logic                                       hold_any;
+  logic                                       postpone;
 
-  logic                                     credit_ok;
-  logic                                     read_busy;
-  logic                                     rsp_pending;
-  logic                                     write_busy;
+  logic                                       credit_ok;
+  logic                                       read_busy;
+  logic                                       rsp_pending;
+  logic                                       write_busy;
 
   assign accept_write = i_req_valid && o_req_ready && i_req.write;
 
@@ -223,13 +233,16 @@ module bdz_chan_sched
       .i_bank_pre_ready(bank_pre_ok),
       .i_rd_ready      (rd_ok && credit_ok),
       .i_wr_ready      (wr_ok),
-      .i_issue_cmd     (issue.cmd),
-      .i_issue_bank    (issue.bank),
-      .i_issue_row     (issue.row),
+      .i_act_banks     (decoded.act),
+      .i_pre_banks     (decoded.pre),
+      .i_act_row       (issue_act_row),
       .i_col_take      (col_take),
       .o_col_valid     (col_valid),
       .o_col_entry     (col_entry),
+      .o_col_write     (col_write),
+      .o_col_banks     (col_banks),
       .o_act_valid     (act_valid),
+      .o_act_banks     (act_banks),
       .o_act_bank      (act_bank),
       .o_act_row       (act_row),
       .o_pre_valid     (pre_valid),
@@ -238,15 +251,21 @@ module bdz_chan_sched
       .o_empty         (queue_empty)
   );
 
+  // Banks with requests, and the bank of a bypassed read, which is never
+  // queued. Every other ACT, RD and WR serves a queued request, so its bank is
+  // already busy, and the row idle counts need nothing from the pick.
+  logic [NUM_BANKS-1:0] timing_busy;
+
+  assign timing_busy = bank_busy | (late_rd ? (NUM_BANKS'(1) << late_issue_r.bank) : '0);
+
   bdz_chan_timing u_timing (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_waits      (waits),
       .i_row_idle   (cfg_r.row_idle),
-      .i_issue_cmd  (issue.cmd),
-      .i_issue_bank (issue.bank),
-      .i_issue_row  (issue.row),
-      .i_bank_busy  (bank_busy),
+      .i_issue      (decoded),
+      .i_issue_row  (issue_act_row),
+      .i_bank_busy  (timing_busy),
       .i_row_hold   (i_row_hold),
       .o_bank_open  (bank_open),
       .o_open_row   (open_row),
@@ -270,8 +289,8 @@ module bdz_chan_sched
       .i_ref_postpone   (cfg_r.ref_postpone),
       .i_init_done      (init_done_r),
       .i_self_refresh   (power_r == PWR_SR),
-      .i_issue_cmd      (issue.cmd),
-      .i_issue_bank     (issue.bank),
+      .i_issue_cmd      (refresh_cmd),
+      .i_issue_bank     (refresh_bank),
       .i_opp_take       (opp_take),
       .i_bank_open      (bank_open),
       .i_bank_act_ok    (bank_act_ok),
@@ -300,7 +319,7 @@ module bdz_chan_sched
       .i_data       (i_req_data),
       .i_check      (i_req_check),
       .o_slot       (alloc_slot),
-      .i_issue      (issue.cmd == CMD_WR),
+      .i_issue      (decoded.any_wr),
       .i_issue_slot (col_entry.slot),
       .i_issue_mask (col_entry.wmask),
       .i_inj_valid  (i_inj_valid),
@@ -312,23 +331,10 @@ module bdz_chan_sched
       .o_busy       (write_busy)
   );
 
-  // The read return buffers hold nothing while the channel is powered down
-  // or in self-refresh, so their clock stops then. The gate opens again in
-  // the cycle after PDX or SRX, before any RD can issue, and reset keeps it
-  // open, so a reset of one cycle still reaches them.
-  logic rdata_clk;
-
-  bdz_clk_gate u_rdata_gate (
-      .i_clk    (i_clk),
-      .i_en     (!i_rst_n || (power_r == PWR_UP)),
-      .i_test_en(1'b0),
-      .o_gclk   (rdata_clk)
-  );
-
   bdz_chan_rdata u_rdata (
-      .i_clk        (rdata_clk),
+      .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_issue      (issue.cmd == CMD_RD),
+      .i_issue      (decoded.any_rd),
       .i_issue_rtag (late_r ? late_rtag_r : col_entry.rtag),
       .i_dram_rvalid(dram_rvalid),
       .i_dram_rdata (i_dram_rdata),
@@ -374,6 +380,7 @@ module bdz_chan_sched
   assign all_closed = (bank_open == '0);
   assign refresh_forced = (forced != '0);
   assign held_open = ((bank_open & i_row_hold) != '0);
+  assign hold_any  = (i_row_hold != '0);
   assign sr_want = cfg_r.sr_enable && !activity && (idle_r >= cfg_r.sr_idle);
   assign pd_want    = cfg_r.pd_enable && !activity && !sr_want && !refresh_needed &&
       (idle_r >= IDLE_W'(cfg_r.pd_idle));
@@ -393,12 +400,20 @@ module bdz_chan_sched
       !force_pre_valid && !force_ref_valid && !opp_ref_valid && !opp_pre_valid &&
       !idle_close_found;
 
-  assign bypass_bank_ok = bypass_window && i_req_valid && o_req_ready && !forced[i_req.bank];
+  // Bank conditions are formed for every bank ahead of the request's bank,
+  // which arrives late from the input and only selects.
+  logic [NUM_BANKS-1:0] bypass_col_banks;
+  logic [NUM_BANKS-1:0] bypass_act_banks;
 
-  assign bypass_read = bypass_bank_ok && !i_req.write && new_hit && bank_col_ok[i_req.bank] &&
-      rd_ok && credit_ok;
+  assign bypass_col_banks = bank_col_ok & ~forced;
+  assign bypass_act_banks = bank_act_ok & ~forced;
 
-  assign bypass_act = bypass_bank_ok && bank_act_ok[i_req.bank] && act_ok;
+  assign bypass_bank_ok = bypass_window && i_req_valid && o_req_ready;
+
+  assign bypass_read = bypass_bank_ok && !i_req.write && new_hit &&
+      bypass_col_banks[i_req.bank] && rd_ok && credit_ok;
+
+  assign bypass_act = bypass_bank_ok && bypass_act_banks[i_req.bank] && act_ok;
 
   // The bypassed command reaches the bank state, timers and queue a cycle
   // late, which keeps the input off the pick path. That cycle sends nothing
@@ -424,68 +439,177 @@ module bdz_chan_sched
   // Command choice
   // ===========================================================================
 
-  always_comb begin
-    issue    = late_r ? late_issue_r : '{cmd: CMD_NOP, default: '0};
-    col_take = 1'b0;
-    opp_take = 1'b0;
+  // Each command is picked as a flag of its own, in this order of priority:
+  // column command, forced PRE, forced REFPB, ACT, PRE on conflict, then the
+  // idle-time commands. The flags are exclusive, so the pins, timers, queue and
+  // refresh counters each take only the commands they need, with the banks
+  // one-hot, and no decode follows the pick.
+  logic awake;
+  logic act_go;
+  logic row_quiet;
+  logic quiet_prea;
+  logic quiet_sre;
+  logic quiet_refab;
+  logic quiet_opp_ref;
+  logic quiet_opp_pre;
+  logic quiet_idle_pre;
+  logic quiet_pde;
+  logic pick_col;
+  logic pick_force_pre;
+  logic pick_force_ref;
+  logic pick_act;
+  logic pick_pre;
+  logic pick_prea;
+  logic pick_sre;
+  logic pick_refab;
+  logic pick_opp_ref;
+  logic pick_opp_pre;
+  logic pick_idle_pre;
+  logic pick_pde;
+  logic pick_pdx;
+  logic pick_srx;
 
-    if (!init_done_r) begin
-      issue.cmd = CMD_NOP;
-    end else if (power_r == PWR_PD) begin
-      if (cke_ok && (activity || refresh_forced || sr_want)) begin
-        issue.cmd = CMD_PDX;
-      end
-    end else if (power_r == PWR_SR) begin
-      if (cke_ok && activity) begin
-        issue.cmd = CMD_SRX;
-      end
-    end else if (nop_ok && !late_r) begin
-      if (col_valid) begin
-        issue.cmd  = col_entry.write ? CMD_WR : CMD_RD;
-        issue.bank = col_entry.bank;
-        issue.col  = col_entry.col;
-        col_take   = 1'b1;
-      end else if (force_pre_valid) begin
-        issue.cmd  = CMD_PRE;
-        issue.bank = force_pre_bank;
-      end else if (force_ref_valid) begin
-        issue.cmd  = CMD_REFPB;
-        issue.bank = force_ref_bank;
-      end else if (act_valid && act_ok) begin
-        issue.cmd  = CMD_ACT;
-        issue.bank = act_bank;
-        issue.row  = act_row;
-      end else if (pre_valid) begin
-        issue.cmd  = CMD_PRE;
-        issue.bank = pre_bank;
-      end else if (sr_want && !all_closed) begin
-        if (all_pre_ok) begin
-          issue.cmd = CMD_PREA;
-        end
-      end else if (sr_want) begin
-        if ((bank_act_ok == '1) && refpb_ok) begin
-          issue.cmd = CMD_SRE;
-        end
-      end else if (!activity && all_closed && refab_ok) begin
-        if ((bank_act_ok == '1) && refpb_ok) begin
-          issue.cmd = CMD_REFAB;
-        end
-      end else if (opp_ref_valid && (activity || held_open || all_closed)) begin
-        // An idle channel lets its rows close and then refreshes every bank
-        // at once. Per-bank refresh serves a held row, and banks that owe more
-        // than the rest, which REFAB would take below zero.
-        issue.cmd  = CMD_REFPB;
-        issue.bank = opp_ref_bank;
-        opp_take   = 1'b1;
-      end else if (opp_pre_valid) begin
-        issue.cmd  = CMD_PRE;
-        issue.bank = opp_pre_bank;
-      end else if (idle_close_found) begin
-        issue.cmd  = CMD_PRE;
-        issue.bank = idle_close_bank;
-      end else if (pd_want && refpb_ok) begin
-        issue.cmd = CMD_PDE;
-      end
+  assign awake  = init_done_r && (power_r != PWR_PD) && (power_r != PWR_SR) && nop_ok && !late_r;
+  assign act_go = act_valid && act_ok;
+
+  // idle-time commands, from flops and timers only
+  always_comb begin
+    quiet_prea     = 1'b0;
+    quiet_sre      = 1'b0;
+    quiet_refab    = 1'b0;
+    quiet_opp_ref  = 1'b0;
+    quiet_opp_pre  = 1'b0;
+    quiet_idle_pre = 1'b0;
+    quiet_pde      = 1'b0;
+    if (sr_want && !all_closed) begin
+      quiet_prea = all_pre_ok;
+    end else if (sr_want) begin
+      quiet_sre = (bank_act_ok == '1) && refpb_ok;
+    end else if (!activity && all_closed && refab_ok && !hold_any) begin
+      quiet_refab = (bank_act_ok == '1) && refpb_ok;
+    end else if (opp_ref_valid && (activity || held_open || all_closed)) begin
+      // An idle channel lets its rows close and then refreshes every bank
+      // at once. Per-bank refresh serves a held row, and banks that owe more
+      // than the rest, which REFAB would take below zero.
+      quiet_opp_ref = 1'b1;
+    end else if (opp_pre_valid) begin
+      quiet_opp_pre = 1'b1;
+    end else if (idle_close_found) begin
+      quiet_idle_pre = 1'b1;
+    end else begin
+      quiet_pde = pd_want && refpb_ok;
+    end
+  end
+
+  assign row_quiet = !col_valid && !force_pre_valid && !force_ref_valid && !act_go && !pre_valid;
+
+  assign pick_col = awake && col_valid;
+  assign pick_force_pre = awake && !col_valid && force_pre_valid;
+  assign pick_force_ref = awake && !col_valid && !force_pre_valid && force_ref_valid;
+  assign pick_act = awake && !col_valid && !force_pre_valid && !force_ref_valid && act_go;
+  assign pick_pre       = awake && !col_valid && !force_pre_valid && !force_ref_valid && !act_go &&
+      pre_valid;
+  assign pick_prea = awake && row_quiet && quiet_prea;
+  assign pick_sre = awake && row_quiet && quiet_sre;
+  assign pick_refab = awake && row_quiet && quiet_refab;
+  assign pick_opp_ref = awake && row_quiet && quiet_opp_ref;
+  assign pick_opp_pre = awake && row_quiet && quiet_opp_pre;
+  assign pick_idle_pre = awake && row_quiet && quiet_idle_pre;
+  assign pick_pde = awake && row_quiet && quiet_pde;
+  assign pick_pdx       = init_done_r && (power_r == PWR_PD) && cke_ok &&
+      (activity || refresh_forced || sr_want);
+  assign pick_srx = init_done_r && (power_r == PWR_SR) && cke_ok && activity;
+
+  assign late_act = late_r && (late_issue_r.cmd == CMD_ACT);
+  assign late_rd = late_r && (late_issue_r.cmd == CMD_RD);
+
+  assign col_take = pick_col;
+  assign opp_take = pick_opp_ref;
+
+  // command for the pins
+  always_comb begin
+    issue = late_r ? late_issue_r : '{cmd: CMD_NOP, default: '0};
+    if (pick_col) begin
+      issue.cmd  = col_write ? CMD_WR : CMD_RD;
+      issue.bank = col_entry.bank;
+      issue.col  = col_entry.col;
+    end else if (pick_force_pre) begin
+      issue.cmd  = CMD_PRE;
+      issue.bank = force_pre_bank;
+    end else if (pick_force_ref) begin
+      issue.cmd  = CMD_REFPB;
+      issue.bank = force_ref_bank;
+    end else if (pick_act) begin
+      issue.cmd  = CMD_ACT;
+      issue.bank = act_bank;
+      issue.row  = act_row;
+    end else if (pick_pre) begin
+      issue.cmd  = CMD_PRE;
+      issue.bank = pre_bank;
+    end else if (pick_prea) begin
+      issue.cmd = CMD_PREA;
+    end else if (pick_sre) begin
+      issue.cmd = CMD_SRE;
+    end else if (pick_refab) begin
+      issue.cmd = CMD_REFAB;
+    end else if (pick_opp_ref) begin
+      issue.cmd  = CMD_REFPB;
+      issue.bank = opp_ref_bank;
+    end else if (pick_opp_pre) begin
+      issue.cmd  = CMD_PRE;
+      issue.bank = opp_pre_bank;
+    end else if (pick_idle_pre) begin
+      issue.cmd  = CMD_PRE;
+      issue.bank = idle_close_bank;
+    end else if (pick_pde) begin
+      issue.cmd = CMD_PDE;
+    end else if (pick_pdx) begin
+      issue.cmd = CMD_PDX;
+    end else if (pick_srx) begin
+      issue.cmd = CMD_SRX;
+    end
+  end
+
+  // the same command for the timers and the queue
+  always_comb begin
+    decoded.act = pick_act ? act_banks : '0;
+    if (late_act) begin
+      decoded.act = NUM_BANKS'(1) << late_issue_r.bank;
+    end
+    decoded.rd = (pick_col && !col_write) ? col_banks : '0;
+    if (late_rd) begin
+      decoded.rd = NUM_BANKS'(1) << late_issue_r.bank;
+    end
+    decoded.wr = (pick_col && col_write) ? col_banks : '0;
+    decoded.pre = (pick_force_pre ? (NUM_BANKS'(1) << force_pre_bank) : '0) |
+        (pick_pre ? (NUM_BANKS'(1) << pre_bank) : '0) |
+        (pick_opp_pre ? (NUM_BANKS'(1) << opp_pre_bank) : '0) |
+        (pick_idle_pre ? (NUM_BANKS'(1) << idle_close_bank) : '0) | (pick_prea ? '1 : '0);
+    decoded.refpb = (pick_force_ref ? (NUM_BANKS'(1) << force_ref_bank) : '0) |
+        (pick_opp_ref ? (NUM_BANKS'(1) << opp_ref_bank) : '0);
+    decoded.any_act = pick_act || late_act;
+    decoded.any_rd = (pick_col && !col_write) || late_rd;
+    decoded.any_wr = pick_col && col_write;
+    decoded.any_refpb = pick_force_ref || pick_opp_ref;
+    decoded.prea = pick_prea;
+    decoded.refab = pick_refab;
+    decoded.pdx = pick_pdx;
+    decoded.srx = pick_srx;
+    decoded.power_entry = pick_pde || pick_sre;
+  end
+
+  assign issue_act_row = late_r ? late_issue_r.row : act_row;
+
+  // the refresh counters see only refresh commands and SRX
+  always_comb begin
+    refresh_cmd  = CMD_NOP;
+    refresh_bank = pick_force_ref ? force_ref_bank : opp_ref_bank;
+    if (pick_refab) begin
+      refresh_cmd = CMD_REFAB;
+    end else if (pick_force_ref || pick_opp_ref) begin
+      refresh_cmd = CMD_REFPB;
+    end else if (pick_srx) begin
+      refresh_cmd = CMD_SRX;
     end
   end
 
@@ -497,12 +621,13 @@ module bdz_chan_sched
     if (!i_rst_n) begin
       power_r <= PWR_UP;
     end else begin
-      case (issue.cmd)
-        CMD_PDE: power_r <= PWR_PD;
-        CMD_SRE: power_r <= PWR_SR;
-        CMD_PDX, CMD_SRX: power_r <= PWR_UP;
-        default: power_r <= power_r;
-      endcase
+      if (pick_pde) begin
+        power_r <= PWR_PD;
+      end else if (pick_sre) begin
+        power_r <= PWR_SR;
+      end else if (pick_pdx || pick_srx) begin
+        power_r <= PWR_UP;
+      end
     end
   end
 
@@ -541,14 +666,14 @@ module bdz_chan_sched
         row_r  <= issue.row;
         col_r  <= issue.col;
       end
-      rel_valid_r      <= (issue.cmd == CMD_WR) && col_entry.hz_valid;
+      rel_valid_r      <= decoded.any_wr && col_entry.hz_valid;
       rel_wslot_r      <= col_entry.wslot;
 
-      event_r.act      <= (issue.cmd == CMD_ACT);
-      event_r.rd       <= (issue.cmd == CMD_RD);
-      event_r.wr       <= (issue.cmd == CMD_WR);
-      event_r.refab    <= (issue.cmd == CMD_REFAB);
-      event_r.refpb    <= (issue.cmd == CMD_REFPB);
+      event_r.act      <= decoded.any_act;
+      event_r.rd       <= decoded.any_rd;
+      event_r.wr       <= decoded.any_wr;
+      event_r.refab    <= decoded.refab;
+      event_r.refpb    <= decoded.any_refpb;
       event_r.postpone <= postpone;
       event_r.idle_up  <= init_done_r && (power_r == PWR_UP) && !activity && !late_r;
       event_r.pd       <= (power_r == PWR_PD);
@@ -661,10 +786,60 @@ module bdz_chan_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_wr_rel_valid |-> (o_dram_cmd == CMD_WR));
 
-  a_rdata_idle_while_gated :
+  a_rdata_idle_powered_down :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (power_r != PWR_UP) |-> (!dram_rvalid && !o_rsp_valid && !rsp_pending && !read_busy &&
                                (issue.cmd != CMD_RD)));
+
+  a_one_pick :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {
+        pick_col,
+        pick_force_pre,
+        pick_force_ref,
+        pick_act,
+        pick_pre,
+        pick_prea,
+        pick_sre,
+        pick_refab,
+        pick_opp_ref,
+        pick_opp_pre,
+        pick_idle_pre,
+        pick_pde,
+        pick_pdx,
+        pick_srx,
+        late_r
+      }
+  ));
+
+  a_decoded_matches_issue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (decoded.any_act == (issue.cmd == CMD_ACT)) && (decoded.any_rd == (issue.cmd == CMD_RD)) &&
+      (decoded.any_wr == (issue.cmd == CMD_WR)) && (decoded.any_refpb == (issue.cmd == CMD_REFPB)) &&
+      (decoded.prea == (issue.cmd == CMD_PREA)) && (decoded.refab == (issue.cmd == CMD_REFAB)) &&
+      (decoded.pdx == (issue.cmd == CMD_PDX)) && (decoded.srx == (issue.cmd == CMD_SRX)) &&
+      (decoded.power_entry == (issue.cmd inside {CMD_PDE, CMD_SRE})) &&
+      (decoded.act == ((issue.cmd == CMD_ACT) ? (NUM_BANKS'(1) << issue.bank) : '0)) &&
+      (decoded.rd == ((issue.cmd == CMD_RD) ? (NUM_BANKS'(1) << issue.bank) : '0)) &&
+      (decoded.wr == ((issue.cmd == CMD_WR) ? (NUM_BANKS'(1) << issue.bank) : '0)) &&
+      (decoded.refpb == ((issue.cmd == CMD_REFPB) ? (NUM_BANKS'(1) << issue.bank) : '0)) &&
+      (decoded.pre == ((issue.cmd == CMD_PREA) ? '1 :
+                       (issue.cmd == CMD_PRE) ? (NUM_BANKS'(1) << issue.bank) : '0)));
+
+  a_refresh_view :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (refresh_cmd == ((issue.cmd inside {CMD_REFAB, CMD_REFPB, CMD_SRX}) ? issue.cmd : CMD_NOP)) &&
+      ((refresh_cmd != CMD_REFPB) || (refresh_bank == issue.bank)));
+
+  a_act_row_view :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (issue.cmd == CMD_ACT) |-> (issue_act_row == issue.row));
+
+  a_col_write_is_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) col_valid |-> (col_write == col_entry.write));
+
+  a_no_column_after_column :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) col_take |=> !col_valid);
 
   a_rsp_handshake :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

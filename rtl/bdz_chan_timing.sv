@@ -11,10 +11,9 @@ module bdz_chan_timing
     input chan_waits_t                  i_waits,
     input logic        [ROW_IDLE_W-1:0] i_row_idle,
 
-    // command issued this cycle
-    input dram_cmd_e              i_issue_cmd,
-    input logic      [BANK_W-1:0] i_issue_bank,
-    input logic      [ ROW_W-1:0] i_issue_row,
+    // command issued this cycle, decoded
+    input chan_decoded_t             i_issue,
+    input logic          [ROW_W-1:0] i_issue_row,
 
     // bank use
     input logic [NUM_BANKS-1:0] i_bank_busy,
@@ -47,7 +46,6 @@ module bdz_chan_timing
   logic is_act;
   logic is_rd;
   logic is_wr;
-  logic is_pre;
   logic is_prea;
   logic is_refab;
   logic is_refpb;
@@ -55,16 +53,15 @@ module bdz_chan_timing
   logic is_srx;
   logic is_power_entry;
 
-  assign is_act         = (i_issue_cmd == CMD_ACT);
-  assign is_rd          = (i_issue_cmd == CMD_RD);
-  assign is_wr          = (i_issue_cmd == CMD_WR);
-  assign is_pre         = (i_issue_cmd == CMD_PRE);
-  assign is_prea        = (i_issue_cmd == CMD_PREA);
-  assign is_refab       = (i_issue_cmd == CMD_REFAB);
-  assign is_refpb       = (i_issue_cmd == CMD_REFPB);
-  assign is_pdx         = (i_issue_cmd == CMD_PDX);
-  assign is_srx         = (i_issue_cmd == CMD_SRX);
-  assign is_power_entry = (i_issue_cmd == CMD_PDE) || (i_issue_cmd == CMD_SRE);
+  assign is_act         = i_issue.any_act;
+  assign is_rd          = i_issue.any_rd;
+  assign is_wr          = i_issue.any_wr;
+  assign is_prea        = i_issue.prea;
+  assign is_refab       = i_issue.refab;
+  assign is_refpb       = i_issue.any_refpb;
+  assign is_pdx         = i_issue.pdx;
+  assign is_srx         = i_issue.srx;
+  assign is_power_entry = i_issue.power_entry;
 
   // ===========================================================================
   // Per-bank state
@@ -77,6 +74,13 @@ module bdz_chan_timing
   logic [NUM_BANKS-1:0][         W-1:0] pre_wait_r;
   logic [NUM_BANKS-1:0][ROW_IDLE_W-1:0] idle_r;
 
+  // Each wait's end is kept in a flop beside its count, so the command pick
+  // starts from flops. The flag is found from the count before this cycle's
+  // command, which then only selects.
+  logic [NUM_BANKS-1:0]                 act_done_r;
+  logic [NUM_BANKS-1:0]                 col_done_r;
+  logic [NUM_BANKS-1:0]                 pre_done_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       open_r     <= '0;
@@ -85,50 +89,67 @@ module bdz_chan_timing
       col_wait_r <= '0;
       pre_wait_r <= '0;
       idle_r     <= '0;
+      act_done_r <= '1;
+      col_done_r <= '1;
+      pre_done_r <= '1;
     end else begin
       for (int b = 0; b < NUM_BANKS; b++) begin
-        logic here;
-
-        here = (i_issue_bank == BANK_W'(b));
+        act_done_r[b] <= wait_done_next(act_wait_r[b], 1'b0, '0);
+        if (i_issue.act[b]) begin
+          act_done_r[b] <= wait_done_next(act_wait_r[b], 1'b1, i_waits.rc);
+        end else if (i_issue.pre[b]) begin
+          act_done_r[b] <= wait_done_next(act_wait_r[b], 1'b1, i_waits.rp);
+        end else if (i_issue.refpb[b]) begin
+          act_done_r[b] <= wait_done_next(act_wait_r[b], 1'b1, i_waits.rfcpb);
+        end
+        col_done_r[b] <= wait_done_next(col_wait_r[b], i_issue.act[b], i_waits.rcd);
+        pre_done_r[b] <= wait_done_next(pre_wait_r[b], 1'b0, '0);
+        if (i_issue.act[b]) begin
+          pre_done_r[b] <= wait_done_next(pre_wait_r[b], 1'b1, i_waits.ras);
+        end else if (i_issue.rd[b]) begin
+          pre_done_r[b] <= wait_done_next(pre_wait_r[b], 1'b1, i_waits.rtp);
+        end else if (i_issue.wr[b]) begin
+          pre_done_r[b] <= wait_done_next(pre_wait_r[b], 1'b1, i_waits.wr_pre);
+        end
 
         // Each possible load is compared with the running count ahead of the
         // command decode, so that only a select follows the pick.
 
         // ACT wait: tRC, tRP, tRFCpb
-        if (is_act && here) begin
+        if (i_issue.act[b]) begin
           act_wait_r[b] <= wait_next(act_wait_r[b], 1'b1, i_waits.rc);
-        end else if ((is_pre && here) || is_prea) begin
+        end else if (i_issue.pre[b]) begin
           act_wait_r[b] <= wait_next(act_wait_r[b], 1'b1, i_waits.rp);
-        end else if (is_refpb && here) begin
+        end else if (i_issue.refpb[b]) begin
           act_wait_r[b] <= wait_next(act_wait_r[b], 1'b1, i_waits.rfcpb);
         end else begin
           act_wait_r[b] <= wait_next(act_wait_r[b], 1'b0, '0);
         end
 
         // column wait: tRCD
-        col_wait_r[b] <= wait_next(col_wait_r[b], is_act && here, i_waits.rcd);
+        col_wait_r[b] <= wait_next(col_wait_r[b], i_issue.act[b], i_waits.rcd);
 
         // PRE wait: tRAS, tRTP, write recovery
-        if (is_act && here) begin
+        if (i_issue.act[b]) begin
           pre_wait_r[b] <= wait_next(pre_wait_r[b], 1'b1, i_waits.ras);
-        end else if (is_rd && here) begin
+        end else if (i_issue.rd[b]) begin
           pre_wait_r[b] <= wait_next(pre_wait_r[b], 1'b1, i_waits.rtp);
-        end else if (is_wr && here) begin
+        end else if (i_issue.wr[b]) begin
           pre_wait_r[b] <= wait_next(pre_wait_r[b], 1'b1, i_waits.wr_pre);
         end else begin
           pre_wait_r[b] <= wait_next(pre_wait_r[b], 1'b0, '0);
         end
 
         // open row
-        if (is_act && here) begin
+        if (i_issue.act[b]) begin
           open_r[b] <= 1'b1;
           row_r[b]  <= i_issue_row;
-        end else if ((is_pre && here) || is_prea) begin
+        end else if (i_issue.pre[b]) begin
           open_r[b] <= 1'b0;
         end
 
         // cycles without a request
-        if (i_bank_busy[b] || ((is_act || is_rd || is_wr) && here)) begin
+        if (i_bank_busy[b]) begin
           idle_r[b] <= '0;
         end else if (idle_r[b] != '1) begin
           idle_r[b] <= idle_r[b] + ROW_IDLE_W'(1);
@@ -139,25 +160,18 @@ module bdz_chan_timing
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
-      o_bank_act_ok[b] = !open_r[b] && (act_wait_r[b] == '0);
-      o_bank_col_ok[b] = open_r[b] && (col_wait_r[b] == '0);
-      o_bank_pre_ok[b] = open_r[b] && (pre_wait_r[b] == '0);
-      o_idle_close[b]  = open_r[b] && (pre_wait_r[b] == '0) && !i_bank_busy[b] &&
+      o_bank_act_ok[b] = !open_r[b] && act_done_r[b];
+      o_bank_col_ok[b] = open_r[b] && col_done_r[b];
+      o_bank_pre_ok[b] = open_r[b] && pre_done_r[b];
+      o_idle_close[b]  = open_r[b] && pre_done_r[b] && !i_bank_busy[b] &&
           !i_row_hold[b] && (idle_r[b] >= i_row_idle);
     end
   end
 
-  always_comb begin
-    o_all_pre_ok = 1'b1;
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      if (pre_wait_r[b] != '0) begin
-        o_all_pre_ok = 1'b0;
-      end
-    end
-  end
+  assign o_all_pre_ok = (pre_done_r == '1);
 
-  assign o_bank_open = open_r;
-  assign o_open_row  = row_r;
+  assign o_bank_open  = open_r;
+  assign o_open_row   = row_r;
 
   // ===========================================================================
   // Channel-wide windows
@@ -170,8 +184,16 @@ module bdz_chan_timing
   logic [W-1:0] nop_r;
   logic [W-1:0] refpb_r;
   logic [W-1:0] cke_r;
-  logic [W-1:0] faw_r     [4];
+  logic [W-1:0] faw_r          [4];
   logic [  1:0] faw_ptr_r;
+  logic         rd_done_r;
+  logic         wr_done_r;
+  logic         act_done_all_r;
+  logic         nop_done_r;
+  logic         refpb_done_r;
+  logic         cke_done_r;
+  logic         ccd_done;
+  logic         faw_done;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -186,6 +208,12 @@ module bdz_chan_timing
       for (int k = 0; k < 4; k++) begin
         faw_r[k] <= '0;
       end
+      rd_done_r      <= 1'b1;
+      wr_done_r      <= 1'b1;
+      act_done_all_r <= 1'b1;
+      nop_done_r     <= 1'b1;
+      refpb_done_r   <= 1'b1;
+      cke_done_r     <= 1'b1;
     end else begin
       ccd_r <= wait_next(ccd_r, is_rd || is_wr, i_waits.ccd);
       wtr_r <= wait_next(wtr_r, is_wr, i_waits.wr_rd);
@@ -208,27 +236,58 @@ module bdz_chan_timing
       if (is_act) begin
         faw_ptr_r <= faw_ptr_r + 2'd1;
       end
+
+      // window ends, as flags
+      rd_done_r      <= ccd_done && wait_done_next(wtr_r, is_wr, i_waits.wr_rd);
+      wr_done_r      <= ccd_done && wait_done_next(rtw_r, is_rd, i_waits.rtw);
+      act_done_all_r <= wait_done_next(rrd_r, is_act || is_refpb, i_waits.rrd) && faw_done;
+      nop_done_r     <= wait_done_next(nop_r, is_refab, i_waits.rfcab);
+      if (is_pdx) begin
+        nop_done_r <= wait_done_next(nop_r, 1'b1, i_waits.xp);
+      end else if (is_srx) begin
+        nop_done_r <= wait_done_next(nop_r, 1'b1, i_waits.xs);
+      end
+      refpb_done_r <= wait_done_next(refpb_r, is_refpb, i_waits.rfcpb);
+      cke_done_r   <= wait_done_next(cke_r, is_power_entry, i_waits.cke);
     end
   end
 
-  assign o_rd_ok    = (ccd_r == '0) && (wtr_r == '0);
-  assign o_wr_ok    = (ccd_r == '0) && (rtw_r == '0);
-  assign o_act_ok   = (rrd_r == '0) && (faw_r[faw_ptr_r] == '0);
-  assign o_nop_ok   = (nop_r == '0);
-  assign o_refpb_ok = (refpb_r == '0);
-  assign o_cke_ok   = (cke_r == '0);
+  // An ACT loads the tFAW slot under the pointer and moves on to the next one
+  assign ccd_done = wait_done_next(ccd_r, is_rd || is_wr, i_waits.ccd);
+  assign faw_done = is_act ? (faw_r[faw_ptr_r+2'd1] <= W'(1)) : (faw_r[faw_ptr_r] <= W'(1));
+
+  assign o_rd_ok    = rd_done_r;
+  assign o_wr_ok    = wr_done_r;
+  assign o_act_ok   = act_done_all_r;
+  assign o_nop_ok   = nop_done_r;
+  assign o_refpb_ok = refpb_done_r;
+  assign o_cke_ok   = cke_done_r;
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
+  a_decoded_consistent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      i_issue.act
+  ) && (is_act == (i_issue.act != '0)) && $onehot0(
+      i_issue.rd
+  ) && (is_rd == (i_issue.rd != '0)) && $onehot0(
+      i_issue.wr
+  ) && (is_wr == (i_issue.wr != '0)) && $onehot0(
+      i_issue.refpb
+  ) && (is_refpb == (i_issue.refpb != '0)) && (!is_prea || (i_issue.pre == '1)) &&
+      (is_prea || $onehot0(
+      i_issue.pre
+  )));
+
   a_act_closed_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      is_act |-> (o_bank_act_ok[i_issue_bank] && o_act_ok && o_nop_ok));
+      is_act |-> (((i_issue.act & ~o_bank_act_ok) == '0) && o_act_ok && o_nop_ok));
 
   a_col_open_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (is_rd || is_wr) |-> (o_bank_col_ok[i_issue_bank] && o_nop_ok));
+      (is_rd || is_wr) |-> ((((i_issue.rd | i_issue.wr) & ~o_bank_col_ok) == '0) && o_nop_ok));
 
   a_rd_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) is_rd |-> o_rd_ok);
@@ -237,18 +296,34 @@ module bdz_chan_timing
   assert property (@(posedge i_clk) disable iff (!i_rst_n) is_wr |-> o_wr_ok);
 
   a_pre_window :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      is_pre |-> (pre_wait_r[i_issue_bank] == '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_issue.pre & ~pre_done_r) == '0);
 
   a_prea_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) is_prea |-> o_all_pre_ok);
 
   a_refpb_closed_bank :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      is_refpb |-> o_bank_act_ok[i_issue_bank]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_issue.refpb & ~o_bank_act_ok) == '0);
 
   a_refab_all_closed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) is_refab |-> (o_bank_act_ok == '1));
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_done_check
+    a_bank_flags_match :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (act_done_r[b] == (act_wait_r[b] == '0)) && (col_done_r[b] == (col_wait_r[b] == '0)) &&
+        (pre_done_r[b] == (pre_wait_r[b] == '0)));
+  end
+
+  a_window_flags_match :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_rd_ok == ((ccd_r == '0) && (wtr_r == '0))) &&
+      (o_wr_ok == ((ccd_r == '0) && (rtw_r == '0))) &&
+      (o_act_ok == ((rrd_r == '0) && (faw_r[faw_ptr_r] == '0))) && (o_nop_ok == (nop_r == '0)) &&
+      (o_refpb_ok == (refpb_r == '0)) && (o_cke_ok == (cke_r == '0)));
+
+  a_command_bank_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((i_issue.act | i_issue.rd | i_issue.wr) & ~i_bank_busy) == '0);
 
   a_exit_after_cke :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (is_pdx || is_srx) |-> o_cke_ok);

@@ -35,7 +35,7 @@ module bdz_chan_wdata
 
   localparam int RAM_DEPTH = 2 * WBUF_SLOTS;
   localparam int RAM_ADDR_W = WBUF_SLOT_W + 1;
-  localparam int META_W = WBUF_SLOT_W + 2 * WORDS + 1;
+  localparam int META_W = WBUF_SLOT_W + WORDS + 2;
 
   // ===========================================================================
   // Buffer fill
@@ -49,6 +49,7 @@ module bdz_chan_wdata
   logic [  WBUF_SLOTS-1:0] free_taken;
   logic [ WBUF_SLOT_W-1:0] next_idx;
   logic [ WBUF_SLOT_W-1:0] head_slot;
+  logic [  WBUF_SLOTS-1:0] release_r;
   logic                    second_r;
   logic                    free_found_r;
   logic [ WBUF_SLOT_W-1:0] free_idx_r;
@@ -62,7 +63,7 @@ module bdz_chan_wdata
   // The next free slot is found a cycle ahead, so that the buffer address
   // and the queue entry start from flops. Both outcomes of this cycle's
   // allocation are searched from flops, and the late input only selects.
-  assign free_kept  = free_r | (second_r ? (WBUF_SLOTS'(1) << head_slot) : '0);
+  assign free_kept  = free_r | (second_r ? release_r : '0);
   assign free_taken = free_kept & ~free_onehot_r;
   assign free_nxt   = i_alloc ? free_taken : free_kept;
   assign next_idx   = i_alloc ? lowest_slot(free_taken) : lowest_slot(free_kept);
@@ -123,17 +124,15 @@ module bdz_chan_wdata
   logic              fifo_pop;
   logic [ WORDS-1:0] head_mask;
   logic [ WORDS-1:0] head_flip;
+  logic              head_inject;
   logic              head_double;
-  logic [ WORDS-1:0] inj_word;
   logic              inj_pending_r;
   logic              inj_double_r;
   logic [WL_MAX-1:0] due_r;
   logic [WL_MAX-1:0] due_set;
 
-  // Injection is armed for the next WR issued after the request. It lands in
-  // the lowest word that WR writes, since a masked word never reaches the DRAM.
-  assign inj_word  = inj_pending_r ? (~i_issue_mask & (i_issue_mask + WORDS'(1))) : '0;
-  assign push_meta = {i_issue_slot, i_issue_mask, inj_word, inj_double_r};
+  // Injection is armed for the next WR issued after the request
+  assign push_meta = {i_issue_slot, i_issue_mask, inj_pending_r, inj_double_r};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -162,15 +161,24 @@ module bdz_chan_wdata
   assign fifo_count = issued_count_r;
   assign head_meta  = issued_r[issued_rd_r];
 
+  // Sums are formed ahead of the WR decision, which only selects
+  logic [ISSUED_W-1:0] issued_wr_next;
+  logic [         4:0] count_kept;
+  logic [         4:0] count_added;
+
+  assign issued_wr_next = issued_wr_r + ISSUED_W'(1);
+  assign count_kept     = fifo_pop ? issued_count_r - 5'd1 : issued_count_r;
+  assign count_added    = fifo_pop ? issued_count_r : issued_count_r + 5'd1;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       issued_wr_r    <= '0;
       issued_rd_r    <= '0;
       issued_count_r <= '0;
     end else begin
-      issued_wr_r    <= issued_wr_r + ISSUED_W'(i_issue);
+      issued_wr_r    <= i_issue ? issued_wr_next : issued_wr_r;
       issued_rd_r    <= issued_rd_r + ISSUED_W'(fifo_pop);
-      issued_count_r <= issued_count_r + 5'(i_issue) - 5'(fifo_pop);
+      issued_count_r <= i_issue ? count_added : count_kept;
     end
   end
 
@@ -178,7 +186,10 @@ module bdz_chan_wdata
     if (!fifo_full || fifo_pop) issued_r[issued_wr_r] <= push_meta;
   end
 
-  assign {head_slot, head_mask, head_flip, head_double} = head_meta;
+  // An injection lands in the lowest word that the WR writes, since a masked
+  // word never reaches the DRAM.
+  assign {head_slot, head_mask, head_inject, head_double} = head_meta;
+  assign head_flip = head_inject ? (~head_mask & (head_mask + WORDS'(1))) : '0;
 
   // The buffer is read tWL - 1 cycles after the WR is chosen, so that its
   // registered beat meets the pins exactly tWL after the command.
@@ -189,13 +200,19 @@ module bdz_chan_wdata
     end
   end
 
+  // The slot of the head write is found while its first beat is read and
+  // freed a cycle later, after its second.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      due_r    <= '0;
-      second_r <= 1'b0;
+      due_r     <= '0;
+      second_r  <= 1'b0;
+      release_r <= '0;
     end else begin
       due_r    <= (due_r >> 1) | due_set;
       second_r <= due_r[0];
+      if (due_r[0]) begin
+        release_r <= WBUF_SLOTS'(1) << head_slot;
+      end
     end
   end
 
@@ -306,13 +323,17 @@ module bdz_chan_wdata
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue |-> !free_r[i_issue_slot]);
 
   a_flip_one_word :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(inj_word));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(head_flip));
 
   a_flip_written_word :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (inj_word & i_issue_mask) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (head_flip & head_mask) == '0);
 
   a_beat_has_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) due_r[0] |-> !fifo_empty);
+
+  a_release_is_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      second_r |-> (release_r == (WBUF_SLOTS'(1) << head_slot)));
 
   a_no_second_overlap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(due_r[0] && second_r));

@@ -4,7 +4,6 @@ rtl/bdz_ram_1r1w.sv
 rtl/bdz_fifo.sv
 rtl/bdz_rr_arb.sv
 rtl/bdz_ffs.sv
-rtl/bdz_clk_gate.sv
 rtl/bdz_chan_queue.sv
 rtl/bdz_chan_timing.sv
 rtl/bdz_chan_refresh.sv

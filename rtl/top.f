@@ -11,7 +11,6 @@ rtl/bdz_fifo.sv
 rtl/bdz_skid.sv
 rtl/bdz_rr_arb.sv
 rtl/bdz_ffs.sv
-rtl/bdz_clk_gate.sv
 rtl/bdz_host_order.sv
 rtl/bdz_host_read.sv
 rtl/bdz_host_write.sv
