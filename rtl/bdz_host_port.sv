@@ -85,18 +85,30 @@ module bdz_host_port
   logic                                    rd_valid;
   sreq_t                                   rd_req;
   logic                                    rd_slice;
-  logic                                    rd_ok;
+  logic                                    rd_valid_nxt;
+  logic                                    rd_slice_nxt;
+  logic                                    rd_ok_nxt;
+  sreq_t                                   rd_req_nxt;
+  sreq_t                                   wr_req_nxt;
+  sreq_t                                   req_r;
   logic                                    wr_valid;
   sreq_t                                   wr_req;
   logic                                    wr_slice;
-  logic                                    wr_ok;
+  logic                                    wr_valid_nxt;
+  logic                                    wr_slice_nxt;
+  logic                                    wr_ok_nxt;
   logic  [  SECTOR_BITS-1:0]               wr_data;
   logic  [SECTOR_STRB_W-1:0]               wr_strb;
-  logic                                    pick_write;
+  logic                                    pick_write_r;
+  logic                                    pick_write_nxt;
   logic                                    prefer_write_r;
-  logic                                    take;
-  logic                                    take_slice;
+  logic                                    prefer_write_nxt;
+  logic                                    take_r;
+  logic                                    take_slice_r;
+  logic                                    send_read_r;
+  logic                                    send_write_r;
   logic  [   NUM_SLICES-1:0][CREDIT_W-1:0] credit_r;
+  logic  [   NUM_SLICES-1:0][CREDIT_W-1:0] credit_nxt;
 
   // Transfers start one cycle after the slices report their tags written.
   always_ff @(posedge i_clk) begin
@@ -112,30 +124,33 @@ module bdz_host_port
   // ===========================================================================
 
   bdz_host_read u_read (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_run        (run_r),
-      .i_arvalid    (i_arvalid),
-      .o_arready    (o_arready),
-      .i_arid       (i_arid),
-      .i_araddr     (i_araddr),
-      .i_arlen      (i_arlen),
-      .i_arsize     (i_arsize),
-      .i_arburst    (i_arburst),
-      .i_aralloc    (i_arcache[2]),
-      .i_aruser     (i_aruser),
-      .o_rvalid     (o_rvalid),
-      .i_rready     (i_rready),
-      .o_rid        (o_rid),
-      .o_rdata      (o_rdata),
-      .o_rresp      (o_rresp),
-      .o_rlast      (o_rlast),
-      .o_lane_valid (rd_valid),
-      .o_lane_req   (rd_req),
-      .o_lane_slice (rd_slice),
-      .i_lane_take  (take && !pick_write),
-      .i_rbeat_valid(i_rbeat_valid),
-      .i_rbeat      (i_rbeat)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_run           (run_r),
+      .i_arvalid       (i_arvalid),
+      .o_arready       (o_arready),
+      .i_arid          (i_arid),
+      .i_araddr        (i_araddr),
+      .i_arlen         (i_arlen),
+      .i_arsize        (i_arsize),
+      .i_arburst       (i_arburst),
+      .i_aralloc       (i_arcache[2]),
+      .i_aruser        (i_aruser),
+      .o_rvalid        (o_rvalid),
+      .i_rready        (i_rready),
+      .o_rid           (o_rid),
+      .o_rdata         (o_rdata),
+      .o_rresp         (o_rresp),
+      .o_rlast         (o_rlast),
+      .o_lane_valid    (rd_valid),
+      .o_lane_req      (rd_req),
+      .o_lane_slice    (rd_slice),
+      .i_lane_take     (take_r && !pick_write_r),
+      .o_lane_valid_nxt(rd_valid_nxt),
+      .o_lane_slice_nxt(rd_slice_nxt),
+      .o_lane_req_nxt  (rd_req_nxt),
+      .i_rbeat_valid   (i_rbeat_valid),
+      .i_rbeat         (i_rbeat)
   );
 
   // ===========================================================================
@@ -143,35 +158,38 @@ module bdz_host_port
   // ===========================================================================
 
   bdz_host_write u_write (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_run        (run_r),
-      .i_awvalid    (i_awvalid),
-      .o_awready    (o_awready),
-      .i_awid       (i_awid),
-      .i_awaddr     (i_awaddr),
-      .i_awlen      (i_awlen),
-      .i_awsize     (i_awsize),
-      .i_awburst    (i_awburst),
-      .i_awalloc    (i_awcache[3]),
-      .i_awuser     (i_awuser),
-      .i_wvalid     (i_wvalid),
-      .o_wready     (o_wready),
-      .i_wdata      (i_wdata),
-      .i_wstrb      (i_wstrb),
-      .i_wlast      (i_wlast),
-      .o_bvalid     (o_bvalid),
-      .i_bready     (i_bready),
-      .o_bid        (o_bid),
-      .o_bresp      (o_bresp),
-      .o_lane_valid (wr_valid),
-      .o_lane_req   (wr_req),
-      .o_lane_data  (wr_data),
-      .o_lane_strb  (wr_strb),
-      .o_lane_slice (wr_slice),
-      .i_lane_take  (take && pick_write),
-      .i_wdone_valid(i_wdone_valid),
-      .i_wdone      (i_wdone)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_run           (run_r),
+      .i_awvalid       (i_awvalid),
+      .o_awready       (o_awready),
+      .i_awid          (i_awid),
+      .i_awaddr        (i_awaddr),
+      .i_awlen         (i_awlen),
+      .i_awsize        (i_awsize),
+      .i_awburst       (i_awburst),
+      .i_awalloc       (i_awcache[3]),
+      .i_awuser        (i_awuser),
+      .i_wvalid        (i_wvalid),
+      .o_wready        (o_wready),
+      .i_wdata         (i_wdata),
+      .i_wstrb         (i_wstrb),
+      .i_wlast         (i_wlast),
+      .o_bvalid        (o_bvalid),
+      .i_bready        (i_bready),
+      .o_bid           (o_bid),
+      .o_bresp         (o_bresp),
+      .o_lane_valid    (wr_valid),
+      .o_lane_req      (wr_req),
+      .o_lane_data     (wr_data),
+      .o_lane_strb     (wr_strb),
+      .o_lane_slice    (wr_slice),
+      .i_lane_take     (take_r && pick_write_r),
+      .o_lane_valid_nxt(wr_valid_nxt),
+      .o_lane_slice_nxt(wr_slice_nxt),
+      .o_lane_req_nxt  (wr_req_nxt),
+      .i_wdone_valid   (i_wdone_valid),
+      .i_wdone         (i_wdone)
   );
 
   // ===========================================================================
@@ -180,37 +198,51 @@ module bdz_host_port
 
   // A request goes only against a credit of its slice's router queue, and
   // the router takes every request it is sent. Reads and writes alternate
-  // when both can go.
-  assign rd_ok        = rd_valid && (credit_r[rd_slice] != '0);
-  assign wr_ok        = wr_valid && (credit_r[wr_slice] != '0);
+  // when both can go. The choice is made a cycle ahead from the next state,
+  // so the request leaves flops and a one-level select.
+  always_comb begin
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      credit_nxt[s] = credit_r[s] + CREDIT_W'(i_req_credit[s]) -
+                      CREDIT_W'(take_r && (take_slice_r == 1'(s)));
+    end
+  end
 
-  assign pick_write   = (rd_ok && wr_ok) ? prefer_write_r : wr_ok;
-  assign take         = rd_ok || wr_ok;
-  assign take_slice   = pick_write ? wr_slice : rd_slice;
-  assign o_req_valid  = take;
-  assign o_req_slice  = take_slice;
+  assign prefer_write_nxt = take_r ? !pick_write_r : prefer_write_r;
+  assign rd_ok_nxt        = rd_valid_nxt && (credit_nxt[rd_slice_nxt] != '0);
+  assign wr_ok_nxt        = wr_valid_nxt && (credit_nxt[wr_slice_nxt] != '0);
+  assign pick_write_nxt   = (rd_ok_nxt && wr_ok_nxt) ? prefer_write_nxt : wr_ok_nxt;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      take_r         <= 1'b0;
+      pick_write_r   <= 1'b0;
+      take_slice_r   <= 1'b0;
+      send_read_r    <= 1'b0;
+      send_write_r   <= 1'b0;
+      req_r          <= '0;
+      prefer_write_r <= 1'b0;
+      for (int s = 0; s < NUM_SLICES; s++) credit_r[s] <= CREDIT_W'(REQ_CREDITS);
+    end else begin
+      take_r         <= rd_ok_nxt || wr_ok_nxt;
+      pick_write_r   <= pick_write_nxt;
+      take_slice_r   <= pick_write_nxt ? wr_slice_nxt : rd_slice_nxt;
+      send_read_r    <= rd_ok_nxt && !pick_write_nxt;
+      send_write_r   <= pick_write_nxt;
+      req_r          <= pick_write_nxt ? wr_req_nxt : (rd_ok_nxt ? rd_req_nxt : '0);
+      prefer_write_r <= prefer_write_nxt;
+      credit_r       <= credit_nxt;
+    end
+  end
+
+  assign o_req_valid  = take_r;
+  assign o_req_slice  = take_slice_r;
 
   // A read's channel is told in its AR cycle, ahead of the request itself.
   assign o_hint_valid = i_arvalid && o_arready;
   assign o_hint_saddr = i_araddr[ADDR_W-1:6];
-  assign o_req        = !take ? '0 : (pick_write ? wr_req : rd_req);
-  assign o_req_data   = (take && pick_write) ? wr_data : '0;
-  assign o_req_strb   = (take && pick_write) ? wr_strb : '0;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      prefer_write_r <= 1'b0;
-      for (int s = 0; s < NUM_SLICES; s++) credit_r[s] <= CREDIT_W'(REQ_CREDITS);
-    end else begin
-      if (take) begin
-        prefer_write_r <= !pick_write;
-      end
-      for (int s = 0; s < NUM_SLICES; s++) begin
-        credit_r[s] <= credit_r[s] + CREDIT_W'(i_req_credit[s]) -
-                       CREDIT_W'(take && (take_slice == 1'(s)));
-      end
-    end
-  end
+  assign o_req        = req_r;
+  assign o_req_data   = send_write_r ? wr_data : '0;
+  assign o_req_strb   = send_write_r ? wr_strb : '0;
 
   // Exclusive accesses are performed as normal ones and answered OKAY, and
   // only the allocate bit of AxCACHE matters to the cache.
@@ -227,8 +259,32 @@ module bdz_host_port
     assert property (@(posedge i_clk) disable iff (!i_rst_n) credit_r[s] <= CREDIT_W'(REQ_CREDITS));
   end
 
+  // the choice made a cycle ahead is the one the current state gives
+  a_take_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      take_r == ((rd_valid && (credit_r[rd_slice] != '0)) ||
+               (wr_valid && (credit_r[wr_slice] != '0))));
+
+  a_pick_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      take_r |-> (pick_write_r ? (wr_valid && (credit_r[wr_slice] != '0)) &&
+                             (prefer_write_r || !rd_valid || (credit_r[rd_slice] == '0)) :
+                             (rd_valid && (credit_r[rd_slice] != '0)) &&
+                             (!prefer_write_r || !wr_valid || (credit_r[wr_slice] == '0))));
+
+  a_req_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_r == (({$bits(
+      sreq_t
+  ) {send_read_r}} & rd_req) | ({$bits(
+      sreq_t
+  ) {send_write_r}} & wr_req)));
+
+  a_send_select :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (send_read_r == (take_r && !pick_write_r)) && (send_write_r == (take_r && pick_write_r)));
+
   a_req_slice :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req_valid |-> (take_slice == slice_of(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req_valid |-> (take_slice_r == slice_of(
       sb_of(o_req.saddr)
   )));
 

@@ -34,6 +34,9 @@ module bdz_host_read
     output sreq_t o_lane_req,
     output logic  o_lane_slice,
     input  logic  i_lane_take,
+    output logic  o_lane_valid_nxt,
+    output logic  o_lane_slice_nxt,
+    output sreq_t o_lane_req_nxt,
 
     // returned beats, two per cycle
     input logic   [1:0] i_rbeat_valid,
@@ -47,6 +50,8 @@ module bdz_host_read
   localparam int RQ_DEPTH = 4;
   localparam int RQ_CNT_W = $clog2(RQ_DEPTH + 1);
   localparam int IN_LANES = 2;
+  localparam int GROUP = 8;
+  localparam int GROUPS = BURSTS / GROUP;
 
   typedef struct packed {
     logic [DATA_W-1:0] data;
@@ -64,16 +69,30 @@ module bdz_host_read
     logic               change;
   } view_t;
 
-  // each bit ORed with every bit below it
-  function automatic logic [BURSTS-1:0] prefix_or(input logic [BURSTS-1:0] vec);
-    logic [BURSTS-1:0] acc;
-    acc = vec;
-    for (int span = 1; span < BURSTS; span = span * 2) acc = acc | (acc << span);
-    return acc;
+  // Round robin over a group: lowest set bit at or above the mask, else the
+  // lowest set bit
+  function automatic logic [GROUP-1:0] group_pick(input logic [GROUP-1:0] vec,
+                                                  input logic [GROUP-1:0] mask);
+    logic [GROUP-1:0] high;
+    logic [GROUP-1:0] from;
+    logic [GROUP-1:0] pick;
+    high = vec & mask;
+    from = (high != '0) ? high : vec;
+    for (int i = 0; i < GROUP; i++) begin
+      pick[i] = from[i];
+      for (int k = 0; k < i; k++) pick[i] = pick[i] && !from[k];
+    end
+    return pick;
   endfunction
 
-  function automatic logic [BURSTS-1:0] lowest_one(input logic [BURSTS-1:0] vec);
-    return vec & ~(prefix_or(vec) << 1);
+  // mask of the positions above a one-hot pick
+  function automatic logic [GROUP-1:0] group_above(input logic [GROUP-1:0] pick);
+    logic [GROUP-1:0] above;
+    for (int i = 0; i < GROUP; i++) begin
+      above[i] = 1'b0;
+      for (int k = 0; k < i; k++) above[i] = above[i] || pick[k];
+    end
+    return above;
   endfunction
 
   function automatic view_t view_select(input logic [BURSTS-1:0] onehot,
@@ -103,6 +122,8 @@ module bdz_host_read
   logic                                       split_alloc_r;
   logic       [      PART_W-1:0]              split_part_r;
   logic                                       split_slice_r;
+  logic                                       split_valid_nxt;
+  logic                                       split_slice_nxt;
   logic       [     SADDR_W-1:0]              split_saddr_next;
   logic                                       split_free;
 
@@ -121,6 +142,7 @@ module bdz_host_read
   logic       [      RSLOTS-1:0]              busy_kept;
   logic       [     RSLOT_W-1:0]              ptr_after;
   logic                                       slot_ok_r;
+  logic                                       slot_ok_nxt;
   logic                                       release_r;
   logic       [     RSLOT_W-1:0]              release_slot_r;
   logic       [    IN_LANES-1:0][RBEAT_W-1:0] arrive_beat;
@@ -171,8 +193,11 @@ module bdz_host_read
 
   // selected beat
   logic                                       sel_valid;
-  logic       [      BURSTS-1:0]              elig_high;
   logic       [      BURSTS-1:0]              arb_mask_r;
+  logic       [      GROUPS-1:0]              group_mask_r;
+  logic       [      GROUPS-1:0]              group_any;
+  logic       [      GROUPS-1:0]              group_grant;
+  logic       [      BURSTS-1:0]              member_grant;
   logic       [      BURSTS-1:0]              sel_onehot;
   logic       [     RSLOT_W-1:0]              sel_slot;
   logic                                       sel_last;
@@ -246,23 +271,38 @@ module bdz_host_read
   // ===========================================================================
 
   // A new burst loads in the cycle the previous one sends its last sector.
+  always_comb begin
+    split_valid_nxt = split_valid_r;
+    if (ar_hs) begin
+      split_valid_nxt = 1'b1;
+    end else if (i_lane_take && (split_left_r == '0)) begin
+      split_valid_nxt = 1'b0;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       split_valid_r <= 1'b0;
-    end else if (ar_hs) begin
-      split_valid_r <= 1'b1;
-    end else if (i_lane_take && (split_left_r == '0)) begin
-      split_valid_r <= 1'b0;
+    end else begin
+      split_valid_r <= split_valid_nxt;
     end
   end
 
   assign split_saddr_next = sector_next(split_saddr_r, split_wrap_r);
 
+  always_comb begin
+    split_slice_nxt = split_slice_r;
+    if (ar_hs) begin
+      split_slice_nxt = slice_of(sb_of(i_araddr[ADDR_W-1:6]));
+    end else if (i_lane_take) begin
+      split_slice_nxt = slice_of(sb_of(split_saddr_next));
+    end
+  end
+
   // The slice of the next sector is kept beside it for the credit check.
   always_ff @(posedge i_clk) begin
     if (ar_hs) begin
       split_saddr_r <= i_araddr[ADDR_W-1:6];
-      split_slice_r <= slice_of(sb_of(i_araddr[ADDR_W-1:6]));
       split_left_r  <= ar_sectors - SECT_COUNT_W'(1);
       split_wrap_r  <= sector_wrap(ar_mode.burst, ar_mode.wrap_mask[WRAP_MASK_W-1:6]);
       split_entry_r <= alloc_idx;
@@ -270,13 +310,35 @@ module bdz_host_read
       split_part_r  <= i_aruser;
     end else if (i_lane_take) begin
       split_saddr_r <= split_saddr_next;
-      split_slice_r <= slice_of(sb_of(split_saddr_next));
       split_left_r  <= split_left_r - SECT_COUNT_W'(1);
     end
   end
 
-  assign o_lane_valid = split_valid_r && slot_ok_r;
-  assign o_lane_slice = split_slice_r;
+  always_ff @(posedge i_clk) begin
+    split_slice_r <= split_slice_nxt;
+  end
+
+  // The next state is given to the port, which picks its next request a
+  // cycle ahead.
+  assign o_lane_valid     = split_valid_r && slot_ok_r;
+  assign o_lane_slice     = split_slice_r;
+  assign o_lane_valid_nxt = split_valid_nxt && slot_ok_nxt;
+  assign o_lane_slice_nxt = split_slice_nxt;
+
+  always_comb begin
+    o_lane_req_nxt       = '0;
+    o_lane_req_nxt.saddr = split_saddr_r;
+    o_lane_req_nxt.alloc = split_alloc_r;
+    o_lane_req_nxt.part  = split_part_r;
+    o_lane_req_nxt.rslot = ptr_nxt[RSLOT_W-1:0];
+    if (ar_hs) begin
+      o_lane_req_nxt.saddr = i_araddr[ADDR_W-1:6];
+      o_lane_req_nxt.alloc = i_aralloc;
+      o_lane_req_nxt.part  = i_aruser;
+    end else if (i_lane_take) begin
+      o_lane_req_nxt.saddr = split_saddr_next;
+    end
+  end
 
   always_comb begin
     o_lane_req       = '0;
@@ -343,16 +405,16 @@ module bdz_host_read
   // request valid does not wait for a 128-way lookup. The next pointer can
   // only land on a slot that stays busy or is freed now, never on the one
   // reserved now.
-  assign busy_kept = busy_r & ~slot_free;
-  assign ptr_after = ptr_r[RSLOT_W-1:0] + RSLOT_W'(1);
+  assign busy_kept   = busy_r & ~slot_free;
+  assign ptr_after   = ptr_r[RSLOT_W-1:0] + RSLOT_W'(1);
+
+  assign slot_ok_nxt = i_lane_take ? !busy_kept[ptr_after] : !busy_kept[ptr_r[RSLOT_W-1:0]];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       slot_ok_r <= 1'b1;
-    end else if (i_lane_take) begin
-      slot_ok_r <= !busy_kept[ptr_after];
     end else begin
-      slot_ok_r <= !busy_kept[ptr_r[RSLOT_W-1:0]];
+      slot_ok_r <= slot_ok_nxt;
     end
   end
 
@@ -455,28 +517,45 @@ module bdz_host_read
   // first. A lane beat belongs to one burst at most, so each pass vector is
   // one-hot and the arriving beats never meet the round-robin arbiter. Room
   // in the output queue gates the choice only at its end.
-  // Round robin over bursts above the last grant. The lowest set bit is
-  // found by a prefix OR of log depth, because the ripple form of the
-  // shared arbiter is too slow for 32 bursts here.
-  assign elig_high   = eligible & arb_mask_r;
-  assign ready_grant = (elig_high != '0) ? lowest_one(elig_high) : lowest_one(eligible);
+  // Round robin in two levels, over four groups of eight bursts and over the
+  // bursts of each group, because one level over 32 bursts is too deep. A
+  // ready burst still waits for at most one grant to each other burst.
+  always_comb begin
+    for (int g = 0; g < GROUPS; g++) begin
+      group_any[g] = |eligible[g*GROUP+:GROUP];
+      member_grant[g*GROUP+:GROUP] =
+          group_pick(eligible[g*GROUP+:GROUP], arb_mask_r[g*GROUP+:GROUP]);
+    end
+    group_grant = GROUPS'(group_pick(GROUP'(group_any), GROUP'(group_mask_r)));
+    for (int e = 0; e < BURSTS; e++) ready_grant[e] = group_grant[e/GROUP] && member_grant[e];
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      arb_mask_r <= '1;
+      arb_mask_r   <= '1;
+      group_mask_r <= '1;
     end else if (go_ready) begin
-      arb_mask_r <= prefix_or(ready_grant << 1);
+      group_mask_r <= GROUPS'(group_above(GROUP'(group_grant)));
+      for (int g = 0; g < GROUPS; g++) begin
+        if (group_grant[g]) begin
+          arb_mask_r[g*GROUP+:GROUP] <= group_above(member_grant[g*GROUP+:GROUP]);
+        end
+      end
     end
   end
 
-  assign ready_any      = |eligible;
+  assign ready_any = |eligible;
   assign pass_first_any = |pass_first;
-  assign pass_any       = pass_first_any || (|pass_second);
-  assign go_ready       = issue_ok && ready_any;
-  assign go_pass        = issue_ok && bypass_ok && !ready_any && pass_any;
-  assign sel_valid      = go_ready || go_pass;
-  assign sel_raw        = ready_any ? ready_grant : (pass_first_any ? pass_first : pass_second);
-  assign sel_onehot     = sel_valid ? sel_raw : '0;
+  assign pass_any = pass_first_any || (|pass_second);
+  assign go_ready = issue_ok && ready_any;
+  assign go_pass = issue_ok && bypass_ok && !ready_any && pass_any;
+  assign sel_valid = go_ready || go_pass;
+  assign sel_raw = ready_any ? ready_grant : (pass_first_any ? pass_first : pass_second);
+
+  // The grant meets only an AND-OR on its way to the burst table.
+  assign sel_onehot     = (ready_grant & {BURSTS{issue_ok}}) |
+                          ((pass_first_any ? pass_first : pass_second) &
+                           {BURSTS{issue_ok && bypass_ok && !ready_any}});
 
   // Each burst keeps its next beat's address, slot and readiness worked out
   // from its own flops, so the grant only steers one-hot AND-OR selects.
@@ -535,13 +614,14 @@ module bdz_host_read
   // Burst table
   // ===========================================================================
 
+  // A burst being allocated is never selected, so the grant can come last.
   always_comb begin
     for (int e = 0; e < BURSTS; e++) begin
       ready_nxt[e] = ready_r[e] || arrive[e];
-      if (ar_hs && (alloc_idx == BURST_W'(e))) begin
-        ready_nxt[e] = 1'b0;
-      end else if (sel_onehot[e]) begin
+      if (sel_onehot[e]) begin
         ready_nxt[e] = next_ready[e];
+      end else if (ar_hs && (alloc_idx == BURST_W'(e))) begin
+        ready_nxt[e] = 1'b0;
       end
     end
   end
@@ -556,15 +636,7 @@ module bdz_host_read
 
   always_ff @(posedge i_clk) begin
     for (int e = 0; e < BURSTS; e++) begin
-      if (ar_hs && (alloc_idx == BURST_W'(e))) begin
-        mode_r[e]      <= ar_mode;
-        addr_r[e]      <= i_araddr[PAGE_W-1:0];
-        addr_next_r[e] <= ar_addr_next;
-        beats_r[e]     <= i_arlen;
-        slot_r[e]      <= ptr_nxt;
-        next_slot_r[e] <= ar_slot_next;
-        next_half_r[e] <= ar_addr_next[5];
-      end else if (sel_onehot[e]) begin
+      if (sel_onehot[e]) begin
         addr_r[e] <= addr_next_r[e];
         addr_next_r[e] <= addr_after[e];
         beats_r[e] <= beats_r[e] - LEN_W'(1);
@@ -572,6 +644,21 @@ module bdz_host_read
         next_slot_r[e] <= next_slot_r[e] +
                           RING_W'(addr_after[e][PAGE_W-1:6] != addr_next_r[e][PAGE_W-1:6]);
         next_half_r[e] <= addr_after[e][5];
+      end else if (ar_hs && (alloc_idx == BURST_W'(e))) begin
+        addr_r[e]      <= i_araddr[PAGE_W-1:0];
+        addr_next_r[e] <= ar_addr_next;
+        beats_r[e]     <= i_arlen;
+        slot_r[e]      <= ptr_nxt;
+        next_slot_r[e] <= ar_slot_next;
+        next_half_r[e] <= ar_addr_next[5];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int e = 0; e < BURSTS; e++) begin
+      if (ar_hs && (alloc_idx == BURST_W'(e))) begin
+        mode_r[e] <= ar_mode;
       end
     end
   end
@@ -714,6 +801,13 @@ module bdz_host_read
   a_selected_has_data :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       go_pass |-> (|(sel_onehot & arrive)) && !pipe_valid_r);
+
+  a_alloc_not_selected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ar_hs |-> !sel_onehot[alloc_idx]);
+
+  a_select_gated :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      sel_onehot == (sel_valid ? sel_raw : '0));
 
   a_ready_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(

@@ -41,6 +41,9 @@ module bdz_host_write
     output logic  [SECTOR_STRB_W-1:0] o_lane_strb,
     output logic                      o_lane_slice,
     input  logic                      i_lane_take,
+    output logic                      o_lane_valid_nxt,
+    output logic                      o_lane_slice_nxt,
+    output sreq_t                     o_lane_req_nxt,
 
     // sectors past lookup
     input logic   [NUM_SLICES-1:0] i_wdone_valid,
@@ -103,6 +106,9 @@ module bdz_host_write
 
   // sector waiting for the lane
   logic                                             send_valid_r;
+  logic                                             send_load;
+  logic                                             send_valid_nxt;
+  logic                                             send_slice_nxt;
   logic       [      SADDR_W-1:0]                   send_saddr_r;
   logic                                             send_slice_r;
   logic       [      BURST_W-1:0]                   send_entry_r;
@@ -273,20 +279,34 @@ module bdz_host_write
   assign sector_empty = (merged_strb == '0);
   assign skip_last    = w_hs && closes_r && sector_empty && beat_last;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      send_valid_r <= 1'b0;
-    end else if (w_hs && closes_r && !sector_empty) begin
-      send_valid_r <= 1'b1;
+  assign send_load = w_hs && closes_r && !sector_empty;
+
+  always_comb begin
+    send_valid_nxt = send_valid_r;
+    send_slice_nxt = send_slice_r;
+    if (send_load) begin
+      send_valid_nxt = 1'b1;
+      send_slice_nxt = slice_of(sb_of({hi_r, addr_r[PAGE_W-1:6]}));
     end else if (i_lane_take) begin
-      send_valid_r <= 1'b0;
+      send_valid_nxt = 1'b0;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (w_hs && closes_r && !sector_empty) begin
+    if (!i_rst_n) begin
+      send_valid_r <= 1'b0;
+    end else begin
+      send_valid_r <= send_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    send_slice_r <= send_slice_nxt;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (send_load) begin
       send_saddr_r <= {hi_r, addr_r[PAGE_W-1:6]};
-      send_slice_r <= slice_of(sb_of({hi_r, addr_r[PAGE_W-1:6]}));
       send_entry_r <= entry_r;
       send_last_r  <= beat_last;
       send_alloc_r <= alloc_r;
@@ -297,9 +317,27 @@ module bdz_host_write
   end
 
   assign o_lane_valid = send_valid_r;
-  assign o_lane_data  = send_data_r;
-  assign o_lane_strb  = send_strb_r;
+  assign o_lane_data = send_data_r;
+  assign o_lane_strb = send_strb_r;
   assign o_lane_slice = send_slice_r;
+
+  assign o_lane_valid_nxt = send_valid_nxt;
+  assign o_lane_slice_nxt = send_slice_nxt;
+
+  always_comb begin
+    o_lane_req_nxt       = '0;
+    o_lane_req_nxt.write = 1'b1;
+    o_lane_req_nxt.saddr = send_saddr_r;
+    o_lane_req_nxt.alloc = send_alloc_r;
+    o_lane_req_nxt.part  = send_part_r;
+    o_lane_req_nxt.wtag  = send_entry_r;
+    if (send_load) begin
+      o_lane_req_nxt.saddr = {hi_r, addr_r[PAGE_W-1:6]};
+      o_lane_req_nxt.alloc = alloc_r;
+      o_lane_req_nxt.part  = part_r;
+      o_lane_req_nxt.wtag  = entry_r;
+    end
+  end
 
   always_comb begin
     o_lane_req       = '0;

@@ -80,60 +80,76 @@ module bdz_router
   } qent_t;
 
   // incoming requests
-  logic  [   NUM_PORTS-1:0]                                                   in_slice;
-  logic  [   NUM_PORTS-1:0]                                                   in_ch;
-  logic  [   NUM_PORTS-1:0]                                                   push;
-  logic  [   NUM_PORTS-1:0]                                                   in_older;
-  qent_t [   NUM_PORTS-1:0]                                                   in_ent;
-  logic  [   NUM_PORTS-1:0][      WSLOTS-1:0]                                 table_hit;
-  logic  [   NUM_PORTS-1:0][      WSLOTS-1:0]                                 in_vec;
-  logic  [   NUM_PORTS-1:0][     WAITERS-1:0]                                 in_dep;
+  logic  [   NUM_PORTS-1:0]                                                     in_slice;
+  logic  [   NUM_PORTS-1:0]                                                     in_ch;
+  logic  [   NUM_PORTS-1:0]                                                     push;
+  logic  [   NUM_PORTS-1:0][  NUM_SLICES-1:0]                                   arrive;
+  logic  [   NUM_PORTS-1:0]                                                     in_older;
+  qent_t [   NUM_PORTS-1:0]                                                     in_ent;
+  logic  [   NUM_PORTS-1:0][      WSLOTS-1:0]                                   table_hit;
+  logic  [   NUM_PORTS-1:0][     WAITERS-1:0]                                   in_dep;
 
   // queues per port and slice
-  logic  [   NUM_PORTS-1:0][  NUM_SLICES-1:0][   QDEPTH-1:0]                  q_valid_r;
-  qent_t [   NUM_PORTS-1:0][  NUM_SLICES-1:0][   QDEPTH-1:0]                  q_ent_r;
-  logic  [   NUM_PORTS-1:0][  NUM_SLICES-1:0][   QDEPTH-1:0][SECTOR_BITS-1:0] q_data_r;
-  logic  [   NUM_PORTS-1:0][  NUM_SLICES-1:0][   QDEPTH-1:0][     WSLOTS-1:0] q_vec_r;
-  logic  [   NUM_PORTS-1:0][  NUM_SLICES-1:0][   QDEPTH-1:0][    WAITERS-1:0] q_dep_r;
-  logic  [   NUM_PORTS-1:0][  NUM_SLICES-1:0][   QIDX_W-1:0]                  q_head_r;
-  logic  [   NUM_PORTS-1:0][  NUM_SLICES-1:0][   QIDX_W-1:0]                  q_tail_r;
-  logic  [   NUM_PORTS-1:0][  NUM_SLICES-1:0]                                 q_empty;
-  logic  [   NUM_PORTS-1:0][  NUM_SLICES-1:0]                                 pop;
-  logic  [   NUM_PORTS-1:0][  NUM_SLICES-1:0]                                 pop_queue;
-  logic  [   NUM_PORTS-1:0]                                                   bypass_take;
-  logic  [   NUM_PORTS-1:0][  NUM_SLICES-1:0]                                 credit_r;
+  logic  [   NUM_PORTS-1:0][  NUM_SLICES-1:0][     QDEPTH-1:0]                  q_valid_r;
+  qent_t [   NUM_PORTS-1:0][  NUM_SLICES-1:0][     QDEPTH-1:0]                  q_ent_r;
+  logic  [   NUM_PORTS-1:0][  NUM_SLICES-1:0][     QDEPTH-1:0][SECTOR_BITS-1:0] q_data_r;
+  logic  [   NUM_PORTS-1:0][  NUM_SLICES-1:0][     QDEPTH-1:0][     WSLOTS-1:0] q_vec_r;
+  logic  [   NUM_PORTS-1:0][  NUM_SLICES-1:0][     QDEPTH-1:0][    WAITERS-1:0] q_dep_r;
+  logic  [   NUM_PORTS-1:0][  NUM_SLICES-1:0][     QIDX_W-1:0]                  q_head_r;
+  logic  [   NUM_PORTS-1:0][  NUM_SLICES-1:0][     QIDX_W-1:0]                  q_tail_r;
+  logic  [   NUM_PORTS-1:0][  NUM_SLICES-1:0]                                   q_empty;
+  logic  [   NUM_PORTS-1:0][  NUM_SLICES-1:0]                                   pop;
+  logic  [   NUM_PORTS-1:0][  NUM_SLICES-1:0]                                   pop_queue;
+  logic  [   NUM_PORTS-1:0]                                                     bypass_take;
+  logic  [   NUM_PORTS-1:0][  NUM_SLICES-1:0]                                   credit_r;
 
   // hazard tables
-  logic  [  NUM_SLICES-1:0]                                                   haz_free_ok;
-  logic  [  NUM_SLICES-1:0][     WSLOT_W-1:0]                                 haz_free_idx;
-  logic  [  NUM_SLICES-1:0][      WSLOTS-1:0]                                 haz_busy;
-  logic  [  NUM_SLICES-1:0][      WSLOTS-1:0]                                 haz_rel;
-  logic  [  NUM_SLICES-1:0][      WSLOTS-1:0][  SADDR_W-1:0]                  haz_saddr;
+  logic  [  NUM_SLICES-1:0]                                                     haz_free_ok;
+  logic  [  NUM_SLICES-1:0][     WSLOT_W-1:0]                                   haz_free_idx;
+  logic  [  NUM_SLICES-1:0][      WSLOTS-1:0]                                   haz_busy;
+  logic  [  NUM_SLICES-1:0][      WSLOTS-1:0]                                   haz_rel;
+  logic  [  NUM_SLICES-1:0][      WSLOTS-1:0][    SADDR_W-1:0]                  haz_saddr;
+  logic  [  NUM_SLICES-1:0][      WSLOTS-1:0][    SADDR_W-1:0]                  unused_haz_saddr;
+  logic  [  NUM_SLICES-1:0][      WSLOTS-1:0]                                   haz_stored;
+  logic  [  NUM_SLICES-1:0][      WSLOTS-1:0]                                   haz_pend;
+  logic  [  NUM_SLICES-1:0][     SADDR_W-1:0]                                   haz_pend_saddr;
+  logic  [   NUM_PORTS-1:0][  NUM_SLICES-1:0]                                   pend_hit;
+  logic  [  NUM_SLICES-1:0][   NUM_PORTS-1:0]                                   probe_src;
+  logic  [  NUM_SLICES-1:0]                                                     alloc_probe;
 
   // admission per slice
-  logic  [  NUM_SLICES-1:0][   NUM_PORTS-1:0]                                 cand;
-  logic  [  NUM_SLICES-1:0][   NUM_PORTS-1:0]                                 bypass_cand;
-  qent_t [  NUM_SLICES-1:0][   NUM_PORTS-1:0]                                 src_ent;
-  logic  [   NUM_PORTS-1:0][  NUM_SLICES-1:0]                                 in_adm_hit;
-  logic  [   NUM_PORTS-1:0][  NUM_SLICES-1:0][   QDEPTH-1:0]                  q_adm_hit;
-  logic  [  NUM_SLICES-1:0][   NUM_PORTS-1:0]                                 arb_req;
-  logic  [  NUM_SLICES-1:0][   NUM_PORTS-1:0]                                 arb_grant;
-  logic  [  NUM_SLICES-1:0][      PORT_W-1:0]                                 adm_port;
-  logic  [  NUM_SLICES-1:0]                                                   adm;
-  logic  [  NUM_SLICES-1:0]                                                   adm_write;
-  qent_t [  NUM_SLICES-1:0]                                                   adm_ent;
-  logic  [  NUM_SLICES-1:0][     WSLOT_W-1:0]                                 adm_wslot;
-  logic  [  NUM_SLICES-1:0][     WAITERS-1:0]                                 adm_mask;
-  logic  [  NUM_SLICES-1:0]                                                   out_free;
-  logic  [  NUM_SLICES-1:0]                                                   out_valid_r;
-  lreq_t [  NUM_SLICES-1:0]                                                   out_req_r;
-  logic  [  NUM_SLICES-1:0][ SECTOR_BITS-1:0]                                 out_data_r;
-  logic  [NUM_CHANNELS-1:0]                                                   wake;
-  logic  [NUM_CHANNELS-1:0]                                                   wake_r;
+  logic  [  NUM_SLICES-1:0][   NUM_PORTS-1:0]                                   cand;
+  logic  [  NUM_SLICES-1:0][   NUM_PORTS-1:0]                                   bypass_cand;
+  qent_t [  NUM_SLICES-1:0][   NUM_PORTS-1:0]                                   src_ent;
+  logic  [  NUM_SLICES-1:0][   NUM_PORTS-1:0][SECTOR_BITS-1:0]                  src_data;
+  logic  [  NUM_SLICES-1:0][     WAITERS-1:0]                                   dep_block;
+  logic  [  NUM_SLICES-1:0][   NUM_PORTS-1:0]                                   arb_req;
+  logic  [  NUM_SLICES-1:0][   NUM_PORTS-1:0]                                   arb_grant;
+  logic  [  NUM_SLICES-1:0][      PORT_W-1:0]                                   adm_port;
+  logic  [  NUM_SLICES-1:0]                                                     adm;
+  logic  [  NUM_SLICES-1:0]                                                     adm_write;
+  qent_t [  NUM_SLICES-1:0]                                                     adm_ent;
+  logic  [  NUM_SLICES-1:0][     WSLOT_W-1:0]                                   adm_wslot;
+  logic  [  NUM_SLICES-1:0][     WAITERS-1:0]                                   adm_mask;
+  logic  [  NUM_SLICES-1:0][     WAITERS-1:0]                                   adm_mask_r;
+  logic  [  NUM_SLICES-1:0]                                                     adm_write_r;
+  logic  [  NUM_SLICES-1:0][      WSLOTS-1:0]                                   adm_onehot_r;
+  logic  [  NUM_SLICES-1:0]                                                     out_free;
+  logic  [  NUM_SLICES-1:0]                                                     out_valid_r;
+  lreq_t [  NUM_SLICES-1:0]                                                     out_req_r;
+  lreq_t [  NUM_SLICES-1:0]                                                     out_req;
+  logic  [  NUM_SLICES-1:0][ SECTOR_BITS-1:0]                                   out_data_r;
+  logic  [  NUM_SLICES-1:0][ SECTOR_BITS-1:0]                                   out_data;
+  logic  [NUM_CHANNELS-1:0]                                                     wake;
+  logic  [NUM_CHANNELS-1:0]                                                     wake_r;
 
   // credits
-  logic  [  NUM_SLICES-1:0][CH_PER_SLICE-1:0][CHQ_CNT_W-1:0]                  chq_cnt_r;
-  logic  [  NUM_SLICES-1:0][  FARQ_CNT_W-1:0]                                 farq_cnt_r;
+  logic  [  NUM_SLICES-1:0][CH_PER_SLICE-1:0][  CHQ_CNT_W-1:0]                  chq_cnt_r;
+  logic  [  NUM_SLICES-1:0][  FARQ_CNT_W-1:0]                                   farq_cnt_r;
+  logic  [  NUM_SLICES-1:0][CH_PER_SLICE-1:0]                                   chq_take_r;
+  logic  [  NUM_SLICES-1:0]                                                     farq_take_r;
+  logic  [  NUM_SLICES-1:0][CH_PER_SLICE-1:0]                                   chq_ok;
+  logic  [  NUM_SLICES-1:0]                                                     farq_ok;
 
   // ===========================================================================
   // Incoming requests
@@ -152,48 +168,41 @@ module bdz_router
   end
 
   // Both tables are compared, because an entry can only match a request of
-  // its own slice, which keeps the slice hash out of the compare path.
+  // its own slice, which keeps the slice hash out of the compare path. The
+  // pending entry has a compare of its own.
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        pend_hit[p][s] = (haz_pend_saddr[s] == i_req[p].saddr);
+      end
       for (int k = 0; k < WSLOTS; k++) begin
         table_hit[p][k] = 1'b0;
         for (int s = 0; s < NUM_SLICES; s++) begin
-          table_hit[p][k] |= haz_busy[s][k] && !haz_rel[s][k] &&
-                             (haz_saddr[s][k] == i_req[p].saddr);
+          table_hit[p][k] |= !haz_rel[s][k] &&
+                             ((haz_stored[s][k] && (haz_saddr[s][k] == i_req[p].saddr)) ||
+                              (haz_pend[s][k] && pend_hit[p][s]));
         end
       end
     end
   end
 
-  // Hazard match of a queued request, kept up to date so that arbitration
-  // reads it from a flop
-  always_comb begin
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      in_vec[p] = table_hit[p];
-      if (in_adm_hit[p][in_slice[p]]) begin
-        in_vec[p][adm_wslot[in_slice[p]]] = 1'b1;
-      end
-    end
-  end
-
-  // Older requests to the same sector from other ports; simultaneous arrivals
-  // count the lower port as older.
+  // Older requests to the same sector, queued in either port or arriving now
+  // from a lower port. A request admitted this cycle still counts, and its
+  // record is dropped or turned into a table match one cycle later, which
+  // keeps the arbitration out of this term.
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       in_dep[p] = '0;
       for (int o = 0; o < NUM_PORTS; o++) begin
         for (int j = 0; j < QDEPTH; j++) begin
-          if (o != p) begin
-            if (q_valid_r[o][in_slice[p]][j] &&
-                !(pop[o][in_slice[p]] && (q_head_r[o][in_slice[p]] == QIDX_W'(j))) &&
-                (q_ent_r[o][in_slice[p]][j].req.saddr == i_req[p].saddr)) begin
-              in_dep[p][o*QDEPTH+j] = 1'b1;
-            end
-            if ((o < p) && i_req_valid[o] && (in_slice[o] == in_slice[p]) &&
-                (q_tail_r[o][in_slice[p]] == QIDX_W'(j)) &&
-                (i_req[o].saddr == i_req[p].saddr)) begin
-              in_dep[p][o*QDEPTH+j] = 1'b1;
-            end
+          if (q_valid_r[o][in_slice[p]][j] &&
+              (q_ent_r[o][in_slice[p]][j].req.saddr == i_req[p].saddr)) begin
+            in_dep[p][o*QDEPTH+j] = 1'b1;
+          end
+          if ((o < p) && i_req_valid[o] && (in_slice[o] == in_slice[p]) &&
+              (q_tail_r[o][in_slice[p]] == QIDX_W'(j)) &&
+              (i_req[o].saddr == i_req[p].saddr)) begin
+            in_dep[p][o*QDEPTH+j] = 1'b1;
           end
         end
       end
@@ -225,30 +234,30 @@ module bdz_router
   // Queues
   // ===========================================================================
 
+  // Every arriving request is written at its queue's tail. It becomes valid
+  // there only if it is not admitted at once, so the arbitration reaches only
+  // the valid flops and the tail pointers.
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        arrive[p][s] = i_req_valid[p] && (in_slice[p] == 1'(s));
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       q_valid_r <= '0;
       q_head_r  <= '0;
       q_tail_r  <= '0;
-      q_vec_r   <= '0;
-      q_dep_r   <= '0;
     end else begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         for (int s = 0; s < NUM_SLICES; s++) begin
           for (int j = 0; j < QDEPTH; j++) begin
             if (push[p] && (in_slice[p] == 1'(s)) && (q_tail_r[p][s] == QIDX_W'(j))) begin
               q_valid_r[p][s][j] <= 1'b1;
-              q_vec_r[p][s][j]   <= in_vec[p];
-              q_dep_r[p][s][j]   <= in_dep[p] & ~adm_mask[s];
-            end else begin
-              if (pop_queue[p][s] && (q_head_r[p][s] == QIDX_W'(j))) begin
-                q_valid_r[p][s][j] <= 1'b0;
-              end
-              q_vec_r[p][s][j] <= q_vec_r[p][s][j] & ~haz_rel[s];
-              if (q_adm_hit[p][s][j]) begin
-                q_vec_r[p][s][j][adm_wslot[s]] <= 1'b1;
-              end
-              q_dep_r[p][s][j] <= q_dep_r[p][s][j] & ~adm_mask[s];
+            end else if (pop_queue[p][s] && (q_head_r[p][s] == QIDX_W'(j))) begin
+              q_valid_r[p][s][j] <= 1'b0;
             end
           end
           q_head_r[p][s] <= q_head_r[p][s] + QIDX_W'(pop_queue[p][s]);
@@ -258,15 +267,39 @@ module bdz_router
     end
   end
 
+  // Hazard match and older requests of each entry. A record of a request
+  // admitted last cycle is dropped, and becomes a match of the table entry if
+  // that request was a write.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      q_vec_r <= '0;
+      q_dep_r <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        for (int s = 0; s < NUM_SLICES; s++) begin
+          for (int j = 0; j < QDEPTH; j++) begin
+            if (arrive[p][s] && (q_tail_r[p][s] == QIDX_W'(j))) begin
+              q_vec_r[p][s][j] <= table_hit[p];
+              q_dep_r[p][s][j] <= in_dep[p];
+            end else begin
+              q_vec_r[p][s][j] <= (q_vec_r[p][s][j] & ~haz_rel[s]) |
+                  (((q_dep_r[p][s][j] & adm_mask_r[s]) != '0) && adm_write_r[s] ?
+                   (adm_onehot_r[s] & ~haz_rel[s]) : '0);
+              q_dep_r[p][s][j] <= q_dep_r[p][s][j] & ~adm_mask_r[s];
+            end
+          end
+        end
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int s = 0; s < NUM_SLICES; s++) begin
         for (int j = 0; j < QDEPTH; j++) begin
-          if (push[p] && (in_slice[p] == 1'(s)) && (q_tail_r[p][s] == QIDX_W'(j))) begin
-            q_ent_r[p][s][j].req  <= i_req[p];
-            q_ent_r[p][s][j].ch   <= in_ch[p];
-            q_ent_r[p][s][j].strb <= i_req_strb[p];
-            q_data_r[p][s][j]     <= i_req_data[p];
+          if (arrive[p][s] && (q_tail_r[p][s] == QIDX_W'(j))) begin
+            q_ent_r[p][s][j]  <= in_ent[p];
+            q_data_r[p][s][j] <= i_req_data[p];
           end
         end
       end
@@ -291,9 +324,14 @@ module bdz_router
         .i_slc_rel_mask  (i_slc_rel_mask[s]),
         .o_busy          (haz_busy[s]),
         .o_rel           (haz_rel[s]),
-        .o_saddr         (haz_saddr[s]),
+        .o_saddr         (unused_haz_saddr[s]),
+        .o_stored        (haz_stored[s]),
+        .o_stored_saddr  (haz_saddr[s]),
+        .o_pend          (haz_pend[s]),
+        .o_pend_saddr    (haz_pend_saddr[s]),
         .i_probe_valid   (i_probe_valid[s]),
         .i_probe_saddr   (i_probe_saddr[s]),
+        .i_alloc_probe   (alloc_probe[s]),
         .o_probe_hit     (o_probe_hit[s])
     );
   end
@@ -305,13 +343,18 @@ module bdz_router
   // ===========================================================================
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_admit
+    // An older read admitted last cycle no longer holds a request back. An
+    // older write does until its record becomes a table match.
+    assign dep_block[s] = adm_write_r[s] ? '1 : ~adm_mask_r[s];
+
     // queue heads that may go this cycle
     always_comb begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         logic [QIDX_W-1:0] h;
         h = q_head_r[p][s];
-        cand[s][p] = q_valid_r[p][s][h] && !(|q_vec_r[p][s][h]) && !(|q_dep_r[p][s][h]) &&
-                     (chq_cnt_r[s][q_ent_r[p][s][h].ch] != '0) && (farq_cnt_r[s] != '0) &&
+        cand[s][p] = q_valid_r[p][s][h] && !(|q_vec_r[p][s][h]) &&
+                     !(|(q_dep_r[p][s][h] & dep_block[s])) &&
+                     chq_ok[s][q_ent_r[p][s][h].ch] && farq_ok[s] &&
                      (!q_ent_r[p][s][h].req.write || haz_free_ok[s]);
       end
     end
@@ -322,7 +365,7 @@ module bdz_router
         q_empty[p][s] = !q_valid_r[p][s][q_head_r[p][s]];
         bypass_cand[s][p] = i_req_valid[p] && (in_slice[p] == 1'(s)) && q_empty[p][s] &&
                             !(|table_hit[p]) && !in_older[p] &&
-                            (chq_cnt_r[s][in_ch[p]] != '0) && (farq_cnt_r[s] != '0) &&
+                            chq_ok[s][in_ch[p]] && farq_ok[s] &&
                             (!i_req[p].write || haz_free_ok[s]);
       end
     end
@@ -341,66 +384,89 @@ module bdz_router
     );
 
     // The admitted request is written into the output register, so the slice
-    // sees only router flops.
+    // sees only router flops. The register loads whenever it is free, from a
+    // one-hot select that gives zero when nothing is admitted.
     assign out_free[s] = !out_valid_r[s] || i_slc_ready[s];
     assign adm[s]      = out_free[s] && (|arb_req[s]);
-
-    // offered entry of each port
-    always_comb begin
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        src_ent[s][p] = q_empty[p][s] ? in_ent[p] : q_ent_r[p][s][q_head_r[p][s]];
-      end
-    end
-
-    assign adm_ent[s] = src_ent[s][adm_port[s]];
-
-    // The admitted write is matched against waiting requests port by port and
-    // only then qualified by the grant, to keep the arbiter off the compares.
-    always_comb begin
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        in_adm_hit[p][s] = 1'b0;
-        for (int j = 0; j < QDEPTH; j++) begin
-          q_adm_hit[p][s][j] = 1'b0;
-        end
-        for (int o = 0; o < NUM_PORTS; o++) begin
-          in_adm_hit[p][s] |= pop[o][s] && src_ent[s][o].req.write &&
-                              (src_ent[s][o].req.saddr == i_req[p].saddr);
-          for (int j = 0; j < QDEPTH; j++) begin
-            q_adm_hit[p][s][j] |= pop[o][s] && src_ent[s][o].req.write &&
-                                  (src_ent[s][o].req.saddr == q_ent_r[p][s][j].req.saddr);
-          end
-        end
-      end
-    end
-    assign adm_write[s] = adm[s] && adm_ent[s].req.write;
-    assign adm_wslot[s] = haz_free_idx[s];
 
     always_comb begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         pop[p][s]       = adm[s] && arb_grant[s][p];
         pop_queue[p][s] = pop[p][s] && !q_empty[p][s];
       end
+    end
+
+    // offered entry of each port
+    always_comb begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        src_ent[s][p]  = q_empty[p][s] ? in_ent[p] : q_ent_r[p][s][q_head_r[p][s]];
+        src_data[s][p] = q_empty[p][s] ? i_req_data[p] : q_data_r[p][s][q_head_r[p][s]];
+      end
+    end
+
+    always_comb begin
+      adm_ent[s]  = '0;
+      out_data[s] = '0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (arb_grant[s][p]) begin
+          adm_ent[s]  = adm_ent[s] | src_ent[s][p];
+          out_data[s] = out_data[s] | src_data[s][p];
+        end
+      end
+    end
+
+    assign adm_write[s] = adm[s] && adm_ent[s].req.write;
+
+    // The prefetch probe meets each offered write before the grant.
+    always_comb begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        probe_src[s][p] = src_ent[s][p].req.write && (src_ent[s][p].req.saddr == i_probe_saddr[s]);
+      end
+    end
+
+    assign alloc_probe[s] = |(arb_grant[s] & probe_src[s]) && adm[s];
+    assign adm_wslot[s]   = haz_free_idx[s];
+
+    always_comb begin
+      out_req[s]       = '0;
+      out_req[s].req   = adm_ent[s].req;
+      out_req[s].port  = adm_port[s];
+      out_req[s].wslot = adm_ent[s].req.write ? adm_wslot[s] : '0;
+      out_req[s].strb  = adm_ent[s].strb;
+    end
+
+    // admitted queue slot, a bypass naming its tail
+    always_comb begin
       adm_mask[s] = '0;
-      adm_mask[s][adm_port[s]*QDEPTH+int'(q_head_r[adm_port[s]][s])] = adm[s];
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        for (int j = 0; j < QDEPTH; j++) begin
+          adm_mask[s][p*QDEPTH+j] = pop[p][s] && (q_head_r[p][s] == QIDX_W'(j));
+        end
+      end
     end
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         out_valid_r[s] <= 1'b0;
-      end else if (out_free[s]) begin
-        out_valid_r[s] <= adm[s];
+        adm_mask_r[s]  <= '0;
+        adm_write_r[s] <= 1'b0;
+      end else begin
+        if (out_free[s]) begin
+          out_valid_r[s] <= adm[s];
+        end
+        adm_mask_r[s]  <= adm_mask[s];
+        adm_write_r[s] <= adm_write[s];
       end
     end
 
     always_ff @(posedge i_clk) begin
-      if (adm[s]) begin
-        out_req_r[s] <= '0;
-        out_req_r[s].req <= adm_ent[s].req;
-        out_req_r[s].port <= adm_port[s];
-        out_req_r[s].wslot <= adm_ent[s].req.write ? adm_wslot[s] : '0;
-        out_req_r[s].strb <= adm_ent[s].strb;
-        out_data_r[s]      <= q_empty[adm_port[s]][s] ? i_req_data[adm_port[s]] :
-            q_data_r[adm_port[s]][s][q_head_r[adm_port[s]][s]];
+      adm_onehot_r[s] <= WSLOTS'(1) << adm_wslot[s];
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (out_free[s]) begin
+        out_req_r[s]  <= out_req[s];
+        out_data_r[s] <= out_data[s];
       end
     end
 
@@ -462,8 +528,21 @@ module bdz_router
   // Credits
   // ===========================================================================
 
+  // A credit taken by an admission is subtracted in the next cycle, from a
+  // flop, so the grant reaches no adder. Until then the check discounts it.
+  always_comb begin
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      for (int c = 0; c < CH_PER_SLICE; c++) begin
+        chq_ok[s][c] = chq_cnt_r[s][c] > CHQ_CNT_W'(chq_take_r[s][c]);
+      end
+      farq_ok[s] = farq_cnt_r[s] > FARQ_CNT_W'(farq_take_r[s]);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      chq_take_r  <= '0;
+      farq_take_r <= '0;
       for (int s = 0; s < NUM_SLICES; s++) begin
         for (int c = 0; c < CH_PER_SLICE; c++) begin
           chq_cnt_r[s][c] <= CHQ_CNT_W'(CHQ_DEPTH);
@@ -473,10 +552,12 @@ module bdz_router
     end else begin
       for (int s = 0; s < NUM_SLICES; s++) begin
         for (int c = 0; c < CH_PER_SLICE; c++) begin
-          chq_cnt_r[s][c] <= chq_cnt_r[s][c] + CHQ_CNT_W'(i_chq_credit[s][c]) -
-                             CHQ_CNT_W'(adm[s] && (adm_ent[s].ch == 1'(c)));
+          chq_take_r[s][c] <= adm[s] && (adm_ent[s].ch == 1'(c));
+          chq_cnt_r[s][c]  <= chq_cnt_r[s][c] + CHQ_CNT_W'(i_chq_credit[s][c]) -
+                              CHQ_CNT_W'(chq_take_r[s][c]);
         end
-        farq_cnt_r[s] <= farq_cnt_r[s] + FARQ_CNT_W'(i_farq_credit[s]) - FARQ_CNT_W'(adm[s]);
+        farq_take_r[s] <= adm[s];
+        farq_cnt_r[s]  <= farq_cnt_r[s] + FARQ_CNT_W'(i_farq_credit[s]) - FARQ_CNT_W'(farq_take_r[s]);
       end
     end
   end

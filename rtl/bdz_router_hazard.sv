@@ -20,14 +20,22 @@ module bdz_router_hazard
     input logic [CH_PER_SLICE-1:0][WSLOT_W-1:0] i_chan_rel_wslot,
     input logic [      WSLOTS-1:0]              i_slc_rel_mask,
 
-    // table contents for the request compares
+    // table contents, the pending entry merged in
     output logic [WSLOTS-1:0]              o_busy,
     output logic [WSLOTS-1:0]              o_rel,
     output logic [WSLOTS-1:0][SADDR_W-1:0] o_saddr,
 
-    // prefetch probe
+    // the same for the request compares, the pending entry apart
+    output logic [ WSLOTS-1:0]              o_stored,
+    output logic [ WSLOTS-1:0][SADDR_W-1:0] o_stored_saddr,
+    output logic [ WSLOTS-1:0]              o_pend,
+    output logic [SADDR_W-1:0]              o_pend_saddr,
+
+    // prefetch probe; the router compares the write admitted in the probe
+    // cycle
     input  logic               i_probe_valid,
     input  logic [SADDR_W-1:0] i_probe_saddr,
+    input  logic               i_alloc_probe,
     output logic               o_probe_hit
 );
 
@@ -35,13 +43,19 @@ module bdz_router_hazard
   // Table
   // ===========================================================================
 
-  logic [WSLOTS-1:0]              busy_r;
-  logic [WSLOTS-1:0][SADDR_W-1:0] saddr_r;
-  logic [WSLOTS-1:0]              rel;
-  logic [WSLOTS-1:0]              alloc_onehot;
-  logic [WSLOTS-1:0]              unused_free_onehot;
-  logic [WSLOTS-1:0]              probe_match;
-  logic                           probe_hit_r;
+  localparam int GROUP = 8;
+
+  logic [      WSLOTS-1:0]              busy_r;
+  logic [      WSLOTS-1:0][SADDR_W-1:0] saddr_r;
+  logic [      WSLOTS-1:0]              pend_r;
+  logic [     SADDR_W-1:0]              pend_saddr_r;
+  logic [      WSLOTS-1:0]              busy;
+  logic [      WSLOTS-1:0][SADDR_W-1:0] saddr;
+  logic [      WSLOTS-1:0]              rel;
+  logic [WSLOTS/GROUP-1:0]              group_free;
+  logic [      WSLOTS-1:0]              free_onehot;
+  logic [      WSLOTS-1:0]              probe_match;
+  logic                                 probe_hit_r;
 
   always_comb begin
     rel = i_slc_rel_mask;
@@ -52,34 +66,78 @@ module bdz_router_hazard
     end
   end
 
-  assign alloc_onehot = i_alloc ? (WSLOTS'(1) << i_alloc_idx) : '0;
+  // The admitted write is written into the table one cycle later, from
+  // flops, and is shown as occupied while it waits.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pend_r <= '0;
+    end else begin
+      pend_r <= i_alloc ? (WSLOTS'(1) << i_alloc_idx) : '0;
+    end
+  end
 
-  bdz_ffs #(
-      .N(WSLOTS)
-  ) u_free (
-      .i_vec   (~busy_r),
-      .o_valid (o_free_ok),
-      .o_idx   (o_free_idx),
-      .o_onehot(unused_free_onehot)
-  );
+  always_ff @(posedge i_clk) begin
+    pend_saddr_r <= i_alloc_saddr;
+  end
+
+  always_comb begin
+    busy = busy_r | pend_r;
+    for (int k = 0; k < WSLOTS; k++) begin
+      saddr[k] = pend_r[k] ? pend_saddr_r : saddr_r[k];
+    end
+  end
+
+  // Lowest free entry, from the free entries below it in its group of eight
+  // and from the lower groups, so no chain runs through the table.
+  always_comb begin
+    for (int g = 0; g < WSLOTS / GROUP; g++) group_free[g] = ~&busy[g*GROUP+:GROUP];
+    for (int k = 0; k < WSLOTS; k++) begin
+      logic below;
+      below = 1'b0;
+      for (int i = 0; i < WSLOTS; i++) begin
+        if ((i < k) && (i / GROUP == k / GROUP)) below = below | !busy[i];
+      end
+      for (int g = 0; g < WSLOTS / GROUP; g++) begin
+        if (g < k / GROUP) below = below | group_free[g];
+      end
+      free_onehot[k] = !busy[k] && !below;
+    end
+  end
+
+  always_comb begin
+    o_free_idx = '0;
+    for (int k = 0; k < WSLOTS; k++) begin
+      if (free_onehot[k]) begin
+        o_free_idx = o_free_idx | WSLOT_W'(k);
+      end
+    end
+  end
+
+  assign o_free_ok = |group_free;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       busy_r <= '0;
     end else begin
-      busy_r <= (busy_r & ~rel) | alloc_onehot;
+      busy_r <= busy & ~rel;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_alloc) begin
-      saddr_r[i_alloc_idx] <= i_alloc_saddr;
+    for (int k = 0; k < WSLOTS; k++) begin
+      if (pend_r[k]) begin
+        saddr_r[k] <= pend_saddr_r;
+      end
     end
   end
 
-  assign o_busy  = busy_r;
-  assign o_rel   = rel;
-  assign o_saddr = saddr_r;
+  assign o_busy         = busy;
+  assign o_rel          = rel;
+  assign o_saddr        = saddr;
+  assign o_stored       = busy_r;
+  assign o_stored_saddr = saddr_r;
+  assign o_pend         = pend_r;
+  assign o_pend_saddr   = pend_saddr_r;
 
   // ===========================================================================
   // Prefetch probe
@@ -97,7 +155,8 @@ module bdz_router_hazard
       probe_hit_r <= 1'b0;
     end else begin
       probe_hit_r <= i_probe_valid &&
-                     ((|probe_match) || (i_alloc && (i_alloc_saddr == i_probe_saddr)));
+                     ((|probe_match) || ((pend_r != '0) && (pend_saddr_r == i_probe_saddr)) ||
+                      i_alloc_probe);
     end
   end
 
@@ -109,10 +168,10 @@ module bdz_router_hazard
 
 `ifndef SYNTHESIS
   a_alloc_free_entry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> !busy_r[i_alloc_idx]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> !busy[i_alloc_idx]);
 
   a_release_occupied :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (rel & ~busy_r) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (rel & ~busy) == '0);
 
   a_channel_releases_differ :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -123,11 +182,19 @@ module bdz_router_hazard
       ((i_chan_rel_valid[0] && i_slc_rel_mask[i_chan_rel_wslot[0]]) ||
        (i_chan_rel_valid[1] && i_slc_rel_mask[i_chan_rel_wslot[1]])) == 1'b0);
 
+  a_pend_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(pend_r));
+
+  a_free_lowest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_free_ok |-> (free_onehot == (WSLOTS'(1) << o_free_idx)) &&
+                    ((~busy & ((WSLOTS'(1) << o_free_idx) - WSLOTS'(1))) == '0));
+
   a_free_offer_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_free_ok |-> !busy_r[o_free_idx]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_free_ok |-> !busy[o_free_idx]);
 
   a_free_offer_when_any :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_free_ok == (busy_r != '1));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_free_ok == (busy != '1));
 
   // Shadow table from the allocation and release history
   logic [WSLOTS-1:0]              shadow_busy_r;
@@ -147,7 +214,7 @@ module bdz_router_hazard
   always_comb begin
     shadow_probe_hit = i_alloc && (i_alloc_saddr == i_probe_saddr);
     for (int k = 0; k < WSLOTS; k++) begin
-      saddr_differs[k] = (saddr_r[k] != shadow_saddr_r[k]);
+      saddr_differs[k] = (saddr[k] != shadow_saddr_r[k]);
       shadow_probe_hit |= shadow_busy_r[k] && (shadow_saddr_r[k] == i_probe_saddr);
     end
   end
@@ -170,10 +237,14 @@ module bdz_router_hazard
   end
 
   a_busy_matches_history :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_r == shadow_busy_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) busy == shadow_busy_r);
 
   a_saddr_matches_history :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (shadow_busy_r & saddr_differs) == '0);
+
+  a_alloc_probe :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_probe_valid |-> (i_alloc_probe == (i_alloc && (i_alloc_saddr == i_probe_saddr))));
 
   a_probe_matches_table :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_probe_hit == shadow_probe_hit_r);

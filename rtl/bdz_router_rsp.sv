@@ -35,17 +35,19 @@ module bdz_router_rsp
   rbeat_t [     LANES-1:0]                 lane_beat;
   logic   [ NUM_PORTS-1:0][     LANES-1:0] want;
   logic   [ NUM_PORTS-1:0][     LANES-1:0] grant;
-  logic   [ NUM_PORTS-1:0][    LANE_W-1:0] grant_idx;
+  logic   [ NUM_PORTS-1:0][    LANE_W-1:0] unused_grant_idx;
   logic   [ NUM_PORTS-1:0]                 any;
   logic   [ NUM_PORTS-1:0][     LANES-1:0] rest;
   logic   [ NUM_PORTS-1:0][     LANES-1:0] second;
-  logic   [ NUM_PORTS-1:0][    LANE_W-1:0] second_idx;
+  logic   [ NUM_PORTS-1:0][    LANE_W-1:0] unused_second_idx;
   logic   [ NUM_PORTS-1:0]                 any_second;
   logic   [     LANES-1:0]                 lane_ready;
   logic   [ NUM_PORTS-1:0]                 beat_valid_r;
   rbeat_t [ NUM_PORTS-1:0]                 beat_r;
   logic   [ NUM_PORTS-1:0]                 second_valid_r;
   rbeat_t [ NUM_PORTS-1:0]                 second_r;
+  rbeat_t [ NUM_PORTS-1:0]                 first_beat;
+  rbeat_t [ NUM_PORTS-1:0]                 second_beat;
   logic   [ NUM_PORTS-1:0][NUM_SLICES-1:0] wdone_valid_r;
   wdone_t [NUM_SLICES-1:0]                 wdone_r;
 
@@ -77,7 +79,7 @@ module bdz_router_rsp
         .i_req      (want[p]),
         .i_ack      (any[p]),
         .o_grant    (grant[p]),
-        .o_grant_idx(grant_idx[p])
+        .o_grant_idx(unused_grant_idx[p])
     );
 
     bdz_rr_arb #(
@@ -88,7 +90,7 @@ module bdz_router_rsp
         .i_req      (rest[p]),
         .i_ack      (any_second[p]),
         .o_grant    (second[p]),
-        .o_grant_idx(second_idx[p])
+        .o_grant_idx(unused_second_idx[p])
     );
 
     always_ff @(posedge i_clk) begin
@@ -107,16 +109,20 @@ module bdz_router_rsp
       end
     end
 
-    always_ff @(posedge i_clk) begin
-      if (any[p]) begin
-        beat_r[p] <= lane_beat[grant_idx[p]];
+    // The beats are picked by one-hot AND-OR and loaded every cycle, so the
+    // grants reach no index decode and no enable.
+    always_comb begin
+      first_beat[p]  = '0;
+      second_beat[p] = '0;
+      for (int l = 0; l < LANES; l++) begin
+        if (grant[p][l]) first_beat[p] = first_beat[p] | lane_beat[l];
+        if (second[p][l]) second_beat[p] = second_beat[p] | lane_beat[l];
       end
     end
 
     always_ff @(posedge i_clk) begin
-      if (any_second[p]) begin
-        second_r[p] <= lane_beat[second_idx[p]];
-      end
+      beat_r[p]   <= first_beat[p];
+      second_r[p] <= second_beat[p];
     end
 
     assign o_rbeat_valid[p] = {second_valid_r[p], beat_valid_r[p]};

@@ -16,44 +16,77 @@ module bdz_rr_arb #(
 
   // Requesters at or above the pointer go first. The pointer is kept as a
   // thermometer mask so the split costs one AND.
-  logic [    N-1:0] mask_r;
-  logic [    N-1:0] mask_nxt;
-  logic [    N-1:0] masked_req;
-  logic             masked_valid;
-  logic [IDX_W-1:0] masked_idx;
-  logic [    N-1:0] masked_onehot;
-  logic             plain_valid;
-  logic [IDX_W-1:0] plain_idx;
-  logic [    N-1:0] plain_onehot;
+  logic [N-1:0] mask_r;
+  logic [N-1:0] mask_nxt;
+  logic         any_valid;
 
-  assign masked_req = i_req & mask_r;
+  if (N <= 8) begin : g_matrix
+    // For a few requesters each one's winners are decoded from the mask, so
+    // the grant is one AND-OR deep behind the requests.
+    logic [N-1:0][N-1:0] beats;
 
-  // Two priority encoders
-  bdz_ffs #(
-      .N(N)
-  ) u_ffs_masked (
-      .i_vec   (masked_req),
-      .o_valid (masked_valid),
-      .o_idx   (masked_idx),
-      .o_onehot(masked_onehot)
-  );
+    always_comb begin
+      for (int p = 0; p < N; p++) begin
+        for (int q = 0; q < N; q++) begin
+          beats[p][q] = (q != p) && ((mask_r[q] && !mask_r[p]) ||
+                                     ((mask_r[q] == mask_r[p]) && (q < p)));
+        end
+      end
+    end
 
-  bdz_ffs #(
-      .N(N)
-  ) u_ffs_plain (
-      .i_vec   (i_req),
-      .o_valid (plain_valid),
-      .o_idx   (plain_idx),
-      .o_onehot(plain_onehot)
-  );
+    always_comb begin
+      for (int p = 0; p < N; p++) begin
+        o_grant[p] = i_req[p] && ((i_req & beats[p]) == '0);
+      end
+    end
 
-  assign o_grant     = masked_valid ? masked_onehot : plain_onehot;
-  assign o_grant_idx = masked_valid ? masked_idx : plain_idx;
+    always_comb begin
+      o_grant_idx = '0;
+      for (int p = 0; p < N; p++) begin
+        if (o_grant[p]) begin
+          o_grant_idx = o_grant_idx | IDX_W'(p);
+        end
+      end
+    end
+
+    assign any_valid = |i_req;
+  end else begin : g_encoders
+    logic [    N-1:0] masked_req;
+    logic             masked_valid;
+    logic [IDX_W-1:0] masked_idx;
+    logic [    N-1:0] masked_onehot;
+    logic [IDX_W-1:0] plain_idx;
+    logic [    N-1:0] plain_onehot;
+
+    assign masked_req = i_req & mask_r;
+
+    // Two priority encoders
+    bdz_ffs #(
+        .N(N)
+    ) u_ffs_masked (
+        .i_vec   (masked_req),
+        .o_valid (masked_valid),
+        .o_idx   (masked_idx),
+        .o_onehot(masked_onehot)
+    );
+
+    bdz_ffs #(
+        .N(N)
+    ) u_ffs_plain (
+        .i_vec   (i_req),
+        .o_valid (any_valid),
+        .o_idx   (plain_idx),
+        .o_onehot(plain_onehot)
+    );
+
+    assign o_grant     = masked_valid ? masked_onehot : plain_onehot;
+    assign o_grant_idx = masked_valid ? masked_idx : plain_idx;
+  end
 
   // Advance past winner
   always_comb begin
     mask_nxt = mask_r;
-    if (i_ack && plain_valid) begin
+    if (i_ack && any_valid) begin
       for (int i = 0; i < N; i++) begin
         mask_nxt[i] = (IDX_W'(i) > o_grant_idx);
       end
