@@ -218,10 +218,36 @@ module bdz_datapath
   logic   [ ROWWR_DEPTH-1:0] rw_pick_onehot;
   logic   [CH_PER_SLICE-1:0] ch_rowwr_take;
   logic                      rw_take;
+  chq_order_t [CH_PER_SLICE-1:0] ch_order;
+  order_gate_t [ROWWR_DEPTH-1:0] rw_gate_r;
+  logic   [ ROWWR_DEPTH-1:0] rw_clear;
 
+  // A row write waits for every command that its channel queue held, or
+  // took, in the cycle the write arrived, merge writes included. This keeps
+  // it behind a read hit or a merge of the victim to the same column.
   always_comb begin
     for (int e = 0; e < ROWWR_DEPTH; e++) begin
-      rw_ready[e] = rw_valid_r[e] && i_row_ready[rw_r[e].mt_entry];
+      rw_clear[e] = rw_gate_r[e] == '0;
+      rw_ready[e] = rw_valid_r[e] && i_row_ready[rw_r[e].mt_entry] && rw_clear[e];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rw_gate_r <= '0;
+    end else begin
+      for (int e = 0; e < ROWWR_DEPTH; e++) begin
+        chq_order_t order;
+        order_gate_t gate;
+        if (i_rowwr_valid && rw_free_onehot[e]) begin
+          order = ch_order[i_rowwr.near.ch];
+          gate  = order_snap(order.count, order.push, order.busy);
+        end else begin
+          order = ch_order[rw_r[e].near.ch];
+          gate  = rw_gate_r[e];
+        end
+        rw_gate_r[e] <= order_step(gate, order.pop, order.merge, order.freed);
+      end
     end
   end
 
@@ -294,6 +320,7 @@ module bdz_datapath
         .i_chq_valid   (ch_chq_valid[c]),
         .i_chq         (i_chq),
         .o_chq_pop     (o_chq_pop[c]),
+        .o_order       (ch_order[c]),
         .i_rowwr_valid (ch_rowwr_valid[c]),
         .i_rowwr       (rw_r[rw_pick_idx]),
         .o_rowwr_take  (ch_rowwr_take[c]),

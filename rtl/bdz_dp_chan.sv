@@ -16,6 +16,7 @@ module bdz_dp_chan
     input  logic i_chq_valid,
     input  chq_t i_chq,
     output logic o_chq_pop,
+    output chq_order_t o_order,
 
     // other write and read sources
     input  logic       i_rowwr_valid,
@@ -82,7 +83,6 @@ module bdz_dp_chan
   // ===========================================================================
 
   localparam int CHQ_W = $clog2(CHQ_DEPTH);
-  localparam int CHQ_CNT_W = $clog2(CHQ_DEPTH + 1);
 
   chq_t [CHQ_DEPTH-1:0] chq_mem_r;
   logic [    CHQ_W-1:0] chq_rd_r;
@@ -241,6 +241,8 @@ module bdz_dp_chan
   logic                 issue;
   logic                 head_host_rd;
   logic                 new_host_rd;
+  logic                 ev_clear;
+  logic                 fill_clear;
 
   assign out_space    = (int'(out_count) + int'(b_valid_r)) < CH_OUT_DEPTH;
   assign head_host_rd = !chq_head.write && (chq_head.dest == DEST_HOST);
@@ -251,9 +253,9 @@ module bdz_dp_chan
     src_req[SRC_CHQ]   = !chq_empty && (chq_head.write ||
                          (head_host_rd ? rd_free_valid : ms_free_valid));
     src_req[SRC_MERGE] = ms_ready_valid;
-    src_req[SRC_FILL] = i_fill_valid;
+    src_req[SRC_FILL] = i_fill_valid && fill_clear;
     src_req[SRC_ROWWR] = i_rowwr_valid;
-    src_req[SRC_EVICT] = i_ev_valid;
+    src_req[SRC_EVICT] = i_ev_valid && ev_clear;
     if (!out_space) src_req = '0;
   end
 
@@ -678,6 +680,64 @@ module bdz_dp_chan
   end
 
   // ===========================================================================
+  // Same-column order
+  // ===========================================================================
+
+  // An eviction read or a fill write leaves only after every queue command
+  // that was here when it was first offered, merge writes included. The
+  // reads of one victim share the gate of its first read, which the
+  // eviction engine offers four cycles after the effects stage at the
+  // earliest, when every command of an earlier lookup has been pushed. Row
+  // writes are gated in the same way by the data path, from their arrival.
+  logic [MERGE_SLOTS-1:0] ms_freed;
+  logic [MERGE_SLOTS-1:0] ms_taken;
+  logic                   ev_armed_r;
+  logic                   ev_snap;
+  order_gate_t            ev_gate;
+  order_gate_t            ev_gate_r;
+  logic                   fill_armed_r;
+  logic                   fill_snap;
+  order_gate_t            fill_gate;
+  order_gate_t            fill_gate_r;
+
+  always_comb begin
+    ms_freed = '0;
+    ms_taken = '0;
+    if (b_valid_r && (b_src_r == SRC_MERGE)) ms_freed[b_ms_r] = 1'b1;
+    if (chq_pop && issue_merge_rd) ms_taken[ms_free_idx] = 1'b1;
+  end
+
+  always_comb begin
+    o_order.count = chq_count_r;
+    o_order.push  = chq_push;
+    o_order.pop   = chq_pop;
+    o_order.busy  = ms_busy_r;
+    o_order.merge = ms_taken;
+    o_order.freed = ms_freed;
+  end
+
+  assign ev_snap    = i_ev_valid && i_ev.first && !ev_armed_r;
+  assign ev_gate    = ev_snap ? order_snap(chq_count_r, 1'b0, ms_busy_r) : ev_gate_r;
+  assign ev_clear   = ev_gate == '0;
+  assign fill_snap  = i_fill_valid && !fill_armed_r;
+  assign fill_gate  = fill_snap ? order_snap(chq_count_r, 1'b0, ms_busy_r) : fill_gate_r;
+  assign fill_clear = fill_gate == '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ev_armed_r   <= 1'b0;
+      ev_gate_r    <= '0;
+      fill_armed_r <= 1'b0;
+      fill_gate_r  <= '0;
+    end else begin
+      ev_armed_r   <= i_ev_valid && i_ev.first && !o_ev_take;
+      ev_gate_r    <= order_step(ev_gate, chq_pop, ms_taken, ms_freed);
+      fill_armed_r <= i_fill_valid && !o_fill_take;
+      fill_gate_r  <= order_step(fill_gate, chq_pop, ms_taken, ms_freed);
+    end
+  end
+
+  // ===========================================================================
   // Assertions
   // ===========================================================================
 
@@ -757,6 +817,15 @@ module bdz_dp_chan
   a_crsp_merge_beat_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_crsp_valid && (crsp_dest == DEST_MERGE)) |-> !ms_arrived_r[crsp_ms][i_crsp.beat]);
+
+  a_ev_gate_shared :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_ev_valid && !i_ev.first) |-> (ev_gate_r == '0));
+
+  a_gates_within_queue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (ev_gate_r.ahead <= chq_count_r) && (fill_gate_r.ahead <= chq_count_r) &&
+      ((ev_gate_r.merges & ~ms_busy_r) == '0) && ((fill_gate_r.merges & ~ms_busy_r) == '0));
 
   a_crsp_dest_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

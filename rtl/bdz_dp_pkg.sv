@@ -31,6 +31,7 @@ package bdz_dp_pkg;
   localparam int GATHER_WIDS = 8;
   localparam int RD_SLOTS = 64;
   localparam int RD_SLOT_W = 6;
+  localparam int CHQ_CNT_W = $clog2(CHQ_DEPTH + 1);
 
   // error sources of the data side: datapath channel 0 and 1, eviction
   // engine, far reads, far writes
@@ -89,6 +90,7 @@ package bdz_dp_pkg;
 
   // one dirty-sector read of the eviction engine
   typedef struct packed {
+    logic              first;
     logic              ch;
     logic [BANK_W-1:0] bank;
     logic [ROW_W-1:0]  row;
@@ -113,6 +115,50 @@ package bdz_dp_pkg;
     logic [RING_W-1:0]       slot;
     logic [EV_TRACK_W-1:0]   desc;
   } ev_burst_t;
+
+  // ===========================================================================
+  // Channel-queue order
+  // ===========================================================================
+
+  // What one channel's queue and merge slots do in a cycle
+  typedef struct packed {
+    logic [CHQ_CNT_W-1:0]   count;
+    logic                   push;
+    logic                   pop;
+    logic [MERGE_SLOTS-1:0] busy;
+    logic [MERGE_SLOTS-1:0] merge;
+    logic [MERGE_SLOTS-1:0] freed;
+  } chq_order_t;
+
+  // Commands still owed ahead of an eviction read, fill or row write: queue
+  // entries, counted down as the head leaves, and the merge slots whose
+  // writes have not yet left.
+  typedef struct packed {
+    logic [CHQ_CNT_W-1:0]   ahead;
+    logic [MERGE_SLOTS-1:0] merges;
+  } order_gate_t;
+
+  // Gate of a command first offered in this cycle, with or without the
+  // queue's push of the same cycle counted ahead of it
+  function automatic order_gate_t order_snap(input logic [CHQ_CNT_W-1:0] count,
+                                             input logic push,
+                                             input logic [MERGE_SLOTS-1:0] busy);
+    order_gate_t gate;
+    gate.ahead  = count + CHQ_CNT_W'(push);
+    gate.merges = busy;
+    return gate;
+  endfunction
+
+  function automatic order_gate_t order_step(input order_gate_t gate, input logic pop,
+                                             input logic [MERGE_SLOTS-1:0] merge,
+                                             input logic [MERGE_SLOTS-1:0] freed);
+    order_gate_t next;
+    logic        owed_pop;
+    owed_pop    = pop && (gate.ahead != '0);
+    next.ahead  = gate.ahead - CHQ_CNT_W'(owed_pop);
+    next.merges = (gate.merges & ~freed) | (owed_pop ? merge : '0);
+    return next;
+  endfunction
 
   // ===========================================================================
   // Near location to set and way

@@ -138,6 +138,7 @@ module bdz_evict_engine
   // ===========================================================================
 
   logic                  iss_valid_r;
+  logic                  iss_first_r;
   logic [EV_TRACK_W-1:0] iss_desc_r;
   logic [   SECTORS-1:0] iss_mask_r;
   logic                  last_ch_r;
@@ -210,6 +211,7 @@ module bdz_evict_engine
 
   always_ff @(posedge i_clk) begin
     if (cand_load) begin
+      cand_r.first <= iss_first_r;
       cand_r.ch   <= tr_near_r[iss_desc_r].ch;
       cand_r.bank <= tr_near_r[iss_desc_r].bank;
       cand_r.row  <= tr_near_r[iss_desc_r].row;
@@ -325,6 +327,7 @@ module bdz_evict_engine
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       iss_valid_r    <= 1'b0;
+      iss_first_r    <= 1'b0;
       iss_desc_r     <= '0;
       iss_mask_r     <= '0;
       last_ch_r      <= 1'b0;
@@ -337,12 +340,14 @@ module bdz_evict_engine
     end else begin
       if (start) begin
         iss_valid_r <= evq_head.dirty != '0;
+        iss_first_r <= 1'b1;
         iss_desc_r  <= tr_free_idx;
         iss_mask_r  <= evq_head.dirty;
         if (evq_head.dirty != '0) last_ch_r <= evq_head.near.ch;
       end else if (cand_load) begin
         iss_mask_r  <= mask_after;
         iss_valid_r <= mask_after != '0;
+        iss_first_r <= 1'b0;
       end
 
       rd_out_r <= rd_out_r + RCNT_W'(cand_load) - RCNT_W'(beat_last);

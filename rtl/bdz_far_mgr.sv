@@ -424,10 +424,9 @@ module bdz_far_mgr
   // ===========================================================================
 
   logic [  FILL_SLOTS-1:0]                 taken;
-  logic [CH_PER_SLICE-1:0][FILL_SLOTS-1:0] fc_req;
-  // verilator lint_off UNUSEDSIGNAL
+  logic [CH_PER_SLICE-1:0][FILL_SLOTS-1:0] fc_req_r;
   logic [CH_PER_SLICE-1:0][FILL_SLOTS-1:0] fc_grant;
-  // verilator lint_on UNUSEDSIGNAL
+  logic [CH_PER_SLICE-1:0][FILL_SLOTS-1:0] fc_held_r;
   logic [CH_PER_SLICE-1:0][    FILL_W-1:0] fc_idx;
   logic [CH_PER_SLICE-1:0]                 fc_load;
   logic [CH_PER_SLICE-1:0][    FILL_W-1:0] fc_slot_r;
@@ -440,23 +439,31 @@ module bdz_far_mgr
   end
 
   for (genvar c = 0; c < CH_PER_SLICE; c++) begin : g_fc
-    always_comb begin
-      for (int s = 0; s < FILL_SLOTS; s++) begin
-        fc_req[c][s] = wait_wr_r[s] && rowok_r[s] && (slot_near_r[s].ch == 1'(c));
+    // Requests are registered, so a slot reaches the arbiter a cycle after it
+    // is ready. The held candidate is left out, so it is not chosen again in
+    // the cycle after its take.
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        fc_req_r[c] <= '0;
+      end else begin
+        for (int s = 0; s < FILL_SLOTS; s++) begin
+          fc_req_r[c][s] <= wait_wr_r[s] && rowok_r[s] && (slot_near_r[s].ch == 1'(c)) &&
+                            !fc_held_r[c][s];
+        end
       end
     end
 
     // A new candidate is loaded only into an empty register, a cycle after
     // the last one was taken, so the take of the channel stays off the
     // arbiter.
-    assign fc_load[c] = !o_fill_cand_valid[c] && (|fc_req[c]);
+    assign fc_load[c] = !o_fill_cand_valid[c] && (|fc_req_r[c]);
 
     bdz_rr_arb #(
         .N(FILL_SLOTS)
     ) u_fc_arb (
         .i_clk      (i_clk),
         .i_rst_n    (i_rst_n),
-        .i_req      (fc_req[c]),
+        .i_req      (fc_req_r[c]),
         .i_ack      (fc_load[c]),
         .o_grant    (fc_grant[c]),
         .o_grant_idx(fc_idx[c])
@@ -465,10 +472,13 @@ module bdz_far_mgr
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         o_fill_cand_valid[c] <= 1'b0;
+        fc_held_r[c]         <= '0;
       end else if (fc_load[c]) begin
         o_fill_cand_valid[c] <= 1'b1;
+        fc_held_r[c]         <= fc_grant[c];
       end else if (i_fill_take[c]) begin
         o_fill_cand_valid[c] <= 1'b0;
+        fc_held_r[c]         <= '0;
       end
     end
 
@@ -491,13 +501,13 @@ module bdz_far_mgr
   // ===========================================================================
 
   logic                  ed_valid;
-  logic [    FILL_W-1:0] ed_idx;
   logic                  fa_valid;
-  logic [    FILL_W-1:0] fa_idx;
   logic                  fa_take;
-  // verilator lint_off UNUSEDSIGNAL
   logic [FILL_SLOTS-1:0] ed_onehot;
   logic [FILL_SLOTS-1:0] fa_onehot;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [    FILL_W-1:0] ed_idx;
+  logic [    FILL_W-1:0] fa_idx;
   // verilator lint_on UNUSEDSIGNAL
 
   bdz_ffs #(
@@ -518,10 +528,59 @@ module bdz_far_mgr
       .o_onehot(fa_onehot)
   );
 
-  assign o_errdone_valid    = ed_valid;
-  assign o_errdone.mt_entry = slot_mt_r[ed_idx];
-  assign o_errdone.sector   = sector_of(slot_saddr_r[ed_idx]);
-  assign o_errdone.err      = 1'b1;
+  // Both are copied into output registers, which free their slots, and a
+  // new one is loaded only into an empty register. This keeps the 64-slot
+  // search and its field muxes off the data path's done lanes and off the
+  // write path's source choice.
+  logic                  ed_load;
+  logic                  fa_load;
+  logic                  fa_valid_r;
+  logic [   SADDR_W-1:0] fa_saddr_r;
+  logic [   WSLOT_W-1:0] fa_wslot_r;
+
+  assign ed_load = ed_valid && !o_errdone_valid;
+  assign fa_load = fa_valid && !fa_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_errdone_valid <= 1'b0;
+      fa_valid_r      <= 1'b0;
+    end else begin
+      o_errdone_valid <= ed_load || (o_errdone_valid && !i_errdone_take);
+      fa_valid_r      <= fa_load || (fa_valid_r && !fa_take);
+    end
+  end
+
+  // Fields picked by AND-OR on the one-hot choice
+  logic [   MT_W-1:0] ed_mt;
+  logic [SADDR_W-1:0] ed_saddr;
+  logic [SADDR_W-1:0] fa_saddr;
+  logic [WSLOT_W-1:0] fa_wslot;
+
+  always_comb begin
+    ed_mt    = '0;
+    ed_saddr = '0;
+    fa_saddr = '0;
+    fa_wslot = '0;
+    for (int s = 0; s < FILL_SLOTS; s++) begin
+      ed_mt    = ed_mt | (ed_onehot[s] ? slot_mt_r[s] : '0);
+      ed_saddr = ed_saddr | (ed_onehot[s] ? slot_saddr_r[s] : '0);
+      fa_saddr = fa_saddr | (fa_onehot[s] ? slot_saddr_r[s] : '0);
+      fa_wslot = fa_wslot | (fa_onehot[s] ? slot_wslot_r[s] : '0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ed_load) begin
+      o_errdone.mt_entry <= ed_mt;
+      o_errdone.sector   <= sector_of(ed_saddr);
+      o_errdone.err      <= 1'b1;
+    end
+    if (fa_load) begin
+      fa_saddr_r <= fa_saddr;
+      fa_wslot_r <= fa_wslot;
+    end
+  end
 
   // ===========================================================================
   // Slot state
@@ -538,6 +597,8 @@ module bdz_far_mgr
       rsp_pend_r  <= '0;
     end else begin
       for (int s = 0; s < FILL_SLOTS; s++) begin
+        if (ed_load && ed_onehot[s]) errdone_r[s] <= 1'b0;
+        if (fa_load && fa_onehot[s]) around_r[s] <= 1'b0;
         if (rs_onehot_r[s]) begin
           slot_beat_r[s] <= !slot_beat_r[s];
           slot_err_r[s]  <= slot_beat_r[s] ? 1'b0 : rs_beat_err;
@@ -554,8 +615,6 @@ module bdz_far_mgr
                         (slot_done[s] && !slot_failed[s] && !slot_bypass[s]);
       end
       if (rspq_pop) rsp_pend_r[rspq_head] <= 1'b0;
-      if (i_errdone_take) errdone_r[ed_idx] <= 1'b0;
-      if (fa_take) around_r[fa_idx] <= 1'b0;
       if (ar_issue) begin
         reading_r[free_idx]   <= 1'b1;
         slot_beat_r[free_idx] <= 1'b0;
@@ -759,9 +818,9 @@ module bdz_far_mgr
       .i_da_count     (ga_count_r[ga_idx]),
       .i_da_wslot     (ga_wslot_r[ga_idx]),
       .o_da_take      (da_take),
-      .i_fa_valid     (fa_valid),
-      .i_fa_saddr     (slot_saddr_r[fa_idx]),
-      .i_fa_wslot     (slot_wslot_r[fa_idx]),
+      .i_fa_valid     (fa_valid_r),
+      .i_fa_saddr     (fa_saddr_r),
+      .i_fa_wslot     (fa_wslot_r),
       .o_fa_take      (fa_take),
       .i_rd_valid     (rd_valid),
       .i_rd_saddr     (rd_saddr),
@@ -874,7 +933,7 @@ module bdz_far_mgr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (taken & ~wait_wr_r) == '0);
 
   a_errdone_take_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_errdone_take |-> ed_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_errdone_take |-> o_errdone_valid);
 
   a_slot_one_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -343,6 +343,159 @@ module bdz_slice_data
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  // Same-column order at the channel schedulers. Every queue command, row
+  // write and victim gets the number of queue commands produced before its
+  // cycle. An eviction read or row write handed to a scheduler must find no
+  // earlier queue command to its bank, row and column still owed. A queue
+  // write or merge is owed until its write is handed over, a host read
+  // until its read is.
+  localparam int RKEY_W = PORT_W + RSLOT_W;
+  localparam int VICTIMS = 16;
+
+  typedef struct packed {
+    logic       valid;
+    near_addr_t loc;
+    int         seq;
+  } owed_t;
+
+  typedef struct packed {
+    logic               valid;
+    near_addr_t         loc;
+    logic [SECTORS-1:0] dirty;
+    int                 seq;
+  } victim_t;
+
+  int                         made_r;
+  owed_t   [      WSLOTS-1:0] owed_wr_r;
+  owed_t   [(1<<RKEY_W)-1:0]  owed_rd_r;
+  logic    [      WSLOTS-1:0] rowwr_live_r;
+  int                         rowwr_seq_r   [WSLOTS];
+  victim_t [     VICTIMS-1:0] victim_r;
+  logic    [CH_PER_SLICE-1:0] sched_take;
+  logic    [CH_PER_SLICE-1:0] order_bad;
+  logic    [CH_PER_SLICE-1:0] vic_hit;
+  int                         vic_idx       [CH_PER_SLICE];
+  logic                       vic_free_valid;
+  int                         vic_free_idx;
+
+  always_comb begin
+    vic_free_valid = 1'b0;
+    vic_free_idx   = 0;
+    for (int v = VICTIMS - 1; v >= 0; v--) begin
+      if (!victim_r[v].valid) begin
+        vic_free_valid = 1'b1;
+        vic_free_idx   = v;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < CH_PER_SLICE; c++) begin
+      near_addr_t loc;
+      logic       gated;
+      int         seq;
+      loc          = {1'(c), o_creq[c].bank, o_creq[c].row, o_creq[c].col};
+      sched_take[c] = o_creq_valid[c] && i_creq_ready[c];
+      vic_hit[c]   = 1'b0;
+      vic_idx[c]   = 0;
+      gated        = 1'b0;
+      seq          = 0;
+      if (!o_creq[c].write &&
+          (rdest_e'(o_creq[c].rtag[RTAG_DEST_LSB+:2]) == DEST_EVICT)) begin
+        for (int v = 0; v < VICTIMS; v++) begin
+          if (victim_r[v].valid && (victim_r[v].loc.ch == loc.ch) &&
+              (victim_r[v].loc.bank == loc.bank) && (victim_r[v].loc.row == loc.row) &&
+              victim_r[v].dirty[loc.col] && (!vic_hit[c] || (victim_r[v].seq < seq))) begin
+            vic_hit[c] = 1'b1;
+            vic_idx[c] = v;
+            seq        = victim_r[v].seq;
+          end
+        end
+        gated = 1'b1;
+      end else if (o_creq[c].write && o_creq[c].hz_valid && rowwr_live_r[o_creq[c].wslot]) begin
+        gated = 1'b1;
+        seq   = rowwr_seq_r[o_creq[c].wslot];
+      end
+      order_bad[c] = 1'b0;
+      if (sched_take[c] && gated) begin
+        for (int w = 0; w < WSLOTS; w++) begin
+          if (owed_wr_r[w].valid && (owed_wr_r[w].seq < seq) &&
+              (owed_wr_r[w].loc == loc)) begin
+            order_bad[c] = 1'b1;
+          end
+        end
+        for (int k = 0; k < (1 << RKEY_W); k++) begin
+          if (owed_rd_r[k].valid && (owed_rd_r[k].seq < seq) &&
+              (owed_rd_r[k].loc == loc)) begin
+            order_bad[c] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      made_r       <= 0;
+      rowwr_live_r <= '0;
+      for (int w = 0; w < WSLOTS; w++) owed_wr_r[w].valid <= 1'b0;
+      for (int k = 0; k < (1 << RKEY_W); k++) owed_rd_r[k].valid <= 1'b0;
+      for (int v = 0; v < VICTIMS; v++) victim_r[v].valid <= 1'b0;
+    end else begin
+      for (int c = 0; c < CH_PER_SLICE; c++) begin
+        if (sched_take[c]) begin
+          if (o_creq[c].write && o_creq[c].hz_valid) begin
+            owed_wr_r[o_creq[c].wslot].valid <= 1'b0;
+            rowwr_live_r[o_creq[c].wslot]    <= 1'b0;
+          end
+          if (!o_creq[c].write &&
+              (rdest_e'(o_creq[c].rtag[RTAG_DEST_LSB+:2]) == DEST_HOST)) begin
+            owed_rd_r[o_creq[c].rtag[RKEY_W-1:0]].valid <= 1'b0;
+          end
+          if (vic_hit[c]) begin
+            victim_r[vic_idx[c]].dirty[o_creq[c].col] <= 1'b0;
+            if (victim_r[vic_idx[c]].dirty == (SECTORS'(1) << o_creq[c].col)) begin
+              victim_r[vic_idx[c]].valid <= 1'b0;
+            end
+          end
+        end
+      end
+      if (i_chq_valid) begin
+        made_r <= made_r + 1;
+        if (i_chq.write || (i_chq.dest == DEST_MERGE)) begin
+          owed_wr_r[i_chq.wslot] <= '{valid: 1'b1, loc: i_chq.near, seq: made_r};
+        end else begin
+          owed_rd_r[{i_chq.port, i_chq.rslot}] <= '{valid: 1'b1, loc: i_chq.near, seq: made_r};
+        end
+      end
+      if (i_rowwr_valid) begin
+        rowwr_live_r[i_rowwr.wslot] <= 1'b1;
+        rowwr_seq_r[i_rowwr.wslot]  <= made_r;
+      end
+      if (i_evict_valid && (i_evict.dirty != '0)) begin
+        victim_r[vic_free_idx] <= '{valid: 1'b1, loc: i_evict.near, dirty: i_evict.dirty,
+                                    seq: made_r};
+      end
+    end
+  end
+
+  a_victims_tracked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_evict_valid && (i_evict.dirty != '0)) |-> vic_free_valid);
+
+  a_evict_read_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (sched_take[0] && !o_creq[0].write &&
+       (rdest_e'(o_creq[0].rtag[RTAG_DEST_LSB+:2]) == DEST_EVICT)) |-> vic_hit[0]);
+
+  a_evict_read_known_1 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (sched_take[1] && !o_creq[1].write &&
+       (rdest_e'(o_creq[1].rtag[RTAG_DEST_LSB+:2]) == DEST_EVICT)) |-> vic_hit[1]);
+
+  a_same_column_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) order_bad == '0);
+
   a_event_no_ctrl_bits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(o_event.lookup || o_event.hit || o_event.miss || o_event.alloc || o_event.evict ||
