@@ -40,6 +40,11 @@ module bdz_miss_tracker
     input mt_alloc_t                i_alloc,
     input logic                     i_victim_valid,
     input mt_alloc_t                i_victim,
+    // matches of both against this cycle's S2 query, registered in S2
+    input logic                     i_alloc_q_set,
+    input logic                     i_alloc_q_sb,
+    input logic                     i_victim_q_set,
+    input logic                     i_victim_q_sb,
     input logic                     i_merge_valid,
     input logic       [   MT_W-1:0] i_merge_id,
     input logic       [SECTORS-1:0] i_merge_mask,
@@ -92,16 +97,6 @@ module bdz_miss_tracker
     return index;
   endfunction
 
-  function automatic logic [NODE_W-1:0] state_of_head(input logic [ENTRIES-1:0] vec,
-                                                      input logic [ENTRIES-1:0][NODE_W-1:0] nodes);
-    logic [NODE_W-1:0] node;
-    node = '0;
-    for (int e = 0; e < ENTRIES; e++) begin
-      if (vec[e]) node = node | nodes[e];
-    end
-    return node;
-  endfunction
-
   // ===========================================================================
   // Entry table
   // ===========================================================================
@@ -124,6 +119,7 @@ module bdz_miss_tracker
   // wait lists
   logic     [ENTRIES-1:0][   NODE_W-1:0] head_r;
   logic     [ENTRIES-1:0][   NODE_W-1:0] tail_r;
+  logic     [ENTRIES-1:0][   NODE_W-1:0] head_next_r;
   logic     [ENTRIES-1:0][  COUNT_W-1:0] count_r;
   logic     [  NODES-1:0][   NODE_W-1:0] next_r;
   logic     [  NODES-1:0]                node_free_r;
@@ -164,10 +160,10 @@ module bdz_miss_tracker
   // ===========================================================================
 
   logic [     ENTRIES-1:0] free_vec;
-  logic                    node_any;
-  logic [      NODE_W-1:0] node_id;
+  logic                    node_any_r;
+  logic [      NODE_W-1:0] node_id_r;
   logic [STORE_ADDR_W-1:0] node_pick;
-  logic [       NODES-1:0] node_onehot;
+  logic [       NODES-1:0] node_onehot_r;
 
   assign free_vec = ~valid_r;
 
@@ -189,19 +185,55 @@ module bdz_miss_tracker
       .o_admit_ok    (o_admit_ok)
   );
 
-  // The join of this cycle takes the lowest free node
+  // The join of this cycle takes the lowest free node. It is picked a cycle
+  // ahead from the next free set and registered, because the outcome stage
+  // reads it as the new head of a list that the join starts.
+  logic [NODES-1:0] node_free_nxt;
+  logic             node_any_nxt;
+  logic [NODES-1:0] node_onehot_nxt;
+
   bdz_mt_pick #(
       .N(NODES)
   ) u_node_free (
-      .i_vec   (node_free_r),
-      .o_valid (node_any),
+      .i_vec   (node_free_nxt),
+      .o_valid (node_any_nxt),
       .o_idx   (node_pick),
-      .o_onehot(node_onehot)
+      .o_onehot(node_onehot_nxt)
   );
 
-  assign node_id   = NODE_W'(node_pick);
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      node_any_r    <= 1'b1;
+      node_onehot_r <= NODES'(1);
+      node_id_r     <= '0;
+    end else begin
+      node_any_r    <= node_any_nxt;
+      node_onehot_r <= node_onehot_nxt;
+      node_id_r     <= NODE_W'(node_pick);
+    end
+  end
 
-  assign o_node_ok = i_join_valid ? ((node_free_r & ~node_onehot) != '0) : node_any;
+  assign node_free_nxt = (node_free_r & ~(i_join_valid ? node_onehot_r : '0))
+      | (i_pop_valid ? (NODES'(1) << i_pop_node) : '0);
+
+  // The free nodes are also counted, so the check of S2 reads flops only
+  localparam int NODE_COUNT_W = $clog2(NODES + 1);
+
+  logic [NODE_COUNT_W-1:0] node_count_r;
+  logic                    node_one;
+  logic                    node_two;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      node_count_r <= NODE_COUNT_W'(NODES);
+    end else begin
+      node_count_r <= node_count_r - NODE_COUNT_W'(i_join_valid) + NODE_COUNT_W'(i_pop_valid);
+    end
+  end
+
+  assign node_one  = node_count_r != '0;
+  assign node_two  = node_count_r > NODE_COUNT_W'(1);
+  assign o_node_ok = i_join_valid ? node_two : node_one;
 
   // ===========================================================================
   // Ownership compare
@@ -264,8 +296,10 @@ module bdz_miss_tracker
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s2_valid_r <= 1'b0;
+      s2_sel_r   <= '0;
     end else begin
       s2_valid_r <= i_q_valid;
+      s2_sel_r   <= q_sel;
     end
   end
 
@@ -279,31 +313,27 @@ module bdz_miss_tracker
     s2_vec_r    <= q_vec;
     s2_id_r     <= onehot_index(q_vec);
     s2_ways_r   <= q_ways;
-    s2_sel_r    <= q_sel;
     s2_sel_id_r <= i_q_replay ? i_q_entry : onehot_index(q_vec);
   end
 
-  // This cycle's allocations may take over the answer. Their compares use
-  // only flops, and an entry they rewrite drops its registered match.
+  // This cycle's allocations may take over the answer, and an entry they
+  // rewrite drops its registered match. The superblock and set compares
+  // against the S2 query arrive registered from the effects stage.
   logic patch_alloc;
   logic patch_victim;
 
   always_comb begin
-    logic alloc_set;
-    logic victim_set;
-    alloc_set  = set_hit(i_alloc.has_way, i_alloc.set, s2_set_r);
-    victim_set = set_hit(i_victim.has_way, i_victim.set, s2_set_r);
     if (s2_by_way_r) begin
-      patch_alloc  = i_alloc_valid && alloc_set && (i_alloc.way == s2_way_r);
-      patch_victim = i_victim_valid && victim_set && (i_victim.way == s2_way_r);
+      patch_alloc  = i_alloc_valid && i_alloc_q_set && (i_alloc.way == s2_way_r);
+      patch_victim = i_victim_valid && i_victim_q_set && (i_victim.way == s2_way_r);
     end else begin
-      patch_alloc  = i_alloc_valid && (i_alloc.sb == s2_sb_r);
-      patch_victim = i_victim_valid && (i_victim.sb == s2_sb_r);
+      patch_alloc  = i_alloc_valid && i_alloc_q_sb;
+      patch_victim = i_victim_valid && i_victim_q_sb;
     end
     for (int w = 0; w < NUM_WAYS; w++) begin
       o_owned_ways[w] = ((s2_ways_r[w] & valid_r & ~write_vec) != '0)
-          || (i_alloc_valid && alloc_set && (i_alloc.way == WAY_W'(w)))
-          || (i_victim_valid && victim_set && (i_victim.way == WAY_W'(w)));
+          || (i_alloc_valid && i_alloc_q_set && (i_alloc.way == WAY_W'(w)))
+          || (i_victim_valid && i_victim_q_set && (i_victim.way == WAY_W'(w)));
     end
   end
 
@@ -359,69 +389,128 @@ module bdz_miss_tracker
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  function automatic mt_state_t state_of(input logic [ENTRIES-1:0] vec,
-                                         input mt_state_t [ENTRIES-1:0] states);
-    mt_state_t st;
-    st = '0;
-    for (int e = 0; e < ENTRIES; e++) begin
-      if (vec[e]) st = st | states[e];
-    end
-    return st;
-  endfunction
+  mt_state_t sel_base;
+
+  bdz_onehot_mux #(
+      .N(ENTRIES),
+      .W($bits(mt_state_t))
+  ) u_sel_mux (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_sel  (s2_sel_r),
+      .i_data (entry_state),
+      .o_data (sel_base)
+  );
 
   // The selected state is read through the registered vector, then this
-  // cycle's writes to that entry are applied field by field.
-  mt_state_t               sel_base;
-  mt_state_t               sel_fwd;
-  logic                    sel_single;
-  logic      [   MT_W-1:0] sel_id;
-  logic                    sel_patch;
-  logic      [ENTRIES-1:0] patch_vec;
-  logic                    alloc_listed;
-  logic      [ NODE_W-1:0] alloc_head;
-  logic                    alloc_single;
-  logic      [ENTRIES-1:0] single;
+  // cycle's writes to that entry are applied field by field. The entry is
+  // the registered select, or the allocation or victim that this cycle's
+  // compare patches in. The writes are applied to all three side by side,
+  // and the compare only picks one of them at the end.
+  localparam int CANDS = 3;
+  localparam int CAND_BASE = 0;
+  localparam int CAND_ALLOC = 1;
+  localparam int CAND_VICTIM = 2;
+
+  mt_state_t                            sel_fwd;
+  logic                                 sel_patch;
+  logic      [   MT_W-1:0]              sel_id;
+  logic      [ENTRIES-1:0]              single;
+  logic      [  CANDS-1:0][ENTRIES-1:0] cand_vec;
+  logic      [  CANDS-1:0][   MT_W-1:0] cand_id;
+  mt_state_t [  CANDS-1:0]              cand_written;
+  mt_state_t [  CANDS-1:0]              cand_fwd;
+  logic      [  CANDS-1:0]              cand_listed;
+  logic      [  CANDS-1:0]              cand_single;
+  logic      [  CANDS-1:0][ NODE_W-1:0] cand_head;
+  logic      [  CANDS-1:0][ NODE_W-1:0] cand_head_next;
 
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) single[e] = count_r[e] == COUNT_W'(1);
   end
 
-  assign sel_base     = state_of(s2_sel_r, entry_state);
-  assign sel_patch    = !s2_replay_r && (patch_alloc || patch_victim);
-  assign patch_vec    = patch_victim ? victim_vec : alloc_vec;
-  assign alloc_listed = (patch_vec & listed) != '0;
-  assign alloc_head   = state_of_head(patch_vec, head_r);
-  assign alloc_single = (patch_vec & single) != '0;
+  assign cand_vec = {victim_vec, alloc_vec, s2_sel_r};
+  assign cand_id  = {i_victim.id, i_alloc.id, s2_sel_id_r};
+
+  // list of each candidate as stored
+  for (genvar c = 0; c < CANDS; c++) begin : g_cand
+    assign cand_listed[c] = (cand_vec[c] & listed) != '0;
+    assign cand_single[c] = (cand_vec[c] & single) != '0;
+
+    bdz_onehot_mux #(
+        .N(ENTRIES),
+        .W(NODE_W)
+    ) u_head_mux (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_sel  (cand_vec[c]),
+        .i_data (head_r),
+        .o_data (cand_head[c])
+    );
+
+    bdz_onehot_mux #(
+        .N(ENTRIES),
+        .W(NODE_W)
+    ) u_head_next_mux (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_sel  (cand_vec[c]),
+        .i_data (head_next_r),
+        .o_data (cand_head_next[c])
+    );
+  end
+
+  // An allocation or victim of the registered entry rewrites it
+  always_comb begin
+    cand_written[CAND_BASE] = sel_base;
+    if (i_alloc_valid && (i_alloc.id == s2_sel_id_r)) begin
+      cand_written[CAND_BASE] = state_new(i_alloc, sel_base);
+    end else if (i_victim_valid && (i_victim.id == s2_sel_id_r)) begin
+      cand_written[CAND_BASE] = state_new(i_victim, sel_base);
+    end
+    cand_written[CAND_ALLOC] = state_new(i_alloc, sel_base);
+    cand_written[CAND_ALLOC].list_empty = !cand_listed[CAND_ALLOC];
+    cand_written[CAND_ALLOC].head = cand_head[CAND_ALLOC];
+    cand_written[CAND_VICTIM] = state_new(i_victim, sel_base);
+    cand_written[CAND_VICTIM].list_empty = !cand_listed[CAND_VICTIM];
+    cand_written[CAND_VICTIM].head = cand_head[CAND_VICTIM];
+  end
+
+  // merge, fix-up done, join and pop
+  always_comb begin
+    for (int c = 0; c < CANDS; c++) begin
+      logic joined;
+      logic popped;
+      cand_fwd[c] = cand_written[c];
+      if (i_merge_valid && (i_merge_id == cand_id[c])) begin
+        cand_fwd[c].pending = cand_written[c].pending | i_merge_mask;
+      end
+      if (i_fix_done_valid && (i_fix_done_id == cand_id[c])) begin
+        cand_fwd[c].err   = '0;
+        cand_fwd[c].fixup = 1'b0;
+      end
+      joined = i_join_valid && (i_join_id == cand_id[c]);
+      popped = i_pop_valid && (i_pop_id == cand_id[c]);
+      if (joined && cand_written[c].list_empty) cand_fwd[c].head = node_id_r;
+      if (joined) cand_fwd[c].list_empty = 1'b0;
+      if (popped) begin
+        cand_fwd[c].head       = cand_head_next[c];
+        cand_fwd[c].list_empty = cand_single[c];
+      end
+    end
+  end
+
+  assign sel_patch = !s2_replay_r && (patch_alloc || patch_victim);
 
   always_comb begin
-    logic joined;
-    logic popped;
-    sel_fwd    = sel_base;
-    sel_id     = s2_sel_id_r;
-    sel_single = (s2_sel_r & single) != '0;
-    if (sel_patch) begin
-      sel_fwd = patch_victim ? state_new(i_victim, sel_base) : state_new(i_alloc, sel_base);
-      sel_fwd.list_empty = !alloc_listed;
-      sel_fwd.head = alloc_head;
-      sel_id = patch_victim ? i_victim.id : i_alloc.id;
-      sel_single = alloc_single;
-    end else if (i_alloc_valid && (i_alloc.id == sel_id)) begin
-      sel_fwd = state_new(i_alloc, sel_base);
-    end else if (i_victim_valid && (i_victim.id == sel_id)) begin
-      sel_fwd = state_new(i_victim, sel_base);
-    end
-    if (i_merge_valid && (i_merge_id == sel_id)) sel_fwd.pending = sel_fwd.pending | i_merge_mask;
-    if (i_fix_done_valid && (i_fix_done_id == sel_id)) begin
-      sel_fwd.err   = '0;
-      sel_fwd.fixup = 1'b0;
-    end
-    joined = i_join_valid && (i_join_id == sel_id);
-    popped = i_pop_valid && (i_pop_id == sel_id);
-    if (joined && sel_fwd.list_empty) sel_fwd.head = node_id;
-    if (joined) sel_fwd.list_empty = 1'b0;
-    if (popped) begin
-      sel_fwd.head       = next_r[i_pop_node];
-      sel_fwd.list_empty = sel_single;
+    sel_fwd = cand_fwd[CAND_BASE];
+    sel_id  = s2_sel_id_r;
+    if (sel_patch && patch_victim) begin
+      sel_fwd = cand_fwd[CAND_VICTIM];
+      sel_id  = i_victim.id;
+    end else if (sel_patch) begin
+      sel_fwd = cand_fwd[CAND_ALLOC];
+      sel_id  = i_alloc.id;
     end
   end
 
@@ -432,12 +521,15 @@ module bdz_miss_tracker
   logic [ENTRIES-1:0] hold_vec;
   logic [ENTRIES-1:0] hint_vec;
 
-  assign hold_vec = (s2_valid_r ? (own_vec | (s2_replay_r ? s2_sel_r : '0)) : '0)
+  // Both use the registered match and leave out this cycle's patch. An
+  // entry that the patch names is written this cycle, which holds it and
+  // clears its done flag anyway.
+  assign hold_vec = (s2_valid_r ? (s2_vec_r | (s2_replay_r ? s2_sel_r : '0)) : '0)
       | write_vec | merge_vec | fix_vec | join_vec | pop_vec;
 
   // A lookup that may merge into its owner keeps the owner from becoming
   // done, so the merge it sends next cycle still finds the entry busy.
-  assign hint_vec = (s2_valid_r && s2_hint_r) ? own_vec : '0;
+  assign hint_vec = (s2_valid_r && s2_hint_r) ? s2_vec_r : '0;
 
   // ===========================================================================
   // Entry state
@@ -585,9 +677,19 @@ module bdz_miss_tracker
   logic       [ENTRIES-1:0][COUNT_W-1:0] count_down;
 
   assign join_listed = (join_dec & listed) != '0;
-  assign join_tail = state_of_head(join_dec, tail_r);
 
-  assign join_node = node_id;
+  bdz_onehot_mux #(
+      .N(ENTRIES),
+      .W(NODE_W)
+  ) u_join_tail_mux (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_sel  (join_dec),
+      .i_data (tail_r),
+      .o_data (join_tail)
+  );
+
+  assign join_node = node_id_r;
 
   // parked maintenance lookups
   assign maint_wait_step = 16'(i_join_valid && i_join_word.is_maint)
@@ -629,18 +731,39 @@ module bdz_miss_tracker
         if (join_vec[e]) count_r[e] <= count_up[e];
         if (pop_vec[e]) count_r[e] <= count_down[e];
       end
-      if (i_join_valid) node_free_r[join_node] <= 1'b0;
-      if (i_pop_valid) node_free_r[i_pop_node] <= 1'b1;
+      node_free_r <= node_free_nxt;
       if (maint_wait_step == 16'd1) maint_wait_r <= maint_wait_up;
       else if (maint_wait_step == '1) maint_wait_r <= maint_wait_down;
     end
   end
 
+  // The successor of each head is kept beside it for lists of two or more,
+  // so the head after a pop reaches the outcome stage without a read of
+  // the links at the popped node. A pop that empties the list leaves both
+  // unused.
+  logic [NODE_W-1:0] pop_head_next;
+  logic [NODE_W-1:0] pop_third;
+
+  bdz_onehot_mux #(
+      .N(ENTRIES),
+      .W(NODE_W)
+  ) u_pop_next_mux (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_sel  (pop_dec),
+      .i_data (head_next_r),
+      .o_data (pop_head_next)
+  );
+
+  assign pop_third = next_r[pop_head_next];
+
   always_ff @(posedge i_clk) begin
     for (int e = 0; e < ENTRIES; e++) begin
       if (join_vec[e]) tail_r[e] <= join_node;
       if (join_vec[e] && !listed[e]) head_r[e] <= join_node;
-      if (pop_vec[e]) head_r[e] <= next_r[i_pop_node];
+      if (join_vec[e] && single[e]) head_next_r[e] <= join_node;
+      if (pop_vec[e]) head_r[e] <= pop_head_next;
+      if (pop_vec[e]) head_next_r[e] <= pop_third;
     end
     if (i_join_valid && join_listed) next_r[join_tail] <= join_node;
   end
@@ -737,6 +860,15 @@ module bdz_miss_tracker
     return n;
   endfunction
 
+  function automatic logic head_next_ok(
+      input logic [ENTRIES-1:0][COUNT_W-1:0] count, input logic [ENTRIES-1:0][NODE_W-1:0] head,
+      input logic [ENTRIES-1:0][NODE_W-1:0] head_next, input logic [NODES-1:0][NODE_W-1:0] next);
+    for (int e = 0; e < ENTRIES; e++) begin
+      if ((count[e] > COUNT_W'(1)) && (head_next[e] != next[head[e]])) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   a_one_owner_per_sb :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sb_unique(valid_r, sb_r));
 
@@ -751,8 +883,16 @@ module bdz_miss_tracker
   a_wait_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) listed_total + free_total == NODES);
 
+  a_node_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(node_count_r) == free_total);
+
+  a_node_pick :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (node_onehot_r == (node_free_r & (~node_free_r + NODES'(1))))
+      && (node_any_r == (node_free_r != '0)) && (!node_any_r || (node_onehot_r == (NODES'(1) << node_id_r))));
+
   a_join_has_node :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_join_valid |-> node_any);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_join_valid |-> node_any_r);
 
   a_join_valid_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_join_valid |-> valid_r[i_join_id]);
@@ -849,6 +989,21 @@ module bdz_miss_tracker
   a_own_id :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_own_hit |-> (own_vec == (ENTRIES'(1) << o_own_id)));
+
+  a_head_next :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_next_ok(
+      count_r, head_r, head_next_r, next_r
+  ));
+
+  a_patch_flags :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (!i_alloc_valid || ((i_alloc_q_sb == (i_alloc.sb == s2_sb_r))
+                          && (i_alloc_q_set == set_hit(
+      i_alloc.has_way, i_alloc.set, s2_set_r
+  )))) && (!i_victim_valid ||
+           ((i_victim_q_sb == (i_victim.sb == s2_sb_r)) && (i_victim_q_set == set_hit(
+      i_victim.has_way, i_victim.set, s2_set_r
+  )))));
 
   a_pop_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

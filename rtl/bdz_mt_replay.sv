@@ -43,50 +43,6 @@ module bdz_mt_replay
   localparam int PICK_W = $clog2(ENTRIES);
 
   // ===========================================================================
-  // One-hot reads
-  // ===========================================================================
-
-  function automatic logic [NODE_W-1:0] node_of(input logic [ENTRIES-1:0] vec,
-                                                input logic [ENTRIES-1:0][NODE_W-1:0] nodes);
-    logic [NODE_W-1:0] node;
-    node = '0;
-    for (int e = 0; e < ENTRIES; e++) begin
-      if (vec[e]) node = node | nodes[e];
-    end
-    return node;
-  endfunction
-
-  function automatic logic [SB_W-1:0] sb_of_entry(input logic [ENTRIES-1:0] vec,
-                                                  input logic [ENTRIES-1:0][SB_W-1:0] values);
-    logic [SB_W-1:0] value;
-    value = '0;
-    for (int e = 0; e < ENTRIES; e++) begin
-      if (vec[e]) value = value | values[e];
-    end
-    return value;
-  endfunction
-
-  function automatic logic [SET_W_MAX-1:0] set_of_entry(
-      input logic [ENTRIES-1:0] vec, input logic [ENTRIES-1:0][SET_W_MAX-1:0] values);
-    logic [SET_W_MAX-1:0] value;
-    value = '0;
-    for (int e = 0; e < ENTRIES; e++) begin
-      if (vec[e]) value = value | values[e];
-    end
-    return value;
-  endfunction
-
-  function automatic logic [WAY_W-1:0] way_of_entry(input logic [ENTRIES-1:0] vec,
-                                                    input logic [ENTRIES-1:0][WAY_W-1:0] values);
-    logic [WAY_W-1:0] value;
-    value = '0;
-    for (int e = 0; e < ENTRIES; e++) begin
-      if (vec[e]) value = value | values[e];
-    end
-    return value;
-  endfunction
-
-  // ===========================================================================
   // Runs
   // ===========================================================================
 
@@ -171,8 +127,18 @@ module bdz_mt_replay
 
   // entry of the run, read through its one-hot vector
   assign eng_listed = (eng_vec_r & i_listed) != '0;
-  assign eng_live = (eng_vec_r & i_live) != '0;
-  assign eng_tail = node_of(eng_vec_r, i_tail);
+  assign eng_live   = (eng_vec_r & i_live) != '0;
+
+  bdz_onehot_mux #(
+      .N(ENTRIES),
+      .W(NODE_W)
+  ) u_tail_mux (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_sel  (eng_vec_r),
+      .i_data (i_tail),
+      .o_data (eng_tail)
+  );
 
   assign slot_free = !rp_valid_r || i_rp_take;
   assign start = !eng_active_r && (inflight_r == '0) && !rp_valid_r && lower_ok;
@@ -186,7 +152,58 @@ module bdz_mt_replay
   // The first node of a run is read from the head when it is emitted, not
   // when the run starts. A waiter that joins an empty list at the start edge
   // is then the head that the run reads after its fix-up.
-  assign eng_cur = eng_fresh_r ? node_of(eng_vec_r, i_head) : eng_node_r;
+  logic [NODE_W-1:0] eng_head;
+
+  bdz_onehot_mux #(
+      .N(ENTRIES),
+      .W(NODE_W)
+  ) u_head_mux (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_sel  (eng_vec_r),
+      .i_data (i_head),
+      .o_data (eng_head)
+  );
+
+  assign eng_cur = eng_fresh_r ? eng_head : eng_node_r;
+
+  // superblock, set and way of a fix-up
+  logic [     SB_W-1:0] eng_sb;
+  logic [SET_W_MAX-1:0] eng_set;
+  logic [    WAY_W-1:0] eng_way;
+
+  bdz_onehot_mux #(
+      .N(ENTRIES),
+      .W(SB_W)
+  ) u_sb_mux (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_sel  (eng_vec_r),
+      .i_data (i_sb),
+      .o_data (eng_sb)
+  );
+
+  bdz_onehot_mux #(
+      .N(ENTRIES),
+      .W(SET_W_MAX)
+  ) u_set_mux (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_sel  (eng_vec_r),
+      .i_data (i_set),
+      .o_data (eng_set)
+  );
+
+  bdz_onehot_mux #(
+      .N(ENTRIES),
+      .W(WAY_W)
+  ) u_way_mux (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_sel  (eng_vec_r),
+      .i_data (i_way),
+      .o_data (eng_way)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -216,7 +233,6 @@ module bdz_mt_replay
     // start only has to set eng_active_r.
     if (!eng_active_r) begin
       eng_id_r    <= pick_id;
-      eng_vec_r   <= pick_grant;
       eng_fix_r   <= (pick_grant & i_fixup) != '0;
       eng_fresh_r <= 1'b1;
     end else begin
@@ -232,9 +248,18 @@ module bdz_mt_replay
       rp_id_r   <= eng_id_r;
     end
     if (emit_fix) begin
-      rp_sb_r  <= sb_of_entry(eng_vec_r, i_sb);
-      rp_set_r <= set_of_entry(eng_vec_r, i_set);
-      rp_way_r <= way_of_entry(eng_vec_r, i_way);
+      rp_sb_r  <= eng_sb;
+      rp_set_r <= eng_set;
+      rp_way_r <= eng_way;
+    end
+  end
+
+  // The run's vector drives one-hot selects, so it is reset to empty
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      eng_vec_r <= '0;
+    end else if (!eng_active_r) begin
+      eng_vec_r <= pick_grant;
     end
   end
 

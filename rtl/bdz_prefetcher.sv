@@ -70,6 +70,11 @@ module bdz_prefetcher
   assign q_sb     = sb_of(i_q_saddr);
   assign q_sector = sector_of(i_q_saddr);
 
+  // The pointer steps a cycle after the action stage, and a step still
+  // pending is added here, so that two new superblocks in a row get two
+  // slots.
+  logic step_r;
+
   // entry after the access in the action stage
   always_comb begin
     s3_update       = s3_entry_r;
@@ -78,7 +83,7 @@ module bdz_prefetcher
     s3_update.last  = s3_sector_r;
     s3_update.prev  = s3_entry_r.last;
     s3_update.two   = s3_match_r;
-    s3_slot         = s3_match_r ? s3_idx_r : stride_ptr_r;
+    s3_slot         = s3_match_r ? s3_idx_r : (stride_ptr_r + STRIDE_IDX_W'(step_r));
   end
 
   // The table is written a cycle after the action stage, which keeps the
@@ -128,15 +133,17 @@ module bdz_prefetcher
     s3_entry_r  <= q_entry;
   end
 
+  // The action stage's access signal arrives late, so it only reaches
+  // flops here.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wr_valid_r   <= 1'b0;
+      step_r       <= 1'b0;
       stride_ptr_r <= '0;
     end else begin
-      wr_valid_r <= s3_valid_r && i_s3_access;
-      if (s3_valid_r && i_s3_access && !s3_match_r) begin
-        stride_ptr_r <= stride_ptr_r + STRIDE_IDX_W'(1);
-      end
+      wr_valid_r   <= s3_valid_r && i_s3_access;
+      step_r       <= s3_valid_r && i_s3_access && !s3_match_r;
+      stride_ptr_r <= stride_ptr_r + STRIDE_IDX_W'(step_r);
     end
   end
 
@@ -279,6 +286,26 @@ module bdz_prefetcher
     s3_hash_r   <= q_hash;
   end
 
+  // The access is judged a cycle after the action stage
+  logic                 s4_access_r;
+  logic                 s4_pf_hit_r;
+  logic [ PF_IDX_W-1:0] s4_pf_idx_r;
+  logic [PF_HASH_W-1:0] s4_hash_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s4_access_r <= 1'b0;
+    end else begin
+      s4_access_r <= s3_valid_r && i_s3_access;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s4_pf_hit_r <= s3_pf_hit_r;
+    s4_pf_idx_r <= s3_pf_idx_r;
+    s4_hash_r   <= s3_hash_r;
+  end
+
   // A prefetch enters the table once the hazard probe has let it go, two
   // cycles after its issue, so one that is dropped is never recorded or
   // judged. This also keeps the late issue off the table's enables.
@@ -301,16 +328,16 @@ module bdz_prefetcher
   assign enter = pend_valid_r[1] && !i_pf_drop;
 
   // the entry may have been replaced since the compare stage
-  assign useful = s3_valid_r && i_s3_access && s3_pf_hit_r && pf_valid_r[s3_pf_idx_r]
-      && (pf_hash_r[s3_pf_idx_r] == s3_hash_r);
-  assign wasted = enter && pf_valid_r[pf_ptr_r] && !(useful && (s3_pf_idx_r == pf_ptr_r));
+  assign useful = s4_access_r && s4_pf_hit_r && pf_valid_r[s4_pf_idx_r]
+      && (pf_hash_r[s4_pf_idx_r] == s4_hash_r);
+  assign wasted = enter && pf_valid_r[pf_ptr_r] && !(useful && (s4_pf_idx_r == pf_ptr_r));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pf_valid_r <= '0;
       pf_ptr_r   <= '0;
     end else begin
-      if (useful) pf_valid_r[s3_pf_idx_r] <= 1'b0;
+      if (useful) pf_valid_r[s4_pf_idx_r] <= 1'b0;
       if (enter) begin
         pf_valid_r[pf_ptr_r] <= 1'b1;
         pf_ptr_r             <= pf_ptr_r + PF_IDX_W'(1);
@@ -331,7 +358,7 @@ module bdz_prefetcher
   logic [JUDGED-1:0] judged_r;
   logic [JUDGED-1:0] judged_nxt;
   logic              throttled_r;
-  logic [       3:0] skip_r;
+  logic [       3:0] skip;
 
   // Outcomes are judged a cycle after the action stage, and the throttle
   // follows the judged bits a cycle later still, which keeps the shift and
@@ -345,26 +372,44 @@ module bdz_prefetcher
     if (wasted_r) judged_nxt = {judged_nxt[JUDGED-2:0], 1'b0};
   end
 
+  // The action stage's prefetch choice arrives late, so the skip count
+  // takes it from a flop. The count of this cycle is its registered value
+  // of the last cycle stepped by last cycle's choice, which gives the same
+  // counts as a count stepped in the action stage.
+  logic       pf_ok_r;
+  logic       skip_clear_r;
+  logic [3:0] skip_last_r;
+  logic       blocked_r;
+
+  assign skip = skip_clear_r ? 4'd0 : (skip_last_r + 4'(pf_ok_r));
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      useful_r    <= 1'b0;
-      wasted_r    <= 1'b0;
-      judged_r    <= '1;
-      throttled_r <= 1'b0;
-      skip_r      <= '0;
+      useful_r     <= 1'b0;
+      wasted_r     <= 1'b0;
+      judged_r     <= '1;
+      throttled_r  <= 1'b0;
+      pf_ok_r      <= 1'b0;
+      skip_clear_r <= 1'b1;
+      skip_last_r  <= '0;
+      blocked_r    <= 1'b0;
     end else begin
-      useful_r    <= useful;
-      wasted_r    <= wasted;
-      judged_r    <= judged_nxt;
-      throttled_r <= $countones(judged_r) < int'(i_pf_threshold);
-      if (!throttled_r) skip_r <= '0;
-      else if (i_s3_pf_ok) skip_r <= skip_r + 4'd1;
+      useful_r     <= useful;
+      wasted_r     <= wasted;
+      judged_r     <= judged_nxt;
+      throttled_r  <= $countones(judged_r) < int'(i_pf_threshold);
+      pf_ok_r      <= i_s3_pf_ok;
+      skip_clear_r <= !throttled_r;
+      skip_last_r  <= skip;
+      blocked_r    <= i_pf_enable && !o_allow;
     end
   end
 
   // every 16th candidate goes out while throttled
-  assign o_allow     = i_pf_enable && (!throttled_r || (skip_r == 4'd15));
-  assign o_throttled = i_s3_pf_ok && i_pf_enable && !o_allow;
+  assign o_allow     = i_pf_enable && (!throttled_r || (skip == 4'd15));
+
+  // a candidate held back, a cycle after the action stage
+  assign o_throttled = pf_ok_r && blocked_r;
 
   // ===========================================================================
   // Assertions

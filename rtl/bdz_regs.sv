@@ -42,7 +42,7 @@ module bdz_regs
     input  logic                i_way_busy,
     input  logic                i_way_done,
 
-    // error injection pulses
+    // error injection, tag arm level and near pulses
     output logic [  NUM_SLICES-1:0] o_tag_inj_valid,
     output logic                    o_tag_inj_double,
     input  logic [  NUM_SLICES-1:0] i_tag_inj_done,
@@ -264,7 +264,8 @@ module bdz_regs
   logic                                                  tag_arm_r;
   logic                                                  tag_slice_r;
   logic                                                  tag_double_r;
-  logic         [  NUM_SLICES-1:0]                       tag_pulse_r;
+  logic         [  NUM_SLICES-1:0]                       tag_level_r;
+  logic                                                  tag_guard_r;
   logic                                                  near_arm_r;
   logic         [      CHAN_W-1:0]                       near_chan_r;
   logic                                                  near_double_r;
@@ -315,6 +316,7 @@ module bdz_regs
   // ===========================================================================
 
   logic [31:0] image;
+  logic [31:0] setting_image;
 
   function automatic logic [31:0] timing_image(input dram_timing_t tm, input logic [4:0] idx);
     case (idx)
@@ -372,39 +374,50 @@ module bdz_regs
     return next;
   endfunction
 
+  // A partial write merges with the old value of a writable register only,
+  // so the counters' read select stays off the write path.
   always_comb begin
-    image = '0;
+    setting_image = '0;
+    case (addr)
+      ADDR_CACHE_CTRL:
+      setting_image = {
+        20'd0, pf_threshold_r, 3'd0, pf_enable_r, 2'd0, alloc_on_touch_r, alloc_on_hint_r
+      };
+      ADDR_WAY_MASK0: setting_image = part_mask_r[7:0];
+      ADDR_WAY_MASK1: setting_image = part_mask_r[15:8];
+      ADDR_SCHED_CTRL: setting_image = {8'd0, row_idle_r, 6'd0, age_cap_r};
+      ADDR_WR_WATERMARK: setting_image = {18'd0, wr_hi_r, 2'd0, wr_lo_r};
+      ADDR_REF_CTRL: setting_image = {28'd0, ref_postpone_r};
+      ADDR_PD_CTRL: setting_image = {6'd0, pd_idle_r, 15'd0, pd_enable_r};
+      ADDR_SR_CTRL: setting_image = {sr_idle_r, 15'd0, sr_enable_r};
+      ADDR_MAINT_CMD: setting_image = {29'd0, maint_range_r, maint_op_r, 1'b0};
+      ADDR_MAINT_START_LO: setting_image = maint_start_r[31:0];
+      ADDR_MAINT_START_HI: setting_image = {31'd0, maint_start_r[SB_W-1]};
+      ADDR_MAINT_END_LO: setting_image = maint_end_r[31:0];
+      ADDR_MAINT_END_HI: setting_image = {31'd0, maint_end_r[SB_W-1]};
+      ADDR_WAY_PWR_CMD: setting_image = {29'd0, way_cmd_r};
+      ADDR_IRQ_ENABLE: setting_image = {25'd0, irq_enable_r};
+      ADDR_ERR_INJ_TAG: setting_image = {23'd0, tag_double_r, 3'd0, tag_slice_r, 3'd0, tag_arm_r};
+      ADDR_ERR_INJ_NEAR:
+      setting_image = {23'd0, near_double_r, 2'd0, near_chan_r, 3'd0, near_arm_r};
+      default: if (sel_timing) setting_image = timing_image(timing_r, timing_idx);
+    endcase
+  end
+
+  always_comb begin
+    image = setting_image;
     case (addr)
       ADDR_ID: image = ID_VALUE;
       ADDR_CONFIG: image = 32'(SET_W);
-      ADDR_CACHE_CTRL:
-      image = {20'd0, pf_threshold_r, 3'd0, pf_enable_r, 2'd0, alloc_on_touch_r, alloc_on_hint_r};
-      ADDR_WAY_MASK0: image = part_mask_r[7:0];
-      ADDR_WAY_MASK1: image = part_mask_r[15:8];
-      ADDR_SCHED_CTRL: image = {8'd0, row_idle_r, 6'd0, age_cap_r};
-      ADDR_WR_WATERMARK: image = {18'd0, wr_hi_r, 2'd0, wr_lo_r};
-      ADDR_REF_CTRL: image = {28'd0, ref_postpone_r};
-      ADDR_PD_CTRL: image = {6'd0, pd_idle_r, 15'd0, pd_enable_r};
-      ADDR_SR_CTRL: image = {sr_idle_r, 15'd0, sr_enable_r};
-      ADDR_MAINT_CMD: image = {29'd0, maint_range_r, maint_op_r, 1'b0};
       ADDR_MAINT_STATUS: image = {29'd0, init, maint_done_r, maint_busy};
-      ADDR_MAINT_START_LO: image = maint_start_r[31:0];
-      ADDR_MAINT_START_HI: image = {31'd0, maint_start_r[SB_W-1]};
-      ADDR_MAINT_END_LO: image = maint_end_r[31:0];
-      ADDR_MAINT_END_HI: image = {31'd0, maint_end_r[SB_W-1]};
-      ADDR_WAY_PWR_CMD: image = {29'd0, way_cmd_r};
       ADDR_WAY_PWR_STATUS: image = {23'd0, way_busy, 5'd0, ways_now};
       ADDR_IRQ_STATUS: image = {25'd0, irq_status_r};
-      ADDR_IRQ_ENABLE: image = {25'd0, irq_enable_r};
-      ADDR_ERR_INJ_TAG: image = {23'd0, tag_double_r, 3'd0, tag_slice_r, 3'd0, tag_arm_r};
-      ADDR_ERR_INJ_NEAR: image = {23'd0, near_double_r, 2'd0, near_chan_r, 3'd0, near_arm_r};
       ADDR_ERR_LOG_INFO:
       image = {18'd0, log_way, 2'd0, log_unit, 1'b0, log_kind, 2'd0, log_overflow, log_valid};
       ADDR_ERR_LOG_SET: image = 32'(log_set);
       ADDR_ERR_LOG_ADDR_LO: image = log_addr[31:0];
       ADDR_ERR_LOG_ADDR_HI: image = 32'(log_addr[LOG_ADDR_W-1:32]);
       default: begin
-        if (sel_timing) image = timing_image(timing_r, timing_idx);
         for (int k = 0; k < NUM_ERR_CNT; k++) begin
           if (sel_err_cnt && (err_cnt_idx == 3'(k))) image = err_count[k];
         end
@@ -439,7 +452,7 @@ module bdz_regs
   logic             way_reject;
   logic             reject;
 
-  assign merged = (image & ~byte_mask) | (pwdata_r & byte_mask);
+  assign merged = (setting_image & ~byte_mask) | (pwdata_r & byte_mask);
   assign set_bits = pwdata_r[IRQ_W-1:0] & byte_mask[IRQ_W-1:0];
 
   assign maint_start = write && (addr == ADDR_MAINT_CMD) && pstrb_r[0] && pwdata_r[0];
@@ -614,12 +627,20 @@ module bdz_regs
   // Error injection
   // ===========================================================================
 
-  logic tag_fire;
+  logic tag_write;
+  logic tag_applied;
+  logic tag_arm_nxt;
   logic near_fire;
   logic near_applied;
 
-  assign tag_fire = write && (addr == ADDR_ERR_INJ_TAG) && pstrb_r[0] && pwdata_r[0];
+  assign tag_write = write && (addr == ADDR_ERR_INJ_TAG);
   assign near_fire = write && (addr == ADDR_ERR_INJ_NEAR) && pstrb_r[0] && pwdata_r[0];
+
+  // Every write drops the slices' arm level for one cycle, so a slice holds
+  // at most the injection of the last write. A write reported in the cycle
+  // after the write was corrupted under the older setting.
+  assign tag_applied = i_tag_inj_done[tag_slice_r] && !tag_guard_r;
+  assign tag_arm_nxt = tag_write ? merged[0] : (tag_arm_r && !tag_applied);
 
   // The channel takes a pulse for the next WR it decides after the pulse
   // cycle and reports that WR one cycle later, so WR events in the pulse
@@ -632,7 +653,8 @@ module bdz_regs
       tag_arm_r         <= 1'b0;
       tag_slice_r       <= 1'b0;
       tag_double_r      <= 1'b0;
-      tag_pulse_r       <= '0;
+      tag_level_r       <= '0;
+      tag_guard_r       <= 1'b0;
       near_arm_r        <= 1'b0;
       near_chan_r       <= '0;
       near_double_r     <= 1'b0;
@@ -640,19 +662,16 @@ module bdz_regs
       near_armed_chan_r <= '0;
       near_guard_r      <= 1'b0;
     end else begin
-      tag_pulse_r  <= tag_fire ? (NUM_SLICES'(1) << merged[4]) : '0;
+      tag_level_r <= (!tag_write && tag_arm_nxt) ? (NUM_SLICES'(1) << tag_slice_r) : '0;
+      tag_guard_r <= tag_write;
       near_pulse_r <= near_fire ? (NUM_CHANNELS'(1) << merged[5:4]) : '0;
       near_guard_r <= |near_pulse_r;
 
-      // arm drops when the armed slice writes the corrupted entry. A write
-      // reported in the pulse cycle was corrupted by the injection that the
-      // pulse replaces.
-      if (write && (addr == ADDR_ERR_INJ_TAG)) begin
-        tag_arm_r    <= merged[0];
+      // arm drops when the armed slice writes the corrupted entry
+      tag_arm_r <= tag_arm_nxt;
+      if (tag_write) begin
         tag_slice_r  <= merged[4];
         tag_double_r <= merged[8];
-      end else if (i_tag_inj_done[tag_slice_r] && !(|tag_pulse_r)) begin
-        tag_arm_r <= 1'b0;
       end
 
       if (write && (addr == ADDR_ERR_INJ_NEAR)) begin
@@ -669,7 +688,7 @@ module bdz_regs
     end
   end
 
-  assign o_tag_inj_valid   = tag_pulse_r;
+  assign o_tag_inj_valid   = tag_level_r;
   assign o_tag_inj_double  = tag_double_r;
   assign o_data_inj_valid  = near_pulse_r;
   assign o_data_inj_double = near_double_r;
@@ -869,6 +888,8 @@ module bdz_regs
 
   // injection pulses and log state
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_tag_inj_valid));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_tag_inj_valid != '0) |-> tag_arm_r && o_tag_inj_valid[tag_slice_r]);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_data_inj_valid));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_irq));
 `endif

@@ -31,7 +31,6 @@ module bdz_regs_errlog
   localparam int LOG_SET_W = 16;
   localparam int LOG_ADDR_W = ADDR_W;
   localparam int NUM_ERR_CNT = 6;
-  localparam int LANE_W = $clog2(ERR_LANES);
 
   localparam logic [2:0] LOG_KIND_TAG = 3'd1;
   localparam logic [2:0] LOG_KIND_NEAR = 3'd2;
@@ -56,7 +55,7 @@ module bdz_regs_errlog
   logic       [NUM_ERR_CNT-1:0][INC_W-1:0] err_inc_r;
   logic                                    pick_found;
   logic                                    log_more;
-  logic       [     LANE_W-1:0]            pick;
+  logic       [  ERR_LANES-1:0]            pick;
   logic                                    log_empty;
 
   // Events are taken into flops first, and so are their counts per kind,
@@ -109,7 +108,7 @@ module bdz_regs_errlog
           log_more = 1'b1;
         end else begin
           pick_found = 1'b1;
-          pick       = LANE_W'(k);
+          pick[k]    = 1'b1;
         end
       end
     end
@@ -127,9 +126,17 @@ module bdz_regs_errlog
   logic       [LOG_SET_W-1:0] first_set;
   logic                       unused_first_valid;
 
-  assign first              = lane_r[pick];
+  // The lowest logged lane is one-hot, so the capture is an AND-OR of the
+  // lanes and no index can fall outside them.
+  always_comb begin
+    first = '0;
+    for (int k = 0; k < ERR_LANES; k++) begin
+      if (pick[k]) first = first | lane_r[k];
+    end
+  end
+
   assign unused_first_valid = first.valid;
-  assign first_slice        = (int'(pick) >= SLICE_ERR_LANES);
+  assign first_slice        = pick[ERR_LANES-1:SLICE_ERR_LANES] != '0;
 
   always_comb begin
     first_unit = {1'b0, first_slice};
@@ -200,6 +207,11 @@ module bdz_regs_errlog
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
+  a_pick_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      pick
+  ) && ((pick != '0) == pick_found));
+
   a_overflow_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) log_overflow_r |-> log_valid_r);
 

@@ -116,6 +116,10 @@ module bdz_slice_ctrl
   mt_alloc_t                                    alloc;
   logic                                         victim_valid;
   mt_alloc_t                                    victim;
+  logic                                         alloc_q_set;
+  logic                                         alloc_q_sb;
+  logic                                         victim_q_set;
+  logic                                         victim_q_sb;
   logic                                         merge_valid;
   logic         [        MT_W-1:0]              merge_id;
   logic         [     SECTORS-1:0]              merge_mask;
@@ -226,6 +230,10 @@ module bdz_slice_ctrl
       .o_alloc          (alloc),
       .o_victim_valid   (victim_valid),
       .o_victim         (victim),
+      .o_alloc_s2_set   (alloc_q_set),
+      .o_alloc_s2_sb    (alloc_q_sb),
+      .o_victim_s2_set  (victim_q_set),
+      .o_victim_s2_sb   (victim_q_sb),
       .o_merge_valid    (merge_valid),
       .o_merge_id       (merge_id),
       .o_merge_mask     (merge_mask),
@@ -295,6 +303,10 @@ module bdz_slice_ctrl
       .i_alloc              (alloc),
       .i_victim_valid       (victim_valid),
       .i_victim             (victim),
+      .i_alloc_q_set        (alloc_q_set),
+      .i_alloc_q_sb         (alloc_q_sb),
+      .i_victim_q_set       (victim_q_set),
+      .i_victim_q_sb        (victim_q_sb),
       .i_merge_valid        (merge_valid),
       .i_merge_id           (merge_id),
       .i_merge_mask         (merge_mask),
@@ -373,18 +385,11 @@ module bdz_slice_ctrl
   assign maint_mark      = i_maint_start || (i_maint_valid && o_maint_ready) || pipe_maint_busy;
   assign o_maint_pending = pipe_maint_busy || mt_maint_busy;
 
-  // The throttle event follows the outcome combinationally, so it is taken a
-  // cycle late like the pipeline's own events.
-  logic pf_throttled_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) pf_throttled_r <= 1'b0;
-    else pf_throttled_r <= pf_throttled;
-  end
-
+  // The prefetcher reports the throttle event a cycle after the outcome,
+  // like the pipeline's own events.
   always_comb begin
     o_event              = pipe_event;
-    o_event.pf_throttled = pf_throttled_r;
+    o_event.pf_throttled = pf_throttled;
   end
 
 endmodule

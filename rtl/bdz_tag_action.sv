@@ -56,6 +56,18 @@ module bdz_tag_action
     output logic       [    MT_W-1:0]           o_join_id,
     output wait_word_t                          o_join_word,
 
+    // tag write, allocation and victim against the lookup behind
+    input  logic [TAG_W_MAX-1:0] i_next_tag,
+    output logic                 o_tag_wr_own,
+    output logic                 o_tag_wr_own_next,
+    output logic [ NUM_WAYS-1:0] o_tag_wr_way_next,
+    input  logic [     SB_W-1:0] i_next_sb,
+    input  logic [SET_W_MAX-1:0] i_next_set,
+    output logic                 o_alloc_next_set,
+    output logic                 o_alloc_next_sb,
+    output logic                 o_victim_next_set,
+    output logic                 o_victim_next_sb,
+
     // prefetcher
     input  logic                    i_pf_cand_valid,
     input  logic [SECTOR_IDX_W-1:0] i_pf_cand_sector,
@@ -625,6 +637,30 @@ module bdz_tag_action
     o_farq_valid[1] = pf_issue;
   end
 
+  // The tracker matches this lookup's allocation and victim against the
+  // lookup behind it in the next cycle. The compares are made here per way
+  // and chosen by the way, which keeps them off the tracker's answer path.
+  // The tag that this lookup writes is compared the same way for the next
+  // S2: it is the lookup's own tag for an allocation and otherwise the tag
+  // already held in the written way.
+  logic [NUM_WAYS-1:0] way_next_sb;
+  logic                next_set;
+
+  always_comb begin
+    o_tag_wr_own      = (action == A_ALLOC) && !o_cancel;
+    o_tag_wr_own_next = i_tag == i_next_tag;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      o_tag_wr_way_next[w] = i_view[w].tag == i_next_tag;
+      way_next_sb[w] = sb_from(i_view[w].tag, i_lk.set, 1'(SLICE_ID), SET_W) == i_next_sb;
+    end
+
+    next_set          = i_lk.set == i_next_set;
+    o_alloc_next_set  = o_alloc.has_way && next_set;
+    o_alloc_next_sb   = (action == A_M_CLEAN) ? way_next_sb[maint_way] : (i_lk.sb == i_next_sb);
+    o_victim_next_set = o_victim.has_way && next_set;
+    o_victim_next_sb  = way_next_sb[victim_way];
+  end
+
   // host lookups count once each pass, by the state of the sector they found
   assign o_ev_lookup = i_valid && is_req && !o_cancel;
   assign o_ev_hit    = o_ev_lookup && (action != A_UE) && hit_any && cur.present[sector];
@@ -643,6 +679,21 @@ module bdz_tag_action
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_valid && i_lk.from_replay && (i_lk.kind != LK_FIXUP) && replay_ok && i_own_hit)
       |-> (i_own_id == i_lk.rp_entry));
+
+  a_tag_wr_next :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_tag_wr_valid && o_tag_wr_entry.valid) |-> ((o_tag_wr_own ? o_tag_wr_own_next
+      : o_tag_wr_way_next[o_tag_wr_way]) == (o_tag_wr_entry.tag == i_next_tag)));
+
+  a_alloc_next :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_alloc_valid |-> (o_alloc_next_sb == (o_alloc.sb == i_next_sb))
+                        && (o_alloc_next_set == (o_alloc.has_way && (o_alloc.set == i_next_set))));
+
+  a_victim_next :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_victim_valid |-> (o_victim_next_sb == (o_victim.sb == i_next_sb))
+                         && (o_victim_next_set == (o_victim.has_way && (o_victim.set == i_next_set))));
 
   a_alloc_outside_owned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

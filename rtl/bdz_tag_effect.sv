@@ -29,6 +29,10 @@ module bdz_tag_effect
     input logic         [  SET_W_MAX-1:0] i_tag_wr_set,
     input logic         [      WAY_W-1:0] i_tag_wr_way,
     input tag_entry_t                     i_tag_wr_entry,
+    input logic                           i_tag_wr_own,
+    input logic                           i_tag_wr_own_next,
+    input logic         [   NUM_WAYS-1:0] i_tag_wr_way_next,
+    input logic                           i_same_set_next,
     input logic                           i_plru_we,
     input logic         [PLRU_ADDR_W-1:0] i_plru_addr,
     input logic         [PLRU_WORD_W-1:0] i_plru_data,
@@ -50,6 +54,10 @@ module bdz_tag_effect
     input mt_alloc_t                      i_alloc,
     input logic                           i_victim_valid,
     input mt_alloc_t                      i_victim,
+    input logic                           i_alloc_next_set,
+    input logic                           i_alloc_next_sb,
+    input logic                           i_victim_next_set,
+    input logic                           i_victim_next_sb,
     input logic                           i_merge_valid,
     input logic         [       MT_W-1:0] i_merge_id,
     input logic         [    SECTORS-1:0] i_merge_mask,
@@ -67,6 +75,10 @@ module bdz_tag_effect
     output logic       [  SET_W_MAX-1:0] o_tag_wr_set,
     output logic       [      WAY_W-1:0] o_tag_wr_way,
     output tag_entry_t                   o_tag_wr_entry,
+    output logic                         o_tag_wr_own,
+    output logic                         o_tag_wr_own_s2,
+    output logic       [   NUM_WAYS-1:0] o_tag_wr_way_s2,
+    output logic                         o_same_set_s2,
     output logic                         o_plru_we,
     output logic       [PLRU_ADDR_W-1:0] o_plru_addr,
     output logic       [PLRU_WORD_W-1:0] o_plru_data,
@@ -76,6 +88,10 @@ module bdz_tag_effect
     output mt_alloc_t                    o_alloc,
     output logic                         o_victim_valid,
     output mt_alloc_t                    o_victim,
+    output logic                         o_alloc_s2_set,
+    output logic                         o_alloc_s2_sb,
+    output logic                         o_victim_s2_set,
+    output logic                         o_victim_s2_sb,
     output logic                         o_merge_valid,
     output logic       [       MT_W-1:0] o_merge_id,
     output logic       [    SECTORS-1:0] o_merge_mask,
@@ -203,31 +219,39 @@ module bdz_tag_effect
   end
 
   always_ff @(posedge i_clk) begin
-    o_lk           <= i_lk;
-    s3_is_req_r    <= i_is_req;
-    s3_ch_r        <= i_ch;
-    s3_used_chq_r  <= i_used_chq;
-    s3_used_farq_r <= i_used_farq;
-    s3_wdone_err_r <= i_wdone_err;
-    o_tag_wr_set   <= i_tag_wr_set;
-    o_tag_wr_way   <= i_tag_wr_way;
-    o_tag_wr_entry <= i_tag_wr_entry;
-    o_plru_addr    <= i_plru_addr;
-    o_plru_data    <= i_plru_data;
-    o_touch_upd_sb <= i_touch_upd_sb;
-    o_alloc        <= i_alloc;
-    o_victim       <= i_victim;
-    o_merge_id     <= i_merge_id;
-    o_merge_mask   <= i_merge_mask;
-    o_join_id      <= i_join_id;
-    o_join_word    <= i_join_word;
-    s3_chq_r       <= i_chq;
-    s3_far_r       <= i_farq[0];
-    s3_pf_r        <= i_farq[1];
-    o_rowwr        <= i_rowwr;
-    o_evict        <= i_evict;
-    s3_errrsp_r    <= i_errrsp;
-    o_drop_wslot   <= i_drop_wslot;
+    o_lk            <= i_lk;
+    s3_is_req_r     <= i_is_req;
+    s3_ch_r         <= i_ch;
+    s3_used_chq_r   <= i_used_chq;
+    s3_used_farq_r  <= i_used_farq;
+    s3_wdone_err_r  <= i_wdone_err;
+    o_tag_wr_set    <= i_tag_wr_set;
+    o_tag_wr_way    <= i_tag_wr_way;
+    o_tag_wr_entry  <= i_tag_wr_entry;
+    o_tag_wr_own    <= i_tag_wr_own;
+    o_tag_wr_own_s2 <= i_tag_wr_own_next;
+    o_tag_wr_way_s2 <= i_tag_wr_way_next;
+    o_same_set_s2   <= i_same_set_next;
+    o_plru_addr     <= i_plru_addr;
+    o_plru_data     <= i_plru_data;
+    o_touch_upd_sb  <= i_touch_upd_sb;
+    o_alloc         <= i_alloc;
+    o_victim        <= i_victim;
+    o_alloc_s2_set  <= i_alloc_next_set;
+    o_alloc_s2_sb   <= i_alloc_next_sb;
+    o_victim_s2_set <= i_victim_next_set;
+    o_victim_s2_sb  <= i_victim_next_sb;
+    o_merge_id      <= i_merge_id;
+    o_merge_mask    <= i_merge_mask;
+    o_join_id       <= i_join_id;
+    o_join_word     <= i_join_word;
+    s3_chq_r        <= i_chq;
+    s3_far_r        <= i_farq[0];
+    s3_pf_r         <= i_farq[1];
+    o_rowwr         <= i_rowwr;
+    o_evict         <= i_evict;
+    s3_errrsp_r     <= i_errrsp;
+    o_drop_wslot    <= i_drop_wslot;
   end
 
   // ===========================================================================

@@ -78,6 +78,10 @@ module bdz_tag_pipe
     output mt_alloc_t                            o_alloc,
     output logic                                 o_victim_valid,
     output mt_alloc_t                            o_victim,
+    output logic                                 o_alloc_s2_set,
+    output logic                                 o_alloc_s2_sb,
+    output logic                                 o_victim_s2_set,
+    output logic                                 o_victim_s2_sb,
     output logic                                 o_merge_valid,
     output logic       [     MT_W-1:0]           o_merge_id,
     output logic       [  SECTORS-1:0]           o_merge_mask,
@@ -165,6 +169,10 @@ module bdz_tag_pipe
   logic       [  SET_W_MAX-1:0]            e_tw_set;
   logic       [      WAY_W-1:0]            e_tw_way;
   tag_entry_t                              e_tw_entry;
+  logic                                    e_tw_own;
+  logic                                    e_tw_own_s2;
+  logic       [   NUM_WAYS-1:0]            e_tw_way_s2;
+  logic                                    e_same_set_s2;
   logic                                    e_plru_we;
   logic       [PLRU_ADDR_W-1:0]            e_plru_addr;
   logic       [PLRU_WORD_W-1:0]            e_plru_data;
@@ -197,33 +205,37 @@ module bdz_tag_pipe
   tag_entry_t [   NUM_WAYS-1:0]            fwd_entry;
   logic                                    ub_stall;
   logic                                    ub_stall_nxt;
+  logic                                    ub_maint_drain;
   logic                                    init_busy;
   logic       [  SET_W_MAX-1:0]            init_set;
 
   bdz_tag_ubuf #(
       .NUM_SETS(NUM_SETS)
   ) u_ubuf (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_rd_valid  (s0_valid),
-      .i_rd_set    (s0_set),
-      .i_rd_en     (i_way_lookup_en),
-      .o_rdata     (ram_rdata),
-      .i_q_set     (s1_r.set),
-      .o_fwd_hit   (fwd_hit),
-      .o_fwd_entry (fwd_entry),
-      .i_wr_valid  (e_tw_valid),
-      .i_wr_set    (e_tw_set),
-      .i_wr_way    (e_tw_way),
-      .i_wr_entry  (e_tw_entry),
-      .o_stall     (ub_stall),
-      .o_stall_nxt (ub_stall_nxt),
-      .o_init_busy (init_busy),
-      .o_init_set  (init_set),
-      .o_init_done (o_init_done),
-      .i_inj_valid (i_tag_inj_valid),
-      .i_inj_double(i_tag_inj_double),
-      .o_inj_done  (o_tag_inj_done)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_rd_valid   (s0_valid),
+      .i_rd_set     (s0_set),
+      .i_rd_en      (i_way_lookup_en),
+      .o_rdata      (ram_rdata),
+      .i_q_set      (s1_r.set),
+      .o_fwd_hit    (fwd_hit),
+      .o_fwd_entry  (fwd_entry),
+      .i_wr_valid   (e_tw_valid),
+      .i_wr_set     (e_tw_set),
+      .i_wr_way     (e_tw_way),
+      .i_wr_entry   (e_tw_entry),
+      .i_wr_init    ((e_lk.kind == LK_MAINT) && (e_lk.maint.op == MOP_INIT)),
+      .i_wr_maint   (e_lk.kind == LK_MAINT),
+      .o_stall      (ub_stall),
+      .o_stall_nxt  (ub_stall_nxt),
+      .o_maint_drain(ub_maint_drain),
+      .o_init_busy  (init_busy),
+      .o_init_set   (init_set),
+      .o_init_done  (o_init_done),
+      .i_inj_arm    (i_tag_inj_valid),
+      .i_inj_double (i_tag_inj_double),
+      .o_inj_done   (o_tag_inj_done)
   );
 
   // ===========================================================================
@@ -264,6 +276,8 @@ module bdz_tag_pipe
   logic                 take_replay;
   logic                 take_retry;
   logic                 take_maint;
+  logic                 maint_slot;
+  logic                 maint_drain;
   logic [          2:0] maint_wait_r;
   logic                 maint_turn;
   logic                 s0_open;
@@ -276,12 +290,16 @@ module bdz_tag_pipe
   assign s0_open = o_init_done && !init_busy && !ub_stall && !i_touch_stall;
   assign maint_turn = i_maint_valid && (maint_wait_r >= 3'(MAINT_SHARE - 2));
 
+  // A maintenance slot with a drain owed for an earlier maintenance write
+  // is left empty, so the drain takes no slot from host lookups.
   always_comb begin
     take_router = s0_open && ready_r && i_req_valid;
     take_replay = s0_open && !take_router && i_rp_valid;
     take_retry = s0_open && !take_router && !take_replay && retry_head_valid;
-    take_maint  = s0_open && !take_router && !take_replay && !take_retry && i_maint_valid
+    maint_slot  = s0_open && !take_router && !take_replay && !take_retry && i_maint_valid
         && retry_empty;
+    maint_drain = maint_slot && ub_maint_drain;
+    take_maint = maint_slot && !ub_maint_drain;
   end
 
   assign o_rp_take     = take_replay;
@@ -323,7 +341,9 @@ module bdz_tag_pipe
   end
 
   // Router admission comes from a flop. Replays, retries, a maintenance turn
-  // and buffer stalls all close it one cycle ahead.
+  // and buffer stalls all close it one cycle ahead. The turn stays pending
+  // until maintenance has used a slot, and closes admission for that one
+  // slot only.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ready_r      <= 1'b0;
@@ -331,8 +351,8 @@ module bdz_tag_pipe
     end else begin
       ready_r <= o_init_done && !init_busy && !ub_stall_nxt && !i_touch_stall_nxt && !i_rp_valid
           && retry_empty_nxt
-          && !maint_turn && i_admit_ok;
-      if (take_maint || !i_maint_valid) maint_wait_r <= '0;
+          && !(maint_turn && !maint_slot) && i_admit_ok;
+      if (maint_slot || !i_maint_valid) maint_wait_r <= '0;
       else if (maint_wait_r != 3'(MAINT_SHARE - 1)) maint_wait_r <= maint_wait_r + 3'd1;
     end
   end
@@ -380,130 +400,55 @@ module bdz_tag_pipe
   // S1 compare
   // ===========================================================================
 
-  tag_entry_t [   NUM_WAYS-1:0]              s1_view;
-  logic       [   NUM_WAYS-1:0]              s1_ce;
-  logic       [   NUM_WAYS-1:0]              s1_ue;
-  logic       [   NUM_WAYS-1:0]              s1_hit;
-  logic       [   NUM_WAYS-1:0]              s1_raw_hit;
-  logic       [   NUM_WAYS-1:0][SECTORS-1:0] s1_raw_present;
-  logic       [   NUM_WAYS-1:0]              pf_hit;
-  logic       [   NUM_WAYS-1:0][SECTORS-1:0] pf_present;
-  logic       [PLRU_WORD_W-1:0]              s1_plru;
-  logic                                      lastw_valid_r;
-  logic       [PLRU_ADDR_W-1:0]              lastw_addr_r;
-  logic       [PLRU_WORD_W-1:0]              lastw_data_r;
-  logic       [  TAG_W_MAX-1:0]              s1_tag;
-  logic                                      s1_tw_set;
+  tag_entry_t [   NUM_WAYS-1:0] s1_view;
+  logic       [   NUM_WAYS-1:0] s1_ce;
+  logic       [   NUM_WAYS-1:0] s1_ue;
+  logic       [   NUM_WAYS-1:0] s1_hit;
+  logic       [PLRU_WORD_W-1:0] s1_plru;
 
-  assign s1_tag    = tag_bits(s1_r.sb);
-  assign s1_tw_set = e_tw_valid && (e_tw_set == s1_r.set);
+  bdz_tag_compare #(
+      .NUM_SETS(NUM_SETS)
+  ) u_compare (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_valid         (s1_valid_r),
+      .i_lk            (s1_r),
+      .i_en            (s1_en_r),
+      .i_rdata         (ram_rdata),
+      .i_fwd_hit       (fwd_hit),
+      .i_fwd_entry     (fwd_entry),
+      .i_tw_valid      (e_tw_valid),
+      .i_tw_set        (e_tw_set),
+      .i_tw_way        (e_tw_way),
+      .i_tw_entry      (e_tw_entry),
+      .i_plru_rdata    (plru_rdata),
+      .i_plru_ram_we   (plru_we),
+      .i_plru_ram_waddr(plru_waddr),
+      .i_plru_ram_wdata(plru_wdata),
+      .i_plru_we       (e_plru_we),
+      .i_plru_addr     (e_plru_addr),
+      .i_plru_data     (e_plru_data),
+      .o_view          (s1_view),
+      .o_ce            (s1_ce),
+      .o_ue            (s1_ue),
+      .o_hit           (s1_hit),
+      .o_plru          (s1_plru),
+      .o_q_hint        (o_q_hint),
+      .o_pf_hit        (o_pf_q_hit),
+      .o_pf_present    (o_pf_q_present)
+  );
 
-  // The compare uses the bits as read, with the check beside it. S2 compares
-  // a way with a single error again on its corrected entry, and a double
-  // error invalidates the way, so a wrong raw compare never reaches an effect.
-  for (genvar w = 0; w < NUM_WAYS; w++) begin : g_check
-    logic [DATA_BITS-1:0] fixed;
-    logic                 single;
-    logic                 double;
-    logic                 tw_hit;
-    logic [    TAG_W-1:0] raw_tag;
-    logic                 raw_valid;
+  // tracker and prefetcher queries
+  assign o_q_valid    = s1_valid_r;
+  assign o_q_by_way   = s1_r.by_way;
+  assign o_q_sb       = s1_r.sb;
+  assign o_q_set      = s1_r.set;
+  assign o_q_way      = s1_r.way;
+  assign o_q_replay   = s1_r.from_replay;
+  assign o_q_entry    = s1_r.rp_entry;
 
-    bdz_secded_dec #(
-        .DATA_W(DATA_BITS)
-    ) u_dec (
-        .i_data            (ram_rdata[w][DATA_BITS-1:0]),
-        .i_check           (ram_rdata[w][RAM_W-1:DATA_BITS]),
-        .o_data            (fixed),
-        .o_check_err_single(single),
-        .o_check_err_double(double)
-    );
-
-    assign tw_hit    = s1_tw_set && (e_tw_way == WAY_W'(w));
-    assign raw_tag   = ram_rdata[w][DATA_BITS-1-:TAG_W];
-    assign raw_valid = ram_rdata[w][2*SECTORS];
-
-    always_comb begin
-      s1_view[w] = '0;
-      s1_ce[w]   = 1'b0;
-      s1_ue[w]   = 1'b0;
-      if (tw_hit) begin
-        s1_view[w] = e_tw_entry;
-      end else if (fwd_hit[w]) begin
-        s1_view[w] = fwd_entry[w];
-      end else if (s1_en_r[w]) begin
-        s1_view[w].tag     = TAG_W_MAX'(fixed[DATA_BITS-1-:TAG_W]);
-        s1_view[w].valid   = fixed[2*SECTORS];
-        s1_view[w].present = fixed[2*SECTORS-1-:SECTORS];
-        s1_view[w].dirty   = fixed[SECTORS-1:0];
-        s1_ce[w]           = single;
-        s1_ue[w]           = double;
-      end
-      if (fwd_hit[w]) begin
-        pf_hit[w]     = fwd_entry[w].valid && (fwd_entry[w].tag == s1_tag);
-        pf_present[w] = fwd_entry[w].present;
-      end else begin
-        pf_hit[w]     = raw_valid && (raw_tag == TAG_W'(s1_tag));
-        pf_present[w] = ram_rdata[w][2*SECTORS-1-:SECTORS];
-      end
-      if (tw_hit) begin
-        s1_raw_hit[w]     = e_tw_entry.valid && (e_tw_entry.tag == s1_tag);
-        s1_raw_present[w] = e_tw_entry.present;
-      end else begin
-        s1_raw_hit[w]     = pf_hit[w];
-        s1_raw_present[w] = pf_present[w];
-      end
-      s1_hit[w] = s1_en_r[w] && s1_raw_hit[w];
-    end
-  end
-
-  // The pseudo-LRU array is read before the writes of its own cycle, so the
-  // last cycle's write and this cycle's write are both forwarded.
-  always_comb begin
-    s1_plru = plru_rdata;
-    if (lastw_valid_r && (lastw_addr_r == plru_addr(s1_r.set))) s1_plru = lastw_data_r;
-    if (e_plru_we && (e_plru_addr == plru_addr(s1_r.set))) s1_plru = e_plru_data;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      lastw_valid_r <= 1'b0;
-    end else begin
-      lastw_valid_r <= plru_we;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    lastw_addr_r <= plru_waddr;
-    lastw_data_r <= plru_wdata;
-  end
-
-  // Tracker query. The merge hint marks a read that hits a way without its
-  // sector, the only case in which S2 can merge into the owner. A check error
-  // sets it too, because the raw compare of that way may be wrong.
-  always_comb begin
-    o_q_hint = |s1_ce;
-    for (int w = 0; w < NUM_WAYS; w++) begin
-      if (s1_hit[w] && !s1_raw_present[w][sector_of(s1_r.req.req.saddr)]) o_q_hint = 1'b1;
-    end
-    o_q_hint = o_q_hint && s1_valid_r && (s1_r.kind == LK_REQ) && !s1_r.req.req.write;
-  end
-
-  assign o_q_valid      = s1_valid_r;
-  assign o_q_by_way     = s1_r.by_way;
-  assign o_q_sb         = s1_r.sb;
-  assign o_q_set        = s1_r.set;
-  assign o_q_way        = s1_r.way;
-  assign o_q_replay     = s1_r.from_replay;
-  assign o_q_entry      = s1_r.rp_entry;
-
-  // The candidate is chosen from the bits as read, without the check or the
-  // effects stage's write. A lookup with a tag error is cancelled or
-  // prefetches nothing, and S2 checks the sector again against its own view.
-  assign o_pf_q_valid   = s1_valid_r && (s1_r.kind == LK_REQ);
-  assign o_pf_q_saddr   = s1_r.req.req.saddr;
-  assign o_pf_q_hit     = pf_hit & s1_en_r;
-  assign o_pf_q_present = pf_present;
+  assign o_pf_q_valid = s1_valid_r && (s1_r.kind == LK_REQ);
+  assign o_pf_q_saddr = s1_r.req.req.saddr;
 
   // ===========================================================================
   // S2 registers and forwarding
@@ -553,8 +498,13 @@ module bdz_tag_pipe
   logic       [  TAG_W_MAX-1:0] s2_tag;
   logic                         s2_tw_set;
 
-  assign s2_tag    = tag_bits(s2_r.sb);
-  assign s2_tw_set = e_tw_valid && (e_tw_set == s2_r.set);
+  assign s2_tag = tag_bits(s2_r.sb);
+  // The set and tag compares of the effects stage's write against this
+  // lookup were made a cycle earlier, in the writing lookup's S2.
+  logic s2_tw_tag;
+
+  assign s2_tw_set = e_tw_valid && e_same_set_s2;
+  assign s2_tw_tag = e_tw_own ? e_tw_own_s2 : e_tw_way_s2[e_tw_way];
 
   always_comb begin
     view    = s2_way_r;
@@ -569,7 +519,7 @@ module bdz_tag_pipe
       view[e_tw_way]    = e_tw_entry;
       ce[e_tw_way]      = 1'b0;
       ue[e_tw_way]      = 1'b0;
-      hit_vec[e_tw_way] = s2_en_r[e_tw_way] && e_tw_entry.valid && (e_tw_entry.tag == s2_tag);
+      hit_vec[e_tw_way] = s2_en_r[e_tw_way] && e_tw_entry.valid && s2_tw_tag;
     end
     plru_word = s2_plru_r;
     if (e_plru_we && (e_plru_addr == plru_addr(s2_r.set))) plru_word = e_plru_data;
@@ -659,6 +609,13 @@ module bdz_tag_pipe
   logic                       act_join_valid;
   logic       [     MT_W-1:0] act_join_id;
   wait_word_t                 act_join_word;
+  logic                       act_tw_own;
+  logic                       act_tw_own_next;
+  logic       [ NUM_WAYS-1:0] act_tw_way_next;
+  logic                       act_alloc_next_set;
+  logic                       act_alloc_next_sb;
+  logic                       act_victim_next_set;
+  logic                       act_victim_next_sb;
   err_event_t                 act_err_event;
 
   bdz_tag_action #(
@@ -700,6 +657,16 @@ module bdz_tag_pipe
       .o_join_valid     (act_join_valid),
       .o_join_id        (act_join_id),
       .o_join_word      (act_join_word),
+      .i_next_tag       (tag_bits(s1_r.sb)),
+      .o_tag_wr_own     (act_tw_own),
+      .o_tag_wr_own_next(act_tw_own_next),
+      .o_tag_wr_way_next(act_tw_way_next),
+      .i_next_sb        (s1_r.sb),
+      .i_next_set       (s1_r.set),
+      .o_alloc_next_set (act_alloc_next_set),
+      .o_alloc_next_sb  (act_alloc_next_sb),
+      .o_victim_next_set(act_victim_next_set),
+      .o_victim_next_sb (act_victim_next_sb),
       .i_pf_cand_valid  (i_pf_cand_valid),
       .i_pf_cand_sector (i_pf_cand_sector),
       .i_pf_allow       (i_pf_allow),
@@ -788,6 +755,10 @@ module bdz_tag_pipe
       .i_tag_wr_set      (act_tw_set),
       .i_tag_wr_way      (act_tw_way),
       .i_tag_wr_entry    (act_tw_entry),
+      .i_tag_wr_own      (act_tw_own),
+      .i_tag_wr_own_next (act_tw_own_next),
+      .i_tag_wr_way_next (act_tw_way_next),
+      .i_same_set_next   (s2_r.set == s1_r.set),
       .i_plru_we         (act_plru_we),
       .i_plru_addr       (plru_addr(s2_r.set)),
       .i_plru_data       (act_plru_data),
@@ -809,6 +780,10 @@ module bdz_tag_pipe
       .i_alloc           (act_alloc),
       .i_victim_valid    (act_victim_valid),
       .i_victim          (act_victim),
+      .i_alloc_next_set  (act_alloc_next_set),
+      .i_alloc_next_sb   (act_alloc_next_sb),
+      .i_victim_next_set (act_victim_next_set),
+      .i_victim_next_sb  (act_victim_next_sb),
       .i_merge_valid     (act_merge_valid),
       .i_merge_id        (act_merge_id),
       .i_merge_mask      (act_merge_mask),
@@ -824,6 +799,10 @@ module bdz_tag_pipe
       .o_tag_wr_set      (e_tw_set),
       .o_tag_wr_way      (e_tw_way),
       .o_tag_wr_entry    (e_tw_entry),
+      .o_tag_wr_own      (e_tw_own),
+      .o_tag_wr_own_s2   (e_tw_own_s2),
+      .o_tag_wr_way_s2   (e_tw_way_s2),
+      .o_same_set_s2     (e_same_set_s2),
       .o_plru_we         (e_plru_we),
       .o_plru_addr       (e_plru_addr),
       .o_plru_data       (e_plru_data),
@@ -833,6 +812,10 @@ module bdz_tag_pipe
       .o_alloc           (e_alloc),
       .o_victim_valid    (e_victim_valid),
       .o_victim          (e_victim),
+      .o_alloc_s2_set    (o_alloc_s2_set),
+      .o_alloc_s2_sb     (o_alloc_s2_sb),
+      .o_victim_s2_set   (o_victim_s2_set),
+      .o_victim_s2_sb    (o_victim_s2_sb),
       .o_merge_valid     (e_merge_valid),
       .o_merge_id        (e_merge_id),
       .o_merge_mask      (e_merge_mask),
@@ -948,11 +931,30 @@ module bdz_tag_pipe
       {take_router, take_replay, take_retry, take_maint}
   ));
 
+  a_maint_drain_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) maint_drain |-> !s0_valid);
+
   a_ready_no_stall :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req_ready |-> s0_open);
 
   a_early_is_read_hit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) early_hit |-> rd_hit);
+
+  a_tw_forward :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s2_valid_r && e_tw_valid |-> (s2_tw_set == (e_tw_set == s2_r.set))
+      && (!e_tw_entry.valid || (s2_tw_tag == (e_tw_entry.tag == s2_tag))));
+
+  // the compare flags agree with the tracker's own compare of this cycle
+  a_alloc_s2 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      e_alloc_valid |-> (o_alloc_s2_sb == (e_alloc.sb == s2_r.sb))
+                        && (o_alloc_s2_set == (e_alloc.has_way && (e_alloc.set == s2_r.set))));
+
+  a_victim_s2 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      e_victim_valid |-> (o_victim_s2_sb == (e_victim.sb == s2_r.sb))
+                         && (o_victim_s2_set == (e_victim.has_way && (e_victim.set == s2_r.set))));
 
   a_cancel_no_update :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -34,15 +34,18 @@ module bdz_tag_ubuf
     input logic       [SET_W_MAX-1:0] i_wr_set,
     input logic       [    WAY_W-1:0] i_wr_way,
     input tag_entry_t                 i_wr_entry,
+    input logic                       i_wr_init,
+    input logic                       i_wr_maint,
 
     output logic                 o_stall,
     output logic                 o_stall_nxt,
+    output logic                 o_maint_drain,
     output logic                 o_init_busy,
     output logic [SET_W_MAX-1:0] o_init_set,
     output logic                 o_init_done,
 
-    // error injection on the next drained write
-    input  logic i_inj_valid,
+    // error injection on the next drained write while armed
+    input  logic i_inj_arm,
     input  logic i_inj_double,
     output logic o_inj_done
 );
@@ -85,6 +88,7 @@ module bdz_tag_ubuf
   logic       [  UB_DEPTH-1:0][SET_W_MAX-1:0] ub_set_r;
   logic       [  UB_DEPTH-1:0][    WAY_W-1:0] ub_way_r;
   tag_entry_t [  UB_DEPTH-1:0]                ub_entry_r;
+  logic       [  UB_DEPTH-1:0]                ub_init_r;
   logic       [  UB_IDX_W-1:0]                head_r;
   logic       [  UB_IDX_W-1:0]                tail_r;
   logic       [UB_COUNT_W-1:0]                count_r;
@@ -156,8 +160,10 @@ module bdz_tag_ubuf
     if (i_wr_valid) begin
       if (wr_match) begin
         ub_entry_r[wr_match_idx] <= i_wr_entry;
+        ub_init_r[wr_match_idx]  <= i_wr_init;
       end else begin
         ub_entry_r[tail_r] <= i_wr_entry;
+        ub_init_r[tail_r]  <= i_wr_init;
         ub_set_r[tail_r]   <= i_wr_set;
         ub_way_r[tail_r]   <= i_wr_way;
       end
@@ -178,6 +184,18 @@ module bdz_tag_ubuf
     drain_set_r <= ub_set_r[head_nxt];
     drain_way_r <= ub_way_r[head_nxt];
   end
+
+  // A maintenance write that takes an entry owes a drain, which the next
+  // maintenance turn gives to the buffer. Any drain settles the debt.
+  logic maint_owed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) maint_owed_r <= 1'b0;
+    else if (wr_new && i_wr_maint) maint_owed_r <= 1'b1;
+    else if (pop) maint_owed_r <= 1'b0;
+  end
+
+  assign o_maint_drain = maint_owed_r && drain_ok_r && !init_r;
 
   // S0 closes while fewer entries are free than lookups that can still write.
   // It also closes for one cycle when the head has waited its limit, so an
@@ -208,22 +226,27 @@ module bdz_tag_ubuf
   // Error injection
   // ===========================================================================
 
+  // The arm level is taken into a flop near the RAMs. The registers drop the
+  // level one cycle after the corrupted write is reported, so the flop is
+  // cleared by that write itself to avoid corrupting the next one too.
+  // Tag init writes, at reset and for a way grow, are never corrupted.
   logic inj_armed_r;
   logic inj_double_r;
+  logic drain_init_r;
+  logic inj_apply;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       inj_armed_r  <= 1'b0;
       inj_double_r <= 1'b0;
-    end else if (i_inj_valid) begin
-      inj_armed_r  <= 1'b1;
+    end else begin
+      inj_armed_r  <= i_inj_arm && !o_inj_done;
       inj_double_r <= i_inj_double;
-    end else if (drain) begin
-      inj_armed_r <= 1'b0;
     end
   end
 
-  assign o_inj_done = drain && inj_armed_r;
+  assign inj_apply  = inj_armed_r && !drain_init_r;
+  assign o_inj_done = drain && inj_apply;
 
   // ===========================================================================
   // Way RAMs
@@ -262,11 +285,13 @@ module bdz_tag_ubuf
 
   always_ff @(posedge i_clk) begin
     drain_word_r <= {drain_check, drain_data};
+    drain_init_r <= (i_wr_valid && wr_match && (wr_match_idx == head_nxt))
+        ? i_wr_init : ub_init_r[head_nxt];
   end
 
   always_comb begin
     drain_word = drain_word_r;
-    if (inj_armed_r) begin
+    if (inj_apply) begin
       drain_word[TAG_LSB] = ~drain_word[TAG_LSB];
       if (inj_double_r) drain_word[TAG_LSB+1] = ~drain_word[TAG_LSB+1];
     end

@@ -11,9 +11,11 @@ rtl/bdz_rr_arb.sv
 rtl/bdz_ffs.sv
 rtl/bdz_tag_ubuf.sv
 rtl/bdz_tag_retry.sv
+rtl/bdz_tag_compare.sv
 rtl/bdz_tag_action.sv
 rtl/bdz_tag_effect.sv
 rtl/bdz_tag_pipe.sv
+rtl/bdz_onehot_mux.sv
 rtl/bdz_mt_pick.sv
 rtl/bdz_mt_free.sv
 rtl/bdz_mt_replay.sv

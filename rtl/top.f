@@ -20,9 +20,11 @@ rtl/bdz_router_rsp.sv
 rtl/bdz_router.sv
 rtl/bdz_tag_ubuf.sv
 rtl/bdz_tag_retry.sv
+rtl/bdz_tag_compare.sv
 rtl/bdz_tag_action.sv
 rtl/bdz_tag_effect.sv
 rtl/bdz_tag_pipe.sv
+rtl/bdz_onehot_mux.sv
 rtl/bdz_mt_pick.sv
 rtl/bdz_mt_free.sv
 rtl/bdz_mt_replay.sv

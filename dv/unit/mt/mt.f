@@ -3,6 +3,7 @@ rtl/bdz_tag_pkg.sv
 rtl/bdz_ram_1p.sv
 rtl/bdz_ram_1r1w.sv
 rtl/bdz_fifo.sv
+rtl/bdz_onehot_mux.sv
 rtl/bdz_mt_pick.sv
 rtl/bdz_mt_free.sv
 rtl/bdz_mt_replay.sv

@@ -138,6 +138,15 @@ module tb_mt;
   logic                                         maint_mark;
   logic                                         maint_busy;
 
+  // query as the tracker registered it, for the effects-stage match flags
+  logic       [        SB_W-1:0]                q_sb_d;
+  logic       [   SET_W_MAX-1:0]                q_set_d;
+
+  always @(posedge clk) begin
+    q_sb_d  <= q_sb;
+    q_set_d <= q_set;
+  end
+
   bdz_miss_tracker dut (
       .i_clk                (clk),
       .i_rst_n              (rst_n),
@@ -161,6 +170,10 @@ module tb_mt;
       .i_alloc              (alloc),
       .i_victim_valid       (victim_valid),
       .i_victim             (victim),
+      .i_alloc_q_set        (alloc.has_way && (alloc.set == q_set_d)),
+      .i_alloc_q_sb         (alloc.sb == q_sb_d),
+      .i_victim_q_set       (victim.has_way && (victim.set == q_set_d)),
+      .i_victim_q_sb        (victim.sb == q_sb_d),
       .i_merge_valid        (merge_valid),
       .i_merge_id           (merge_id),
       .i_merge_mask         (merge_mask),

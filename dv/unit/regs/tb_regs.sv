@@ -296,7 +296,8 @@ module tb_regs;
   logic            last_range;
   logic [SB_W-1:0] last_start;
   logic [SB_W-1:0] last_end;
-  int              tag_pulses       [  NUM_SLICES];
+  int              tag_arms         [  NUM_SLICES];
+  logic [NUM_SLICES-1:0] tag_level_q;
   int              near_pulses      [NUM_CHANNELS];
   logic            last_tag_double;
   logic            last_near_double;
@@ -314,12 +315,14 @@ module tb_regs;
         way_pulses++;
         last_way_target = way_target;
       end
+      // the tag arm is a level, counted at each rise
       for (int s = 0; s < NUM_SLICES; s++) begin
-        if (tag_inj_valid[s]) begin
-          tag_pulses[s]++;
+        if (tag_inj_valid[s] && !tag_level_q[s]) begin
+          tag_arms[s]++;
           last_tag_double = tag_inj_double;
         end
       end
+      tag_level_q <= tag_inj_valid;
       for (int c = 0; c < NUM_CHANNELS; c++) begin
         if (data_inj_valid[c]) begin
           near_pulses[c]++;
@@ -332,7 +335,7 @@ module tb_regs;
   task automatic clear_monitors();
     maint_pulses = 0;
     way_pulses   = 0;
-    foreach (tag_pulses[s]) tag_pulses[s] = 0;
+    foreach (tag_arms[s]) tag_arms[s] = 0;
     foreach (near_pulses[c]) near_pulses[c] = 0;
   endtask
 
@@ -875,19 +878,28 @@ module tb_regs;
 
     wr(12'h0A0, 32'h111);
     @(negedge clk);
-    check(tag_pulses[1] == 1 && tag_pulses[0] == 0 && last_tag_double, "tag injection pulse");
+    check(tag_arms[1] == 1 && tag_arms[0] == 0 && last_tag_double, "tag injection armed");
+    check(tag_inj_valid == 2'b10, "tag arm level on slice 1 only");
     wr(12'h0A0, 32'h000);
+    check(tag_inj_valid == '0, "tag arm level kept after arm written as 0");
     wr(12'h0A0, 32'h001, 1'b0, 4'h1);
     @(negedge clk);
-    check(tag_pulses[0] == 1 && !last_tag_double, "tag injection on slice 0, single");
+    check(tag_arms[0] == 1 && !last_tag_double, "tag injection on slice 0, single");
+    check(tag_inj_valid == 2'b01, "tag arm level on slice 0 only");
+
+    // one armed injection at a time
+    wr(12'h0A0, 32'h011);
+    @(negedge clk);
+    check(tag_arms[1] == 2 && tag_inj_valid == 2'b10, "arming slice 1 disarmed slice 0");
     wr(12'h0A0, 32'h110);
     @(negedge clk);
-    check(tag_pulses[0] + tag_pulses[1] == 2, "tag write without arm pulsed");
+    check(tag_arms[0] + tag_arms[1] == 3 && tag_inj_valid == '0, "arm written as 0 kept a level");
+    expect_reg(12'h0A0, 32'h110, "tag arm after a cancel");
 
     // tag arm stays set until the armed slice reports the corrupted write
     wr(12'h0A0, 32'h011);
     @(negedge clk);
-    check(tag_pulses[1] == 2 && !last_tag_double, "tag injection on slice 1, single");
+    check(tag_arms[1] == 3 && !last_tag_double, "tag injection on slice 1, single");
     repeat (5) @(negedge clk);
     expect_reg(12'h0A0, 32'h011, "tag arm held until the corrupted write");
     tag_inj_done[0] = 1'b1;
@@ -897,9 +909,10 @@ module tb_regs;
     tag_inj_done[1] = 1'b1;
     @(negedge clk);
     tag_inj_done = '0;
+    check(tag_inj_valid == '0, "tag arm level kept after the corrupted write");
     expect_reg(12'h0A0, 32'h010, "tag arm cleared by the corrupted write");
 
-    // a report in the pulse cycle belongs to the injection being replaced
+    // a report in the cycle after the write belongs to the setting it replaced
     hook_armed = 1'b1;
     fork
       wr(12'h0A0, 32'h011);
@@ -912,7 +925,8 @@ module tb_regs;
       end
     join
     hook_armed = 1'b0;
-    check(tag_pulses[1] == 3, "tag re-arm pulse");
+    @(negedge clk);
+    check(tag_arms[1] == 4, "tag re-arm");
     expect_reg(12'h0A0, 32'h011, "tag arm held over a report in the pulse cycle");
     tag_inj_done[1] = 1'b1;
     @(negedge clk);
