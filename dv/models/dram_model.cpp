@@ -436,6 +436,7 @@ void DramChannel::do_pre(unsigned bank, const char* what) {
 
 void DramChannel::do_read(unsigned bank, unsigned col) {
   Bank& target = banks_[bank];
+  if (on_column) on_column(false, bank, target.row, col);
   check_min("tRCD", target.act + timing_.t_rcd, "RD");
   check_min("tCCD", last_column_ + timing_.t_ccd, "RD");
   check_min("tWTR", last_write_beat_ + 1 + timing_.t_wtr, "RD");
@@ -476,6 +477,7 @@ void DramChannel::do_read(unsigned bank, unsigned col) {
 // A WR to a precharged bank still expects its two beats, which are then dropped
 void DramChannel::do_write(unsigned bank, unsigned col) {
   Bank& target = banks_[bank];
+  if (on_column) on_column(true, bank, target.row, col);
   check_min("tRCD", target.act + timing_.t_rcd, "WR");
   check_min("tCCD", last_column_ + timing_.t_ccd, "WR");
   check_min("tRTW", last_rd_ + timing_.t_rtw, "WR");

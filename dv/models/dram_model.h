@@ -163,6 +163,9 @@ class DramChannel {
   unsigned  open_row(unsigned bank) const { return banks_.at(bank).row; }
   int       refresh_debt(unsigned bank) const { return banks_.at(bank).debt; }
 
+  // Column commands as issued, with the row open in their bank
+  std::function<void(bool write, unsigned bank, unsigned row, unsigned col)> on_column;
+
   // Statistics
   const DramStats& stats() const { return stats_; }
   void             clear_stats();

@@ -344,14 +344,21 @@ bool RefModel::allocate(uint64_t sb, unsigned slice, uint32_t set, unsigned way,
   return good;
 }
 
+// A dirty sector with a request or far event in the last QUIET_CYCLES may owe
+// nothing, because the tag write of the lookup that evicted the superblock can
+// reach the RAM after the B of a write whose final lookup came later and
+// missed
 void RefModel::depart(uint64_t sb, int64_t cycle, bool dropped) {
   SuperblockState& sbs = state(sb);
   if (!sbs.resident) return;
+  uint32_t recent = 0;
+  for (unsigned sector = 0; sector < 32; ++sector)
+    if (sbs.last_event[sector] + QUIET_CYCLES > cycle) recent |= 1u << sector;
   sbs.resident        = false;
   sbs.left            = cycle;
   sbs.claimed         = 0;
-  sbs.writeback       = dropped ? 0 : sbs.dirty;
-  sbs.maybe_writeback = dropped ? 0 : sbs.maybe_dirty & ~sbs.dirty;
+  sbs.writeback       = dropped ? 0 : sbs.dirty & ~recent;
+  sbs.maybe_writeback = dropped ? 0 : (sbs.maybe_dirty | sbs.dirty) & ~sbs.writeback;
   sbs.present = sbs.dirty = sbs.maybe_present = sbs.maybe_dirty = 0;
 }
 
@@ -369,8 +376,10 @@ void RefModel::request_open(uint64_t key, uint64_t sb, uint32_t sectors, bool wr
 }
 
 // A write that completes OKAY into a superblock resident since before its AW
-// handshake hit, so its sectors are present and dirty. Any other outcome is
-// left open until the tag probe settles it.
+// handshake hit, so its sectors are present and dirty. A sector written back
+// by a clean while the write was open may have been cleaned after the write,
+// so only its presence is certain. Any other outcome is left open until the
+// tag probe settles it.
 void RefModel::request_done(uint64_t key, uint64_t sb, uint32_t sectors, bool write, bool okay,
                             int64_t addr_cycle, int64_t cycle) {
   for (SuperblockRequest& request : requests(sb, cycle))
@@ -390,8 +399,12 @@ void RefModel::request_done(uint64_t key, uint64_t sb, uint32_t sectors, bool wr
     }
     if (!(sbs.present & bit)) sbs.present_since[sector] = cycle;
     sbs.present |= bit;
-    sbs.dirty |= bit;
     sbs.maybe_present &= ~bit;
+    if (sbs.written_back[sector] >= addr_cycle) {
+      sbs.maybe_dirty |= bit & ~sbs.dirty;
+      continue;
+    }
+    sbs.dirty |= bit;
     sbs.maybe_dirty &= ~bit;
   }
 }
@@ -484,6 +497,7 @@ bool RefModel::far_write_sector(uint64_t sector_addr, int64_t cycle, std::string
 
   const bool rewriting = open_sectors(sb, true, CYCLE_NEVER, cycle) & bit;
   if ((sbs.dirty | sbs.maybe_dirty) & bit) {
+    sbs.written_back[sector] = cycle;
     sbs.dirty &= ~bit;
     sbs.maybe_dirty = rewriting ? (sbs.maybe_dirty | bit) : (sbs.maybe_dirty & ~bit);
     ++clean_writebacks_;

@@ -47,6 +47,7 @@ struct SuperblockState {
   std::array<int64_t, 32>  present_since{};
   std::array<int64_t, 32>  far_fail{};
   std::array<int64_t, 32>  last_event{};
+  std::array<int64_t, 32>  written_back{};
 };
 
 // A host burst's view of one superblock, for the far-read rules

@@ -27,6 +27,7 @@ Options parse_options(int argc, char** argv) {
     if (const char* v = value("+limit=")) options.limit = std::strtoll(v, nullptr, 0);
     if (std::strcmp(text, "+verbose") == 0) options.verbose = true;
     if (std::strcmp(text, "+trace_dram") == 0) options.trace_dram = true;
+    if (std::strcmp(text, "+netlist") == 0) options.netlist = true;
   }
   return options;
 }
@@ -236,6 +237,8 @@ void Env::step(unsigned cycles) {
       }
       check_running_outputs();
       for (unsigned p = 0; p < HOST_PORTS; ++p) hosts_[p]->edge(host_sense_[p]);
+      if (on_far_pins)
+        for (unsigned m = 0; m < FAR_PORTS; ++m) on_far_pins(m, far_sense_[m], fars_[m]->drive());
       for (unsigned m = 0; m < FAR_PORTS; ++m) fars_[m]->edge(far_sense_[m]);
       for (unsigned c = 0; c < CHANNELS; ++c) {
         const DramPins& pins = dram_pins_[c];
@@ -324,6 +327,7 @@ void Env::reset(unsigned cycles) {
   timing_regs_    = DramTiming();
   age_cap_        = 256;
   ref_postpone_   = 8;
+  bounds_stale_   = true;
   bound_state_.clear();
   aw_count_.clear();
   in_reset_          = false;
@@ -413,9 +417,16 @@ void Env::snoop_register(uint16_t addr, uint32_t data, uint8_t strb) {
     alloc_ways_   = data & 7;
     ways_changed_ = cycle_;
   }
-  if (addr == reg::SCHED_CTRL && (strb & 3)) age_cap_ = data & 0x3FF;
-  if (addr == reg::REF_CTRL && (strb & 1)) ref_postpone_ = data & 0xF;
+  if (addr == reg::SCHED_CTRL && (strb & 3)) {
+    age_cap_      = data & 0x3FF;
+    bounds_stale_ = true;
+  }
+  if (addr == reg::REF_CTRL && (strb & 1)) {
+    ref_postpone_ = data & 0xF;
+    bounds_stale_ = true;
+  }
   if (addr >= reg::T_RCD && addr <= reg::T_INIT && addr % 4 == 0 && (strb & 3)) {
+    bounds_stale_ = true;
     static constexpr uint32_t DramTiming::*FIELDS[] = {
         &DramTiming::t_rcd, &DramTiming::t_rp,    &DramTiming::t_ras,   &DramTiming::t_rc,
         &DramTiming::t_rl,  &DramTiming::t_wl,    &DramTiming::t_ccd,   &DramTiming::t_rrd,
@@ -424,9 +435,15 @@ void Env::snoop_register(uint16_t addr, uint32_t data, uint8_t strb) {
         &DramTiming::t_xp,  &DramTiming::t_xs,    &DramTiming::t_cke,   &DramTiming::t_init};
     timing_regs_.*FIELDS[(addr - reg::T_RCD) / 4] = data & 0xFFF;
   }
-  if (addr == reg::ERR_INJ_TAG && (strb & 1) && (data & 1)) {
-    inject_pending_[(data >> 4) & 1] = (data & 0x100) ? 3 : 1;
-    inject_until_[(data >> 4) & 1]   = cycle_ + INJECT_WINDOW;
+  // Every ERR_INJ_TAG write replaces the setting of both slices. An entry
+  // written up to the cycle after PREADY may still take the earlier one.
+  if (addr == reg::ERR_INJ_TAG && (strb & 1)) {
+    for (unsigned slice = 0; slice < 2; ++slice)
+      inject_until_[slice] = std::min(inject_until_[slice], cycle_ + 1);
+    if (data & 1) {
+      inject_pending_[(data >> 4) & 1] = (data & 0x100) ? 3 : 1;
+      inject_until_[(data >> 4) & 1]   = CYCLE_NEVER;
+    }
   }
 }
 
@@ -563,7 +580,7 @@ void Env::address_done(AxiTxn& txn) {
 
 // A completed burst is held to the same bound as an open one
 void Env::check_bound(const AxiTxn& txn) {
-  compute_bounds();
+  refresh_bounds();
   const int64_t since = txn.write ? txn.last_w_cycle : txn.addr_cycle;
   const int64_t stalls = stall_cycles_[txn.port] + far_stall_cycles_ - txn.stall_base;
   const int64_t limit = txn_bound(txn) + stalls;
@@ -668,19 +685,28 @@ void Env::check_drams() {
   }
 }
 
-// Completion bound of section 10.4 for the registers written so far, with
-// L_far the far model's longest latency plus 128 cycles of R queueing
-void Env::compute_bounds() {
-  const DramTiming& t = timing_regs_;
-  const int64_t q_pq = 4, w_s = 128, r_q = 64, m = 64, q_ch = 64, q_f = 64, f_r = 64, f_w = 32,
-                e = 32;
-  const int64_t postpone = std::min<int64_t>(ref_postpone_, 8);
+// The bound terms change only with the registers below and the far model's
+// latency settings, which tests change directly, so both are watched here
+void Env::refresh_bounds() {
   int64_t l_far = 0;
   for (auto& far : fars_) {
     const FarSettings& settings = far->settings();
     l_far = std::max<int64_t>(l_far, settings.latency_max + 2 * 64);
     l_far = std::max<int64_t>(l_far, settings.write_latency + 2 * 64);
   }
+  if (!bounds_stale_ && l_far == bound_l_far_) return;
+  compute_bounds(l_far);
+  bounds_stale_ = false;
+  bound_l_far_  = l_far;
+}
+
+// Completion bound of section 10.4 for the registers written so far, with
+// L_far the far model's longest latency plus 128 cycles of R queueing
+void Env::compute_bounds(int64_t l_far) {
+  const DramTiming& t = timing_regs_;
+  const int64_t q_pq = 4, w_s = 128, r_q = 64, m = 64, q_ch = 64, q_f = 64, f_r = 64, f_w = 32,
+                e = 32;
+  const int64_t postpone = std::min<int64_t>(ref_postpone_, 8);
   auto ceil_div = [](int64_t a, int64_t b) { return (a + b - 1) / b; };
 
   const int64_t c_cmd = std::max<int64_t>(t.t_rc, t.t_rcd + t.t_wl + 2 + t.t_wr + t.t_rp) +
@@ -745,7 +771,7 @@ int64_t Env::txn_bound(const AxiTxn& txn) const {
 // cycles in which the testbench held a ready low. A run with no host response
 // at all for the watchdog's cycles is stopped as a hang.
 void Env::check_watchdog() {
-  compute_bounds();
+  refresh_bounds();
   int64_t oldest_read = cycle_;
   bool open = false;
   for (unsigned port = 0; port < HOST_PORTS; ++port) {
@@ -818,19 +844,15 @@ uint64_t Env::superblock_at(unsigned slice, uint32_t set, uint32_t tag) const {
 
 // Every tag RAM write moves the model's residency: a new tag is an
 // allocation, and the superblock it replaces departs with its dirty sectors
-// owed to far memory. An armed tag injection corrupts one later write of its
-// slice. A write of that slice within INJECT_WINDOW cycles whose tag differs
-// from the entry's own by the flipped bits keeps its superblock, and every
-// such write is held as possibly corrupted: it is not checked, and if it is
-// then invalidated nothing is owed.
+// owed to far memory. The write that took an armed tag injection is the one
+// whose entry does not decode clean. Its tag bit 0, and bit 1 for a double
+// flip, is restored before the write is checked, and if a double flip is
+// later invalidated nothing is owed.
 void Env::take_tag_writes() {
   for (TagWrite& write : probe_.take()) {
     ++tag_writes_;
     TagSlot& slot = slots_[slot_key(write.slice, write.way, write.set)];
-    const unsigned flipped = cycle_ <= inject_until_[write.slice] ? inject_pending_[write.slice] : 0;
-    if (flipped && write.entry.valid && slot.known && slot.valid &&
-        slot.sb == superblock_at(write.slice, write.set, write.entry.tag ^ flipped))
-      write.entry.tag ^= flipped;
+    const unsigned flipped = take_injection(write);
     const TagEntry& entry = write.entry;
 
     uint64_t sb = 0;
@@ -842,7 +864,7 @@ void Env::take_tag_writes() {
     }
     const bool same = slot.known && slot.valid && entry.valid && slot.sb == sb;
     if (slot.known && slot.valid && !same) {
-      ref_.depart(slot.sb, cycle_, slot.corrupt == 3 || flipped == 3);
+      ref_.depart(slot.sb, cycle_, slot.corrupt == 3);
       if (!entry.valid) slot.emptied = cycle_;
     }
     if (entry.valid && !same) {
@@ -854,7 +876,7 @@ void Env::take_tag_writes() {
     }
 
     // sectors that have been quiet for a while must agree with the model
-    if (entry.valid && !slot.corrupt && !flipped) {
+    if (entry.valid) {
       const SuperblockState& model = *ref_.superblock(sb);
       const uint32_t quiet = ref_.quiet_sectors(sb, cycle_);
       const uint32_t extra_present = entry.present & ~(model.present | model.maybe_present) & quiet;
@@ -892,6 +914,35 @@ void Env::take_tag_writes() {
                    pending.text.c_str());
     victim_checks_.erase(victim_checks_.begin() + index);
   }
+}
+
+// Flip width of the injection that a tag write took, 0 for a clean entry.
+// Section 13.8 names the flipped bits, so the entry is restored exactly.
+unsigned Env::take_injection(TagWrite& write) {
+  const TagEntry stored = write.entry;
+  const TagCheck outcome = TagProbe::correct(write.entry, probe_.tag_bits());
+  if (outcome == TagCheck::CLEAN) return 0;
+
+  unsigned flipped = 1;
+  if (outcome == TagCheck::UNCORRECTABLE) {
+    flipped = 3;
+    write.entry.tag ^= 3;
+  }
+  const bool restored = TagProbe::check_bits(write.entry, probe_.tag_bits()) == write.entry.check &&
+                        write.entry.tag == (stored.tag ^ flipped) &&
+                        write.entry.valid == stored.valid &&
+                        write.entry.present == stored.present && write.entry.dirty == stored.dirty;
+  const bool armed = cycle_ <= inject_until_[write.slice] &&
+                     inject_pending_[write.slice] == flipped;
+  checker_.check(restored && armed,
+                 "slice %u set %u way %u: tag entry written with a %s error (tag 0x%x, check "
+                 "0x%02x), %s",
+                 write.slice, write.set, write.way, flipped == 1 ? "single-bit" : "multi-bit",
+                 stored.tag, stored.check,
+                 !restored ? "not the flip of tag bit 0 (and 1) that an injection makes"
+                           : "and no such injection armed in the slice");
+  inject_pending_[write.slice] = 0;
+  return flipped;
 }
 
 // A claim is met when the tag no longer marks the sector present either
@@ -969,6 +1020,13 @@ bool Env::wait_idle(int64_t limit) {
 // Every enabled way of every set against the model: no superblock twice, the
 // model's residency, present and dirty sectors, and no write-back still owed
 bool Env::compare_tags(const char* when, bool cleaned) {
+  // A synthesized netlist keeps its tag RAMs inside macros that the probe
+  // does not bind to, so the compare is skipped and says so.
+  if (options_.netlist) {
+    std::printf("[%8lld] tag compare %s skipped: the netlist has no tag RAM wrapper to probe\n",
+                static_cast<long long>(cycle_), when);
+    return true;
+  }
   if (!checker_.check(probe_.complete() && probe_.depth() == num_sets(),
                       "tag probe attached %u RAMs of depth %u, expected %u of depth %u",
                       probe_.attached(), probe_.depth(), TagProbe::SLICES * TagProbe::WAYS,
@@ -978,26 +1036,47 @@ bool Env::compare_tags(const char* when, bool cleaned) {
   checker_.check(ways == 1 || ways == 2 || ways == 4, "WAY_PWR_STATUS.ways reads %u", ways);
 
   std::map<uint64_t, std::string> seen;
-  uint64_t valid = 0, settled = 0, wrong = 0;
+  uint64_t valid = 0, settled = 0, wrong = 0, corrected = 0;
   char place_text[96];
   for (unsigned slice = 0; slice < TagProbe::SLICES; ++slice) {
     for (unsigned way = 0; way < ways && way < TagProbe::WAYS; ++way) {
       for (uint32_t set = 0; set < num_sets(); ++set) {
-        const TagEntry& entry = probe_.entry(slice, way, set);
+        TagEntry entry = probe_.entry(slice, way, set);
         std::snprintf(place_text, sizeof place_text, "slice %u set %u way %u", slice, set, way);
         if (!checker_.check(entry.written, "%s: tag entry %s not written since reset", when,
                             place_text)) {
           ++wrong;
           continue;
         }
-        if (!entry.valid) continue;
-        const uint64_t sb = superblock_at(slice, set, entry.tag);
+
+        // stored entry through SECDED (section 7.1)
         auto slot = slots_.find(slot_key(slice, way, set));
-        if (slot != slots_.end() && slot->second.corrupt) {
-          seen.emplace(sb, place_text);
-          checker_.note("%s: %s may hold an injected tag error, not compared", when, place_text);
+        const unsigned injected = slot != slots_.end() ? slot->second.corrupt : 0;
+        const TagCheck outcome = TagProbe::correct(entry, probe_.tag_bits());
+        if (outcome == TagCheck::UNCORRECTABLE) {
+          if (injected == 3) {
+            if (slot->second.valid) seen.emplace(slot->second.sb, place_text);
+            checker_.note("%s: %s holds an injected double-bit tag error, not compared", when,
+                          place_text);
+          } else {
+            checker_.check(false, "%s: %s holds an uncorrectable tag entry that no injection "
+                           "explains", when, place_text);
+            ++wrong;
+          }
           continue;
         }
+        if (outcome == TagCheck::CORRECTED) {
+          ++corrected;
+          checker_.note("%s: %s holds a single-bit tag error, compared as corrected", when,
+                        place_text);
+          if (!checker_.check(injected == 1, "%s: %s holds a single-bit tag error that no "
+                              "injection explains", when, place_text)) {
+            ++wrong;
+            continue;
+          }
+        }
+        if (!entry.valid) continue;
+        const uint64_t sb = superblock_at(slice, set, entry.tag);
         ++valid;
         auto twice = seen.emplace(sb, place_text);
         bool good = checker_.check(twice.second, "%s: superblock 0x%llx in two tag entries, %s and %s",
@@ -1055,11 +1134,12 @@ bool Env::compare_tags(const char* when, bool cleaned) {
       ++wrong;
     }
   }
-  checker_.note("tag compare %s: %u ways, %llu valid entries, %llu resident in the model, %llu "
-                "entries wrong, %llu sectors settled now and %llu during the run, %llu tag "
-                "writes, %llu allocations, %llu write-backs, %llu clean write-backs, %llu "
-                "write-arounds, %llu installs",
+  checker_.note("tag compare %s: %u ways, %llu valid entries, %llu corrected, %llu resident in "
+                "the model, %llu entries wrong, %llu sectors settled now and %llu during the "
+                "run, %llu tag writes, %llu allocations, %llu write-backs, %llu clean "
+                "write-backs, %llu write-arounds, %llu installs",
                 when, ways, static_cast<unsigned long long>(valid),
+                static_cast<unsigned long long>(corrected),
                 static_cast<unsigned long long>(resident), static_cast<unsigned long long>(wrong),
                 static_cast<unsigned long long>(settled), static_cast<unsigned long long>(settled_),
                 static_cast<unsigned long long>(tag_writes_),
@@ -1201,7 +1281,7 @@ int Env::finish() {
                   static_cast<unsigned long long>(stats.write_sectors), stats.peak_reads,
                   stats.peak_writes);
   }
-  compute_bounds();
+  refresh_bounds();
   checker_.note("completion: longest burst %lld cycles from its address handshake, bound of a "
                 "one-sector read with no write ahead %lld (section 10.4)",
                 static_cast<long long>(max_age_), static_cast<long long>(bound_.t_0 + 256));

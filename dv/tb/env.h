@@ -33,7 +33,6 @@ constexpr unsigned CHANNELS        = 4;
 constexpr int64_t VICTIM_SETTLE   = 64;
 constexpr int64_t IDLE_SETTLE     = 256;
 constexpr int64_t CLAIM_LIMIT     = 8192;
-constexpr int64_t INJECT_WINDOW   = 8192;
 
 // A way emptied by a departure may stay owned until the write-backs of the
 // superblock that left it are acknowledged, so it is not held to the
@@ -128,6 +127,7 @@ struct Options {
   int64_t     limit        = 4000000; // cycles of the whole run
   bool        verbose      = false;
   bool        trace_dram   = false;
+  bool        netlist      = false;   // no tag RAM hierarchy to probe
 };
 
 Options parse_options(int argc, char** argv);
@@ -152,6 +152,7 @@ class Env {
   bool apb_write(uint16_t addr, uint32_t data, uint8_t strb = 0xF);
   void apb_start(bool write, uint16_t addr, uint32_t data) { apb_.start(write, addr, data); }
   bool apb_busy() const { return apb_.busy(); }
+  bool apb_slverr() const { return apb_.slverr(); }
   uint32_t apb_result() const { return apb_.rdata(); }
   uint32_t channel_counter(unsigned channel, uint16_t offset) {
     return apb_read(reg::CHANNEL_BASE + 0x40 * channel + offset);
@@ -197,6 +198,8 @@ class Env {
 
   // Hooks called every cycle after the edge
   std::function<void()> on_cycle;
+  // Far port pins of each port, seen before the far model's edge
+  std::function<void(unsigned port, const FarSense& sense, const FarDrive& drive)> on_far_pins;
 
   // Beats seen on the host R channels, for bandwidth figures
   uint64_t read_beats(unsigned port) const { return read_beats_[port]; }
@@ -211,7 +214,9 @@ class Env {
   void check_drams();
   void check_watchdog();
   void check_running_outputs();
-  void compute_bounds();
+  unsigned take_injection(TagWrite& write);
+  void compute_bounds(int64_t l_far);
+  void refresh_bounds();
   unsigned writes_ahead(const AxiTxn& txn) const;
   void note_bound_start(const AxiTxn& txn);
   int64_t txn_bound(const AxiTxn& txn) const;
@@ -301,6 +306,8 @@ class Env {
     int64_t write = 0;
   };
   BoundTerms  bound_;
+  bool        bounds_stale_ = true;
+  int64_t     bound_l_far_  = -1;
   DramTiming  timing_regs_;
   int64_t     age_cap_      = 256;
   int64_t     ref_postpone_ = 8;

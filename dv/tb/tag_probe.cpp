@@ -58,6 +58,80 @@ TagEntry TagProbe::decode(const uint32_t words[4], unsigned tag_bits) {
   return entry;
 }
 
+// =============================================================================
+// SECDED of a tag entry
+// =============================================================================
+
+namespace {
+
+constexpr unsigned CHECK_BITS = 8;
+
+// Data bit i is the i-th 8-bit vector of odd weight three or more, in order
+// of weight and then value. Check bit j is the unit vector j.
+struct DataColumns {
+  std::vector<uint8_t> column;
+
+  DataColumns() {
+    for (unsigned weight = 3; weight <= CHECK_BITS; weight += 2)
+      for (unsigned value = 0; value < (1u << CHECK_BITS); ++value)
+        if (unsigned(__builtin_popcount(value)) == weight) column.push_back(uint8_t(value));
+  }
+};
+
+uint8_t data_column(unsigned index) {
+  static const DataColumns columns;
+  return index < columns.column.size() ? columns.column[index] : 0;
+}
+
+// dirty, present, valid and tag from bit 0 up, as stored
+bool data_bit(const TagEntry& entry, unsigned bit) {
+  if (bit < 32) return (entry.dirty >> bit) & 1;
+  if (bit < 64) return (entry.present >> (bit - 32)) & 1;
+  if (bit == 64) return entry.valid;
+  return (entry.tag >> (bit - 65)) & 1;
+}
+
+void flip_data_bit(TagEntry& entry, unsigned bit) {
+  if (bit < 32)
+    entry.dirty ^= 1u << bit;
+  else if (bit < 64)
+    entry.present ^= 1u << (bit - 32);
+  else if (bit == 64)
+    entry.valid = !entry.valid;
+  else
+    entry.tag ^= 1u << (bit - 65);
+}
+
+}  // namespace
+
+uint8_t TagProbe::check_bits(const TagEntry& entry, unsigned tag_bits) {
+  uint8_t check = 0;
+  for (unsigned bit = 0; bit < 65 + tag_bits; ++bit)
+    if (data_bit(entry, bit)) check ^= data_column(bit);
+  return check;
+}
+
+// A single-bit error, in a data or a check bit, is corrected in place. Any
+// other nonzero syndrome is uncorrectable and leaves the entry as stored.
+TagCheck TagProbe::correct(TagEntry& entry, unsigned tag_bits) {
+  const uint8_t syndrome = check_bits(entry, tag_bits) ^ entry.check;
+  if (syndrome == 0) return TagCheck::CLEAN;
+  if (__builtin_popcount(syndrome) == 1) {
+    entry.check ^= syndrome;
+    return TagCheck::CORRECTED;
+  }
+  for (unsigned bit = 0; bit < 65 + tag_bits; ++bit) {
+    if (data_column(bit) != syndrome) continue;
+    flip_data_bit(entry, bit);
+    return TagCheck::CORRECTED;
+  }
+  return TagCheck::UNCORRECTABLE;
+}
+
+// =============================================================================
+// RAM writes
+// =============================================================================
+
 void TagProbe::write(int handle, uint32_t addr, const uint32_t words[4]) {
   if (handle < 0 || size_t(handle) >= rams_.size()) return;
   Ram& ram = rams_[handle];

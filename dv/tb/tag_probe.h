@@ -25,6 +25,9 @@ struct TagEntry {
   uint8_t  check   = 0;
 };
 
+// Outcome of the SECDED check of a stored entry
+enum class TagCheck { CLEAN, CORRECTED, UNCORRECTABLE };
+
 struct TagWrite {
   unsigned slice;
   unsigned way;
@@ -56,6 +59,9 @@ class TagProbe {
   void forget();
 
   static TagEntry decode(const uint32_t words[4], unsigned tag_bits);
+  static uint8_t check_bits(const TagEntry& entry, unsigned tag_bits);
+  static TagCheck correct(TagEntry& entry, unsigned tag_bits);
+  unsigned tag_bits() const { return rams_.empty() ? 0 : rams_[0].tag_bits; }
 
  private:
   struct Ram {

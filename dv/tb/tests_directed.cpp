@@ -3,7 +3,10 @@
 // =============================================================================
 
 #include <algorithm>
+#include <cstdint>
 #include <cstdio>
+#include <cstdlib>
+#include <map>
 #include <memory>
 #include <string>
 #include <vector>
@@ -1083,6 +1086,440 @@ int err_far_write(Env& env) {
   return env.finish();
 }
 
+// =============================================================================
+// Same-column order at the channel (DR-20)
+// =============================================================================
+
+// Column commands to one sector of a set, in any of the given ways, with
+// their cycles
+struct ColumnWatch {
+  unsigned  channel = 0;
+  Placement where{};
+  unsigned  ways = 4;
+  unsigned  col  = 0;
+  std::vector<int64_t> reads;
+  std::vector<int64_t> writes;
+
+  void attach(Env& env, uint64_t sb, unsigned way_count, unsigned sector) {
+    where   = place(sb, env.set_w());
+    channel = where.channel;
+    ways    = way_count;
+    col     = sector;
+    reads.clear();
+    writes.clear();
+    env.dram(channel).on_column = [this, &env](bool write, unsigned bank, unsigned row,
+                                               unsigned at_col) {
+      if (at_col != col) return;
+      for (unsigned way = 0; way < ways; ++way)
+        if (bank == where.bank(way) && row == where.row(way))
+          (write ? writes : reads).push_back(env.cycle());
+    };
+  }
+
+  void detach(Env& env) { env.dram(channel).on_column = nullptr; }
+};
+
+// Hits from ports 2 and 3 to superblocks of other sets in one channel, all
+// reads or all full-sector writes, which keep the channel's queue and the
+// slice's lookup slots busy while a race is run
+struct ChannelLoad {
+  std::vector<uint64_t> sbs;
+  std::array<uint64_t, HOST_PORTS> next{};
+  bool writes  = false;
+  bool running = false;
+
+  void prepare(Env& env, uint64_t x, uint64_t from, bool write_load) {
+    const Placement own = place(x, env.set_w());
+    writes = write_load;
+    for (uint64_t sb = from; sbs.size() < 6; ++sb) {
+      const Placement where = place(sb, env.set_w());
+      if (where.channel == own.channel && where.set != own.set) sbs.push_back(sb);
+    }
+    for (uint64_t sb : sbs)
+      for (unsigned sector = 0; sector < 16; sector += 8)
+        perform(env, 2, make_read(sector_addr(sb, sector), 15, 5, BURST_INCR, 1, READ_ALLOC));
+  }
+
+  void feed(Env& env) {
+    if (!running) return;
+    for (unsigned port = 2; port < HOST_PORTS; ++port) {
+      while (env.host(port).queued() < 4) {
+        const uint64_t addr = sector_addr(sbs[(next[port] + port) % sbs.size()],
+                                          (next[port] * 3 + port) % 16);
+        env.submit(port, writes ? full_write(env, addr, NO_ALLOC, 0, 8 + port)
+                                : sector_read(addr, NO_ALLOC, 0, 8 + port));
+        ++next[port];
+      }
+    }
+  }
+};
+
+// X sector 5 is present and clean. A write hit of it (L2) is followed by a
+// range clean-invalidate of X written over APB at -40 to +16 cycles from the
+// write's submission, and X is then read back from far memory through the
+// cache. Each offset is run with no other traffic, then with reads and then
+// with writes from two other ports to X's channel, which take lookup slots
+// and hold the write's WR in the channel queue. The clean's read-out of
+// column 5 must carry the write's data. The case is reached when the
+// read-out RD comes before the write's WR.
+int dr20_clean_after_write_hit(Env& env) {
+  if (!begin(env)) return env.finish();
+  cache_ctrl(env, true, false, false);
+  const unsigned sector = 5;
+  const int64_t  close  = 16;
+  const std::vector<uint64_t> pool = same_set(env, 0, 9, 40, 0xB0000);
+  std::array<ChannelLoad, 3> loads;
+  loads[1].prepare(env, pool[0], 0xB4000, false);
+  loads[2].prepare(env, pool[0], 0xB4000, true);
+  settle(env);
+  size_t next = 0;
+  ColumnWatch watch;
+  unsigned trials = 0, with_readout = 0, reached = 0, near = 0;
+  int64_t nearest = INT64_MAX, first_apart = INT64_MAX, last_apart = INT64_MIN;
+
+  for (unsigned trial = 0; trial < 3 * 57; ++trial) {
+    const unsigned kind = trial / 57;
+    const int offset = int(trial % 57) - 40;
+    ChannelLoad& load = loads[kind];
+    const uint64_t x = pool[next++ % pool.size()];
+    const uint64_t addr = sector_addr(x, sector);
+    perform(env, 0, sector_read(addr, READ_ALLOC, 0, 1));
+    settle(env, 100);
+    env.maint_range(x, x);
+
+    TxnPtr write = full_write(env, addr, NO_ALLOC, 0, 2);
+    watch.attach(env, x, 4, sector);
+    bool launched = false, refused = false;
+    int64_t accepted = -1;
+    env.on_cycle = [&] {
+      if (!load.sbs.empty()) load.feed(env);
+      if (!launched || accepted >= 0 || env.apb_busy()) return;
+      accepted = env.cycle();
+      refused  = env.apb_slverr();
+    };
+    load.running = !load.sbs.empty();
+    env.step(load.running ? 200 : 0);
+    auto launch = [&] {
+      launched = true;
+      env.apb_start(true, reg::MAINT_CMD, 0x7);
+    };
+    if (offset < 0) {
+      launch();
+      env.step(-offset);
+      env.submit(0, write);
+    } else {
+      env.submit(0, write);
+      env.step(offset);
+      launch();
+    }
+    wait_all(env, {write}, 40000, "the write hit");
+    env.run_until([&] { return accepted >= 0; }, 100, "the MAINT_CMD write");
+    load.running = false;
+    env.on_cycle = nullptr;
+    env.checker().check(!refused, "offset %d: MAINT_CMD refused", offset);
+    env.maint_wait(100000);
+    settle(env, 200);
+    watch.detach(env);
+    const int64_t apart = accepted - write->last_w_cycle;
+    first_apart = std::min(first_apart, apart);
+    last_apart  = std::max(last_apart, apart);
+
+    // the clean's read-out of column 5 against the write's WR
+    int64_t gap = 0;
+    if (!watch.reads.empty() && !watch.writes.empty()) {
+      ++with_readout;
+      gap = watch.reads.front() - watch.writes.front();
+      nearest = std::min(nearest, gap);
+      reached += gap < 0;
+      near += gap >= 0 && gap < close;
+    }
+    env.checker().note("load %u offset %d: MAINT_CMD PREADY %lld cycles after the last W "
+                       "handshake, %zu WR and %zu RD of column %u, RD %lld cycles after the WR",
+                       kind, offset, static_cast<long long>(apart), watch.writes.size(),
+                       watch.reads.size(), sector, static_cast<long long>(gap));
+
+    // X has left the cache, so this read fetches the sector from far memory
+    perform(env, 2, sector_read(addr, NO_ALLOC, 0, 3));
+    ++trials;
+  }
+  std::printf("DR-20 clean after write hit: %u trials, MAINT_CMD PREADY %lld to %lld cycles "
+              "from the last W handshake, %u with a read-out of the written column, %u reached "
+              "(read-out RD ahead of the write's WR), %u more within %lld cycles after it, "
+              "smallest RD minus WR %lld cycles\n",
+              trials, static_cast<long long>(first_apart), static_cast<long long>(last_apart),
+              with_readout, reached, near, static_cast<long long>(close),
+              static_cast<long long>(with_readout ? nearest : 0));
+  env.checker().check(with_readout > 0, "no offset produced a read-out of the written sector");
+  settle(env);
+  env.clean_and_compare();
+  return env.finish();
+}
+
+// The cache is shrunk to one way. X sector 5 is present and clean, and a
+// read hit of it is followed at -6 to +12 cycles by an allocating full-sector
+// write of sector 5 of Y, in the same set, which replaces X in the same row
+// and column without a read-out. Each offset is run twice with no other
+// traffic, then with reads and then with writes from two other ports to the
+// channel. The read must return X's data. The case is reached when the
+// write's WR comes before the read's RD.
+int dr20_read_hit_new_row_write(Env& env) {
+  if (!begin(env)) return env.finish();
+  cache_ctrl(env, true, false, false);
+  if (!env.checker().check(env.apb_write(reg::WAY_PWR_CMD, 1), "WAY_PWR_CMD 1 refused"))
+    return env.finish();
+  const int64_t start = env.cycle();
+  uint32_t status = 0;
+  do {
+    status = env.apb_read(reg::WAY_PWR_STATUS);
+  } while ((status & reg::WAY_PWR_BUSY) && env.cycle() - start < 200000);
+  if (!env.checker().check(!(status & reg::WAY_PWR_BUSY) && (status & 7) == 1,
+                           "WAY_PWR_STATUS 0x%x after the shrink to one way", status))
+    return env.finish();
+
+  const unsigned sector = 5;
+  const int64_t  close  = 16;
+  const std::vector<uint64_t> pool = same_set(env, 1, 7, 240, 0xB8000);
+  std::array<ChannelLoad, 3> loads;
+  loads[1].prepare(env, pool[0], 0xBC000, false);
+  loads[2].prepare(env, pool[0], 0xBC000, true);
+  settle(env);
+  size_t next = 0;
+  ColumnWatch watch;
+  unsigned trials = 0, both_seen = 0, reached = 0, near = 0;
+  int64_t nearest = INT64_MAX;
+
+  for (unsigned trial = 0; trial < 3 * 38; ++trial) {
+    const unsigned kind = trial / 38;
+    const int offset = int(trial % 38 / 2) - 6;
+    ChannelLoad& load = loads[kind];
+    env.on_cycle = [&] { load.feed(env); };
+    const uint64_t x = pool[next++ % pool.size()], y = pool[next++ % pool.size()];
+    const uint64_t x_addr = sector_addr(x, sector);
+    perform(env, 0, sector_read(x_addr, READ_ALLOC, 0, 1));
+    settle(env, 100);
+
+    TxnPtr read  = sector_read(x_addr, NO_ALLOC, 0, 2);
+    TxnPtr write = full_write(env, sector_addr(y, sector), WRITE_ALLOC, 0, 3);
+    watch.attach(env, x, 1, sector);
+    load.running = !load.sbs.empty();
+    env.step(load.running ? 200 : 0);
+    if (offset < 0) {
+      env.submit(1, write);
+      env.step(-offset);
+      env.submit(0, read);
+    } else {
+      env.submit(0, read);
+      env.step(offset);
+      env.submit(1, write);
+    }
+    wait_all(env, {read, write}, 40000, "the read hit and the write");
+    load.running = false;
+    settle(env, 200);
+    watch.detach(env);
+
+    // the read's RD is the first RD of the column after the trial began
+    if (!watch.reads.empty() && !watch.writes.empty()) {
+      ++both_seen;
+      const int64_t gap = watch.writes.front() - watch.reads.front();
+      nearest = std::min(nearest, gap);
+      reached += gap < 0;
+      near += gap >= 0 && gap < close;
+    }
+    ++trials;
+  }
+  env.on_cycle = nullptr;
+  std::printf("DR-20 read hit then new-row write: %u trials, %u with the read's RD and the "
+              "write's WR in one column, %u reached (WR ahead of the read's RD), %u more within "
+              "%lld cycles after it, smallest WR minus RD %lld cycles\n",
+              trials, both_seen, reached, near, static_cast<long long>(close),
+              static_cast<long long>(both_seen ? nearest : 0));
+  env.checker().check(both_seen > 0, "no trial showed the read's RD and the write's WR");
+  settle(env);
+  env.clean_and_compare();
+  return env.finish();
+}
+
+// =============================================================================
+// Router record order (DR-26)
+// =============================================================================
+
+// Port 0 writes sector 3 of a new superblock X whole with no allocation hint,
+// so the write goes around, and port 1 reads it with the hint, so the read
+// allocates and fills. Far AWREADY is slow and far reads take 10 cycles, and
+// port 2 reads another superblock of the slice throughout, so admission is
+// contended. The read's AR is swept from about 3 cycles before to 3 after
+// the write's last W beat, 200 times on new superblocks. A far read of a
+// sector must never be issued while a far write of it is open (section 12.3),
+// and a read of X after the write's B must return the write.
+int dr26_router_record_order(Env& env) {
+  if (!begin(env)) return env.finish();
+  cache_ctrl(env, true, false, false);
+  const unsigned slice = 0, sector = 3;
+  const std::vector<uint64_t> pool = in_slice(env, slice, 201, 0xD0000);
+  const uint64_t other = pool[0];
+  for (unsigned first = 0; first < 32; first += 8)
+    perform(env, 2, make_read(sector_addr(other, first), 15, 5, BURST_INCR, 1, READ_ALLOC));
+  settle(env);
+  for (unsigned port = 0; port < FAR_PORTS; ++port) {
+    FarSettings& far = env.far(port).settings();
+    far.latency_min  = 10;
+    far.latency_max  = 10;
+    far.awready_rate = 0.05;
+  }
+
+  // far writes open from AW to B, by port and ID, and reads that met one
+  std::map<std::pair<unsigned, uint8_t>, std::vector<uint64_t>> open_writes;
+  std::map<uint64_t, unsigned> writing;
+  unsigned overlaps = 0;
+  env.on_far_pins = [&](unsigned port, const FarSense& sense, const FarDrive& drive) {
+    if (sense.awvalid && drive.awready) {
+      std::vector<uint64_t>& sectors = open_writes[{port, sense.awid}];
+      for (unsigned beat = 0; beat <= sense.awlen; beat += 2) {
+        sectors.push_back(sector_base(sense.awaddr + 32ull * beat));
+        ++writing[sectors.back()];
+      }
+    }
+    if (sense.arvalid && drive.arready && writing[sector_base(sense.araddr)] > 0) {
+      ++overlaps;
+      env.checker().check(false, "far %u: AR of sector 0x%llx while a far write of it is open",
+                          port, static_cast<unsigned long long>(sector_base(sense.araddr)));
+    }
+    if (drive.bvalid && sense.bready) {
+      auto found = open_writes.find({port, drive.bid});
+      if (found == open_writes.end()) return;
+      for (uint64_t addr : found->second) --writing[addr];
+      open_writes.erase(found);
+    }
+  };
+
+  std::vector<TxnPtr> background;
+  bool loading = true;
+  unsigned next_read = 0;
+  env.on_cycle = [&] {
+    while (loading && env.host(2).queued() < 3) {
+      background.push_back(sector_read(sector_addr(other, next_read++ % 32), NO_ALLOC, 0, 9));
+      env.submit(2, background.back());
+    }
+  };
+
+  int64_t earliest = INT64_MAX, latest = INT64_MIN;
+  unsigned filled = 0;
+  for (unsigned trial = 0; trial < 200; ++trial) {
+    const uint64_t addr = sector_addr(pool[1 + trial], sector);
+    const int delay = int(trial % 9) - 2;
+    TxnPtr write = full_write(env, addr, NO_ALLOC, 0, 1);
+    TxnPtr read  = sector_read(addr, READ_ALLOC, 0, 2);
+    const uint32_t fills = env.slice_counter(slice, reg::SL_FAR_DMD);
+    if (delay < 0) {
+      env.submit(1, read);
+      env.step(-delay);
+      env.submit(0, write);
+    } else {
+      env.submit(0, write);
+      env.step(delay);
+      env.submit(1, read);
+    }
+    wait_all(env, {write, read}, 40000, "the write and the read");
+    filled += env.slice_counter(slice, reg::SL_FAR_DMD) != fills;
+    const int64_t apart = read->addr_cycle - write->last_w_cycle;
+    earliest = std::min(earliest, apart);
+    latest   = std::max(latest, apart);
+
+    // after the write's B the read must see the write
+    perform(env, 3, sector_read(addr, NO_ALLOC, 0, 3));
+  }
+  loading = false;
+  env.on_cycle = nullptr;
+  settle(env);
+  env.on_far_pins = nullptr;
+  std::printf("DR-26: 200 trials, read AR %lld to %lld cycles from the write's last W beat, %u "
+              "with a demand far read of the slice, %u far reads that met an open far write of "
+              "their sector\n",
+              static_cast<long long>(earliest), static_cast<long long>(latest), filled, overlaps);
+  env.checker().check(earliest <= -3 && latest >= 3, "the sweep covered %lld to %lld cycles",
+                      static_cast<long long>(earliest), static_cast<long long>(latest));
+  env.clean_and_compare();
+  return env.finish();
+}
+
+// =============================================================================
+// Tag injection setting
+// =============================================================================
+
+// One tag injection is armed at a time, and every ERR_INJ_TAG write replaces
+// the setting of both slices. Writing arm as 0 cancels an armed injection,
+// arming slice 0 disarms slice 1, and arming again after a corrupted write
+// corrupts the next one. Each tag write is a full write of a new sector of a
+// resident superblock, and a later read of that superblock counts a CE only
+// if its entry was corrupted.
+int err_inj_tag_cancel(Env& env) {
+  if (!begin(env)) return env.finish();
+  cache_ctrl(env, true, false, false);
+  const uint64_t x = in_slice(env, 1, 1, 0xC4000)[0];
+  const uint64_t y = in_slice(env, 0, 1, 0xC4000)[0];
+  perform(env, 0, full_write(env, sector_addr(x, 0), WRITE_ALLOC));
+  perform(env, 0, full_write(env, sector_addr(y, 0), WRITE_ALLOC));
+  settle(env);
+  unsigned next_x = 1, next_y = 1, expected = 0;
+
+  // a tag write of X or Y, then a read that finds any corruption
+  auto tag_write = [&](uint64_t sb, unsigned& next, unsigned port) {
+    perform(env, port, full_write(env, sector_addr(sb, next++), NO_ALLOC, 0, 4));
+    env.step(50);
+    perform(env, port, sector_read(sector_addr(sb, 0), NO_ALLOC, 0, 5));
+    env.step(50);
+  };
+  auto arm_reads = [&](uint32_t want, const char* when) {
+    const uint32_t value = env.apb_read(reg::ERR_INJ_TAG) & 0x111;
+    env.checker().check(value == want, "ERR_INJ_TAG reads 0x%03x %s, expected 0x%03x", value,
+                        when, want);
+  };
+
+  // arm 0 cancels
+  env.apb_write(reg::ERR_INJ_TAG, 0x011);
+  arm_reads(0x011, "after arming slice 1");
+  env.apb_write(reg::ERR_INJ_TAG, 0x010);
+  arm_reads(0x010, "after writing arm as 0");
+  tag_write(x, next_x, 1);
+  expect_counter(env, reg::ERR_CNT_TAG_CE, expected,
+                 "ERR_CNT_TAG_CE after a cancelled injection");
+
+  // arming slice 0 disarms slice 1
+  env.apb_write(reg::ERR_INJ_TAG, 0x011);
+  env.apb_write(reg::ERR_INJ_TAG, 0x001);
+  tag_write(x, next_x, 1);
+  expect_counter(env, reg::ERR_CNT_TAG_CE, expected,
+                 "ERR_CNT_TAG_CE after a tag write of slice 1 with slice 0 armed");
+  arm_reads(0x001, "with slice 0 armed and only slice 1 written");
+  tag_write(y, next_y, 2);
+  ++expected;
+  expect_counter(env, reg::ERR_CNT_TAG_CE, expected,
+                 "ERR_CNT_TAG_CE after the corrupted write of Y");
+  arm_reads(0x000, "after the corrupted write of Y");
+
+  // re-armed after each corrupted write
+  for (unsigned round = 0; round < 3; ++round) {
+    env.apb_write(reg::ERR_INJ_TAG, 0x011);
+    tag_write(x, next_x, 3);
+    ++expected;
+    expect_counter(env, reg::ERR_CNT_TAG_CE, expected,
+                   "ERR_CNT_TAG_CE after a re-armed injection");
+    arm_reads(0x010, "after the corrupted write of X");
+  }
+
+  // cancelling slice 1 by a write that names slice 0
+  env.apb_write(reg::ERR_INJ_TAG, 0x011);
+  env.apb_write(reg::ERR_INJ_TAG, 0x000);
+  tag_write(x, next_x, 1);
+  tag_write(y, next_y, 2);
+  expect_counter(env, reg::ERR_CNT_TAG_CE, expected,
+                 "ERR_CNT_TAG_CE after a cancel written with slice 0");
+  expect_counter(env, reg::ERR_CNT_TAG_UE, 0, "ERR_CNT_TAG_UE");
+  settle(env);
+  env.clean_and_compare();
+  return env.finish();
+}
+
 }  // namespace
 
 // =============================================================================
@@ -1113,6 +1550,10 @@ const std::vector<TestEntry>& directed_tests() {
       {"err_near_ue", err_near_ue},
       {"err_far_read", err_far_read},
       {"err_far_write", err_far_write},
+      {"dr20_clean_after_write_hit", dr20_clean_after_write_hit},
+      {"dr20_read_hit_new_row_write", dr20_read_hit_new_row_write},
+      {"err_inj_tag_cancel", err_inj_tag_cancel},
+      {"dr26_router_record_order", dr26_router_record_order},
   };
   return list;
 }

@@ -297,7 +297,9 @@ int model_p3_retry_head_stays(Env& env) {
     // fills release single entries, so the read is re-issued and fails again
     env.step(2500);
     env.far(0).settings().awready_rate = 1.0;
-    wait_all(env, all, 200000, "the misses, the read and the write-around");
+    // a lost request would hold the drain at the end for its whole limit
+    if (!wait_all(env, all, 200000, "the misses, the read and the write-around"))
+      return env.finish();
     env.far(0).read_latency = nullptr;
     expect_latest(env, 2, x, NO_ALLOC, "re-parked read");
     expect_latest(env, 3, x, READ_ALLOC, "re-parked read");
@@ -345,8 +347,9 @@ int model_p4_owner_holds_replays(Env& env) {
     TxnPtr reread = sector_read(first, READ_ALLOC, 0, 5);
     env.submit(2, third);
     env.submit(3, reread);
+    // a lost request would hold the drain at the end for its whole limit
     if (!wait_all(env, {owner, waiting, third, reread}, 60000, "the owner, waiter and third"))
-      break;
+      return env.finish();
     expect_latest(env, 2, waiter, NO_ALLOC, "waiter replay");
     expect_latest(env, 3, waiter, READ_ALLOC, "waiter replay");
   }
@@ -358,12 +361,14 @@ int model_p4_owner_holds_replays(Env& env) {
 }
 
 // Reads of A timed so that one of them is compared in the cycle the fill of
-// A releases its tracker entry; none may be lost
+// A releases its tracker entry. Each read arrives at its own offset from the
+// fill's far data, over a window wider than the fill's path to DRAM, and none
+// may be lost.
 int model_p5_tracker_release_forward(Env& env) {
   if (!begin(env)) return env.finish();
   cache_ctrl(env, true, false, false);
   constexpr unsigned LATENCY = 250;
-  const std::vector<uint64_t> sbs = in_slice(env, 1, 40, 0x50000);
+  const std::vector<uint64_t> sbs = in_slice(env, 1, 80, 0x50000);
 
   int64_t fill_issue = -1;
   uint64_t first = 0;
@@ -373,7 +378,7 @@ int model_p5_tracker_release_forward(Env& env) {
   };
 
   unsigned trial = 0;
-  for (int delta = -10; delta <= 20; ++delta, ++trial) {
+  for (int delta = -10; delta < 60; ++delta, ++trial) {
     const uint64_t a = sbs[trial];
     first = sector_addr(a, 6);
     fill_issue = -1;
@@ -384,9 +389,14 @@ int model_p5_tracker_release_forward(Env& env) {
     while (env.cycle() < fill_issue + LATENCY + delta) env.step();
     TxnPtr same  = sector_read(first, READ_ALLOC, 0, 3);
     TxnPtr other = sector_read(sector_addr(a, 9), READ_ALLOC, 0, 4);
-    env.submit(1, same);
-    env.submit(2, other);
-    if (!wait_all(env, {fill, same, other}, 20000, "reads of A around the fill release")) break;
+    env.submit(1 + trial % 2, same);
+    env.submit(2 - trial % 2, other);
+    env.step(1);
+    TxnPtr late = sector_read(sector_addr(a, 6 + trial % 3), NO_ALLOC, 0, 5);
+    env.submit(3, late);
+    // a lost read would hold the drain at the end for its whole limit
+    if (!wait_all(env, {fill, same, other, late}, 20000, "reads of A around the fill release"))
+      return env.finish();
   }
   env.far(1).read_latency = nullptr;
   env.far(1).on_read      = nullptr;
@@ -399,43 +409,74 @@ int model_p5_tracker_release_forward(Env& env) {
 // Replacement
 // =============================================================================
 
-// A set of four clean ways takes two allocating full writes a few cycles
-// apart. Tree pseudo-LRU never picks the way just filled, so both new
-// superblocks must stay resident.
+// Tree pseudo-LRU state of one set (section 5.3)
+struct TreeLru {
+  unsigned pair = 0, low = 0, high = 0;
+
+  void touch(unsigned way) {
+    if (way < 2) {
+      pair = 1;
+      low  = way == 0;
+    } else {
+      pair = 0;
+      high = way == 2;
+    }
+  }
+  unsigned victim() const { return pair == 0 ? low : 2 + high; }
+};
+
+// A set of four clean ways is brought to a known pseudo-LRU state, then one
+// port reads way 0 and way 2 a few cycles apart, so that the second lookup
+// reads the pseudo-LRU array in the cycle the first one writes it. The next
+// allocation must replace the way that both accesses leave as the victim.
+// Losing the first access would make the victim way 0 or way 2 instead.
 int model_p6_plru_forward(Env& env) {
   if (!begin(env)) return env.finish();
   cache_ctrl(env, true, false, false);
 
   unsigned trial = 0;
-  for (unsigned gap = 0; gap < 6; ++gap) {
+  for (unsigned gap = 0; gap < 8; ++gap) {
     for (unsigned order = 0; order < 2; ++order, ++trial) {
-      const std::vector<uint64_t> sbs = same_set(env, 0, 2 * trial + 1, 6, 0x60000);
-      for (unsigned way = 0; way < 4; ++way)
-        perform(env, 0, sector_read(sector_addr(sbs[way], 3), READ_ALLOC, 0, 2));
+      const std::vector<uint64_t> sbs = same_set(env, 0, trial % env.num_sets(), 5,
+                                                 0x60000 + 0x4000 * trial);
+      TreeLru tree;
+      for (unsigned way = 0; way < 4; ++way) {
+        perform(env, 0, full_write(env, sector_addr(sbs[way], way), WRITE_ALLOC));
+        tree.touch(way);
+      }
       settle(env, 100);
+      for (unsigned way : {1u, 3u}) {
+        perform(env, 0, sector_read(sector_addr(sbs[way], way), NO_ALLOC, 0, 2));
+        tree.touch(way);
+        env.step(50);
+      }
 
-      const uint32_t evictions = env.slice_counter(0, reg::SL_EVICT);
-      TxnPtr x = full_write(env, sector_addr(sbs[4], 8), WRITE_ALLOC, 0, 4);
-      TxnPtr y = full_write(env, sector_addr(sbs[5], 8), WRITE_ALLOC, 0, 5);
-      env.submit(order, x);
+      const unsigned first = order ? 2 : 0, second = order ? 0 : 2;
+      TxnPtr one = sector_read(sector_addr(sbs[first], first), NO_ALLOC, 0, 3);
+      TxnPtr two = sector_read(sector_addr(sbs[second], second), NO_ALLOC, 0, 4);
+      env.submit(0, one);
       env.step(gap);
-      env.submit(1 - order, y);
-      wait_all(env, {x, y}, 20000, "the two allocations");
+      env.submit(0, two);
+      wait_all(env, {one, two}, 20000, "the two hits");
+      tree.touch(first);
+      tree.touch(second);
       settle(env, 100);
-      env.checker().check(env.slice_counter(0, reg::SL_EVICT) == evictions + 2,
-                          "gap %u order %u: the two allocations did not both replace a way", gap,
-                          order);
 
-      const uint32_t hits   = env.slice_counter(0, reg::SL_HIT);
-      const uint32_t misses = env.slice_counter(0, reg::SL_MISS);
-      perform(env, 2, sector_read(sector_addr(sbs[4], 8), NO_ALLOC, 0, 6));
-      perform(env, 2, sector_read(sector_addr(sbs[5], 8), NO_ALLOC, 0, 7));
-      const uint32_t new_hits   = env.slice_counter(0, reg::SL_HIT) - hits;
-      const uint32_t new_misses = env.slice_counter(0, reg::SL_MISS) - misses;
-      env.checker().check(new_hits == 2 && new_misses == 0,
-                          "gap %u order %u: reads of both new superblocks gave %u hits and %u "
-                          "misses, expected 2 and 0",
-                          gap, order, new_hits, new_misses);
+      const unsigned victim    = tree.victim();
+      const uint32_t evictions = env.slice_counter(0, reg::SL_EVICT);
+      perform(env, 1, sector_read(sector_addr(sbs[4], 9), READ_ALLOC, 0, 5));
+      settle(env, 100);
+      env.checker().check(env.slice_counter(0, reg::SL_EVICT) == evictions + 1,
+                          "gap %u order %u: the allocation did not replace a way", gap, order);
+      for (unsigned way = 0; way < 4; ++way) {
+        const uint32_t hits = env.slice_counter(0, reg::SL_HIT);
+        perform(env, 2, sector_read(sector_addr(sbs[way], way), NO_ALLOC, 0, 6));
+        const bool resident = env.slice_counter(0, reg::SL_HIT) == hits + 1;
+        env.checker().check(resident == (way != victim),
+                            "gap %u order %u: way %u is %s after the allocation, and the "
+                            "pseudo-LRU victim is way %u",
+                            gap, order, way, resident ? "resident" : "gone", victim);
+      }
     }
   }
   settle(env);

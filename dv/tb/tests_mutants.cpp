@@ -383,18 +383,77 @@ int fill_turns_channels(Env& env) {
   return env.finish();
 }
 
+
+// =============================================================================
+// Same-sector requests arriving together
+// =============================================================================
+
+// A write of sector S is admitted, and a few cycles later two other ports
+// read S in the same cycle while the write still holds S in the hazard
+// table. Both reads must complete within the completion bound with data of
+// an allowed version (sections 6.1 and 10.4), and a read after the last B
+// returns the write. Sector 0 of superblock 0 is among the targets, which is
+// the address that idle ports present.
+int same_sector_arrivals(Env& env) {
+  if (!begin(env)) return env.finish();
+  cache_ctrl(env, true, false, false);
+  const unsigned pairs[][2] = {{0, 1}, {1, 2}, {2, 3}, {0, 2}, {1, 3}, {0, 3}};
+
+  for (unsigned trial = 0; trial < 36; ++trial) {
+    const unsigned first = pairs[trial % 6][0], second = pairs[trial % 6][1];
+    unsigned writer = 0;
+    while (writer == first || writer == second) ++writer;
+    const uint64_t addr =
+        trial % 4 == 3 ? 0 : sector_addr(0x24000 + 7 * trial, (3 * trial) % 32);
+    const uint8_t cache = trial % 2 ? WRITE_ALLOC : NO_ALLOC;
+
+    TxnPtr write = make_write(addr, 1, 5, BURST_INCR, 1, cache, env.random());
+    TxnPtr one   = make_read(addr, 1, 5, BURST_INCR, 2, trial % 3 ? READ_ALLOC : NO_ALLOC);
+    TxnPtr two   = make_read(addr, 1, 5, BURST_INCR, 3, NO_ALLOC);
+    env.submit(writer, write);
+    env.step(2 + trial % 3);
+    env.submit(first, one);
+    env.submit(second, two);
+    // a lost request would hold the drain at the end for its whole limit
+    if (!env.run_until([&] { return write->done && one->done && two->done; }, 20000,
+                       "two same-sector reads that arrived together"))
+      return env.finish();
+
+    TxnPtr after = make_read(addr, 1, 5, BURST_INCR, 4, NO_ALLOC);
+    if (!perform(env, first, after)) return env.finish();
+    Sector data{};
+    for (unsigned beat = 0; beat < 2; ++beat)
+      std::copy(after->rdata[beat].begin(), after->rdata[beat].end(), data.begin() + 32 * beat);
+    env.checker().check(data == env.ref().latest(addr),
+                        "trial %u: read of 0x%llx after the last B returned older data", trial,
+                        static_cast<unsigned long long>(addr));
+  }
+  settle(env);
+  env.clean_and_compare();
+  return env.finish();
+}
+
 }  // namespace
 
 // =============================================================================
 // Registry
 // =============================================================================
 
+const std::vector<TestEntry>& cov_tests();
+
+// The cover-point and register tests join this list
 const std::vector<TestEntry>& mutant_tests() {
-  static const std::vector<TestEntry> list = {
+  static std::vector<TestEntry> list = {
       {"pf_stride_rule", pf_stride_rule},
       {"far_write_mix", far_write_mix},
       {"fill_turns_channels", fill_turns_channels},
+      {"same_sector_arrivals", same_sector_arrivals},
   };
+  static const bool joined = [] {
+    for (const TestEntry& entry : cov_tests()) list.push_back(entry);
+    return true;
+  }();
+  (void)joined;
   return list;
 }
 

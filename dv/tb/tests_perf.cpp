@@ -307,25 +307,50 @@ bool prefill_clean(Env& env, uint64_t base, uint64_t bytes) {
                              evictions);
 }
 
+// Superblocks of [base, base + bytes) placed in one channel, in address order.
+// A port that walks only these keeps its stream in that channel.
+struct ChannelLane {
+  std::vector<uint64_t> superblocks;
+
+  uint64_t bytes() const { return SUPERBLOCK_BYTES * superblocks.size(); }
+  uint64_t address(uint64_t offset) const {
+    return superblocks[offset / SUPERBLOCK_BYTES % superblocks.size()] + offset % SUPERBLOCK_BYTES;
+  }
+};
+
+std::array<ChannelLane, CHANNELS> channel_lanes(Env& env, uint64_t base, uint64_t bytes) {
+  std::array<ChannelLane, CHANNELS> lanes;
+  for (uint64_t addr = base; addr < base + bytes; addr += SUPERBLOCK_BYTES)
+    lanes[place(superblock_of(addr), env.set_w()).channel].superblocks.push_back(addr);
+  for (unsigned channel = 0; channel < CHANNELS; ++channel)
+    env.checker().check(!lanes[channel].superblocks.empty(),
+                        "no superblock of the region in channel %u", channel);
+  return lanes;
+}
+
 uint64_t write_beats(const std::vector<TxnPtr>& writes) {
   uint64_t beats = 0;
   for (const TxnPtr& txn : writes) beats += txn->beats_sent;
   return beats;
 }
 
-// Each port streams over its own quarter of a resident clean region. Writes
+// Port p streams over the superblocks of a resident clean region that are
+// placed in channel p. A port moves at most one beat per cycle, so contiguous
+// streams that share channels could not reach the four channels' peak. Writes
 // are 512-byte full-sector bursts that walk forward once, so each sets new
 // dirty bits. In the mixed stream read and write bursts alternate, the reads
-// loop over the first 64 KiB of the quarter and the writes start after it.
-// Bandwidth is host R and W beats over four beats per cycle.
+// loop over the first 64 KiB of the port's superblocks and the writes start
+// after it. Bandwidth is host R and W beats over four beats per cycle.
 int stream_resident(Env& env, bool mixed, const char* name) {
   if (!start(env)) return env.finish();
   quiet_hosts(env);
   const uint64_t base      = 0x60000000;
-  const uint64_t share     = 384 * 1024;
+  const uint64_t region    = HOST_PORTS * 384 * 1024;
   const uint64_t read_area = 64 * 1024;
   const unsigned burst     = 512;
-  if (!prefill_clean(env, base, HOST_PORTS * share)) return env.finish();
+  if (!prefill_clean(env, base, region)) return env.finish();
+  const std::array<ChannelLane, CHANNELS> lanes = channel_lanes(env, base, region);
+  if (env.checker().failed() > 0) return env.finish();
 
   std::array<uint64_t, HOST_PORTS> next_read{}, next_write{};
   std::array<uint64_t, HOST_PORTS> issued{};
@@ -333,19 +358,19 @@ int stream_resident(Env& env, bool mixed, const char* name) {
   bool wrapped = false;
   env.on_cycle = [&] {
     for (unsigned port = 0; port < HOST_PORTS; ++port) {
-      HostPort& host = env.host(port);
+      HostPort& host          = env.host(port);
+      const ChannelLane& lane = lanes[port];
       while (host.queued() < 4) {
-        const uint64_t region = base + port * share;
         const bool read = mixed && issued[port]++ % 2 == 0;
         if (read) {
-          env.submit(port, make_read(region + next_read[port], 15, 5, BURST_INCR,
+          env.submit(port, make_read(lane.address(next_read[port]), 15, 5, BURST_INCR,
                                      next_read[port] / burst % 4, 0x4));
           next_read[port] = (next_read[port] + burst) % read_area;
           continue;
         }
         const uint64_t offset = mixed ? read_area + next_write[port] : next_write[port];
-        if (offset + burst > share) wrapped = true;
-        TxnPtr write = make_write(region + offset % share, 15, 5, BURST_INCR,
+        if (offset + burst > lane.bytes()) wrapped = true;
+        TxnPtr write = make_write(lane.address(offset), 15, 5, BURST_INCR,
                                   8 + next_write[port] / burst % 4, 0x8, env.random());
         writes.push_back(write);
         env.submit(port, write);
@@ -405,25 +430,27 @@ int stream_mix_4port(Env& env) { return stream_resident(env, true, "streaming re
 // =============================================================================
 
 // One-beat writes cover four words of a clean present sector whole (L2), so
-// every lookup of the first pass is a hit that sets a new dirty bit. The four
-// ports offer up to two sector requests per cycle to each slice, and each
-// slice's two channels take one WR per cycle between them, so one lookup per
-// cycle is the limit. A second pass over the same sectors, already dirty, is
-// measured for comparison only.
+// every lookup of the first pass is a hit that sets a new dirty bit. Port p
+// writes only superblocks placed in channel p, so each slice gets two ports,
+// one for each of its channels. The two ports offer up to two sector requests
+// per cycle to the slice, and its two channels take one WR per cycle between
+// them, so one lookup per cycle is the limit. A second pass over the same
+// sectors, already dirty, is measured for comparison only.
 struct LookupRate {
   std::array<double, 2> rate{};
   double   b_latency = 0.0;
   uint64_t writes    = 0;
 };
 
-LookupRate write_hit_pass(Env& env, uint64_t base, uint64_t share, bool* wrapped) {
+LookupRate write_hit_pass(Env& env, const std::array<ChannelLane, CHANNELS>& lanes,
+                          bool* wrapped) {
   std::array<uint64_t, HOST_PORTS> next{};
   std::vector<TxnPtr> writes;
   env.on_cycle = [&] {
     for (unsigned port = 0; port < HOST_PORTS; ++port) {
       while (env.host(port).queued() < 4) {
-        if (next[port] + 64 > share) *wrapped = true;
-        const uint64_t addr = base + port * share + next[port] % share + 32 * (next[port] / 64 % 2);
+        if (next[port] + 64 > lanes[port].bytes()) *wrapped = true;
+        const uint64_t addr = lanes[port].address(next[port]) + 32 * (next[port] / 64 % 2);
         TxnPtr write = make_write(addr, 0, 5, BURST_INCR, next[port] / 64 % 8, 0x8, env.random());
         writes.push_back(write);
         env.submit(port, write);
@@ -461,14 +488,16 @@ LookupRate write_hit_pass(Env& env, uint64_t base, uint64_t share, bool* wrapped
 int write_hit_lookup_rate(Env& env) {
   if (!start(env)) return env.finish();
   quiet_hosts(env);
-  const uint64_t base  = 0x1000000;
-  const uint64_t share = 96 * 1024;
-  if (!prefill_clean(env, base, HOST_PORTS * share)) return env.finish();
+  const uint64_t base   = 0x1000000;
+  const uint64_t region = HOST_PORTS * 96 * 1024;
+  if (!prefill_clean(env, base, region)) return env.finish();
+  const std::array<ChannelLane, CHANNELS> lanes = channel_lanes(env, base, region);
+  if (env.checker().failed() > 0) return env.finish();
 
   const uint32_t misses = env.slice_counter(0, reg::SL_MISS) + env.slice_counter(1, reg::SL_MISS);
   bool wrapped = false;
-  const LookupRate first  = write_hit_pass(env, base, share, &wrapped);
-  const LookupRate second = write_hit_pass(env, base, share, &wrapped);
+  const LookupRate first  = write_hit_pass(env, lanes, &wrapped);
+  const LookupRate second = write_hit_pass(env, lanes, &wrapped);
   const uint32_t missed =
       env.slice_counter(0, reg::SL_MISS) + env.slice_counter(1, reg::SL_MISS) - misses;
   for (const LookupRate* pass : {&first, &second})
