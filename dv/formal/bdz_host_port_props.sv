@@ -12,6 +12,7 @@ module bdz_host_port_props
     input logic            i_arvalid,
     input logic            o_arready,
     input logic [ID_W-1:0] i_arid,
+    input logic [LEN_W-1:0] i_arlen,
     input logic            o_rvalid,
     input logic            i_rready,
     input logic [ID_W-1:0] o_rid,
@@ -89,6 +90,44 @@ module bdz_host_port_props
 
   a_host_wr_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) b_watch |-> (wr_watch_r != '0));
+
+  // ===========================================================================
+  // Beats of the watched ID in AR order
+  // ===========================================================================
+
+  // The R bursts of the watched ID end on the beat count of its ARs taken in
+  // order, which catches a reorder of two bursts of different lengths and a
+  // lost or repeated beat.
+  localparam int LEN_SLOTS = HOST_RD_OUT + 1;
+
+  logic [LEN_W-1:0] len_q      [LEN_SLOTS];
+  int               len_head_r;
+  int               len_tail_r;
+  logic [LEN_W-1:0] beat_r;
+  logic [LEN_W-1:0] head_len;
+
+  assign head_len = len_q[len_head_r];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      len_head_r <= 0;
+      len_tail_r <= 0;
+      beat_r     <= '0;
+    end else begin
+      if (ar_take && (i_arid == i_watch_id)) begin
+        len_q[len_tail_r] <= i_arlen;
+        len_tail_r <= (len_tail_r == LEN_SLOTS - 1) ? 0 : len_tail_r + 1;
+      end
+      if (r_take && (o_rid == i_watch_id)) begin
+        beat_r <= o_rlast ? '0 : beat_r + LEN_W'(1);
+        if (o_rlast) len_head_r <= (len_head_r == LEN_SLOTS - 1) ? 0 : len_head_r + 1;
+      end
+    end
+  end
+
+  a_host_r_same_id_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_rvalid && (o_rid == i_watch_id)) |-> (o_rlast == (beat_r == head_len)));
 
   // activity counts, printed so that a run that checked nothing is seen
   int unsigned rd_peak = 0;

@@ -94,6 +94,15 @@ module bdz_miss_tracker_formal
   assign q_sb     = q_replay ? s1_rp_r.sb : i_q_sb;
   assign q_set    = q_replay ? s1_rp_r.set : i_q_set;
 
+  // query of the cycle before, compared with the update as the effects stage does
+  logic [     SB_W-1:0] q_sb_d;
+  logic [SET_W_MAX-1:0] q_set_d;
+
+  always_ff @(posedge i_clk) begin
+    q_sb_d  <= q_sb;
+    q_set_d <= q_set;
+  end
+
   bdz_miss_tracker #(
       .ENTRIES(ENTRIES),
       .NODES  (NODES)
@@ -120,6 +129,10 @@ module bdz_miss_tracker_formal
       .i_alloc              (alloc_r),
       .i_victim_valid       (victim_valid_r),
       .i_victim             (victim_r),
+      .i_alloc_q_set        (alloc_r.has_way && (alloc_r.set == q_set_d)),
+      .i_alloc_q_sb         (alloc_r.sb == q_sb_d),
+      .i_victim_q_set       (victim_r.has_way && (victim_r.set == q_set_d)),
+      .i_victim_q_sb        (victim_r.sb == q_sb_d),
       .i_merge_valid        (1'b0),
       .i_merge_id           ('0),
       .i_merge_mask         ('0),

@@ -55,6 +55,7 @@ module bdz_router_hazard_formal
       .o_saddr         (saddr),
       .i_probe_valid   (i_probe_valid),
       .i_probe_saddr   (i_probe_saddr),
+      .i_alloc_probe   (i_alloc && (i_alloc_saddr == i_probe_saddr)),
       .o_probe_hit     (probe_hit)
   );
 
@@ -180,6 +181,10 @@ module bdz_router_hazard_formal
       assert (!held_r || !busy[held_idx_r]);
       assert (!watch_probe_r || probe_hit);
       assert (probe_hit == table_probe_r);
+
+      // the entry written a cycle late is single and not yet stored
+      assert ((u_dut.pend_r & (u_dut.pend_r - 1'b1)) == '0);
+      assert ((u_dut.pend_r & u_dut.busy_r) == '0);
 
       cover (held_r && i_alloc && (i_alloc_idx == i_watch));
       cover (model_busy && watch_rel && (holder_r == 2'd2));

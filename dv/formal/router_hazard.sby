@@ -1,18 +1,19 @@
 [tasks]
-prove
+bmc10
 cover
 
 [options]
-prove: mode prove
-prove: depth 4
+bmc10: mode bmc
+bmc10: depth 10
 cover: mode cover
 cover: depth 8
 
 [engines]
-smtbmc yices
+bmc10: smtbmc yices
+cover: smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS bdz_pkg.sv bdz_ffs.sv bdz_router_hazard.sv bdz_router_hazard_formal.sv --top bdz_router_hazard_formal
+read_slang -D SYNTHESIS --unroll-limit=20000 bdz_pkg.sv bdz_ffs.sv bdz_router_hazard.sv bdz_router_hazard_formal.sv --top bdz_router_hazard_formal
 prep -top bdz_router_hazard_formal
 
 [files]

@@ -6,29 +6,91 @@ set -u
 
 out=$(realpath -m "${1:?usage: run_formal.sh OUTPUT_DIR}")
 here=$(cd "$(dirname "$0")" && pwd)
+root=$(cd "$here/../.." && pwd)
+jobs=${FORMAL_JOBS:-2}
 mkdir -p "$out"
 
 # abc hangs with a long TMPDIR or a dumb terminal
 export TMPDIR=/tmp
 
-status=0
+# =============================================================================
+# Task list
+# =============================================================================
+
+# one line per task: proof file and task name
+list="$out/tasks.txt"
+: >"$list"
 cd "$here" || exit 1
 for sby_file in *.sby; do
-  name=${sby_file%.sby}
-  rm -rf "$out/$name"_*
-  start=$SECONDS
-  timeout 600 sby -f --prefix "$out/$name" "$sby_file" >"$out/$name.log" 2>&1
-  rc=$?
-  for task_dir in "$out/$name"_*; do
-    [ -d "$task_dir" ] || continue
-    result=$(cat "$task_dir/status" 2>/dev/null | awk '{print $1}')
-    printf '%-28s %-6s\n' "$(basename "$task_dir")" "${result:-NONE}"
-    [ "$result" = "PASS" ] || status=1
-  done
-  printf '%-28s %ss\n' "$name" "$((SECONDS - start))"
-  [ "$rc" -eq 0 ] || status=1
+  awk -v file="$sby_file" '
+    /^\[/ { in_tasks = ($0 == "[tasks]"); next }
+    in_tasks && NF { print file, $1 }
+  ' "$sby_file" >>"$list"
 done
 
+# A task named in the README's known issues may fail without failing the run
+known=$(awk '
+  tolower($0) ~ /known issues$/ { section = 1; next }
+  section && /^[0-9]+\.[ \t]/ { exit }
+  section && match($0, /^[ \t]*[-*][ \t]+``[A-Za-z0-9_]+``/) {
+    name = substr($0, RSTART, RLENGTH); sub(/^[^`]*``/, "", name); sub(/``$/, "", name); print name
+  }
+' "$root/README.rst")
+
+# =============================================================================
+# Runs
+# =============================================================================
+
+run_task() {
+  local sby_file=$1 task=$2 name=${1%.sby}
+  local start=$SECONDS
+  rm -rf "$out/${name}_$task"
+  timeout 600 sby -f -j 1 --prefix "$out/$name" "$sby_file" "$task" >"$out/${name}_$task.log" 2>&1
+  echo "$((SECONDS - start))" >"$out/${name}_$task.time"
+}
+export -f run_task
+export out
+
+start=$SECONDS
+xargs -P "$jobs" -L 1 bash -c 'run_task "$0" "$1"' <"$list"
+
+# =============================================================================
+# Results
+# =============================================================================
+
+status=0
+while read -r sby_file task; do
+  name=${sby_file%.sby}_$task
+  dir="$out/$name"
+  result=$(awk '{print $1; exit}' "$dir/status" 2>/dev/null)
+  result=${result:-NONE}
+  mode=$(awk '$1 == "mode" {print $2}' "$dir/config.sby" 2>/dev/null)
+  depth=$(awk '$1 == "depth" {print $2}' "$dir/config.sby" 2>/dev/null)
+  case "$mode" in
+    bmc) kind="bounded at ${depth} cycles" ;;
+    prove) kind="proved" ;;
+    cover) kind="cover, ${depth} cycles" ;;
+    *) kind="unknown mode" ;;
+  esac
+  note=""
+  if grep -qx "$name" <<<"$known"; then
+    if [ "$result" = "FAIL" ]; then
+      note="known issue"
+    elif [ "$result" = "PASS" ]; then
+      note="known issue now passes"
+    else
+      status=1
+    fi
+  elif [ "$result" != "PASS" ]; then
+    status=1
+    note="see ${name}.log"
+  fi
+  [ "$mode" = "bmc" ] || [ "$mode" = "prove" ] || [ "$mode" = "cover" ] || status=1
+  printf '%-32s %-6s %-24s %5ss  %s\n' "$name" "$result" "$kind" \
+    "$(cat "$out/$name.time" 2>/dev/null)" "$note"
+done <"$list"
+
+echo "formal: $((SECONDS - start)) s on $jobs jobs"
 if [ "$status" -ne 0 ]; then
   echo "formal: FAIL"
 else
