@@ -73,7 +73,7 @@ module bdz_cov_tag_action_points
   // Replays from a wait list
   `BDZ_COVER(replay_hit, replay, o_ev_hit && o_chq_valid)
   `BDZ_COVER(replay_fill, replay, fill)
-  `BDZ_COVER(replay_join, replay, o_join_valid)
+  `BDZ_COVER(replay_rearm, replay, o_alloc_valid && o_alloc.rearm)
   `BDZ_COVER(replay_around, replay, far_kind_seen[FAR_AROUND])
 
   // Re-issues from the retry queue
@@ -93,6 +93,11 @@ module bdz_cov_tag_action_points
   c_new_cancel: cover property (@(posedge i_clk) disable iff (!i_rst_n) new_req && o_cancel);
   c_replay_cancel: cover property (@(posedge i_clk) disable iff (!i_rst_n) replay && o_cancel);
   c_retry_cancel: cover property (@(posedge i_clk) disable iff (!i_rst_n) retry && o_cancel);
+
+  // A replay's own entry owns its superblock, so a replay re-arms that entry
+  // and never joins a wait list.
+  a_replay_never_joins: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      replay && !o_cancel |-> !o_join_valid);
 
 endmodule
 

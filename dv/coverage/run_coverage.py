@@ -47,7 +47,7 @@ UNITS = [
     ("registers",          "bdz_regs*"),
     ("slice, top",         "bdz_slice.sv bdz_slice_ctrl* bdz_top*"),
     ("common blocks",      "bdz_ram_* bdz_secded_* bdz_fifo* bdz_skid* bdz_rr_arb* bdz_ffs*"
-                           " bdz_clk_gate*"),
+                           " bdz_onehot_mux*"),
 ]
 
 

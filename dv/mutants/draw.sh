@@ -2,9 +2,11 @@
 # =============================================================================
 # draw.sh : draw mutant lines across the units and pick their faults
 # =============================================================================
-# Usage: draw.sh COUNT SEED FILE... > rows.tsv
+# Usage: [EXCLUDE=TABLE] draw.sh COUNT SEED FILE... > rows.tsv
 # Prints one row per mutant: file, line, kind (control or data), old text,
 # new text. Half the rows are drawn from control lines and half from data lines.
+# With EXCLUDE, a line whose file and text a row of that table already holds
+# is not drawn again.
 set -euo pipefail
 
 count=$1
@@ -57,6 +59,12 @@ else:
 
 all=$(mktemp)
 candidates "$@" > "$all"
+if [ -n "${EXCLUDE:-}" ]; then
+  kept=$(mktemp)
+  awk -F'\t' 'NR == FNR { if ($0 !~ /^#/) taken[$2 "\t" $5] = 1; next }
+               !(($1 "\t" $4) in taken)' "$EXCLUDE" "$all" > "$kept"
+  mv "$kept" "$all"
+fi
 half=$((count / 2))
 for kind in control data; do
   taken=0

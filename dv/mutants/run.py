@@ -12,6 +12,14 @@ proof passes, or when it is waived with a reason. A copy that does not build,
 a line that is gone, a wall-clock time-out or a result that cannot be read
 fails the row. A row marked open survives as a listed known issue: its test is
 run and reported, its proof is not, and it does not fail the run.
+
+Every distinct test of the rows run is first run once on an unchanged copy of
+the design. A row whose test does not pass there cannot be killed by it: the
+row reports so, and fails the run unless it is open or waived with the reason
+that its test fails on the design.
+
+With --resync the table's line numbers are brought up to date with the RTL
+instead, and rows whose line is gone are listed.
 """
 
 import argparse
@@ -26,6 +34,7 @@ import sys
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 COLUMNS = ["id", "file", "line", "kind", "old", "new", "test", "closure"]
 MAX_WAIVED = 2
+DESIGN_FAILS = "fails on the design"
 
 # Lines by which a testbench reports a failed check, assertion or watchdog
 FAILURE = re.compile(r"\] FAIL |\b[1-9][0-9]* failed\b|Assertion failed|assertion failed"
@@ -97,25 +106,65 @@ def run_test(copy, build, ident, test, seed):
         return "killed" if FAILURE.search(handle.read()) else "unreadable"
 
 
-def prove(build, ident):
-    """Runs the row's equivalence check, which must pass."""
-    script = os.path.join(ROOT, "dv", "formal", "eqy", "run_eqy.sh")
-    if not os.path.exists(os.path.join(ROOT, "dv", "formal", "eqy", ident + ".eqy")):
-        return "no proof"
-    with open(os.path.join(build, ident + ".eqy.log"), "w") as log:
-        result = subprocess.run(["bash", script, os.path.join(build, "eqy"), ident], cwd=ROOT,
-                                stdout=log, stderr=subprocess.STDOUT)
+def prove(build, ident, table):
+    """Runs the row's equivalence proof, which must pass."""
+    script = os.path.join(ROOT, "dv", "mutants", "equiv.sh")
+    with open(os.path.join(build, ident + ".equiv.log"), "w") as log:
+        result = subprocess.run(["bash", script, os.path.join(build, "equiv"), ident, table],
+                                cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
     return "proved" if result.returncode == 0 else "not proved"
 
 
-def run_fault(ident, rows, build, seed):
-    copy = os.path.join(build, ident)
+def make_copy(build, name):
+    copy = os.path.join(build, name)
     shutil.rmtree(copy, ignore_errors=True)
     os.makedirs(copy)
     for folder in ("rtl", "dv"):
         shutil.copytree(os.path.join(ROOT, folder), os.path.join(copy, folder),
                         ignore=shutil.ignore_patterns("__pycache__"))
     shutil.copy(os.path.join(ROOT, "README.rst"), copy)
+    return copy
+
+
+def run_design(build, tests, seed, jobs):
+    """Runs each test once on an unchanged copy. Returns its result per test."""
+    copy = make_copy(build, "design")
+    command = [sys.executable, os.path.join(copy, "dv", "run_tests.py"), "--build",
+               os.path.join(copy, "test"), "--seed", str(seed), "--jobs", str(jobs),
+               "--only", "^(" + "|".join(re.escape(t) for t in sorted(tests)) + ")$"]
+    with open(os.path.join(build, "design.log"), "w") as out:
+        try:
+            result = subprocess.run(command, cwd=copy, stdout=subprocess.PIPE,
+                                    stderr=subprocess.STDOUT, text=True, timeout=2400)
+            output = result.stdout
+        except subprocess.TimeoutExpired:
+            out.write("wall-clock limit reached\n")
+            return {test: "timeout" for test in tests}
+        out.write(output)
+    names = {"PASS": "passes", "FAIL": "fails", "TIMEOUT": "timeout", "BUILD": "no build"}
+    results = {}
+    for test in tests:
+        match = re.search(rf"^(PASS|FAIL|TIMEOUT|BUILD)\s+{re.escape(test)}\s", output, re.M)
+        results[test] = names[match.group(1)] if match else "unreadable"
+    return results
+
+
+def judge(ident, rows, result, design):
+    """Closes a row from its own result and its test's result on the design."""
+    name, status, ok = result
+    closure = rows[0]["closure"]
+    if design == "passes":
+        return result
+    if design != "fails":
+        return ident, f"{status}; its test on the design: {design}", False
+    listed = (closure.startswith("open: ") or closure.startswith("waived: ")) \
+        and DESIGN_FAILS in closure
+    return ident, f"{status}; its test {DESIGN_FAILS}, so no kill counts" + \
+        ("" if listed else ", and the row does not say so"), listed
+
+
+def run_fault(ident, rows, build, seed, table):
+    copy = make_copy(build, ident)
     error = apply(copy, rows)
     if error:
         return ident, error, False
@@ -130,13 +179,47 @@ def run_fault(ident, rows, build, seed):
     if result != "survived":
         return ident, result, False
     if closure == "equivalent":
-        proof = prove(build, ident)
+        proof = prove(build, ident, table)
         return ident, "survived, " + proof, proof == "proved"
     if closure.startswith("waived: "):
         return ident, "survived, waived", True
     if closure.startswith("open: "):
         return ident, "survived, open (known issue)", True
     return ident, "survived", False
+
+
+def check_fault(ident, rows, build, seed, table):
+    ident, status, ok = run_fault(ident, rows, build, seed, table)
+    if status == "killed" and rows[0]["closure"].startswith("open: "):
+        status = "killed, though the row is open"
+    return ident, status, ok
+
+
+def resync(path):
+    """Moves each row to the nearest line with its old text and lists rows whose line is gone."""
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    gone = []
+    for index, line in enumerate(lines):
+        if line.startswith("#") or not line.strip():
+            continue
+        fields = line.split("\t")
+        target = os.path.join(ROOT, fields[1])
+        text = open(target).read().split("\n") if os.path.exists(target) else []
+        places = [n + 1 for n, old in enumerate(text) if old == fields[4]]
+        if not places:
+            gone.append(fields[0])
+            continue
+        nearest = min(places, key=lambda n: abs(n - int(fields[2])))
+        if nearest != int(fields[2]):
+            print(f"{fields[0]:6s} line {fields[2]} -> {nearest}")
+            fields[2] = str(nearest)
+            lines[index] = "\t".join(fields)
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines))
+    for ident in gone:
+        print(f"{ident:6s} line gone: the row leaves the table, and a new draw replaces it")
+    return 1 if gone else 0
 
 
 def main():
@@ -146,16 +229,28 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--table", default=os.path.join(ROOT, "dv", "mutants", "mutants.tsv"))
     parser.add_argument("--only", default="", help="regular expression on row ids")
+    parser.add_argument("--resync", action="store_true",
+                        help="update the line numbers of moved rows and list rows whose line is gone")
     options = parser.parse_args()
+    if options.resync:
+        return resync(options.table)
     build = os.path.abspath(options.build)
     os.makedirs(build, exist_ok=True)
     faults = read_table(options.table)
     waived = [i for i, rows in faults.items() if rows[0]["closure"].startswith("waived: ")]
     if options.only:
         faults = {i: rows for i, rows in faults.items() if re.search(options.only, i)}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
-        results = list(pool.map(lambda item: run_fault(*item, build, options.seed),
-                                faults.items()))
+    tests = {rows[0]["test"] for rows in faults.values()}
+    jobs = max(1, options.jobs)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        design_run = pool.submit(run_design, build, tests, options.seed, min(2, jobs))
+        runs = [pool.submit(check_fault, ident, rows, build, options.seed, options.table)
+                for ident, rows in faults.items()]
+        design = design_run.result()
+        results = [judge(ident, rows, run.result(), design[rows[0]["test"]])
+                   for (ident, rows), run in zip(faults.items(), runs)]
+    for test in sorted(design):
+        print(f"design {'ok  ' if design[test] == 'passes' else 'FAIL'} {test} {design[test]}")
     closed = sum(ok for _, _, ok in results)
     for ident, status, ok in results:
         print(f"{ident:6s} {'ok  ' if ok else 'FAIL'} {status}")
