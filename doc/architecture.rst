@@ -74,6 +74,11 @@ has no more beats for that sector. A write sector with no strobe set is
 counted done at once and never sent. A burst's B is sent when every one of
 its sectors has had its final lookup.
 
+The port's one request lane to the router carries a read or a write sector,
+alternating when both wait. The choice and the credit check for the next cycle
+are made a cycle ahead from the next state of the split and send registers,
+so the request, its slice and its valid reach the router from flops.
+
 2.2 Router
 ----------
 
@@ -92,7 +97,17 @@ its DRAM write command is issued or far memory acknowledges it. The entry index
 also names the write's slot in the slice's write buffer, so the two are
 allocated and freed together. A request that matches an occupied entry waits at
 the head of its queue, and waiting requests are admitted in age order ahead of
-newer requests to the same sector. The response network moves up to two
+newer requests to the same sector.
+
+The admitted write's entry is written from a register one cycle after
+admission. In that cycle the entry is marked pending, is compared with the
+arriving requests and is not offered as free. A request that arrives while an
+older request to its sector is admitted records that request as an older one
+and is not matched against it in the same cycle. One cycle later the record
+is dropped, or, if the older request was a write, replaced by a match of the
+write's entry. Until then the record alone keeps the request from being
+admitted. This keeps the arbitration out of the arriving request's queue
+write and out of the table write. The response network moves up to two
 beats per cycle into each port, from different slice lanes, with round-robin
 arbitration.
 
@@ -163,6 +178,13 @@ flags, and it always agrees with the outcome. Every other command leaves from
 S3, so commands keep lookup order. The prefetcher's accounting inputs
 (access, candidate usable, issued) are the outcome of S2, as before.
 
+S2 also compares the superblock and set of its allocation and victim with
+those of the lookup in S1, with one compare per way chosen by the way, and
+registers the results beside the allocation and victim for the tracker
+(section 2.4). In the same way it compares the lookup's own tag and the tag
+of every way with the tag of the lookup in S1, so the next S2 recomputes the
+hit of the way that S3 writes from registered compares.
+
 2.3.3 Forwarding
 ~~~~~~~~~~~~~~~~
 
@@ -177,7 +199,7 @@ State            Stage        Sources, newest first
 tag entry, way   S1           S3 tag write of this cycle to the set and way,
                               update buffer entry of the set and way, RAM word
 tag entry, way   S2           S3 tag write of this cycle to the set and way
-                              (the hit of that way is recomputed from the
+                              (the hit of that way is recomputed for the
                               written entry), S1 register
 pseudo-LRU word  S1           S3 write of this cycle, last cycle's write
                               (register), RAM word
@@ -212,7 +234,8 @@ is repeated later with the newer contents.
 The buffer closes S0 through a register. S0 is closed in cycle c + 1 when
 fewer than four entries are free at the end of cycle c, because the lookups in
 S0, S1 and S2 of cycle c and the one that S0 could still take can each add an
-entry. S0 is also closed for one cycle when the next head has waited 63 cycles
+entry. No lookup writes more than one entry: S3 writes one way, and a grow
+initializes each added way of a set by a lookup of its own. S0 is also closed for one cycle when the next head has waited 63 cycles
 since the write that took its entry, so every entry reaches its RAM within
 about 72 cycles under full lookup traffic. The closed cycle is itself a drain
 cycle.
@@ -239,8 +262,15 @@ filter update queue      S0 closed while the filter's queue is nearly full
 replay offered           replay taken, router closed
 retry queue not empty    head re-issued one at a time, router closed
 maintenance turn         one slot in eight, taken only with the retry queue
-                         empty
+                         empty, and left empty for a drain when a maintenance
+                         tag write took a buffer entry since the last drain
 =======================  ======================================================
+
+The maintenance turn closes router admission for exactly the slot that
+maintenance uses. A tag write of a maintenance lookup (clean, invalidate or
+way initialization) is drained in the next turn of maintenance. Under host
+traffic, maintenance and its drains therefore take at most one slot in eight,
+and a walk whose every lookup writes a tag issues one lookup in sixteen slots.
 
 2.4 Miss tracker
 ----------------
@@ -260,8 +290,14 @@ the one-hot owner match and the one-hot state select, and S2 reads the answer
 through AND-OR trees. The answer shows the tracker as it will be after the
 updates that S3 presents in the same cycle (allocation and victim, re-arm,
 merge, join, pop and fix-up done), so S2 needs no tracker forwarding of its
-own. S3 also gives the popped node, so the head after a pop is the node's
-successor. The tracker keeps the following rules for the added stage.
+own. S3 presents the allocation and the victim together with their superblock
+and set matches against the lookup in S2, which were computed in the cycle
+before and registered, so no compare of an S3 field reaches the answer. The S3
+updates are applied side by side to the registered selection, the allocation
+and the victim, and the matches only choose among the three results. Each
+list keeps the successor of its head beside the head, so the head after a pop
+is known without reading the links at the popped node. The tracker keeps the
+following rules for the added stage.
 
 - The pair of free entries offered to S2 is registered and never holds an
   entry that S3 allocates in the same cycle. The wait-node check in S2 means
@@ -319,11 +355,23 @@ buffer.
 Requests of one channel that name the same bank, row and column reach the
 scheduler in the order in which the slice produced them, and the scheduler
 keeps that order among the requests in its queue (same-column dependencies).
-The data side therefore passes an eviction or clean read, and a write into a
-new row, to the scheduler only after every channel-queue command that the
-slice sent before it. A write hit in S3 can be followed by an eviction of its
-way one cycle later, and without this rule the eviction read could reach the
-scheduler ahead of the write and carry the old data to far memory.
+The data side therefore passes an eviction or clean read, a fill write and a
+write into a new row to the scheduler only after every channel-queue command
+that the slice sent before it. A write hit in S3 can be followed by an eviction
+of its way one cycle later, and without this rule the eviction read could reach
+the scheduler ahead of the write and carry the old data to far memory.
+
+Each such command carries a gate: the number of entries ahead of it in its
+channel's queue, counted down as the queue's head leaves, and the merge slots
+of its channel whose writes have not yet left, including those that the
+counted entries take. The other channel of the slice shares no column with it,
+so its queue and merge slots are not counted. The gate is
+set from the queue when the command is first offered (the first read of a
+victim, which the reads of that victim share, or a fill candidate) or, for a
+row write, when it arrives, and the command may leave once its gate is empty.
+Because every queue command leaves through the same in-order build stage and
+output queue, the rule then holds at the scheduler's input, where the
+assertion a_same_column_order checks it against the slice's own order.
 
 The eviction engine reads a victim's dirty sectors back to back, so they
 share one activate, and drains them to far memory in bursts of up to four
@@ -354,6 +402,8 @@ far read issue            slot fields written a cycle after the AR is chosen, wi
 far read beat             ID held one-hot, demand response queued a cycle after its
                           last beat
 eviction burst ready      checked a cycle before the far manager may take the burst
+failed fill               tracker report and write-around held in output
+                          registers, loaded only when empty
 ========================  ==========================================================
 
 2.6 Channel scheduler
@@ -366,10 +416,31 @@ first. Rows stay open until the idle timeout, unless the tracker holds them for
 outstanding fills. Refresh is per bank under traffic and all-bank when the
 channel is idle, with up to eight refreshes postponed per bank.
 
-The read return buffers hold no data while the channel is in power-down or
-self-refresh, so their clock is gated in those states through the clock-gate
-wrapper. The gate opens in the cycle after PDX or SRX, before a read can be
-issued, and stays open during reset.
+While the tracker holds any bank for an outstanding fill, an idle channel
+refreshes per bank instead of all-bank, so the fill's write does not wait
+tRFCab behind a refresh that started before its data (specification section
+5.7). A per-bank refresh of the held bank itself, started just before the
+data, still delays the write by up to tRFCpb.
+
+The choice between reads and writes is made a cycle ahead, from the queue as
+it will stand if no column command is issued in the current cycle. In the
+cycle after a column command the choice is therefore one cycle old. No column
+command can be issued in that cycle, because the column gap is at least two
+cycles, so only the ACT and the conflict PRE of that cycle can follow the
+older choice.
+
+An ACT reaches the queue's row-hit flags one cycle after it is issued, and
+the activated bank gets no conflict PRE in that cycle. With a tRCD of one
+cycle, the first column command to the new row can therefore come one cycle
+later than the timing allows, and with a tRAS of one cycle so can a conflict
+PRE of that bank. After an ACT sent from the empty-queue path this holds for a
+tRCD of up to two cycles. The default timings are not affected.
+
+The read return buffers run on the channel clock and are not clock-gated. The
+design-rule check of the elaboration holds a clock gate as a black box, so it
+cannot tell a latched enable from one that changes with the clock edge, and
+every register of the scheduler therefore stays on the one clock that it can
+check. The buffers hold no data in power-down and self-refresh.
 
 2.7 Read-hit latency
 --------------------

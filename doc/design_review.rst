@@ -9,11 +9,12 @@ Design Review
 1. Findings
 ===========
 
-The architecture was reviewed before design work began, by working concrete
-cases through it and recomputing its budgets. Each finding below is a case
-that failed under the architecture as first drawn. The fix is now part of the
-architecture and of the specification (interface.rst), and each finding is
-covered by a directed test or a measurement run, named in the last column
+The architecture was reviewed before design work began, and each later change
+to it was reviewed again, by working concrete cases through it and recomputing
+its budgets. Each finding below is a case that failed under the architecture
+as drawn at the time. Except where the row says otherwise, the fix is now part
+of the architecture and of the specification (interface.rst), and the finding
+is covered by a directed test or a measurement run, named in the last column
 with its result.
 
 The findings, their severity, their fixes and their coverage are listed
@@ -134,16 +135,18 @@ DR-19  A write whose lookup finds an       hang        The write is dropped, its
        defined outcome, and its hazard                 write buffer slot are released
        entry and write buffer slot are                 when the outcome is recorded.
        never released.
-DR-20  A write hit sets dirty[5] of X in   data        Requests that name one bank, row    dr20_evict_read_after_write: pass,
-       S3, and the next lookup evicts      corruption  and column reach the scheduler in   but the fix is not built and the
-       that way one cycle later. The                   the order the slice produced them.  sweep does not reach the case
-       eviction read of sector 5 reaches               Eviction and clean reads and new-   (README known issues)
-       the scheduler ahead of the write,               row writes pass only behind every
-       which still waits in the channel                earlier channel-queue command, and
-       queue, and carries the old data to              the scheduler keeps same-column
-       far memory. A read hit sent from                order.
-       S2 can likewise be passed by a
-       write into the new row.
+DR-20  A write hit sets dirty[5] of X in   data        Requests that name one bank, row    dr20_evict_read_after_write,
+       S3, and the next lookup evicts      corruption  and column reach the scheduler in   dr20_clean_after_write_hit,
+       that way one cycle later. The                   the order the slice produced them.  dr20_read_hit_new_row_write: pass,
+       eviction read of sector 5 reaches               An eviction or clean read, a fill   with a_same_column_order on in every
+       the scheduler ahead of the write,               write and a new-row write carry a   top-level test
+       which still waits in the channel                gate of the channel-queue entries
+       queue, and carries the old data to              and merge writes ahead of them,
+       far memory. A read hit sent from                and leave only once it is empty.
+       S2 can likewise be passed by a                  The scheduler keeps same-column
+       write into the new row.                         order. Assertion
+                                                       a_same_column_order checks the
+                                                       order at the scheduler's input.
 DR-21  A replay is cancelled in S2 while   hang        A replay passes only when its node  dr21_replay_cancel_order: pass (a
        the younger replays of its run are              is the head of its list as S2 sees  sweep, which does not show that the
        in S0 and S1. If a younger one                  it, after the S3 pop of that        cancel happened)
@@ -172,6 +175,35 @@ DR-24  The latency table reached 18        target      None needed in the design
        its write, which a RAM does not                 burst past the buffer RAM, and the
        allow, so the first beat would                  scheduler registers its command.
        come in cycle 19.                               The table now states both.
+DR-25  A way grow was read as one lookup   data        None needed in the design, whose    dr25_grow_ubuf: pass (grow from two
+       per set that writes every added     corruption  grow takes one lookup per set and   ways to four, every added set read
+       way. Each would take two or three               added way, and S3 writes one way.   back)
+       update-buffer entries, while S0                 The specification (section 8.5)
+       closes at fewer than four free                  now gives that lookup count, and
+       entries on the count of one entry               the architecture (2.3.4) states
+       per lookup, so the buffer could                 that a lookup writes at most one
+       overflow and lose a tag write.                  entry.
+DR-26  A request that records an older     data        A request that holds a record is    dr26_router_record_order: pass (200
+       write admitted in the same cycle    corruption  not admitted until the record is    trials, read AR from -5 to +3 cycles
+       has no match in the next cycle,                 dropped (read) or turned into a     of the last W beat)
+       and could be admitted then and                  match of the write's entry
+       pass the write to its sector.                   (write). The design already did
+                                                       this, and the architecture (2.2)
+                                                       now says so.
+DR-27  Under write hits that each need a   target      Count the entries that maintenance  none yet (README known issues)
+       drain, any drain clears the debt                writes took, decrement only on a
+       of a maintenance tag write, so                  drain in a maintenance turn, and
+       maintenance never leaves its turn               close admission for that slot. Not
+       empty, its entries are drained in               built.
+       host slots, and the host gets 6
+       lookup slots in 16 instead of 7.
+DR-28  The order gate of a fill write      target      The gate counts only the queue and  none yet: fill_turns_channels
+       could be read as counting the                   merge slots of its own channel.     passes, without merged writes on the
+       merge slots of both channels of                 The design keeps them per channel,  other channel (README known issues)
+       the slice, so a fill would wait on              and the architecture (2.5) now
+       the other channel's merged writes               says so.
+       and miss the 64-cycle bound of
+       section 5.7.
 =====  ==================================  ==========  ==================================  ====================================
 
 2. Budgets rechecked

@@ -882,8 +882,8 @@ clears and IRQ_STATUS.pwr_done sets. Until then, lookups keep reading the
 removed ways and hits in them are served.
 
 A grow writes invalid entries with good check bits into all sets of the added
-ways, which takes about NUM_SETS lookup slots per slice under the share of
-section 8.4. Lookups and allocations then use the added ways, and the status
+ways, one lookup for each set and added way, which takes the number of added
+ways times NUM_SETS lookup slots per slice under the share of section 8.4. Lookups and allocations then use the added ways, and the status
 is updated as for a shrink.
 
 A gated way is never read or written by lookups, maintenance or error
@@ -1602,9 +1602,10 @@ registers corrupt the next write of a tag entry or of near data, as follows.
 =============  =====  =======  ======  =======================================
 Register       Bits   Field    Access  Description
 =============  =====  =======  ======  =======================================
-ERR_INJ_TAG    0      arm      RWH     corrupt the next tag entry write of
-                                       the slice, cleared when the corrupted
-                                       entry is written
+ERR_INJ_TAG    0      arm      RWH     1 arms one injection into the next
+                                       tag entry write of the slice, 0
+                                       cancels it, cleared when the
+                                       corrupted entry is written
 ERR_INJ_TAG    4      slice    RW      slice 0 or 1
 ERR_INJ_TAG    8      double   RW      0 flip one bit, 1 flip two bits
 ERR_INJ_NEAR   0      arm      RWH     corrupt the next WR of the channel,
@@ -1621,6 +1622,14 @@ first 64-bit word written by the next WR command of the channel, which is the
 lowest unmasked word of beat 0, or of beat 1 if beat 0 is wholly masked. The
 check bits are written unchanged. Writing arm again while it is set replaces
 the pending injection.
+
+At most one tag injection is armed at a time. Every write to ERR_INJ_TAG
+replaces the earlier setting in both slices, so arming one slice disarms the
+other and writing arm as 0 cancels an armed injection before it is applied.
+The new setting applies to tag entries written from the second cycle after
+the one in which PREADY completes the write. An entry written in the PREADY
+cycle may still be corrupted under the earlier setting, and none is
+corrupted in the cycle after it.
 
 The error log holds the first uncorrectable or far-memory error after it was
 last cleared. Every later logged error, including one reported in the same

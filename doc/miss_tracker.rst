@@ -100,6 +100,7 @@ bdz_miss_tracker   entry table, wait lists and wait store, ownership answer,
 bdz_mt_free        free-entry pair and spares, admission flag
 bdz_mt_replay      replay engine and its round-robin pick
 bdz_mt_pick        lowest set bit of a vector by a prefix-OR tree
+bdz_onehot_mux     AND-OR select of one word by a one-hot vector
 =================  ==========================================================
 
 2. Ports
@@ -169,6 +170,11 @@ i_alloc_valid     in   1      allocate or re-arm the entry i_alloc.id
 i_alloc           in   98     ``mt_alloc_t`` of a FILL, RMW or CLEAN entry
 i_victim_valid    in   1      allocate the victim entry i_victim.id
 i_victim          in   98     ``mt_alloc_t`` of a VICTIM entry
+i_alloc_q_sb      in   1      i_alloc.sb equals i_q_sb of the previous cycle
+i_alloc_q_set     in   1      i_alloc.has_way is set and i_alloc.set equals
+                              i_q_set of the previous cycle
+i_victim_q_sb     in   1      as i_alloc_q_sb, for i_victim
+i_victim_q_set    in   1      as i_alloc_q_set, for i_victim
 i_merge_valid     in   1      add sectors to the pending set of i_merge_id
 i_merge_id        in   6      entry of the merge
 i_merge_mask      in   32     sectors added (demand sector and any prefetch)
@@ -584,8 +590,8 @@ following.
 11. Rules for the user
 ======================
 
-The tag pipeline and the data side must keep the rules below. Rules 1 to 7
-and 15 are asserted in the tracker.
+The tag pipeline and the data side must keep the rules below. Rules 1 to 7,
+15 and 17 are asserted in the tracker.
 
 1. ``i_alloc`` with rearm = 0 and ``i_victim`` name free entries, and not
    the same entry in one cycle. The tracker offers exact pairs only when
@@ -618,6 +624,10 @@ and 15 are asserted in the tracker.
 15. ``i_pop_node`` is the head node of the list of ``i_pop_id``.
 16. A merge presented in cycle t+2 names an entry that was answered as owner
     in cycle t+1 to a query with i_q_hint high in cycle t.
+17. The four match inputs of section 2.3 agree with their definitions in
+    every cycle in which i_alloc_valid or i_victim_valid is high. The
+    tracker uses them in place of its own compares, so a wrong match gives a
+    wrong answer.
 
 12. Left unspecified
 ====================

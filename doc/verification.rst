@@ -110,9 +110,13 @@ Event                   Effect on the model
 Tag write, new tag      the superblock is resident with no sector present (L7). The one it
                         replaces departs, and its dirty sectors are owed to far memory
 Tag write, valid low    the superblock departs with its dirty sectors owed, or with
-                        nothing owed after an injected uncorrectable tag error (E2)
+                        nothing owed after an injected uncorrectable tag error (E2).
+                        A dirty sector with an event in the last 64 cycles may owe
+                        nothing, because the write that made it dirty may have missed
+                        after the eviction's lookup
 Host write B, OKAY      sectors present and dirty, when the superblock was resident
-                        before the AW handshake
+                        before the AW handshake. A sector cleaned while the write was
+                        open is present and possibly dirty
 Far read, last beat     sector present, unless it failed (E7) or a read that met the
                         superblock before its allocation is still open
 Far write               dirty sector of a resident superblock cleaned, or an owed
@@ -136,12 +140,19 @@ dv/tb/tag_probe.sv binds a write monitor to every instance of the one-port RAM
 wrapper. The monitors of the 100-bit wrappers in each slice and way report
 every write to the testbench, which keeps a copy of every tag entry since
 reset and decodes it with the layout of the tag package. No RTL file is
-changed. An armed tag injection corrupts one entry written later in its
-slice, so every entry that the slice writes within 8,192 cycles of the
-injection is left out of the checks until it is written again, and a
-superblock invalidated from such an entry owes no write-back (E2). A way
-emptied by a departure is left out of the lowest-invalid-way rule for 4,096
-cycles, because it may still be owned.
+changed. Every entry is decoded with the SECDED code of the tag entry: data
+bit i (dirty from bit 0, then present, valid and tag) has as its column the
+i-th 8-bit vector of odd weight three or more, in order of weight and then
+value, and check bit j the unit vector j. The entry written by the write that
+took an injection is the one that does not decode clean. It must differ from
+a good entry in tag bit 0 alone, or in tag bits 0 and 1 for a double flip
+(section 13.8), an injection of that width must be armed in its slice, and
+the entry is restored before it is checked. The ERR_INJ_TAG setting is
+followed as section 13.8 gives it: every write replaces it in both slices,
+and an entry written up to the cycle after PREADY may still take the earlier
+setting. A superblock invalidated from an entry with a double flip owes no
+write-back (E2). A way emptied by a departure is left out of the
+lowest-invalid-way rule for 4,096 cycles, because it may still be owned.
 
 2. Checks
 =========
@@ -206,18 +217,32 @@ Tag entries            a tag write of a superblock whose sectors have been quiet
 Tag backdoor           once the ports are idle, before and after the final clean, every
                        enabled way of every set was written since reset, no superblock
                        has two entries, dirty sectors are present, and residency, present
-                       and dirty sectors equal the model. After the clean no sector is
-                       dirty
+                       and dirty sectors equal the model. Each entry is compared after
+                       SECDED correction, a corrected entry is counted and must hold the
+                       single flip of an injection, and an uncorrectable one must hold a
+                       double flip. After the clean no sector is dirty
 Progress               a run in which no host response arrives for 100,000 cycles while
                        requests are open is stopped as a hang
 =====================  ======================================================================
 
 The completion bound is computed from the formulas of section 10.4 with the
 registers that the test has written and with L_far equal to the far model's
-longest latency plus 128 cycles of R queueing. A burst is checked while open
+longest latency plus 128 cycles of R queueing. It is computed again only when
+a timing, SCHED_CTRL or REF_CTRL register is written or the far model's
+latency settings change. A burst is checked while open
 and again when it completes, and each log ends with its longest burst and the
 bound of a one-sector read with no write ahead. That bound is over 100,000
 cycles, so in practice the progress check finds a hang first.
+
+The joint bound is still 35 to 100 times the longest burst of the random
+tests (161,669 cycles in rand_features, whose longest burst took 1,678 to
+4,581 cycles with seeds 1 to 3, make test).
+With the default registers and L_far = 200, six drains of the far write
+backlog (D_W, 13,936 cycles each) make up two thirds of T_0*: four through
+the owner waits of T_0* and T_REL*, and two through the far reads of T_0* and
+T_REL*. Nine channel terms (T_CH) make up most of the rest. None of these
+waits has been shown to exclude another, so the bound has not been
+tightened.
 
 3. Tests
 ========
@@ -440,15 +465,18 @@ model_p4_owner_holds_replays      an allocating read of C sector 0 with a 300-cy
                                   it, and a write-around of sector 4 with a read of sector
                                   0 submitted 14 cycles before to 16 cycles after the
                                   fill returns (P4)
-model_p5_tracker_release_forward  an allocating fill of A with a 250-cycle far read and
-                                  two reads of A submitted at every offset from 10 cycles
-                                  before to 20 cycles after the fill returns. Every read
-                                  must complete within 20,000 cycles (P5)
-model_p6_plru_forward             sets of four clean ways, each taking two allocating full
-                                  writes 0 to 5 cycles apart from two ports in both
-                                  orders. SL_EVICT must rise by two, and both new
-                                  superblocks must then hit, because tree pseudo-LRU never
-                                  replaces the way just filled (P6)
+model_p5_tracker_release_forward  an allocating fill of A with a 250-cycle far read, two
+                                  reads of A from two ports submitted at every offset from
+                                  10 cycles before to 59 cycles after the fill returns,
+                                  and a third one cycle later. Every read must complete
+                                  within 20,000 cycles, a testbench limit (P5)
+model_p6_plru_forward             sixteen sets of four clean ways brought to the
+                                  pseudo-LRU state (0, 0, 0) by spaced hits of ways 1 and
+                                  3, then hits of ways 0 and 2 from one port 0 to 7
+                                  cycles apart in both orders, and one allocating read.
+                                  SL_EVICT must rise by one, and the way that left must
+                                  be the victim of section 5.3 after both hits (way 1 or
+                                  way 3), seen through a read of each way (P6)
 pf_throttle_recover               demand fills of sector 0 in fresh superblocks of one
                                   slice, whose prefetches of sector 1 are first never used
                                   and then always hit. A model of the 64-entry table and
@@ -502,6 +530,22 @@ err_log_same_source               two far read errors of one slice two cycles ap
 err_inj_tag_arm_hold              ERR_INJ_TAG.arm must read 1 for 800 cycles with no tag
                                   write and after a read hit, and 0 after the write that
                                   takes the corruption, which a later read then finds
+err_inj_tag_cancel                a tag write of slice 1 after arm was written as 0, one
+                                  after slice 0 was armed over slice 1, and one after a
+                                  write of 0 that names slice 0 must not be corrupted,
+                                  and the armed slice 0 must keep arm set until its own
+                                  tag write. Arming slice 1 again after each of three
+                                  corrupted writes corrupts the next one. ERR_CNT_TAG_CE
+                                  is read after each case, and ERR_INJ_TAG after each
+                                  write
+dr26_router_record_order          a full write of a new sector without the allocation
+                                  hint and a read of it with the hint, the read's AR
+                                  about 3 cycles before to 3 after the write's last W
+                                  beat, 200 times, with slow far AWREADY, 10-cycle far
+                                  reads and another port reading the slice. No far AR
+                                  of a sector may come while a far write of it is open
+                                  (section 12.3), and a read after the write's B must
+                                  return the write
 dr20_evict_read_after_write       one allowed way holding X with sector 5 clean. A full or
                                   partial write hit of sector 5 meets an allocating read
                                   that evicts X, or a range clean of X, and a read hit of
@@ -509,6 +553,21 @@ dr20_evict_read_after_write       one allowed way holding X with sector 5 clean.
                                   column, each at offsets of -4 to +10 cycles. The
                                   write-back must carry the write, and the read must
                                   return X's data
+dr20_clean_after_write_hit        X with sector 5 clean, a write hit of it and a range
+                                  clean-invalidate of X written over APB from 41 cycles
+                                  before to 15 cycles after the write's last W
+                                  handshake, alone and with read or write hits from two
+                                  other ports to X's channel, then a read of X from far
+                                  memory, which must return the write. Prints how often
+                                  the clean's RD of the column came ahead of the write's
+                                  WR (the DR-20 case) or within 16 cycles after it
+dr20_read_hit_new_row_write       cache shrunk to one way, X with sector 5 clean, a read
+                                  hit of it and an allocating full write of sector 5 of
+                                  Y in the same set, -6 to +12 cycles apart, alone and
+                                  with read or write hits from two other ports to the
+                                  channel. The read must return X's data. Prints how
+                                  often Y's WR came ahead of the read's RD (the DR-20
+                                  case) or within 16 cycles after it
 dr21_replay_cancel_order          a dirty victim Y held by far writes of 3,000 cycles, with
                                   an allocating read, a write-around and a read of Y
                                   waiting on it, while 0 to 48 allocations with dirty
@@ -539,6 +598,60 @@ model_p11_drain_merge             twelve write hits setting new dirty bits of X 
                                   0 to 5 cycles while three ports keep the slice busy,
                                   then a range clean of X. Each dirty sector must be
                                   written back exactly once, and no other sector (P11)
+same_sector_arrivals              36 trials of a write of sector S, then reads of S from
+                                  two other ports in one cycle two to four cycles later,
+                                  over six pairs of ports, with sector 0 of superblock 0 in
+                                  every fourth trial. Both reads must complete within
+                                  20,000 cycles, a testbench limit, and a read after the
+                                  last B must return the write (sections 6.1 and 10.4)
+cov_srx_refab                     power-down off. Each channel idles into self-refresh
+                                  and is woken by a read that misses and does not
+                                  allocate. The first command after every SRX must be
+                                  REFAB, at the next refresh tick (section 11.5), and each
+                                  channel must show it
+cov_clean_inv_whole_traffic       24 dirty superblocks of both slices left untouched while
+                                  four ports run random bursts over 48 others, and a
+                                  whole-cache clean-invalidate written with bursts open.
+                                  MAINT_STATUS must read busy after the write, far memory
+                                  must hold every write acknowledged before the command,
+                                  maint_done must be set, and reads of the untouched
+                                  superblocks must all miss (sections 8.1 and 8.3)
+cov_replay_rearm                  24 pairs of allocating reads of two absent sectors of
+                                  one superblock from two ports, 0 to 7 cycles apart, with
+                                  prefetch off. SL_FAR_DMD must rise by two and both
+                                  sectors must then hit
+regs_fields                       the reset value of every register of section 13.3 and
+                                  of the timings of section 11.3, every read-write field
+                                  written with four patterns, all 16 strobe patterns on
+                                  every read-write register, the timings raised to their
+                                  largest values and restored lane by lane, address bits
+                                  1:0 ignored, the fields of MAINT_CMD, ERR_INJ_TAG and
+                                  ERR_INJ_NEAR written without arm or start, and writes
+                                  to read-only registers ignored without PSLVERR
+regs_unmapped                     73 unmapped offsets (gaps of the map, counter indices
+                                  past the last, slices 2 and 3, the top of the space).
+                                  Each read must give zero with PSLVERR, each write
+                                  PSLVERR, and no mapped register may change
+regs_commands                     illegal way counts, a command of the current ways, the
+                                  W1C and enable rules of IRQ_STATUS and IRQ_ENABLE with
+                                  o_irq, a whole-cache clean held by far memory that
+                                  rejects a second clean and a way command with PSLVERR
+                                  and no field change, an empty range, and a shrink to two
+                                  ways held by far memory that rejects both commands,
+                                  then one way and four (sections 13.6, 13.7 and 14)
+regs_counters                     random traffic, one far read error, the error log kept
+                                  by a write of 0 or one that masks lane 0 and cleared by
+                                  a 1, then each of the 62 counters written with no
+                                  strobe, which must not clear it, and with one strobe,
+                                  which must clear it. Counters that count idle time or
+                                  refreshes may read at most the cycles since the clear,
+                                  and at least 30 counters must have counted
+dr25_grow_ubuf                    every way of all 64 sets filled with dirty data, a
+                                  shrink to two ways, every superblock written again
+                                  without allocation, then a grow to four ways with no
+                                  host request. Every read of the 256 superblocks must
+                                  return the newest data and no tag error may be counted
+                                  (DR-25, section 8.5)
 ================================  =========================================================
 
 The protocol-model tests (``model_*``) recreate counterexamples of the protocol
@@ -579,19 +692,20 @@ pointer_chase_far_bytes  top_full     2,500 allocating single-sector reads, one 
                                       sectors read divided by the demand misses must be at
                                       most 1.15, and SL_FAR_PF must count the far reads
                                       beyond demand
-stream_write_4port       top_full     four ports each writing 512-byte full-sector bursts
-                                      once through its own 384 KiB of resident clean data,
-                                      so that every write sets a new dirty bit. Host W beats
-                                      over four beats per cycle, with refresh running, must
-                                      reach 85%
+stream_write_4port       top_full     four ports writing 512-byte full-sector bursts once
+                                      through 1.5 MiB of resident clean data, port p over
+                                      the superblocks placed in channel p, so that every
+                                      write sets a new dirty bit. Host W beats over four
+                                      beats per cycle, with refresh running, must reach 85%
 stream_mix_4port         top_full     the same with read and write bursts alternating, the
-                                      reads looping over the first 64 KiB of each region.
-                                      R and W beats together must reach 85%
+                                      reads looping over the first 64 KiB of each port's
+                                      superblocks. R and W beats together must reach 85%
 write_hit_lookup_rate    top_small    one-beat writes that cover four words of a new clean
-                                      sector each (L2), from four ports. SL_LOOKUP of each
-                                      slice must reach 0.85 per cycle over 2,000 cycles. A
-                                      second pass over the same sectors, now dirty, is
-                                      printed for comparison
+                                      sector each (L2), port p writing only superblocks
+                                      placed in channel p. SL_LOOKUP of each slice must
+                                      reach 0.85 per cycle over 2,000 cycles. A second pass
+                                      over the same sectors, now dirty, is printed for
+                                      comparison
 energy_idle_counters     top_small    twelve bursts of up to 24 reads, 6,000 cycles apart.
                                       Prints the activates per sector transfer, the far
                                       bytes beyond demand and the powered-up idle channel
@@ -626,6 +740,14 @@ judges lookups against 0.85 of one per cycle, because the two channels of a
 slice take at most one WR per cycle between them, so a write hit cannot be
 looked up faster.
 
+A superblock lies in one channel (Interface Specification, section 4.3), and a
+host port moves at most one beat per cycle. Four ports reach the four channels'
+peak only while each keeps to a channel of its own, so each port of these
+three tests walks only the superblocks of its region that are placed in its
+channel. Four ports walking contiguous quarters would share channels for most
+of the window, which limits streaming to about 75% of peak and a slice to
+about 0.6 write hits per cycle, whatever the design.
+
 3.3 Measured targets
 --------------------
 
@@ -648,21 +770,16 @@ miss_stream_activates    one ACT per 18.5 sector transfers   at most one per 8  
                          with one read outstanding, one per
                          48.0 with 16
 pointer_chase_far_bytes  1.062 times the demand-miss bytes   at most 1.15          pass
-stream_write_4port       44.1% of peak                       at least 85%          fail
-stream_mix_4port         56.7% of peak                       at least 85%          fail
-write_hit_lookup_rate    0.363 and 0.396 lookups per cycle   at least 0.85 per     fail
-                         (slices 0 and 1), 0.458 and 0.454   slice
+stream_write_4port       96.8% of peak                       at least 85%          pass
+stream_mix_4port         90.4% of peak                       at least 85%          pass
+write_hit_lookup_rate    0.972 and 0.970 lookups per cycle   at least 0.85 per     pass
+                         (slices 0 and 1), 1.001 and 1.000   slice
                          over sectors already dirty
 =======================  ==================================  ====================  ======
 
 dr05_write_around_rate fails because write-arounds leave as one-sector
 bursts, so the 32 bursts that a far manager may have outstanding carry only
 64 beats per round trip.
-
-stream_write_4port, stream_mix_4port and write_hit_lookup_rate fail because a
-slice looks up write hits at about one every two to three cycles, against one
-per cycle for read hits (stream_resident_4port), and a write is answered
-within about 40 cycles, so the ports do not run out of write IDs.
 
 The energy figures printed by energy_idle_counters (make test, seed 1) are
 listed below. They have no target. The load reads 280 sectors in bursts
@@ -734,11 +851,26 @@ under traffic                                         range, and way power to 2,
 Reset                      bdz_top             1      reset with host bursts open
 =========================  ==================  =====  ===========================================
 
-The last run of make coverage (section 8) reached 97 of the 101 cover
-points. Four were not reached, so make coverage fails: REFAB after SRX, a
-join by a replayed lookup, a write-around by a lookup re-issued from the
-retry queue, and a whole-cache clean-invalidate written while host bursts
-are open. No test has been written for them yet.
+The last completed run of make coverage (section 8) reached 97 of the 101
+cover points. Four were not reached: REFAB after SRX, a join by a replayed
+lookup, a write-around by a lookup re-issued from the retry queue, and a
+whole-cache clean-invalidate written while host bursts are open.
+
+A join by a replayed lookup cannot occur. The tag pipeline joins a lookup to
+a wait list only when another entry owns its superblock, and a replay is
+issued only once its own entry is done, acts as if the superblock were free
+and, when it needs an owner, re-arms its own entry (Badajoz-MSC
+Microarchitecture, section 2.4). The cover point is therefore replaced by
+c_replay_rearm, a replay that re-arms its entry, and the bind file asserts
+that a replay which is not cancelled never joins (a_replay_never_joins). The
+assertion runs only in the builds of make coverage.
+
+Three directed tests of section 3.1 were written for the other cases:
+cov_srx_refab (REFAB after SRX), cov_clean_inv_whole_traffic and
+cov_replay_rearm. cov_srx_refab checks the order of the two commands itself.
+No run of make coverage has completed with these tests yet, so the cover
+points are not confirmed reached. The write-around by a re-issued retry has
+no test.
 
 The corner cases of the requirements have the directed tests of section 3.1,
 except refresh falling due inside a long row-hit stream, which only the
@@ -1074,61 +1206,87 @@ read beat due).
 7. Formal proofs
 ================
 
-The proofs are run by SymbiYosys at small sizes by make formal. Each harness in
-dv/formal/ models the unit's neighbours by assumptions and checks its
-properties with immediate assertions. A proof is either unbounded (abc pdr, or
-k-induction that closed) or bounded, in which case the table gives its depth
-in cycles from reset and the task name carries it. Every proof file has a
-cover task that reaches its corners, so a proof that holds only because the
-harness blocks the case is caught. The following table lists the results of
-make formal.
+The proofs are run by SymbiYosys at small sizes by make formal, which runs two
+proof tasks at a time and prints each task's result with its kind: proved,
+bounded at N cycles, or cover. Each harness in dv/formal/ models the unit's
+neighbours by assumptions and checks its properties with immediate
+assertions. A proof is either unbounded (abc pdr, or k-induction that closed)
+or bounded, in which case the table gives its depth in cycles from reset and
+the task name carries it. A bounded proof shows only that no property fails
+within that many cycles of reset. Every proof file has a cover task that
+reaches its corners, so a proof that holds only because the harness blocks
+the case is caught. make formal fails on any task that does not pass, times
+out after 600 s or cannot run. Only a task named in the known issues of the
+README may fail without failing the run, and it must still run to a result.
+The following table lists the results of make formal.
 
 =============================================  ======================  ================  ======  ========
-Property                                       Unit                    Proof             Result  Time
+Property                                       Unit                    Proof             Result  CPU time
 =============================================  ======================  ================  ======  ========
-Count equals accepted pushes less pops, never  bdz_fifo (DEPTH 3 and   abc pdr           pass    1 s each
+Count equals accepted pushes less pops, never  bdz_fifo (DEPTH 3 and   abc pdr           pass    < 1 s
 above DEPTH, and flags match it                4, WIDTH 2)
-A tracked item leaves after exactly the items  bdz_fifo                abc pdr           pass    1 s each
+A tracked item leaves after exactly the items  bdz_fifo                abc pdr           pass    1 s
 ahead of it, with its data
 Grant is one-hot, goes to a requester, exists  bdz_rr_arb (N 3 and 4)  abc pdr           pass    < 1 s
 whenever a request does, matches its index
 A requester held high is granted within N      bdz_rr_arb              abc pdr           pass    < 1 s
 grants
-Occupancy and address of any entry match its   bdz_router_hazard (64   k-induction,      pass    5 s
-allocation and release history                 entries)                depth 4
-No entry allocated twice, also for a held      bdz_router_hazard       k-induction,      pass    5 s
-offer, and release only of an occupied entry                           depth 4
-The probe answer one cycle later equals the    bdz_router_hazard       k-induction,      pass    5 s
-table, with a write admitted in the probe                              depth 4
+Occupancy and address of any entry match its   bdz_router_hazard (64   bounded, depth    pass    19 s
+allocation and release history                 entries)                10
+No entry allocated twice, also for a held      bdz_router_hazard       bounded, depth    pass    19 s
+offer, and release only of an occupied entry                           10
+The probe answer one cycle later equals the    bdz_router_hazard       bounded, depth    pass    19 s
+table, with a write admitted in the probe                              10
 cycle
-Each bank's owed count equals the ticks less   bdz_chan_refresh        abc pdr           pass    8 s
+Each bank's owed count equals the ticks less   bdz_chan_refresh        abc pdr           pass    38 s
 the refreshes, within -1 and min(P, 8) + 1     (t_refi 2 to 6)
-Interval ticks come exactly t_refi cycles      bdz_chan_refresh        abc pdr           pass    8 s
+Interval ticks come exactly t_refi cycles      bdz_chan_refresh        abc pdr           pass    38 s
 apart
-No superblock and no set and way has two       bdz_miss_tracker        bounded, depth 9  pass    16 s
+A queued request issues within T_CH (one      bdz_chan_sched          bounded, depth    error
+place, a read stream to bank 15)               (QUEUE_SLOTS 1)         26
+A queued request that meets no forced bank     bdz_chan_sched          bounded, depth    error
+issues within 8 cycles (T_CH is 18)            (QUEUE_SLOTS 1)         17
+A queued request that meets no forced bank     bdz_chan_sched          bounded, depth    error
+issues within 14 cycles (T_CH is 30)           (QUEUE_SLOTS 2)         22
+No superblock and no set and way has two       bdz_miss_tracker        bounded, depth 9  pass    15 s
 valid entries                                  (ENTRIES 4, NODES 8)
-An entry is released only when its sectors,    bdz_miss_tracker        bounded, depth 9  pass    16 s
+An entry is released only when its sectors,    bdz_miss_tracker        bounded, depth 9  pass    15 s
 write-backs, read-out and fix-up are done and
 its list is empty
-A waiter keeps its entry valid until popped,   bdz_miss_tracker        bounded, depth 9  pass    16 s
+A waiter keeps its entry valid until popped,   bdz_miss_tracker        bounded, depth 9  pass    15 s
 and is never replayed after its pop
-A later waiter of an entry is replayed only    bdz_miss_tracker        bounded, depth 9  pass    16 s
+A later waiter of an entry is replayed only    bdz_miss_tracker        bounded, depth 9  pass    15 s
 after a new replay of each earlier one, or
 after the earlier one was popped
-The head of an ID is its oldest open burst,    bdz_host_order          bounded, depth    pass    4 s
+The head of an ID is its oldest open burst,    bdz_host_order          bounded, depth    pass    5 s
 one head per ID, and occupancy matches the     (ENTRIES 4, two IDs)    11
 allocations
-A far read ID and a far write ID are issued    bdz_far_mgr             bounded, depth    pass    80 s
+R beats of a burst come after every earlier    bdz_host_port (full     bounded, depth 8  pass    80 s
+burst of its ID, from its own return slots,    size, reads only)
+with RLAST on its last beat
+The B of a burst comes in its ID's order,      bdz_host_port (full     bounded, depth    pass    82 s
+after every sector of it completed             size, writes only)      10
+A far read ID and a far write ID are issued    bdz_far_mgr             bounded, depth    pass    67 s
 only while not open                                                    12
-The AW of a sector waits while a far read of   bdz_far_wr (RD_N 4)     bounded, depth    pass    17 s
+The AW of a sector waits while a far read of   bdz_far_wr (RD_N 4)     bounded, depth    pass    26 s
 it is queued or open                                                   10
 =============================================  ======================  ================  ======  ========
 
-The times of the last four proofs are the wall time of their proof file in
-one run of make formal on a machine shared with other jobs (load average about
-40 on 8 cores), and that whole run took 4 min 7 s. The time on two free cores
-was not measured. A bounded depth counts the
-cycles from reset, the first of which is a reset cycle.
+The results are those of one run of make formal on the tree as it then was, on a
+machine shared with other jobs (load average 55 to 110 on 8 cores), which took
+28.6 min of wall time and failed. The channel tasks ended with an error (section
+7.1), and two tasks timed out at 600 s: host_port_read_bmc10 and
+router_hazard_bmc12 under abc bmc3. They were replaced by host_port_read_bmc8
+and by router_hazard_bmc10 under smtbmc, because abc bmc3 did not get past
+cycle 5 of the hazard proof. Those two rows were run alone from the same proof
+files afterwards. The CPU
+time is the process time of each task. The passing tasks add up to 527 s, and
+the channel tasks took 676 s more on the committed scheduler, so two free
+cores should need about 10 min. That was not measured. The hazard table's
+proof was k-induction of depth 4 until its admitted write became a pending
+entry one cycle late, after which the induction did not close within 10 min,
+so it is now bounded. A bounded depth counts the cycles from reset, the first
+of which is a reset cycle.
 
 The refresh proof assumes that the scheduler refreshes a forced bank before the
 next interval tick. That assumption is checked in simulation by the assertion
@@ -1140,14 +1298,127 @@ a_tracked_item_in_order, a_granted_within_n, a_probe_matches_table and
 a_tick_spacing), which run in every test. The twin
 of the owed-count equality is the pair of floor and ceiling bounds.
 
+7.1 Channel completion bound
+----------------------------
+
+The channel proof runs the whole bdz_chan_sched with one or two queue places
+(QUEUE_SLOTS) and checks that a queued request issues its column command
+within a bound, counted from its handshake. The bound is T_CH of the interface
+specification (section 10.2) with the queue depth in place of Q_CH, extended
+by one cycle for each cycle in which a read beat waits on i_rsp_ready. The
+register values of the proof are listed below.
+
+=============================  ===========================================
+Register                       Value
+=============================  ===========================================
+t_rcd, t_rp, t_ras, t_rrd,     1
+t_wr, t_rtp, t_wtr, t_rfcab,
+t_rfcpb, t_xp, t_xs, t_cke,
+t_init
+t_rc, t_rl, t_wl, t_ccd,       2
+t_rtw
+t_faw                          4
+t_refi                         40, and 3 to 40 until initialization ends
+age_cap                        2
+row_idle                       2
+wr_hi, wr_lo                   1, 0
+ref_postpone                   0
+pd_enable, sr_enable           0
+=============================  ===========================================
+
+With these values T_CH is 18 cycles for one queue place and 30 for two. The
+interval register may hold another value while the DRAM initializes, so the
+first refresh tick can fall at any cycle of the proof, and with ref_postpone
+0 that tick forces every bank. The harness models the DRAM's read beats at
+t_rl after each RD. Requests use any bank, two rows and two columns, and
+carry no data. i_rsp_ready, i_row_hold and i_wake are free. Reset is applied
+in the first cycle only, and the registers keep their values after
+initialization. The write buffer's data array is read as zero, because its
+data reaches only the write data pins, and the read buffers' clock gate is read
+as a wire, which is exact while the channel stays powered up, as the harness
+asserts.
+
+The specification's bound does not hold at these values. In
+chan_sched_spec_q1_bmc26 a read stream to bank 15 meets a refresh tick in its
+first cycle, all 16 banks are forced, and the channel sends one PRE and 16
+REFPB, lowest bank first, before the read's ACT and RD. The read waits 20
+cycles against 18. T_CH counts (P + 1) x t_rfcab for refresh, which does not
+cover the 16 per-bank refreshes of a forced burst. A random simulation of the
+same harness with two queue places reaches 31 cycles against 30. This task
+restricts the stimulus to that stream to reach the failure within the time
+limit, and it is listed as a known issue. The two unforced tasks check every
+request whose wait meets no forced bank against a tighter bound, 8 cycles for
+one place and 14 for two, which implies T_CH. Because a bounded proof sees
+only the first cycles after reset, they cover requests accepted up to cycle
+7 and 6 respectively (requests are taken from cycle 4), with the first tick
+at any cycle. They are tighter than T_CH by choice, from random runs of the harness,
+so a failure of theirs alone is not a fault of the design.
+
+The scheduler in the tree reads bdz_chan_queue.sv with $onehot in its logic,
+which the proof front end does not take, so the four channel tasks end with an
+error in make formal (table above). On the committed scheduler, read from a
+copy with the same harness, chan_sched_spec_q1_bmc26 failed at cycle 23 and
+both unforced tasks passed (42 s, 50 s and 44 s of CPU time). Its cover task,
+with two places, reached a watched request at a forced bank (cycle 6), under
+the age cap (cycle 7), with read stalls (cycle 12) and with an unforced wait
+of 8 cycles (cycle 14), in 540 s of CPU time.
+
+The simulation twin is bdz_chan_sched_props, bound into every instance of
+bdz_chan_sched by bdz_chan_sched_bind.sv. It checks T_CH for every queue entry
+at the registers in use and the full queue depth, with power-down and
+self-refresh enabled as the tests set them, and skips only an entry that sees a
+register change, which the specification's bound excludes (section 10.1). In
+chan_rand_timings_twin, chan_row_hit_refresh_twin, chan_backpressure_twin and
+chan_power_states_twin it checked 82,211 requests, with a longest wait
+of 656 cycles against bounds of 1,686 to 4,379 cycles.
+
+7.2 Host port
+-------------
+
+The host port proof runs the whole bdz_host_port at its full size (32 bursts
+and 128 return slots each way), because its sizes come from the package. The
+harness drives two IDs, full-width INCR bursts of one to four beats with all
+strobes set, and a free router that takes every request, returns a credit per
+request, two beats per read sector and one completion per write sector, in any
+order and at any time after the request. The AXI manager holds each valid and
+its payload until ready. One read and one write burst carry a mark address
+bit. The router returns the beats of marked sectors with the error bit set, so
+that the port answers them with SLVERR, and the harness checks that exactly
+the beats of the marked burst carry SLVERR, after every earlier burst of its
+ID and with RLAST on its last beat. That covers same-ID read order and a
+return slot overwritten before it was read. The marked write burst must have
+all its sectors sent and completed when the B of its position in its ID
+arrives. The harness also checks the limits of 32 open reads and 32 open
+writes and that no response comes without an open burst of its ID.
+
+Reads and writes are proved in separate tasks, each with the other direction
+idle, bounded at 8 cycles for reads and 10 for writes. The cover task reaches
+a read burst that completes while a later burst of its ID is open, an R beat
+of an earlier burst while the marked one waits, and the two write cases, at 5
+to 8 cycles. The return buffer's data array is read as zero in the proof,
+because no property reads data, so the data path from the array to RDATA is
+checked only in simulation. The limits cannot fail within the proof depth, which ends well
+before 33 bursts can be accepted, so they are not proved at the ports. A
+smaller build would need burst and slot counts as parameters of the port,
+which it does not have.
+
+The simulation twin is bdz_host_port_props, which checks the limits, the ID
+of every response and, for two watched IDs, that each R burst ends after the
+beat count of the oldest open AR of its ID (a_host_r_same_id_order), which
+catches a reorder of two bursts of different lengths only. B order and the
+return buffer are checked in simulation through the testbench's data model.
+
+7.3 Checkers and assumptions
+----------------------------
+
 The miss tracker and far manager properties are kept in one checker per unit
 (dv/formal/bdz_*_props.sv), which holds immediate assertions for the proof and
-concurrent assertions for simulation. The host port checker runs in
-simulation only. The order table proof has its assertions in its harness,
-and bdz_host_order_props checks the same rules in simulation. The checkers are
-bound into the unit testbenches and the top level by the files listed below.
-Each prints at the end of a run how often its checks fired, so a run that
-checked nothing is seen.
+concurrent assertions for simulation. The host port and channel checkers run
+in simulation only, beside the proof harnesses. The order table proof has its
+assertions in its harness, and bdz_host_order_props checks the same rules in
+simulation. The checkers are bound into the unit testbenches and the top level
+by the files listed below. Each prints at the end of a run how often its
+checks fired, so a run that checked nothing is seen.
 
 ==============================  ======================  ==================================
 Checker                         Bound by                Tests
@@ -1156,6 +1427,10 @@ bdz_miss_tracker_props          mt_twin.f               mt_rand_twin,
                                                         mt_wait_replay_order_twin
 bdz_host_port_props,            host_twin.f             host_rand_twin,
 bdz_host_order_props                                    host_backpressure_twin
+bdz_chan_sched_props            bdz_chan_sched_bind.sv  chan_rand_timings_twin,
+                                (harness chan_twin)     chan_row_hit_refresh_twin,
+                                                        chan_backpressure_twin,
+                                                        chan_power_states_twin
 bdz_far_mgr_props,              bdz_far_bind.sv         rand_small_mixed_twin,
 bdz_far_wr_props                (harness top_twin)      far_write_mix_twin,
                                                         model_m6_far_write_hold_twin
@@ -1177,19 +1452,18 @@ the write order for every sector (a_far_wr_after_reads).
 - Far manager and far write path: a read of the watched sector does not enter
   while a write of it is in flight, far memory answers only open IDs, and
   sectors lie in eight sectors of one superblock.
+- Channel scheduler: the register values above, held after initialization,
+  no power-down or self-refresh, reset in the first cycle only, and read beats
+  at t_rl. The twin checks the bound without the first two restrictions.
+- Host port: the AXI rules of the manager, and a router that answers only
+  requests it was sent, each exactly once.
 
 The checks listed below are not proved, and are covered by simulation only.
 
-- The host port at its AXI ports: same-ID R and B order, at most 32 reads and
-  32 writes open, and no return buffer slot written while its data is unread.
-  A bounded proof with tagged read data did not reach the order corners
-  within the time limit, and abc pdr did not close the limits. The limits,
-  and that no R or B arrives without a request of its ID, are checked by
-  bdz_host_port_props in the host tests. Order and the return buffer are
-  checked there only through the testbench's data model.
-- The channel scheduler's completion bound (age cap plus the refresh
-  postponement). At two queue places and the smallest timings the bound is
-  still about 50 cycles, beyond a bounded proof in the time limit.
+- The host port's limits of 32 open reads and 32 open writes at its ports,
+  and its order beyond the proof depth.
+- The channel scheduler's completion bound for requests accepted later than
+  the cycles above, and T_CH itself, which fails at the proof's values.
 - The far manager's feed of queued and open reads to the far write path (the
   order proof drives that vector freely).
 
@@ -1262,6 +1536,17 @@ The totals meet the 90% target. The branches of the registers and of the tag
 pipeline are below it as units. The run took 54 minutes of wall time on a
 shared 8-core machine that was fully loaded, with 2 jobs, of which 22 minutes
 of processor time. It was not repeated on the re-pipelined RTL.
+
+The register tests regs_fields, regs_unmapped, regs_commands and regs_counters
+(section 3.1) were written from the register tables of sections 11.3, 13 and
+14 of the Badajoz-MSC Interface Specification, aimed at the kinds of branch
+that the other tests leave: reserved bits, byte strobes, every timing
+register, read-only and unmapped offsets, rejected commands, W1C bits and the
+clear of every counter. The annotated sources of a run were not available, so
+the missed branches were not read one by one. A run of make coverage with 2
+jobs was started on this revision with these tests, on a machine whose load
+average was between 40 and 80, and it had not finished its builds an hour
+later, so no figure of this revision is given.
 
 9. Miss tracker testbench
 =========================
@@ -1350,51 +1635,94 @@ never to the design itself, checks that the copy builds and runs the row's
 test there. make mutants runs every row of the table, and CI runs make
 mutants.
 
+Every distinct test of the rows is first run once on an unchanged copy of
+the design, in the same run. A row whose test does not pass on the design
+cannot be killed by it. The row is then reported with its test's result, and
+it fails the run unless it is open or waived with the reason that its test
+fails on the design. A test that cannot be run on the design (no build, a
+time-out or an unreadable result) fails every row that names it.
+
 The last column of a row says how it is closed. A killed row must make its
 test fail with a failure that the testbench reports (a failed check, an
 assertion or the cycle watchdog). An equivalent row survives its test, and
-dv/formal/eqy/run_eqy.sh must then prove the mutated module equal to the
-design with eqy, at default parameters. A waived row survives its test and
-gives its reason, and at most two rows are waived. A row fails when its copy
-does not build, its line is gone, its test reaches the wall-clock limit, its
-result cannot be read from the test's output, or it survives without a proof
-or a waiver. Where a line has moved since the draw, the nearest line with the
-same text is changed.
+dv/mutants/equiv.sh must then prove the mutated module equal to the design at
+default parameters. The script elaborates the module from rtl/ and from the
+mutated copy, flattens both and drops source locations. Two netlists that
+are then equal after private names are numbered need no further proof.
+Otherwise the two netlists are matched by name and every match is proved
+with the equivalence passes of the open synthesis tool, by SAT and by
+temporal induction. Names listed for the row in dv/mutants/unmatched.tsv are
+left out of the matching. A waived row survives its test and gives its
+reason, and at most two rows are waived. A row fails when its copy does not
+build, its line is gone, its test reaches the wall-clock limit, its result
+cannot be read from the test's output, or it survives without a proof or a
+waiver. Where a line has moved since the draw, the nearest line with the same
+text is changed. ``dv/mutants/run.py --resync`` writes those line numbers
+into the table and lists the rows whose line is gone, which then leave the
+table and are replaced by a new draw (``EXCLUDE=dv/mutants/mutants.tsv
+dv/mutants/draw.sh N SEED`` over the RTL files, which skips lines that the
+table already holds).
+
+The proofs of the earlier design ran eqy, which split each module into
+thousands of partitions of one net each and did not finish within the time
+of a CI run. The netlist comparison proves the same modules at full size in
+about a minute each on a loaded machine (make mutants prints the time).
 
 The rows that survive their tests are listed below.
 
-=====  ===============  ===============================================================
-Row    Module           Closure
-=====  ===============  ===============================================================
-M02    bdz_far_wr       open. eqy splits the module into 3,110 partitions.
-                        With bounded induction the four partitions of
-                        the output queue storage stay unknown, and no run
-                        here finished (20 minutes, and 5 minutes with
-                        the pdr fallback)
-M19    bdz_router       waived. The loop bound is widened by one and the extra
-                        iteration only writes past the end of an array, which the
-                        language defines as no write
-M21    bdz_far_mgr      waived, for the same reason as M19
-M23    bdz_dp_chan      open. The loop bound is widened by one as in
-                        M19. eqy splits the module into about 9,600
-                        partitions and did not finish here
-M30    bdz_router_rsp   open in this run. eqy proved it equivalent on an
-                        earlier commit, and here it split the module
-                        into 7,494 partitions and was stopped unfinished
-=====  ===============  ===============================================================
+=====  =================  =============================================================
+Row    Module             Closure
+=====  =================  =============================================================
+M02    bdz_far_wr         open. The held second beat is loaded in more cycles, but it
+                          is read only in the cycle after a load that both designs
+                          make. The proof with that register unmatched did not
+                          finish in 19 minutes
+M19    bdz_router         waived. The loop bound is widened by one and the extra
+                          iteration only writes past the end of an array, which the
+                          language defines as no write
+M21    bdz_far_mgr        waived, for the same reason as M19
+M23    bdz_dp_chan        equivalent. The netlists are equal
+M30    bdz_router_rsp     equivalent. The netlists are equal
+M33    bdz_datapath       open. The loop bound is widened as in M19. The netlists
+                          have the same cells and wires but number their private
+                          names in another order, and the SAT and induction proof
+                          of about 97,000 matches did not finish within the time of
+                          CI
+M35    bdz_router_hazard  equivalent. The loop bound is widened as in M19, and the
+                          netlists are equal
+=====  =================  =============================================================
 
-M25, which lets one channel of a slice keep the fill buffer, survived the
-random tests and is killed by fill_turns_channels (section 3.1). On the
-design that test measured a worst fill latency of 14 cycles against the bound
-of 64, and on the mutant 151 cycles.
+M20 lets a request depend on every queue slot of every port that presents
+the same sector address, its own included. It survived the random tests, and
+same_sector_arrivals (section 3.1) kills it. M25, which lets one channel of a
+slice keep the fill buffer, is killed by fill_turns_channels, but that test
+also fails on the design: a REFAB taken while the fill's bank is held delays
+the fill write past the 64 cycles of section 5.7. The row stays open until
+the test passes on the design.
 
-make mutants was run with seed 1 on the commit that states the performance
-targets as the design's own. Every row other than the five above was killed,
-M25 by fill_turns_channels. M02, M23 and M30 are open, so make mutants fails
-until their proofs finish or the rows are closed otherwise. The lines of M22
-and M31 have since been rewritten by the re-pipelining, which is not yet
-committed. Once it is, those two rows leave the table, make mutants must be
-run again on the new RTL, and draw.sh adds two rows with a new seed.
+The rows were run on the working tree of this revision, on a shared machine
+whose load average was between 40 and 80. The proofs of dv/mutants/equiv.sh
+gave equal netlists for M23 (77 s), M30 (40 s) and M35 (20 s), and the proofs
+of M02 and M33 were stopped unfinished after 19 and 30 minutes, of which the
+solver had under two minutes of processor time. make mutants was run for the
+rows M02, M20, M23, M25, M30 and M33 with 2 jobs. same_sector_arrivals passed
+on the design copy and failed on M20 (a read pair not done after 20,000
+cycles). fill_turns_channels failed on the design copy, so the run reported
+M25's kill as not counted, which the row states. M23 and M30 survived
+rand_small_mixed and were proved. rand_small_mixed itself reached the
+wall-clock limit of 600 s on the design copy under that load, so the run
+failed M02, M23, M30 and M33 for that reason alone. The whole
+table was not run again on this revision, and the time of make mutants with
+4 jobs was not measured. The unchanged-copy run adds one build of each
+harness and one run of each distinct test, at 2 jobs of its own.
+
+Rows M17 and M18 left the table because the channel scheduler's timing work
+removed their lines. M34 and M35 were drawn in their place with a new seed,
+with the draw told to skip lines that the table already holds. M34 has not
+been run yet, and its test is a first choice. M04 and M32
+name the same line with the same change: M32 was drawn on that line after M04
+had moved onto it, before the draw could skip lines in the table. Both rows
+stay, because neither line is gone.
 
 10.1 Protocol-model faults
 --------------------------
@@ -1406,11 +1734,13 @@ the same runner (make model-faults). The fault must make its counterexample
 test fail. These are deliberate test bugs and never a switch of the design.
 
 The faults, the change that puts each one back, and the result of its test
-are listed below. DR-01, DR-02, DR-07, M5, M6, P3, P4 and P5 were run on the
-RTL of the commit that states the performance targets as the design's own.
-DR-03, M7, P2 and P6 were run on the re-pipelined tag pipeline before it was
-committed, on which dr03_retry_queue_order, model_p2_retry_push_forward and
-model_p6_plru_forward pass without the fault.
+are listed below. DR-01, DR-07, M5 and M6 were run on the RTL of the commit
+that states the performance targets as the design's own, and DR-03, M7 and
+P2 on the re-pipelined tag pipeline before it was committed. DR-02, P4 and P5
+were expressed again on the rewritten miss tracker, and P6 on the compare
+stage that left the tag pipeline's file. P5 and P6 were run with their
+reworked tests on the working tree of this revision, and both tests pass on
+the unchanged copy of the same run.
 
 =====  ======================  ===================================  =================================
 Fault  Rule removed            Change to the copy                   Result of the test
@@ -1441,15 +1771,32 @@ P3     RETRY_HEAD_STAYS        the retry head leaves the queue at   fails, by th
                                                                     the data loss of the model
 P4     OWNER_HOLDS_REPLAYS     a done entry is released with its    fails, by its own wait limit and
                                waiters still listed                 the progress watchdog
-P5     FWD_TRACKER_RELEASE     an entry answered in the compare     passes
-                               stage may be released in that cycle
-P6     FWD_PLRU_PREVIOUS       the pseudo-LRU write of the last     passes
-                               cycle is not forwarded
+P5     FWD_TRACKER_RELEASE     an entry that the lookup in the      fails, by the tracker assertion
+                               outcome stage matched may be         that a join names a valid entry
+                               released in that cycle
+P6     FWD_PLRU_PREVIOUS       the pseudo-LRU write of the last     fails: with the hits 3 cycles
+                               cycle is not forwarded               apart, way 0 (or way 2) is
+                                                                    replaced instead of the victim
+                                                                    way 1 (or way 3)
 =====  ======================  ===================================  =================================
 
-model_p5_tracker_release_forward and model_p6_plru_forward pass on their
-faults and have not been reworked. DR-02 with only the owner answer changed
-also passes dr02_rmw_victim_race, because the owned-way answer still keeps
-the way from being chosen as a victim. The tests of DR-02, DR-03, P3 and P4
-fail through an assertion or the watchdog rather than through the data check
-of the counterexample.
+model_p5_tracker_release_forward now sweeps the reads over 70 offsets around
+the fill's return, past the fill's path to DRAM, and model_p6_plru_forward
+checks the victim of section 5.3 after two hits rather than two allocations,
+whose ways the tracker's ownership already keeps apart. DR-02 with only the
+owner answer changed also passes dr02_rmw_victim_race, because the owned-way
+answer still keeps the way from being chosen as a victim.
+
+To see whether the data checks of DR-02, DR-03, P3 and P4 catch their faults
+on their own, make model-faults was run for those four with the harness
+flags of tools/tools.mk less the simulator's assertion option. The simulator
+still evaluated the concurrent assertions in that build, so the run does not
+answer the question for DR-02: its test stopped on the tracker assertion of
+one owner per superblock, as with the option. dr03_retry_queue_order failed
+on the testbench's far-port check (a far read of a sector while a write to
+it was open) before any assertion. model_p3_retry_head_stays and
+model_p4_owner_holds_replays hung, and under a load average of about 50 both
+reached the wall-clock limit of 600 s before their own wait limits, which is
+no kill. The two tests, and the P5 test, now end as soon as a wait limit is
+passed, so that the drain at the end of the test no longer adds its own
+limit. None of these four tests was given a new data check.
