@@ -109,6 +109,10 @@ Event                   Effect on the model
 ======================  =================================================================
 Tag write, new tag      the superblock is resident with no sector present (L7). The one it
                         replaces departs, and its dirty sectors are owed to far memory
+Tag write, same tag     taken as a departure and a new allocation when it drops a
+with installed sectors  sector that has been quiet for 64 cycles, because an
+dropped                 invalidation and a new allocation of one superblock to one way
+                        can merge in the tag update buffer and never reach the RAM
 Tag write, valid low    the superblock departs with its dirty sectors owed, or with
                         nothing owed after an injected uncorrectable tag error (E2).
                         A dirty sector with an event in the last 64 cycles may owe

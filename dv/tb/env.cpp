@@ -862,7 +862,19 @@ void Env::take_tag_writes() {
                      "slice %u set %u way %u: stored tag 0x%x is wider than %u bits", write.slice,
                      write.set, write.way, entry.tag, 32 - set_w_);
     }
-    const bool same = slot.known && slot.valid && entry.valid && slot.sb == sb;
+    bool same = slot.known && slot.valid && entry.valid && slot.sb == sb;
+
+    // An invalidation and a new allocation of the same superblock to the same
+    // way can merge in the update buffer, so the RAM never shows the
+    // departure. A write of the same superblock that drops installed sectors
+    // is taken as that pair.
+    if (same) {
+      const SuperblockState& model = *ref_.superblock(sb);
+      if (model.present & ~entry.present & ref_.quiet_sectors(sb, cycle_)) {
+        same = false;
+        ++hidden_departures_;
+      }
+    }
     if (slot.known && slot.valid && !same) {
       ref_.depart(slot.sb, cycle_, slot.corrupt == 3);
       if (!entry.valid) slot.emptied = cycle_;
@@ -1136,14 +1148,15 @@ bool Env::compare_tags(const char* when, bool cleaned) {
   }
   checker_.note("tag compare %s: %u ways, %llu valid entries, %llu corrected, %llu resident in "
                 "the model, %llu entries wrong, %llu sectors settled now and %llu during the "
-                "run, %llu tag writes, %llu allocations, %llu write-backs, %llu clean "
-                "write-backs, %llu write-arounds, %llu installs",
+                "run, %llu tag writes, %llu allocations (%llu seen only as dropped sectors), "
+                "%llu write-backs, %llu clean write-backs, %llu write-arounds, %llu installs",
                 when, ways, static_cast<unsigned long long>(valid),
                 static_cast<unsigned long long>(corrected),
                 static_cast<unsigned long long>(resident), static_cast<unsigned long long>(wrong),
                 static_cast<unsigned long long>(settled), static_cast<unsigned long long>(settled_),
                 static_cast<unsigned long long>(tag_writes_),
                 static_cast<unsigned long long>(allocations_),
+                static_cast<unsigned long long>(hidden_departures_),
                 static_cast<unsigned long long>(ref_.writebacks()),
                 static_cast<unsigned long long>(ref_.clean_writebacks()),
                 static_cast<unsigned long long>(ref_.write_arounds()),

@@ -286,6 +286,7 @@ class Env {
   int64_t                      ways_changed_   = 0;
   uint64_t                     tag_writes_     = 0;
   uint64_t                     allocations_    = 0;
+  uint64_t                     hidden_departures_ = 0;
   uint64_t                     settled_        = 0;
 
   bool     in_reset_          = true;
