@@ -1338,9 +1338,7 @@ t_rl after each RD. Requests use any bank, two rows and two columns, and
 carry no data. i_rsp_ready, i_row_hold and i_wake are free. Reset is applied
 in the first cycle only, and the registers keep their values after
 initialization. The write buffer's data array is read as zero, because its
-data reaches only the write data pins, and the read buffers' clock gate is read
-as a wire, which is exact while the channel stays powered up, as the harness
-asserts.
+data reaches only the write data pins.
 
 The specification's bound does not hold at these values. In
 chan_sched_spec_q1_bmc26 a read stream to bank 15 meets a refresh tick in its
