@@ -1697,31 +1697,24 @@ M35    bdz_router_hazard  equivalent. The loop bound is widened as in M19, and t
 M20 lets a request depend on every queue slot of every port that presents
 the same sector address, its own included. It survived the random tests, and
 same_sector_arrivals (section 3.1) kills it. M25, which lets one channel of a
-slice keep the fill buffer, is killed by fill_turns_channels, but that test
-also fails on the design: a REFAB taken while the fill's bank is held delays
-the fill write past the 64 cycles of section 5.7. The row stays open until
-the test passes on the design.
+slice keep the fill buffer, is killed by fill_turns_channels, which passes on
+the design since an idle channel refreshes per bank while a fill is held.
+M26, which keeps a channel in power-down while a refresh is forced, no longer
+fails chan_rand_default on the rewritten scheduler, and chan_power_states
+kills it with overdue refreshes in the DRAM model.
 
-The rows were run on the working tree of this revision, on a shared machine
-whose load average was between 40 and 80. The proofs of dv/mutants/equiv.sh
-gave equal netlists for M23 (77 s), M30 (40 s) and M35 (20 s), and the proofs
-of M02 and M33 were stopped unfinished after 19 and 30 minutes, of which the
-solver had under two minutes of processor time. make mutants was run for the
-rows M02, M20, M23, M25, M30 and M33 with 2 jobs. same_sector_arrivals passed
-on the design copy and failed on M20 (a read pair not done after 20,000
-cycles). fill_turns_channels failed on the design copy, so the run reported
-M25's kill as not counted, which the row states. M23 and M30 survived
-rand_small_mixed and were proved. rand_small_mixed itself reached the
-wall-clock limit of 600 s on the design copy under that load, so the run
-failed M02, M23, M30 and M33 for that reason alone. The whole
-table was not run again on this revision, and the time of make mutants with
-4 jobs was not measured. The unchanged-copy run adds one build of each
-harness and one run of each distinct test, at 2 jobs of its own.
+make mutants was run on the whole table of this revision, in CI's sequence on
+an otherwise idle 8-core machine, in 17 minutes with 8 jobs. Each row's test
+passed on the unchanged copy. M23, M30 and M35 survived their tests and were
+proved by equal netlists (dv/mutants/equiv.sh), M19 and M21 survived as
+waived, and M02 and M33 are open because their proofs do not finish within
+the time of CI. Every other row was killed, M26 by chan_power_states in a
+separate run of that row.
 
 Rows M17 and M18 left the table because the channel scheduler's timing work
 removed their lines. M34 and M35 were drawn in their place with a new seed,
-with the draw told to skip lines that the table already holds. M34 has not
-been run yet, and its test is a first choice. M04 and M32
+with the draw told to skip lines that the table already holds. M34 is killed
+by rand_small_mixed. M04 and M32
 name the same line with the same change: M32 was drawn on that line after M04
 had moved onto it, before the draw could skip lines in the table. Both rows
 stay, because neither line is gone.
