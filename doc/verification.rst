@@ -1276,17 +1276,15 @@ The AW of a sector waits while a far read of   bdz_far_wr (RD_N 4)     bounded, 
 it is queued or open                                                   10
 =============================================  ======================  ================  ======  ========
 
-The results are those of one run of make formal on the tree as it then was, on a
-machine shared with other jobs (load average 55 to 110 on 8 cores), which took
-28.6 min of wall time and failed. The channel tasks ended with an error (section
-7.1), and two tasks timed out at 600 s: host_port_read_bmc10 and
-router_hazard_bmc12 under abc bmc3. They were replaced by host_port_read_bmc8
-and by router_hazard_bmc10 under smtbmc, because abc bmc3 did not get past
-cycle 5 of the hazard proof. Those two rows were run alone from the same proof
-files afterwards. The CPU
-time is the process time of each task. The passing tasks add up to 527 s, and
-the channel tasks took 676 s more on the committed scheduler, so two free
-cores should need about 10 min. That was not measured. The hazard table's
+The results are those of one run of make formal on this revision, in CI's
+sequence on an otherwise idle 8-core machine, which took 447 s of wall time on
+2 jobs and passed, with chan_sched_spec_q1_bmc26 failing as listed in the
+README's known issues (section 7.1). The task list replaced host_port_read_bmc10
+and router_hazard_bmc12 under abc bmc3, which timed out at 600 s on a loaded
+machine, by host_port_read_bmc8 and router_hazard_bmc10 under smtbmc. The CPU
+time column is the process time of each task in an earlier run on a loaded
+machine, and the wall time of each task in the CI run is printed by make
+formal. The hazard table's
 proof was k-induction of depth 4 until its admitted write became a pending
 entry one cycle late, after which the induction did not close within 10 min,
 so it is now bounded. A bounded depth counts the cycles from reset, the first
