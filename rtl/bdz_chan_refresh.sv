@@ -140,11 +140,13 @@ module bdz_chan_refresh
   logic [NUM_BANKS-1:0] opp_pre;
   logic [NUM_BANKS-1:0] held;
 
-  assign held              = i_bank_open & i_row_hold;
+  // A held bank is passed over until its refresh is forced, because a REFPB
+  // started just before the fill's data would hold its WR for t_rfcpb.
+  assign held              = i_row_hold;
   assign force_pre         = o_forced & i_bank_open & i_bank_pre_ok;
   assign force_ref         = o_forced & i_bank_act_ok;
-  assign opp_ref           = owes & i_bank_act_ok & ~i_bank_busy;
-  assign opp_pre           = owes & i_bank_pre_ok & ~i_bank_busy & ~i_row_hold;
+  assign opp_ref           = owes & i_bank_act_ok & ~i_bank_busy & ~held;
+  assign opp_pre           = owes & i_bank_pre_ok & ~i_bank_busy & ~held;
 
   assign o_force_pre_valid = (force_pre != '0);
   assign o_force_pre_bank  = lowest_bank(force_pre);
@@ -171,7 +173,7 @@ module bdz_chan_refresh
   // Summary
   // ===========================================================================
 
-  // A row held open keeps its refresh owed until it is forced
+  // A held bank keeps its refresh owed until it is forced
   assign o_refab_ok = (|owes) && (&not_ahead);
   assign o_needed   = |(owes & (o_forced | ~held));
   assign o_postpone = grow && (|owes);
@@ -207,6 +209,10 @@ module bdz_chan_refresh
   a_refab_owed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_issue_cmd == CMD_REFAB) |-> o_refab_ok);
+
+  a_held_refreshed_when_forced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_issue_cmd == CMD_REFPB) && i_row_hold[i_issue_bank] |-> o_forced[i_issue_bank]);
 
   a_opp_take_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -380,8 +380,21 @@ module bdz_chan_sched
   assign all_closed = (bank_open == '0);
   assign refresh_forced = (forced != '0);
   assign held_open = ((bank_open & i_row_hold) != '0);
-  assign hold_any  = (i_row_hold != '0);
-  assign sr_want = cfg_r.sr_enable && !activity && (idle_r >= cfg_r.sr_idle);
+  assign hold_any = (i_row_hold != '0);
+  // A held bank keeps the channel out of self-refresh, because the exit time
+  // would fall on the fill's write. Power-down is still entered. The hold is
+  // taken a cycle late here to keep the input off the pick.
+  logic hold_any_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_any_r <= 1'b0;
+    end else begin
+      hold_any_r <= hold_any;
+    end
+  end
+
+  assign sr_want = cfg_r.sr_enable && !activity && !hold_any_r && (idle_r >= cfg_r.sr_idle);
   assign pd_want    = cfg_r.pd_enable && !activity && !sr_want && !refresh_needed &&
       (idle_r >= IDLE_W'(cfg_r.pd_idle));
 
@@ -518,7 +531,7 @@ module bdz_chan_sched
   assign pick_pde = awake && row_quiet && quiet_pde;
   assign pick_pdx       = init_done_r && (power_r == PWR_PD) && cke_ok &&
       (activity || refresh_forced || sr_want);
-  assign pick_srx = init_done_r && (power_r == PWR_SR) && cke_ok && activity;
+  assign pick_srx = init_done_r && (power_r == PWR_SR) && cke_ok && (activity || hold_any_r);
 
   assign late_act = late_r && (late_issue_r.cmd == CMD_ACT);
   assign late_rd = late_r && (late_issue_r.cmd == CMD_RD);
@@ -750,6 +763,9 @@ module bdz_chan_sched
 
   a_sre_all_closed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (issue.cmd == CMD_SRE) |-> all_closed);
+
+  a_sre_none_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (issue.cmd == CMD_SRE) |-> !hold_any_r);
 
   a_refab_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -21,13 +21,18 @@ int64_t chan_trace_last  = -1;
 // Channel part of the completion bound (T_CH), from a request entering the
 // channel queue to its column command
 uint64_t ChanSettings::channel_bound() const {
-  const DramTiming& t          = timing;
-  const uint64_t    row_cycle  = std::max<uint64_t>(t.t_rc, t.t_rcd + t.t_wl + 2 + t.t_wr + t.t_rp);
-  const uint64_t    turnaround = std::max<uint64_t>(t.t_rtw, t.t_wl + 2 + t.t_wtr);
-  const uint64_t    c_cmd      = row_cycle + turnaround;
-  const uint64_t    work       = age_cap + CHAN_QUEUE * c_cmd + t.t_cke + t.t_xs;
-  const uint64_t    usable     = t.t_refi - t.t_rfcab;
-  return (work * t.t_refi + usable - 1) / usable + (postpone() + 1) * t.t_rfcab;
+  const DramTiming& t        = timing;
+  const uint64_t    rcd      = std::max<uint64_t>(t.t_rcd, 3);
+  const uint64_t    recovery = std::max<uint64_t>(t.t_wl + 2 + t.t_wr, t.t_rtp);
+  const uint64_t    c_act    = std::max<uint64_t>({t.t_rc, t.t_ras + t.t_rp, rcd + recovery + t.t_rp});
+  const uint64_t    c_cmd    = c_act + std::max<uint64_t>(t.t_rtw, t.t_wl + 2 + t.t_wtr);
+  const uint64_t    per_bank = 2 * DRAM_BANKS + c_act + rcd + t.t_rfcpb + t.t_rrd;
+  const uint64_t    t_ref    = std::max<uint64_t>(t.t_rfcab, per_bank);
+  const uint64_t    work     = age_cap + CHAN_QUEUE * c_cmd + t.t_cke + t.t_xs;
+  // No bound where refresh can take a whole interval, so every request fails
+  if (t.t_refi <= t_ref) return 0;
+  const uint64_t usable = t.t_refi - t_ref;
+  return (work * t.t_refi + usable - 1) / usable + (postpone() + 1) * t_ref;
 }
 
 std::string ChanSettings::describe() const {
@@ -252,6 +257,10 @@ void ChanBench::drive_inputs() {
 
   // Hints and injection
   dut_->i_row_hold = row_hold_;
+  hold_settled_    = hold_picked_ & hold_now_;
+  hold_picked_     = hold_now_;
+  hold_now_        = rst_n_ ? row_hold_ : 0;
+  if (hold_now_) last_held_ = cycle_;
   dut_->i_wake     = rst_n_ && wake_;
   if (rst_n_ && wake_) last_wake_ = cycle_;
   wake_              = false;
@@ -446,6 +455,7 @@ void ChanBench::on_command(const DramPins& pins) {
     case DRAM_REFPB:
       ++commands_[4];
       check_refresh_rule(pins);
+      check_held_refresh(bank);
       ++stats_.refpb[bank];
       last_refresh_ = cycle_;
       return;
@@ -459,6 +469,8 @@ void ChanBench::on_command(const DramPins& pins) {
                    name);
       check_.check(quiet + 2 >= static_cast<int64_t>(need),
                    "%s after %" PRId64 " idle cycles, threshold %u", name, quiet, need);
+      // The channel reads the hold a cycle late for self-refresh
+      if (self) check_.check(hold_settled_ == 0, "SRE with banks %04x held", hold_settled_);
       check_.check(unissued_ == 0 && !presenting_, "%s with %zu requests queued%s", name, unissued_,
                    presenting_ ? " and one waiting at the input" : "");
       if (self) {
@@ -884,6 +896,18 @@ void ChanBench::check_refresh_rule(const DramPins& pins) {
   early_refresh_banks_ |= banks;
 }
 
+// A bank held for a fill is refreshed only when its refresh is forced, that
+// is when the channel's count, which may already hold the next tick, is above
+// P. i_row_hold is read in the cycle of the pick.
+void ChanBench::check_held_refresh(unsigned bank) {
+  if (!(hold_picked_ >> bank & 1)) return;
+  const int lead = next_tick(cycle_) - cycle_ <= static_cast<int64_t>(TICK_LEAD) ? 1 : 0;
+  if (debt_before_[bank] + lead > static_cast<int>(settings_.postpone())) return;
+  if (held_refresh_ == 0) held_refresh_first_ = cycle_;
+  ++held_refresh_;
+  held_refresh_banks_ |= 1u << bank;
+}
+
 void ChanBench::check_refresh() {
   if (!dram_started_ || dram_.in_reset()) return;
   const int limit = static_cast<int>(settings_.postpone()) + 1;
@@ -947,8 +971,10 @@ void ChanBench::check_power() {
     check_.check(false, "no power-down after %" PRId64 " idle cycles, pd_idle %u", quiet,
                  settings_.pd_idle);
   }
+  // A held bank keeps the channel out of self-refresh
+  const int64_t quiet_unheld = std::min(quiet, cycle_ - last_held_);
   if (settings_.sr_enable && power != DramPower::SELF_REFRESH && !busy &&
-      quiet > static_cast<int64_t>(settings_.sr_idle) + slack) {
+      quiet_unheld > static_cast<int64_t>(settings_.sr_idle) + slack) {
     idle_reported_ = true;
     check_.check(false, "no self-refresh after %" PRId64 " idle cycles, sr_idle %u", quiet,
                  settings_.sr_idle);
@@ -1009,6 +1035,10 @@ void ChanBench::finish() {
                "refresh with no debt owed in the channel's count %" PRIu64
                " times, first at cycle %" PRId64 ", banks %04x",
                early_refresh_, early_refresh_first_, early_refresh_banks_);
+  check_.check(held_refresh_ == 0,
+               "REFPB of a held bank that was not forced %" PRIu64 " times, first at cycle %" PRId64
+               ", banks %04x",
+               held_refresh_, held_refresh_first_, held_refresh_banks_);
   check_.check(overdue_ == 0,
                "refresh debt above P + 1 = %u %" PRIu64 " times, first at cycle %" PRId64
                ", banks %04x",

@@ -115,6 +115,7 @@ class ChanBench {
   const ChanSettings& settings() const { return settings_; }
   std::mt19937_64&    rng() { return rng_; }
   bool                dram_started() const { return dram_started_; }
+  int64_t             next_refresh_tick() const { return next_tick(cycle_); }
   uint64_t            refused_beats() const { return stall_total_; }
 
   // Results
@@ -193,6 +194,7 @@ class ChanBench {
   void     count_tick(DramPower power_before, const DramPins& pins);
   void     check_refresh();
   void     check_refresh_rule(const DramPins& pins);
+  void     check_held_refresh(unsigned bank);
   int64_t  next_tick(int64_t edge) const;
   void     settle_ticks();
   void     check_power();
@@ -236,6 +238,10 @@ class ChanBench {
   int64_t                       bp_until_      = 0;
   bool                          rsp_ready_     = true;
   uint16_t                      row_hold_      = 0;
+  uint16_t                      hold_now_      = 0;  // driven this cycle
+  uint16_t                      hold_picked_   = 0;  // driven when the pins' command was picked
+  uint16_t                      hold_settled_  = 0;  // also driven in the cycle before that
+  int64_t                       last_held_     = -1;
   bool                          wake_          = false;
   int                           inject_state_  = 0;  // 0 none, 1 pulse pending, 2 awaiting write
   bool                          inject_double_ = false;
@@ -279,6 +285,9 @@ class ChanBench {
   uint64_t                    early_refresh_       = 0;
   int64_t                     early_refresh_first_ = 0;
   uint32_t                    early_refresh_banks_ = 0;
+  uint64_t                    held_refresh_        = 0;
+  int64_t                     held_refresh_first_  = 0;
+  uint32_t                    held_refresh_banks_  = 0;
   uint64_t                    overdue_             = 0;
   int64_t                     overdue_first_       = 0;
   uint32_t                    overdue_banks_       = 0;

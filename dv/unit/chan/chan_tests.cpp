@@ -335,8 +335,8 @@ void chan_idle_refresh(Context& context) {
                          dram.refreshes_per_bank);
   context.checker->check(most <= 1, "idle: a bank owed %d refreshes", most);
 
-  // Rows held open after traffic: the held banks postpone until forced while
-  // the other banks are refreshed
+  // Rows held open after traffic: the held banks postpone until forced, and
+  // stay near the limit while held, and the other banks are refreshed
   const uint16_t held     = 0x0482;
   const unsigned postpone = settings.postpone();
   Traffic        traffic;
@@ -358,7 +358,7 @@ void chan_idle_refresh(Context& context) {
   }
   int held_final = 0;
   for (unsigned bank = 0; bank < DRAM_BANKS; ++bank) {
-    held_final = std::max(held_final, bench->dram().refresh_debt(bank));
+    if (!(held >> bank & 1)) held_final = std::max(held_final, bench->dram().refresh_debt(bank));
     if (held_open >> bank & 1)
       context.checker->check(held_most[bank] >= static_cast<int>(postpone) + 1,
                              "held: bank %u owed at most %d with its row held, P + 1 = %u", bank,
@@ -368,8 +368,7 @@ void chan_idle_refresh(Context& context) {
               held_open);
   for (unsigned bank = 0; bank < DRAM_BANKS; ++bank) std::printf(" %d", held_most[bank]);
   std::printf("\n");
-  context.checker->check(held_final <= 1, "held: a bank owes %d refreshes after the forced refresh",
-                         held_final);
+  context.checker->check(held_final <= 1, "held: a bank not held owes %d refreshes", held_final);
 
   // Hold released: all-bank refresh again
   bench->set_row_hold(0);
@@ -494,8 +493,9 @@ void chan_power_states(Context& context) {
     traffic.gap_max  = 3 * settings.pd_idle;
     traffic.long_gap = (variant.sr ? variant.sr_idle : 2000) + 400;
     traffic.long_pct = 30;
+    // Holds keep the channel out of self-refresh, so every other phase has none
     for (unsigned phase = 0; phase < 4; ++phase) {
-      bench->set_row_hold(static_cast<uint16_t>(rng() & rng()));
+      bench->set_row_hold(phase % 2 ? 0 : static_cast<uint16_t>(rng() & rng()));
       run_traffic(*bench, traffic, 12000);
     }
     // Long idle stretch, in which refresh must still be served
@@ -782,6 +782,176 @@ void chan_sched_policy(Context& context) {
   }
 }
 
+// Acceptance and WR of one write, and the refreshes around it
+class FillWatch : public ChanObserver {
+ public:
+  explicit FillWatch(unsigned bank) : bank_(bank) {}
+
+  void accepted(uint64_t id, const ChanRequest& request, int64_t cycle) override {
+    if (request.write && request.bank == bank_) {
+      fill_id     = id;
+      accepted_at = cycle;
+    }
+  }
+  void command(const DramPins& pins, uint64_t id, int64_t cycle) override {
+    if (pins.cmd == DRAM_REFAB || pins.cmd == DRAM_REFPB) last_refresh = cycle;
+    if (pins.cmd == DRAM_REFPB && pins.bank % DRAM_BANKS == bank_) held_refreshed = cycle;
+    if (pins.cmd == DRAM_WR && id != 0 && id == fill_id) written_at = cycle;
+  }
+  void edge_done(int64_t) override {}
+  void abandoned() override {}
+
+  void retarget(unsigned bank) {
+    bank_          = bank;
+    fill_id        = 0;
+    accepted_at    = -1;
+    written_at     = -1;
+    held_refreshed = -1;
+  }
+
+  uint64_t fill_id        = 0;
+  int64_t  accepted_at    = -1;
+  int64_t  written_at     = -1;
+  int64_t  last_refresh   = -1;
+  int64_t  held_refreshed = -1;
+
+ private:
+  unsigned bank_;
+};
+
+// Fill writes to a bank held for them, each pushed just after the burst of
+// per-bank refreshes that follows a refresh tick
+void chan_fill_hold_refresh(Context& context) {
+  // The WR of a fill must follow the last R beat of its far read within 64
+  // cycles (specification 5.7), and the channel accepts it later than that
+  constexpr int64_t  BOUND   = 64;
+  constexpr unsigned SAMPLES = 32;
+
+  ChanSettings settings;
+  settings.pd_enable     = false;
+  settings.sr_enable     = false;
+  auto             bench = context.bench(settings);
+  std::mt19937_64& rng   = bench->rng();
+  Checker&         check = *context.checker;
+  FillWatch        watch(0);
+  bench->set_observer(&watch);
+
+  unsigned measured = 0, over = 0, held_refreshes = 0;
+  int64_t  worst = 0;
+  for (unsigned sample = 0; sample < SAMPLES; ++sample) {
+    const unsigned bank = (5 * sample + 3) % DRAM_BANKS;
+    watch.retarget(bank);
+    bench->set_row_hold(static_cast<uint16_t>(1u << bank));
+
+    // Tick, then four quiet cycles after its refresh burst
+    const int64_t tick = bench->next_refresh_tick();
+    while (static_cast<int64_t>(bench->cycle()) < tick + 2) bench->step();
+    while (static_cast<int64_t>(bench->cycle()) < watch.last_refresh + 4) bench->step();
+    if (watch.held_refreshed >= 0) ++held_refreshes;
+
+    ChanRequest request;
+    request.write = true;
+    request.bank  = bank;
+    request.row   = row_of(bank, rng() % 4);
+    request.col   = rng() % DRAM_COLUMNS;
+    bench->fill_random(request);
+    bench->push(request, 1);
+    for (unsigned i = 0; i < 1000 && watch.written_at < 0; ++i) bench->step();
+    if (!check.check(watch.written_at >= 0 && watch.accepted_at >= 0,
+                     "sample %u: fill write to bank %u not issued", sample, bank))
+      break;
+
+    // Refreshes between the two events are excluded by the rule
+    if (watch.last_refresh < watch.accepted_at) {
+      const int64_t wait = watch.written_at - watch.accepted_at;
+      ++measured;
+      worst = std::max(worst, wait);
+      if (wait > BOUND) ++over;
+      check.check(wait <= BOUND,
+                  "sample %u: WR of the fill to held bank %u %" PRId64
+                  " cycles after its acceptance, refreshed at %" PRId64 ", accepted at %" PRId64,
+                  sample, bank, wait, watch.held_refreshed, watch.accepted_at);
+    }
+    bench->set_row_hold(0);
+    bench->run(pick(rng, 50, 400));
+  }
+  bench->set_observer(nullptr);
+  std::printf("chan_fill_hold_refresh: %u samples, worst %" PRId64 " cycles against %" PRId64
+              ", %u over, %u held banks refreshed after a tick\n",
+              measured, worst, BOUND, over, held_refreshes);
+  close(*bench, "chan_fill_hold_refresh");
+  check.check(measured >= SAMPLES / 2, "only %u samples without a refresh", measured);
+}
+
+// A held bank keeps an idle channel out of self-refresh for longer than
+// sr_idle (specification 11.6), so the fill write that follows is timed as
+// with sr_enable clear and must meet the 64 cycles of 5.7
+void chan_fill_hold_self_refresh(Context& context) {
+  constexpr int64_t BOUND = 64;
+  Checker&          check = *context.checker;
+  for (unsigned variant = 0; variant < 2; ++variant) {
+    ChanSettings settings;
+    settings.pd_enable     = variant == 1;
+    settings.pd_idle       = 40;
+    settings.sr_enable     = true;
+    settings.sr_idle       = 300;
+    auto             bench = context.bench(settings, variant + 1);
+    std::mt19937_64& rng   = bench->rng();
+    FillWatch        watch(0);
+    bench->set_observer(&watch);
+    char label[48];
+    std::snprintf(label, sizeof label, "chan_fill_hold_self_refresh variant %u", variant);
+    bench->run(settings.timing.t_init + 20);
+
+    unsigned measured = 0, entered = 0;
+    int64_t  worst = 0;
+    for (unsigned sample = 0; sample < 8; ++sample) {
+      const unsigned bank = (7 * sample + 2) % DRAM_BANKS;
+      watch.retarget(bank);
+      bench->set_row_hold(static_cast<uint16_t>(1u << bank));
+      const uint64_t sre_before = bench->stats().sre;
+      bench->run(settings.sr_idle + pick(rng, 200, 900));
+      check.check(bench->stats().sre == sre_before && bench->dram().power() != DramPower::SELF_REFRESH,
+                  "%s sample %u: self-refresh entered with bank %u held", label, sample, bank);
+
+      ChanRequest request;
+      request.write = true;
+      request.bank  = bank;
+      request.row   = row_of(bank, rng() % 4);
+      request.col   = rng() % DRAM_COLUMNS;
+      bench->fill_random(request);
+      bench->push(request, 1);
+      for (unsigned i = 0; i < 2000 && watch.written_at < 0; ++i) bench->step();
+      if (!check.check(watch.written_at >= 0, "%s sample %u: fill write not issued", label, sample))
+        break;
+      // The bound is stated with power-down off
+      if (watch.last_refresh < watch.accepted_at && !settings.pd_enable) {
+        const int64_t wait = watch.written_at - watch.accepted_at;
+        ++measured;
+        worst = std::max(worst, wait);
+        check.check(wait <= BOUND, "%s sample %u: WR of the fill %" PRId64 " cycles after acceptance",
+                    label, sample, wait);
+      }
+
+      // Without the hold the same idle time ends in self-refresh
+      bench->set_row_hold(0);
+      for (unsigned i = 0; i < settings.sr_idle + 2000; ++i) {
+        bench->step();
+        if (bench->dram().power() == DramPower::SELF_REFRESH) break;
+      }
+      if (bench->dram().power() == DramPower::SELF_REFRESH) ++entered;
+    }
+    bench->set_observer(nullptr);
+    std::printf("%s: %u samples, worst %" PRId64 " cycles against %" PRId64
+                ", self-refresh after %u of 8 holds ended\n",
+                label, measured, worst, BOUND, entered);
+    close(*bench, label);
+    if (!settings.pd_enable)
+      check.check(measured >= 6, "%s: only %u samples without a refresh", label, measured);
+    check.check(entered == 8, "%s: self-refresh after only %u of 8 holds", label, entered);
+  }
+}
+
 // =============================================================================
 // Table
 // =============================================================================
@@ -803,6 +973,8 @@ const TestEntry TESTS[] = {
     {"chan_reset_traffic", chan_reset_traffic},
     {"chan_inject", chan_inject},
     {"chan_sched_policy", chan_sched_policy},
+    {"chan_fill_hold_refresh", chan_fill_hold_refresh},
+    {"chan_fill_hold_self_refresh", chan_fill_hold_self_refresh},
 };
 
 }  // namespace
