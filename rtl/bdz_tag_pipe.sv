@@ -206,6 +206,7 @@ module bdz_tag_pipe
   logic                                    ub_stall;
   logic                                    ub_stall_nxt;
   logic                                    ub_maint_drain;
+  logic                                    maint_drain;
   logic                                    init_busy;
   logic       [  SET_W_MAX-1:0]            init_set;
 
@@ -227,6 +228,7 @@ module bdz_tag_pipe
       .i_wr_entry   (e_tw_entry),
       .i_wr_init    ((e_lk.kind == LK_MAINT) && (e_lk.maint.op == MOP_INIT)),
       .i_wr_maint   (e_lk.kind == LK_MAINT),
+      .i_maint_drain(maint_drain),
       .o_stall      (ub_stall),
       .o_stall_nxt  (ub_stall_nxt),
       .o_maint_drain(ub_maint_drain),
@@ -277,7 +279,6 @@ module bdz_tag_pipe
   logic                 take_retry;
   logic                 take_maint;
   logic                 maint_slot;
-  logic                 maint_drain;
   logic [          2:0] maint_wait_r;
   logic                 maint_turn;
   logic                 s0_open;

@@ -37,6 +37,9 @@ module bdz_tag_ubuf
     input logic                       i_wr_init,
     input logic                       i_wr_maint,
 
+    // a maintenance turn left empty for a drain
+    input logic i_maint_drain,
+
     output logic                 o_stall,
     output logic                 o_stall_nxt,
     output logic                 o_maint_drain,
@@ -185,17 +188,25 @@ module bdz_tag_ubuf
     drain_way_r <= ub_way_r[head_nxt];
   end
 
-  // A maintenance write that takes an entry owes a drain, which the next
-  // maintenance turn gives to the buffer. Any drain settles the debt.
-  logic maint_owed_r;
+  // Every entry that a maintenance write takes owes one drain, given by a
+  // maintenance turn. Drains in other cycles are owed to host lookups and
+  // leave the count alone. The count is held to the entries left, so entries
+  // that drained in idle cycles are not owed again.
+  logic [UB_COUNT_W-1:0] maint_owed_r;
+  logic [UB_COUNT_W-1:0] maint_owed_sum;
+  logic [UB_COUNT_W-1:0] maint_owed_nxt;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) maint_owed_r <= 1'b0;
-    else if (wr_new && i_wr_maint) maint_owed_r <= 1'b1;
-    else if (pop) maint_owed_r <= 1'b0;
+  always_comb begin
+    maint_owed_sum = maint_owed_r + UB_COUNT_W'(wr_new && i_wr_maint) - UB_COUNT_W'(i_maint_drain);
+    maint_owed_nxt = (maint_owed_sum > count_nxt) ? count_nxt : maint_owed_sum;
   end
 
-  assign o_maint_drain = maint_owed_r && drain_ok_r && !init_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) maint_owed_r <= '0;
+    else maint_owed_r <= maint_owed_nxt;
+  end
+
+  assign o_maint_drain = (maint_owed_r != '0) && drain_ok_r && !init_r;
 
   // S0 closes while fewer entries are free than lookups that can still write.
   // It also closes for one cycle when the head has waited its limit, so an
@@ -344,6 +355,13 @@ module bdz_tag_ubuf
   a_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_wr_valid |-> (wr_match || (int'(count_r) < UB_DEPTH)));
+
+  a_maint_drain_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_maint_drain |-> (drain && (maint_owed_r != '0)));
+
+  a_maint_owed_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) maint_owed_r <= count_r);
 
   a_count_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(count_r) == $countones(ub_valid_r));

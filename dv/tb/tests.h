@@ -20,5 +20,6 @@ const std::vector<TestEntry>& directed_tests();
 const std::vector<TestEntry>& perf_tests();
 const std::vector<TestEntry>& mutant_tests();
 const std::vector<TestEntry>& model_tests();
+const std::vector<TestEntry>& tag_pipe_tests();
 
 }  // namespace bdz

@@ -1,0 +1,245 @@
+// =============================================================================
+// tests_tag_pipe.cpp : tag pipeline slot share and retry tests
+// =============================================================================
+
+#include <algorithm>
+#include <array>
+#include <cstdint>
+#include <cstdio>
+#include <vector>
+
+#include "tb/directed.h"
+#include "tb/tests.h"
+
+namespace bdz {
+
+namespace {
+
+using namespace directed;
+
+// =============================================================================
+// Helpers
+// =============================================================================
+
+bool way_power(Env& env, unsigned target, int64_t limit) {
+  if (!env.checker().check(env.apb_write(reg::WAY_PWR_CMD, target), "WAY_PWR_CMD %u refused",
+                           target))
+    return false;
+  const int64_t start = env.cycle();
+  uint32_t status = 0;
+  do {
+    status = env.apb_read(reg::WAY_PWR_STATUS);
+  } while ((status & reg::WAY_PWR_BUSY) && env.cycle() - start < limit);
+  env.apb_write(reg::IRQ_STATUS, reg::IRQ_PWR_DONE);
+  return env.checker().check(!(status & reg::WAY_PWR_BUSY) && (status & 7) == target,
+                             "WAY_PWR_STATUS 0x%x after the command for %u ways", status, target);
+}
+
+// One superblock in every set of a slice
+std::vector<uint64_t> one_per_set(Env& env, unsigned slice, uint64_t from) {
+  std::vector<uint64_t> list(env.num_sets(), 0);
+  std::vector<bool> taken(env.num_sets(), false);
+  unsigned left = env.num_sets();
+  for (uint64_t sb = from; left > 0; ++sb) {
+    const Placement where = place(sb, env.set_w());
+    if (where.slice != slice || taken[where.set]) continue;
+    taken[where.set] = true;
+    list[where.set]  = sb;
+    --left;
+  }
+  return list;
+}
+
+uint32_t slice_sum(Env& env, uint16_t offset) {
+  return env.slice_counter(0, offset) + env.slice_counter(1, offset);
+}
+
+std::array<uint32_t, 2> slice_lookups(Env& env) {
+  return {env.slice_counter(0, reg::SL_LOOKUP), env.slice_counter(1, reg::SL_LOOKUP)};
+}
+
+// =============================================================================
+// DR-27: host share of lookup slots under drains and maintenance
+// =============================================================================
+
+// With one way enabled, one resident clean superblock per set fills way 0.
+// Ports 0 and 1 feed slice 0 and ports 2 and 3 slice 1 with one-beat writes
+// that each set a new dirty bit, visiting every set before the next sector,
+// so no two writes in the update buffer merge and each needs a RAM cycle of
+// its own. Alone they get one lookup in two slots. A grow to four ways then
+// writes an init entry with every maintenance lookup. Maintenance may take
+// one slot in eight with its drains, so the host must keep 7 lookups in 16.
+int dr27_maint_share_drains(Env& env) {
+  if (!begin(env)) return env.finish();
+  cache_ctrl(env, true, false, false);
+  if (!way_power(env, 1, 100000)) return env.finish();
+
+  std::array<std::vector<uint64_t>, 2> sbs = {one_per_set(env, 0, 0x20000),
+                                              one_per_set(env, 1, 0x20000)};
+  for (unsigned slice = 0; slice < 2; ++slice) {
+    for (unsigned index = 0; index < sbs[slice].size(); ++index) {
+      for (unsigned quarter = 0; quarter < 4; ++quarter) {
+        const unsigned port = 2 * slice + quarter % 2;
+        env.run_until([&] { return env.host(port).queued() < 8; }, 100000, "a prefill slot");
+        env.submit(port, make_read(sbs[slice][index] * SUPERBLOCK_BYTES + 512 * quarter, 15, 5,
+                                   BURST_INCR, quarter, READ_ALLOC));
+      }
+    }
+  }
+  settle(env);
+  const uint32_t evictions = slice_sum(env, reg::SL_EVICT);
+  env.checker().check(evictions == 0, "%u evictions while way 0 was filled", evictions);
+  const uint32_t misses = slice_sum(env, reg::SL_MISS);
+
+  // one write per sector, the first half of its words
+  const unsigned per_slice = env.num_sets() * SECTORS_PER_SB;
+  std::array<unsigned, 2> next{};
+  bool ran_out = false;
+  env.on_cycle = [&] {
+    for (unsigned port = 0; port < HOST_PORTS; ++port) {
+      const unsigned slice = port / 2;
+      while (env.host(port).queued() < 4) {
+        if (next[slice] >= per_slice) {
+          ran_out = true;
+          break;
+        }
+        const unsigned index = next[slice]++;
+        const uint64_t sb    = sbs[slice][index % sbs[slice].size()];
+        const unsigned sector = index / sbs[slice].size();
+        env.submit(port, make_write(sector_addr(sb, sector), 0, 5, BURST_INCR, index % 8,
+                                    WRITE_ALLOC, env.random()));
+      }
+    }
+  };
+
+  constexpr int64_t WARMUP = 200, QUIET = 400, SETTLE = 50, WINDOW = 600;
+  env.step(WARMUP);
+  std::array<uint32_t, 2> before = slice_lookups(env);
+  int64_t start = env.cycle();
+  env.step(QUIET);
+  std::array<uint32_t, 2> after = slice_lookups(env);
+  std::array<double, 2> quiet{};
+  for (unsigned slice = 0; slice < 2; ++slice)
+    quiet[slice] = double(after[slice] - before[slice]) / double(env.cycle() - start);
+
+  const int64_t grow = env.cycle();
+  env.checker().check(env.apb_write(reg::WAY_PWR_CMD, 4), "WAY_PWR_CMD 4 refused");
+  env.step(SETTLE);
+  before = slice_lookups(env);
+  start  = env.cycle();
+  env.step(WINDOW);
+  after = slice_lookups(env);
+  const int64_t cycles = env.cycle() - start;
+  const bool growing = env.apb_read(reg::WAY_PWR_STATUS) & reg::WAY_PWR_BUSY;
+  const bool short_of_writes = ran_out;
+
+  uint32_t status = 0;
+  do {
+    status = env.apb_read(reg::WAY_PWR_STATUS);
+  } while ((status & reg::WAY_PWR_BUSY) && env.cycle() - grow < 200000);
+  const int64_t grow_cycles = env.cycle() - grow;
+  env.on_cycle = nullptr;
+  env.checker().check(!(status & reg::WAY_PWR_BUSY) && (status & 7) == 4,
+                      "WAY_PWR_STATUS 0x%x after the grow to 4 ways", status);
+  env.apb_write(reg::IRQ_STATUS, reg::IRQ_PWR_DONE);
+
+  const double limit = 7.0 / 16.0;
+  for (unsigned slice = 0; slice < 2; ++slice) {
+    const double rate = double(after[slice] - before[slice]) / double(cycles);
+    std::printf("slice %u: host lookups per cycle %.4f alone and %.4f during the grow (%u in %lld "
+                "cycles), limit %.4f, measured by make test\n",
+                slice, quiet[slice], rate, after[slice] - before[slice],
+                static_cast<long long>(cycles), limit);
+    env.checker().check(rate >= limit,
+                        "slice %u: %.4f host lookups per cycle during the grow, below the 7 in 16 "
+                        "of T_SLOT", slice, rate);
+  }
+  std::printf("grow of 3 ways by %u sets took %lld cycles\n", env.num_sets(),
+              static_cast<long long>(grow_cycles));
+  env.checker().check(growing, "the grow ended inside the measured window");
+  env.checker().check(!short_of_writes, "the write stream ran out inside the measured window");
+  const uint32_t missed = slice_sum(env, reg::SL_MISS) - misses;
+  env.checker().check(missed == 0, "%u write lookups missed over resident data", missed);
+
+  settle(env);
+  env.clean_and_compare();
+  return env.finish();
+}
+
+// =============================================================================
+// Retry queue: a re-issued lookup that hits
+// =============================================================================
+
+// A range clean walks slice 0 over superblocks D1 to D4 and X with far
+// writes held. D1 and D2 have all 32 sectors dirty, so D1 fills the eviction
+// buffer and D2 then holds the engine. The walk passes about 200 absent
+// superblocks before D3, which leaves time for both. D3 and D4 then fill both
+// eviction queue places, and the clean lookup of X finds none and is parked.
+// The host reads of the present sectors of X that follow it in the pipeline
+// queue behind it. Once far memory moves, the clean of X takes an entry that
+// owns X, and the re-issued reads hit sectors that it does not hold pending.
+int cov_retry_hit(Env& env) {
+  if (!begin(env)) return env.finish();
+  cache_ctrl(env, true, false, false);
+  constexpr unsigned TRIALS = 2, GAP = 200, X_SECTORS = 4;
+
+  for (unsigned trial = 0; trial < TRIALS; ++trial) {
+    const std::vector<uint64_t> line = in_slice(env, 0, GAP + 24, 0x40000 + 0x1000 * trial);
+    const uint64_t d1 = line[0], d2 = line[8], d3 = line[GAP + 8], d4 = line[GAP + 16];
+    const uint64_t x = line[GAP + 23];
+
+    // dirty superblocks of the walk
+    for (uint64_t sb : {d1, d2})
+      for (unsigned quarter = 0; quarter < 4; ++quarter)
+        env.submit(quarter, make_write(sb * SUPERBLOCK_BYTES + 512 * quarter, 15, 5, BURST_INCR,
+                                       quarter, WRITE_ALLOC, env.random()));
+    env.submit(0, full_write(env, sector_addr(d3, 5), WRITE_ALLOC, 0, 4));
+    env.submit(1, full_write(env, sector_addr(d4, 6), WRITE_ALLOC, 0, 5));
+    for (unsigned sector = 0; sector < X_SECTORS; ++sector)
+      env.submit(2 + sector % 2, full_write(env, sector_addr(x, sector), WRITE_ALLOC, 0, 6));
+    settle(env);
+
+    // reads of X from every port while the walk runs
+    env.far(0).settings().awready_rate = 0.0;
+    unsigned next = 0;
+    env.on_cycle = [&] {
+      for (unsigned port = 0; port < HOST_PORTS; ++port)
+        while (env.host(port).queued() < 4) {
+          env.submit(port, sector_read(sector_addr(x, next % X_SECTORS), NO_ALLOC, 0, next % 8));
+          ++next;
+        }
+    };
+    env.maint_range(d1, x);
+    const int64_t command = env.maint_start(false, true);
+    env.step(2500);
+    env.far(0).settings().awready_rate = 1.0;
+    const bool done = command >= 0 && env.maint_wait(200000);
+    env.on_cycle = nullptr;
+    env.drain();
+    if (!done) break;
+
+    env.clean_covers(command, [&](uint64_t sector) {
+      const uint64_t sb = superblock_of(sector);
+      return sb >= d1 && sb <= x;
+    });
+  }
+  settle(env);
+  env.clean_and_compare();
+  return env.finish();
+}
+
+}  // namespace
+
+// =============================================================================
+// Registry
+// =============================================================================
+
+const std::vector<TestEntry>& tag_pipe_tests() {
+  static const std::vector<TestEntry> list = {
+      {"dr27_maint_share_drains", dr27_maint_share_drains},
+      {"cov_retry_hit", cov_retry_hit},
+  };
+  return list;
+}
+
+}  // namespace bdz
