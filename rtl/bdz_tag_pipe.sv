@@ -279,8 +279,12 @@ module bdz_tag_pipe
   logic                 take_retry;
   logic                 take_maint;
   logic                 maint_slot;
-  logic [          2:0] maint_wait_r;
+  logic [          2:0] maint_phase_r;
+  logic                 maint_used_r;
+  logic                 maint_pend_r;
   logic                 maint_turn;
+  logic                 maint_turn_ahead;
+  logic                 maint_turn_nxt;
   logic                 s0_open;
   logic [SET_W_MAX-1:0] router_set;
   logic [SET_W_MAX-1:0] replay_set;
@@ -289,7 +293,15 @@ module bdz_tag_pipe
 
   assign o_req_ready = ready_r;
   assign s0_open = o_init_done && !init_busy && !ub_stall && !i_touch_stall;
-  assign maint_turn = i_maint_valid && (maint_wait_r >= 3'(MAINT_SHARE - 2));
+
+  // Maintenance turns fall due on a free-running count of MAINT_SHARE
+  // cycles. A turn that meets a closed S0, a replay or a retry stays pending
+  // and is not counted again. A slot that maintenance took in the period
+  // without a pending turn stands for that period's turn.
+  assign maint_turn = i_maint_valid && (maint_pend_r
+      || ((maint_phase_r == 3'(MAINT_SHARE - 1)) && !maint_used_r));
+  assign maint_turn_ahead = i_maint_valid && (maint_phase_r == 3'(MAINT_SHARE - 2))
+      && !maint_used_r;
 
   // A maintenance slot with a drain owed for an earlier maintenance write
   // is left empty, so the drain takes no slot from host lookups.
@@ -301,6 +313,8 @@ module bdz_tag_pipe
         && retry_empty;
     maint_drain = maint_slot && ub_maint_drain;
     take_maint = maint_slot && !ub_maint_drain;
+    maint_turn_nxt = maint_slot ? (maint_turn_ahead && maint_pend_r)
+        : (maint_turn_ahead || maint_turn);
   end
 
   assign o_rp_take     = take_replay;
@@ -342,19 +356,22 @@ module bdz_tag_pipe
   end
 
   // Router admission comes from a flop. Replays, retries, a maintenance turn
-  // and buffer stalls all close it one cycle ahead. The turn stays pending
-  // until maintenance has used a slot, and closes admission for that one
-  // slot only.
+  // and buffer stalls all close it one cycle ahead. A turn closes admission
+  // for the one slot that maintenance uses.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ready_r      <= 1'b0;
-      maint_wait_r <= '0;
+      ready_r       <= 1'b0;
+      maint_phase_r <= '0;
+      maint_used_r  <= 1'b0;
+      maint_pend_r  <= 1'b0;
     end else begin
       ready_r <= o_init_done && !init_busy && !ub_stall_nxt && !i_touch_stall_nxt && !i_rp_valid
           && retry_empty_nxt
-          && !(maint_turn && !maint_slot) && i_admit_ok;
-      if (maint_slot || !i_maint_valid) maint_wait_r <= '0;
-      else if (maint_wait_r != 3'(MAINT_SHARE - 1)) maint_wait_r <= maint_wait_r + 3'd1;
+          && !maint_turn_nxt && i_admit_ok;
+      maint_phase_r <= (maint_phase_r == 3'(MAINT_SHARE - 1)) ? '0 : maint_phase_r + 3'd1;
+      maint_pend_r <= maint_turn && !maint_slot;
+      if (maint_phase_r == 3'(MAINT_SHARE - 1)) maint_used_r <= 1'b0;
+      else if (maint_slot && !maint_pend_r) maint_used_r <= 1'b1;
     end
   end
 
@@ -934,6 +951,14 @@ module bdz_tag_pipe
 
   a_maint_drain_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) maint_drain |-> !s0_valid);
+
+  // a pending turn keeps the router out and is served in the first free slot
+  a_maint_pend_closed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) maint_pend_r |-> !take_router);
+
+  a_maint_pend_served :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      maint_pend_r && i_maint_valid && s0_open && !i_rp_valid && retry_empty |-> maint_slot);
 
   a_ready_no_stall :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req_ready |-> s0_open);

@@ -58,22 +58,8 @@ std::array<uint32_t, 2> slice_lookups(Env& env) {
   return {env.slice_counter(0, reg::SL_LOOKUP), env.slice_counter(1, reg::SL_LOOKUP)};
 }
 
-// =============================================================================
-// DR-27: host share of lookup slots under drains and maintenance
-// =============================================================================
-
-// With one way enabled, one resident clean superblock per set fills way 0.
-// Ports 0 and 1 feed slice 0 and ports 2 and 3 slice 1 with one-beat writes
-// that each set a new dirty bit, visiting every set before the next sector,
-// so no two writes in the update buffer merge and each needs a RAM cycle of
-// its own. Alone they get one lookup in two slots. A grow to four ways then
-// writes an init entry with every maintenance lookup. Maintenance may take
-// one slot in eight with its drains, so the host must keep 7 lookups in 16.
-int dr27_maint_share_drains(Env& env) {
-  if (!begin(env)) return env.finish();
-  cache_ctrl(env, true, false, false);
-  if (!way_power(env, 1, 100000)) return env.finish();
-
+// One resident clean superblock in way 0 of every set, with one way enabled
+std::array<std::vector<uint64_t>, 2> fill_way0(Env& env) {
   std::array<std::vector<uint64_t>, 2> sbs = {one_per_set(env, 0, 0x20000),
                                               one_per_set(env, 1, 0x20000)};
   for (unsigned slice = 0; slice < 2; ++slice) {
@@ -89,13 +75,27 @@ int dr27_maint_share_drains(Env& env) {
   settle(env);
   const uint32_t evictions = slice_sum(env, reg::SL_EVICT);
   env.checker().check(evictions == 0, "%u evictions while way 0 was filled", evictions);
-  const uint32_t misses = slice_sum(env, reg::SL_MISS);
+  return sbs;
+}
+
+// Write hits that each set a new dirty bit. Ports 0 and 1 feed slice 0 and
+// ports 2 and 3 slice 1, and every set is visited before the next sector, so
+// no two writes in the update buffer merge.
+struct DirtyStream {
+  Env&                                   env;
+  std::array<std::vector<uint64_t>, 2>   sbs;
+  std::array<unsigned, 2>                next{};
+  bool                                   ran_out = false;
+
+  void start() {
+    next    = {};
+    ran_out = false;
+    env.on_cycle = [this] { feed(); };
+  }
 
   // one write per sector, the first half of its words
-  const unsigned per_slice = env.num_sets() * SECTORS_PER_SB;
-  std::array<unsigned, 2> next{};
-  bool ran_out = false;
-  env.on_cycle = [&] {
+  void feed() {
+    const unsigned per_slice = env.num_sets() * SECTORS_PER_SB;
     for (unsigned port = 0; port < HOST_PORTS; ++port) {
       const unsigned slice = port / 2;
       while (env.host(port).queued() < 4) {
@@ -103,14 +103,40 @@ int dr27_maint_share_drains(Env& env) {
           ran_out = true;
           break;
         }
-        const unsigned index = next[slice]++;
-        const uint64_t sb    = sbs[slice][index % sbs[slice].size()];
+        const unsigned index  = next[slice]++;
+        const uint64_t sb     = sbs[slice][index % sbs[slice].size()];
         const unsigned sector = index / sbs[slice].size();
         env.submit(port, make_write(sector_addr(sb, sector), 0, 5, BURST_INCR, index % 8,
                                     WRITE_ALLOC, env.random()));
       }
     }
-  };
+  }
+};
+
+// =============================================================================
+// DR-27: host share of lookup slots under drains and maintenance
+// =============================================================================
+
+// With one way enabled, one resident clean superblock per set fills way 0.
+// Ports 0 and 1 feed slice 0 and ports 2 and 3 slice 1 with one-beat writes
+// that each set a new dirty bit, visiting every set before the next sector,
+// so no two writes in the update buffer merge and each needs a RAM cycle of
+// its own. Alone they get one lookup in two slots. A grow to four ways then
+// writes an init entry with every maintenance lookup. Maintenance may take
+// one slot in eight with its drains, so the host must keep 7 lookups in 16.
+// The window allows UB_ENTRIES / 2 lookups less, because the update buffer
+// may hold up to UB_ENTRIES more entries at the start of the window than at
+// its end, and each extra drain takes a RAM cycle at one lookup per two.
+// Host and walk then fill the RAM cycles exactly, so without the allowance
+// the check would depend on where the window edges fall.
+int dr27_maint_share_drains(Env& env) {
+  if (!begin(env)) return env.finish();
+  cache_ctrl(env, true, false, false);
+  if (!way_power(env, 1, 100000)) return env.finish();
+
+  DirtyStream stream{env, fill_way0(env)};
+  const uint32_t misses = slice_sum(env, reg::SL_MISS);
+  stream.start();
 
   constexpr int64_t WARMUP = 200, QUIET = 400, SETTLE = 50, WINDOW = 600;
   env.step(WARMUP);
@@ -131,7 +157,7 @@ int dr27_maint_share_drains(Env& env) {
   after = slice_lookups(env);
   const int64_t cycles = env.cycle() - start;
   const bool growing = env.apb_read(reg::WAY_PWR_STATUS) & reg::WAY_PWR_BUSY;
-  const bool short_of_writes = ran_out;
+  const bool short_of_writes = stream.ran_out;
 
   uint32_t status = 0;
   do {
@@ -143,21 +169,92 @@ int dr27_maint_share_drains(Env& env) {
                       "WAY_PWR_STATUS 0x%x after the grow to 4 ways", status);
   env.apb_write(reg::IRQ_STATUS, reg::IRQ_PWR_DONE);
 
-  const double limit = 7.0 / 16.0;
+  constexpr unsigned UB_ENTRIES = 8;
+  const double       share      = 7.0 / 16.0;
+  const double       least      = share * double(cycles) - UB_ENTRIES / 2;
   for (unsigned slice = 0; slice < 2; ++slice) {
-    const double rate = double(after[slice] - before[slice]) / double(cycles);
+    const uint32_t lookups = after[slice] - before[slice];
+    const double   rate    = double(lookups) / double(cycles);
     std::printf("slice %u: host lookups per cycle %.4f alone and %.4f during the grow (%u in %lld "
-                "cycles), limit %.4f, measured by make test\n",
-                slice, quiet[slice], rate, after[slice] - before[slice],
-                static_cast<long long>(cycles), limit);
-    env.checker().check(rate >= limit,
-                        "slice %u: %.4f host lookups per cycle during the grow, below the 7 in 16 "
-                        "of T_SLOT", slice, rate);
+                "cycles), limit %.4f less %u lookups (%.1f), measured by make test\n",
+                slice, quiet[slice], rate, lookups, static_cast<long long>(cycles), share,
+                UB_ENTRIES / 2, least);
+    env.checker().check(double(lookups) >= least,
+                        "slice %u: %u host lookups in %lld cycles during the grow, below the 7 in "
+                        "16 of T_SLOT less %u", slice, lookups, static_cast<long long>(cycles),
+                        UB_ENTRIES / 2);
   }
   std::printf("grow of 3 ways by %u sets took %lld cycles\n", env.num_sets(),
               static_cast<long long>(grow_cycles));
   env.checker().check(growing, "the grow ended inside the measured window");
   env.checker().check(!short_of_writes, "the write stream ran out inside the measured window");
+  const uint32_t missed = slice_sum(env, reg::SL_MISS) - misses;
+  env.checker().check(missed == 0, "%u write lookups missed over resident data", missed);
+
+  settle(env);
+  env.clean_and_compare();
+  return env.finish();
+}
+
+// =============================================================================
+// DR-29: maintenance turns that meet a closed S0
+// =============================================================================
+
+// The write hits of dr27_maint_share_drains close S0 in runs, because the
+// update buffer fills. A grow from one way to four writes an init entry with
+// every lookup, and each entry owes a drain turn, so the walk issues one
+// lookup in 16 cycles if no turn is lost or late. The grow takes three
+// lookups per set (specification, section 8.5) and must finish within 16
+// cycles per lookup plus MARGIN, which covers the first turn, the pipeline
+// and drain of the last lookup, the settle cycles and the status reads. Each
+// trial starts the grow at another offset into the stream.
+int dr29_maint_turn_closed(Env& env) {
+  if (!begin(env)) return env.finish();
+  cache_ctrl(env, true, false, false);
+  if (!way_power(env, 1, 100000)) return env.finish();
+  DirtyStream stream{env, fill_way0(env)};
+  const uint32_t misses = slice_sum(env, reg::SL_MISS);
+
+  constexpr unsigned TRIALS = 3, ADDED_WAYS = 3;
+  constexpr int64_t  WARMUP = 200, MARGIN = 64;
+  const unsigned     lookups = ADDED_WAYS * env.num_sets();
+  const int64_t      limit   = 16 * int64_t(lookups) + MARGIN;
+
+  for (unsigned trial = 0; trial < TRIALS; ++trial) {
+    stream.start();
+    env.step(WARMUP + 3 * trial);
+    const std::array<uint32_t, 2> before = slice_lookups(env);
+    const int64_t start = env.cycle();
+    env.checker().check(env.apb_write(reg::WAY_PWR_CMD, 4), "WAY_PWR_CMD 4 refused");
+    uint32_t status = 0;
+    do {
+      status = env.apb_read(reg::WAY_PWR_STATUS);
+    } while ((status & reg::WAY_PWR_BUSY) && env.cycle() - start < 200000);
+    const int64_t                 cycles = env.cycle() - start;
+    const std::array<uint32_t, 2> after  = slice_lookups(env);
+    const bool short_of_writes = stream.ran_out;
+    env.on_cycle = nullptr;
+    env.checker().check(!(status & reg::WAY_PWR_BUSY) && (status & 7) == 4,
+                        "trial %u: WAY_PWR_STATUS 0x%x after the grow to 4 ways", trial, status);
+    env.apb_write(reg::IRQ_STATUS, reg::IRQ_PWR_DONE);
+
+    std::printf("trial %u: grow of %u lookups per slice took %lld cycles (%.2f per lookup), "
+                "limit %lld, host lookups per cycle %.4f and %.4f, measured by make test\n",
+                trial, lookups, static_cast<long long>(cycles), double(cycles) / lookups,
+                static_cast<long long>(limit), double(after[0] - before[0]) / double(cycles),
+                double(after[1] - before[1]) / double(cycles));
+    env.checker().check(cycles <= limit,
+                        "trial %u: the grow took %lld cycles, above %lld for one lookup in 16 "
+                        "cycles", trial, static_cast<long long>(cycles),
+                        static_cast<long long>(limit));
+    env.checker().check(!short_of_writes, "trial %u: the write stream ran out during the grow",
+                        trial);
+
+    // back to one way, with clean data for the next stream
+    settle(env);
+    if (!way_power(env, 1, 100000)) break;
+    if (env.maint_start(false, false) < 0 || !env.maint_wait(100000)) break;
+  }
   const uint32_t missed = slice_sum(env, reg::SL_MISS) - misses;
   env.checker().check(missed == 0, "%u write lookups missed over resident data", missed);
 
@@ -237,6 +334,7 @@ int cov_retry_hit(Env& env) {
 const std::vector<TestEntry>& tag_pipe_tests() {
   static const std::vector<TestEntry> list = {
       {"dr27_maint_share_drains", dr27_maint_share_drains},
+      {"dr29_maint_turn_closed", dr29_maint_turn_closed},
       {"cov_retry_hit", cov_retry_hit},
   };
   return list;
