@@ -572,12 +572,15 @@ std::vector<std::pair<uint64_t, uint32_t>> RefModel::stale_claims(int64_t before
   return stale;
 }
 
-uint32_t RefModel::settle(uint64_t sb, uint32_t present, uint32_t dirty, int64_t cycle) {
+// A clean shows its sectors clean in its own tag write, ahead of their
+// write-back, so a sector whose dirty bit that write clears stays open
+uint32_t RefModel::settle(uint64_t sb, uint32_t present, uint32_t dirty, int64_t cycle,
+                          uint32_t cleaned) {
   SuperblockState& sbs = state(sb);
   if (!sbs.resident) return 0;
   const uint32_t quiet = quiet_sectors(sb, cycle) & ~sbs.claimed;
   const uint32_t open_present = sbs.maybe_present & quiet;
-  const uint32_t open_dirty = sbs.maybe_dirty & quiet;
+  const uint32_t open_dirty = sbs.maybe_dirty & quiet & ~cleaned;
   for (unsigned sector = 0; sector < 32; ++sector)
     if ((open_present & present & ~sbs.present) & (1u << sector)) sbs.present_since[sector] = cycle;
   sbs.present |= open_present & present;

@@ -126,7 +126,8 @@ class RefModel {
   void claim_present(uint64_t sb, uint32_t sectors, int64_t cycle);
   std::vector<std::pair<uint64_t, uint32_t>> stale_claims(int64_t before);
   void withdraw_claims(uint64_t sb, uint32_t sectors);
-  uint32_t settle(uint64_t sb, uint32_t present, uint32_t dirty, int64_t cycle);
+  uint32_t settle(uint64_t sb, uint32_t present, uint32_t dirty, int64_t cycle,
+                  uint32_t cleaned = 0);
   const SuperblockState* superblock(uint64_t sb) const;
   const std::map<uint64_t, SuperblockState>& superblocks() const { return superblocks_; }
   uint64_t last_far_aw(uint64_t sector_addr);

@@ -4,6 +4,7 @@
 
 #include "tb/env.h"
 
+#include <algorithm>
 #include <cstdlib>
 #include <cstring>
 #include <set>
@@ -28,6 +29,7 @@ Options parse_options(int argc, char** argv) {
     if (std::strcmp(text, "+verbose") == 0) options.verbose = true;
     if (std::strcmp(text, "+trace_dram") == 0) options.trace_dram = true;
     if (std::strcmp(text, "+netlist") == 0) options.netlist = true;
+    if (std::strcmp(text, "+stop_on_fail") == 0) options.stop_on_fail = true;
   }
   return options;
 }
@@ -57,8 +59,14 @@ Env::Env(const Options& options, VerilatedContext* context)
     };
     fars_[port]->on_read_accept = [this, port](uint64_t sector) {
       std::string why;
-      const bool good = ref_.far_read_issued(sector, cycle_, &why);
-      checker_.check(good, "far %u: %s", port, why.c_str());
+      if (ref_.far_read_issued(sector, cycle_, &why)) {
+        checker_.check(true, "far %u: far read", port);
+        return;
+      }
+      char text[64];
+      std::snprintf(text, sizeof text, "far %u at cycle %lld: ", port,
+                    static_cast<long long>(cycle_));
+      held_reads_.push_back({superblock_of(sector), cycle_, text + why});
     };
     fars_[port]->on_read_done = [this](uint64_t sector, int64_t ar_cycle, bool okay) {
       ref_.far_read_done(sector, okay, ar_cycle, cycle_);
@@ -247,6 +255,7 @@ void Env::step(unsigned cycles) {
         if (options_.trace_dram && pins.cmd != DRAM_NOP)
           std::printf("[%8lld] channel %u cmd %u bank %u row 0x%03x col %u\n",
                       static_cast<long long>(cycle_), c, pins.cmd, pins.bank, pins.row, pins.col);
+        check_write_code(c, pins);
         dram_reads_[c] = drams_[c].edge(pins);
       }
       apb_.edge(apb_sense_);
@@ -273,6 +282,52 @@ void Env::step(unsigned cycles) {
                   static_cast<unsigned long long>(checker_.failed()));
       std::exit(1);
     }
+
+    // Mutant runs need only the first failure, so they may end the run there
+    if (options_.stop_on_fail && checker_.failed() > 0) {
+      std::printf("%s: stopped at the first failed check, %llu passed, %llu failed\n",
+                  options_.test.c_str(), static_cast<unsigned long long>(checker_.passed()),
+                  static_cast<unsigned long long>(checker_.failed()));
+      std::exit(1);
+    }
+  }
+}
+
+namespace {
+
+// Check bits of a 64-bit near word, with the SECDED code of section 7.1
+uint8_t near_check_bits(uint64_t word) {
+  static const std::vector<uint8_t> columns = [] {
+    std::vector<uint8_t> list;
+    for (unsigned weight = 3; weight <= 8; weight += 2)
+      for (unsigned value = 0; value < 256; ++value)
+        if (unsigned(__builtin_popcount(value)) == weight) list.push_back(uint8_t(value));
+    return list;
+  }();
+  uint8_t check = 0;
+  for (unsigned bit = 0; bit < 64; ++bit)
+    if ((word >> bit) & 1) check ^= columns[bit];
+  return check;
+}
+
+}  // namespace
+
+// Every written word carries its code, or the poison pattern of section 7.1,
+// or the data flip of a near injection (13.8) over either. Only failures are
+// counted.
+void Env::check_write_code(unsigned channel, const DramPins& pins) {
+  if (!pins.wvalid) return;
+  for (unsigned word = 0; word < DRAM_WORDS; ++word) {
+    if ((pins.wmask >> word) & 1) continue;
+    const uint8_t stored = uint8_t(pins.wcheck[word]);
+    bool known = false;
+    for (uint64_t flip : {0ull, 1ull, 3ull})
+      for (uint8_t poison : {0x00, 0x03})
+        known = known || stored == (near_check_bits(pins.wdata[word] ^ flip) ^ poison);
+    if (!known)
+      checker_.check(false, "channel %u: word %u written with check bits 0x%02x, not the code "
+                     "0x%02x of its data (section 7.1)", channel, word, stored,
+                     near_check_bits(pins.wdata[word]));
   }
 }
 
@@ -314,6 +369,7 @@ void Env::reset(unsigned cycles) {
   apb_.reset();
   ref_.reset();
   locks_.clear();
+  held_reads_.clear();
   dram_reads_ = {};
   step(cycles);
   probe_.forget();
@@ -709,11 +765,14 @@ void Env::compute_bounds(int64_t l_far) {
   const int64_t postpone = std::min<int64_t>(ref_postpone_, 8);
   auto ceil_div = [](int64_t a, int64_t b) { return (a + b - 1) / b; };
 
-  const int64_t c_cmd = std::max<int64_t>(t.t_rc, t.t_rcd + t.t_wl + 2 + t.t_wr + t.t_rp) +
-                        std::max<int64_t>(t.t_rtw, t.t_wl + 2 + t.t_wtr);
+  const int64_t rcd   = std::max<int64_t>(t.t_rcd, 3);
+  const int64_t c_act = std::max<int64_t>(
+      {t.t_rc, t.t_ras + t.t_rp, rcd + std::max<int64_t>(t.t_wl + 2 + t.t_wr, t.t_rtp) + t.t_rp});
+  const int64_t c_cmd = c_act + std::max<int64_t>(t.t_rtw, t.t_wl + 2 + t.t_wtr);
+  const int64_t t_ref = std::max<int64_t>(t.t_rfcab, 2 * 16 + c_act + rcd + t.t_rfcpb + t.t_rrd);
   const int64_t t_ch  = ceil_div((age_cap_ + q_ch * c_cmd + t.t_cke + t.t_xs) * t.t_refi,
-                                 std::max<int64_t>(1, int64_t(t.t_refi) - t.t_rfcab)) +
-                       (postpone + 1) * t.t_rfcab;
+                                 std::max<int64_t>(1, int64_t(t.t_refi) - t_ref)) +
+                       (postpone + 1) * t_ref;
   const int64_t d_w    = ceil_div(32 * m + q_f + e, f_w) * (l_far + 8);
   const int64_t d_r    = ceil_div(q_f + 1, f_r) * (l_far + 2);
   const int64_t t_own  = t_ch + d_w + 12;
@@ -877,8 +936,13 @@ void Env::take_tag_writes() {
     }
     if (slot.known && slot.valid && !same) {
       ref_.depart(slot.sb, cycle_, slot.corrupt == 3);
+      const uint64_t left = slot.sb;
+      held_reads_.erase(std::remove_if(held_reads_.begin(), held_reads_.end(),
+                                       [left](const HeldRead& held) { return held.sb == left; }),
+                        held_reads_.end());
       if (!entry.valid) slot.emptied = cycle_;
     }
+    const uint32_t cleaned = same ? slot.dirty & ~entry.dirty : 0;
     if (entry.valid && !same) {
       ++allocations_;
       check_victim(write, sb);
@@ -901,7 +965,8 @@ void Env::take_tag_writes() {
                      (sector_names(extra_dirty) + " with no host write").c_str());
       checker_.check(!lost_present, where, name, write.slice, write.set, write.way, "absent",
                      (sector_names(lost_present) + " that were installed").c_str());
-      settled_ += __builtin_popcount(ref_.settle(sb, entry.present, entry.dirty, cycle_));
+      settled_ +=
+          __builtin_popcount(ref_.settle(sb, entry.present, entry.dirty, cycle_, cleaned));
     }
 
     slot.known   = true;
@@ -909,10 +974,14 @@ void Env::take_tag_writes() {
     slot.sb      = sb;
     slot.changed = cycle_;
     slot.corrupt = flipped;
+    slot.dirty   = entry.dirty;
   }
 
   // a present bit that no far read or host write explained in time
   if (cycle_ % 256 == 0) check_claims(cycle_ - CLAIM_LIMIT);
+
+  // a far read of a present sector whose superblock stayed
+  check_held_reads(cycle_ - DEPART_SETTLE);
 
   // a lower way that stayed invalid should have been chosen
   for (size_t index = 0; index < victim_checks_.size();) {
@@ -955,6 +1024,21 @@ unsigned Env::take_injection(TagWrite& write) {
                            : "and no such injection armed in the slice");
   inject_pending_[write.slice] = 0;
   return flipped;
+}
+
+// A far read of a sector held present is taken as a bypass behind an
+// invalidation still in the update buffer only if the superblock leaves in
+// time
+void Env::check_held_reads(int64_t before) {
+  for (size_t index = 0; index < held_reads_.size();) {
+    if (held_reads_[index].cycle >= before) {
+      ++index;
+      continue;
+    }
+    checker_.check(false, "%s, and the superblock did not leave within %lld cycles",
+                   held_reads_[index].text.c_str(), static_cast<long long>(DEPART_SETTLE));
+    held_reads_.erase(held_reads_.begin() + index);
+  }
 }
 
 // A claim is met when the tag no longer marks the sector present either
@@ -1271,6 +1355,7 @@ bool Env::clean_and_compare() {
 
 int Env::finish() {
   check_drams();
+  check_held_reads(cycle_ + 1);
   for (unsigned c = 0; c < CHANNELS; ++c) {
     const DramStats& stats = drams_[c].stats();
     checker_.check(stats.uninitialized_reads == 0,

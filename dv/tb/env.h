@@ -34,6 +34,11 @@ constexpr int64_t VICTIM_SETTLE   = 64;
 constexpr int64_t IDLE_SETTLE     = 256;
 constexpr int64_t CLAIM_LIMIT     = 8192;
 
+// A departure reaches the tag RAM through the update buffer up to about 72
+// cycles after its lookup, so a lookup behind it can miss and read far
+// memory before the probe sees the superblock leave
+constexpr int64_t DEPART_SETTLE   = 72;
+
 // A way emptied by a departure may stay owned until the write-backs of the
 // superblock that left it are acknowledged, so it is not held to the
 // lowest-invalid-way rule for this long
@@ -128,6 +133,7 @@ struct Options {
   bool        verbose      = false;
   bool        trace_dram   = false;
   bool        netlist      = false;   // no tag RAM hierarchy to probe
+  bool        stop_on_fail = false;
 };
 
 Options parse_options(int argc, char** argv);
@@ -212,6 +218,7 @@ class Env {
   void sense_outputs();
   void check_reset_outputs();
   void check_drams();
+  void check_write_code(unsigned channel, const DramPins& pins);
   void check_watchdog();
   void check_running_outputs();
   unsigned take_injection(TagWrite& write);
@@ -230,6 +237,7 @@ class Env {
   void take_tag_writes();
   void check_victim(const TagWrite& write, uint64_t sb);
   void check_claims(int64_t before);
+  void check_held_reads(int64_t before);
   void snoop_register(uint16_t addr, uint32_t data, uint8_t strb);
 
   Options            options_;
@@ -268,6 +276,7 @@ class Env {
     int64_t  changed = 0;
     int64_t  emptied = -OWNED_AFTER_EMPTY;
     unsigned corrupt = 0;
+    uint32_t dirty   = 0;
   };
   struct VictimCheck {
     unsigned    slice;
@@ -279,6 +288,14 @@ class Env {
   TagProbe                     probe_;
   std::map<uint64_t, TagSlot>  slots_;
   std::vector<VictimCheck>     victim_checks_;
+
+  // far reads of sectors held present, waiting for their superblock to leave
+  struct HeldRead {
+    uint64_t    sb;
+    int64_t     cycle;
+    std::string text;
+  };
+  std::vector<HeldRead>        held_reads_;
   std::array<unsigned, 2>      inject_pending_{};
   std::array<int64_t, 2>       inject_until_{-1, -1};
   std::array<uint32_t, 2>      way_masks_{0xFFFFFFFFu, 0xFFFFFFFFu};

@@ -156,6 +156,7 @@ class FeatureMix {
   void far_errors();
   void tag_error(unsigned slice, bool two_bits);
   void near_error(unsigned slice, bool two_bits);
+  int64_t clear_log_now();
   void check_log_after(int64_t cleared, const LogEntry& expected);
   uint64_t fresh(unsigned slice);
   uint64_t draw() { return env_.random()(); }
@@ -171,6 +172,7 @@ class FeatureMix {
   std::map<uint64_t, bool> armed_reads_;
   std::vector<FarEvent>    events_;
   std::map<uint64_t, std::vector<int64_t>> failed_reads_;
+  bool                     failure_in_flight_ = false;
   unsigned far_read_failures_  = 0;
   unsigned far_write_failures_ = 0;
 
@@ -272,19 +274,31 @@ void FeatureMix::quiesce(unsigned slice) {
 
 void FeatureMix::release() { only_slice_ = -1; }
 
+// A failed far read is logged when its data returns, and its event is taken
+// at the AR, so a failing read still open at the clear may be logged after it
+int64_t FeatureMix::clear_log_now() {
+  failure_in_flight_ = false;
+  for (const FarEvent& event : events_)
+    if (event.kind == reg::ERR_FAR_READ && env_.far(event.unit).read_open(event.addr))
+      failure_in_flight_ = true;
+  clear_log(env_);
+  return env_.cycle();
+}
+
 void FeatureMix::check_log_after(int64_t cleared, const LogEntry& expected) {
   const LogEntry seen = read_log(env_);
   bool far_since = false;
   for (const FarEvent& event : events_) far_since = far_since || event.cycle >= cleared;
-  if (far_since) {
+  const bool exact = seen.valid == expected.valid && seen.overflow == expected.overflow &&
+                     seen.kind == expected.kind && seen.unit == expected.unit &&
+                     seen.way == expected.way && seen.set == expected.set &&
+                     seen.addr == expected.addr;
+  if (far_since || (failure_in_flight_ && !exact)) {
     expect_true(env_, seen.valid && seen.overflow, "error log valid %d overflow %d after a "
                          "far error and an injected one", seen.valid, seen.overflow);
     return;
   }
-  expect_true(env_, seen.valid == expected.valid && seen.overflow == expected.overflow &&
-                           seen.kind == expected.kind && seen.unit == expected.unit &&
-                           seen.way == expected.way && seen.set == expected.set &&
-                           seen.addr == expected.addr,
+  expect_true(env_, exact,
                        "error log valid %d overflow %d kind %u unit %u way %u set %u addr 0x%llx, "
                        "expected %d %d %u %u %u %u 0x%llx",
                        seen.valid, seen.overflow, seen.kind, seen.unit, seen.way, seen.set,
@@ -387,8 +401,7 @@ void FeatureMix::tag_error(unsigned slice, bool two_bits) {
   expect_true(env_, way >= 0, "no way of set %u holds 0x%llx", where.set,
                        static_cast<unsigned long long>(first));
 
-  clear_log(env_);
-  const int64_t cleared = env_.cycle();
+  const int64_t cleared = clear_log_now();
   env_.apb_write(reg::ERR_INJ_TAG, 1u | (slice << 4) | (two_bits ? 0x100u : 0u));
   perform(env_, draw() % 4, full_write(env_, second, NO_ALLOC, FULL_PART, 0x42));
   env_.step(300);
@@ -436,8 +449,7 @@ void FeatureMix::near_error(unsigned slice, bool two_bits) {
     return;
   }
 
-  clear_log(env_);
-  const int64_t cleared = env_.cycle();
+  const int64_t cleared = clear_log_now();
   env_.apb_write(reg::ERR_INJ_NEAR, 1u | (where.channel << 4) | (two_bits ? 0x100u : 0u));
   perform(env_, draw() % 4, full_write(env_, addr, NO_ALLOC, FULL_PART, 0x46));
   env_.step(300);
@@ -2078,6 +2090,178 @@ int model_p11_drain_merge(Env& env) {
   return env.finish();
 }
 
+// =============================================================================
+// Fill write gate per channel (DR-28)
+// =============================================================================
+
+// Sixteen resident superblocks on channel A of slice 0, one per bank, take a
+// steady stream of partial-word write hits from three ports, so channel A
+// always holds read-merge-writes and queued merged writes. Single allocating
+// reads of fresh superblocks on channel B, the slice's other channel, are
+// dropped into that stream. The WR of each fill must follow the last R beat
+// of its far read within 64 cycles (section 5.7), which holds only if the
+// fill's order gate leaves channel A's queue and merge slots out.
+int dr28_fill_gate_per_channel(Env& env) {
+  constexpr unsigned SAMPLES    = 24;
+  constexpr int64_t  BOUND      = 64;
+  constexpr unsigned MERGE_SBS  = 16;
+  constexpr unsigned OPEN_LIMIT = 24;
+  constexpr int64_t  T_RFCAB    = 160;
+  constexpr unsigned channel_a  = 0;
+  constexpr unsigned channel_b  = 1;
+
+  if (!begin(env)) return env.finish();
+  cache_ctrl(env, true, false, false);
+  env.checker().check(env.apb_write(reg::PD_CTRL, 0x00400000), "PD_CTRL write refused");
+  env.checker().check(env.apb_write(reg::SR_CTRL, 0x10000000), "SR_CTRL write refused");
+  for (unsigned port = 0; port < FAR_PORTS; ++port) {
+    FarSettings& far = env.far(port).settings();
+    far.latency_min  = 100;
+    far.latency_max  = 100;
+  }
+
+  // One superblock per set of channel A, and probes at most two to a set of B
+  std::vector<uint64_t> merge_sbs, probe_sbs;
+  std::set<uint32_t> merge_sets;
+  std::map<uint32_t, unsigned> probe_sets;
+  for (uint64_t sb = 0x5000; merge_sbs.size() < MERGE_SBS || probe_sbs.size() < SAMPLES; ++sb) {
+    const Placement where = place(sb, env.set_w());
+    if (where.slice != 0) continue;
+    if (where.channel == channel_a && merge_sbs.size() < MERGE_SBS &&
+        merge_sets.insert(where.set).second)
+      merge_sbs.push_back(sb);
+    if (where.channel == channel_b && probe_sbs.size() < SAMPLES && probe_sets[where.set] < 2) {
+      ++probe_sets[where.set];
+      probe_sbs.push_back(sb);
+    }
+  }
+
+  // Merge targets written whole, so every sector is present
+  std::vector<TxnPtr> fills;
+  for (size_t index = 0; index < merge_sbs.size(); ++index) {
+    TxnPtr txn = make_write(sector_addr(merge_sbs[index], 0), 63, 5, BURST_INCR, 1, WRITE_ALLOC,
+                            env.random());
+    env.submit(index % HOST_PORTS, txn);
+    fills.push_back(txn);
+  }
+  wait_all(env, fills, 60000, "the merge targets to be written");
+  settle(env);
+  std::set<unsigned> merge_banks;
+  for (uint64_t sb : merge_sbs) {
+    const int way = way_holding(env, sector_addr(sb, 31));
+    if (expect_true(env, way >= 0, "merge target 0x%llx not found in DRAM",
+                    static_cast<unsigned long long>(sb)))
+      merge_banks.insert(place(sb, env.set_w()).bank(unsigned(way)));
+  }
+  expect_true(env, merge_banks.size() == MERGE_SBS, "merge targets use %zu banks",
+              merge_banks.size());
+
+  // Far read of the probe, done when its last R beat is taken
+  uint64_t probe_sector = ~0ull;
+  bool     probe_seen   = false;
+  int64_t  probe_ready  = -1;
+  for (unsigned port = 0; port < FAR_PORTS; ++port)
+    env.far(port).on_read = [&](uint64_t sector) {
+      if (sector == probe_sector) probe_seen = true;
+    };
+
+  // Channel commands: merges on A as RD less WR, and B's fill WR
+  int64_t  a_reads = 0, a_writes = 0, a_pending = 0;
+  int64_t  b_write = -1;
+  bool     b_refresh = false, b_other = false;
+  bool     streaming = true;
+  unsigned cursor[HOST_PORTS] = {};
+
+  env.on_cycle = [&] {
+    const DramPins& a_pins = env.dram_pins(channel_a);
+    if (a_pins.cmd == DRAM_RD) ++a_reads;
+    if (a_pins.cmd == DRAM_WR) ++a_writes;
+
+    if (probe_seen && probe_ready < 0 && !env.far(0).read_open(probe_sector) &&
+        !env.far(1).read_open(probe_sector)) {
+      probe_ready = env.cycle();
+      a_pending   = a_reads - a_writes;
+      // a refresh just before the data may still hold the bank (section 5.7)
+      b_refresh   = env.last_refresh(channel_b) >= probe_ready - T_RFCAB;
+    }
+    const DramPins& b_pins = env.dram_pins(channel_b);
+    if (probe_ready >= 0 && b_write < 0) {
+      if (b_pins.cmd == DRAM_REFAB || b_pins.cmd == DRAM_REFPB) b_refresh = true;
+      if (b_pins.cmd == DRAM_RD) b_other = true;
+      if (b_pins.cmd == DRAM_WR) {
+        b_write = env.cycle();
+        b_other = b_other || b_pins.col != sector_index_of(probe_sector);
+      }
+    }
+
+    // Partial-word write hits, ports 1 to 3 on their own sectors
+    if (!streaming) return;
+    for (unsigned port = 1; port < HOST_PORTS; ++port) {
+      HostPort& host = env.host(port);
+      if (host.open_writes() + host.queued() >= OPEN_LIMIT) continue;
+      const unsigned step   = cursor[port]++;
+      const uint64_t sb     = merge_sbs[step % MERGE_SBS];
+      const unsigned sector = 3 * ((step / MERGE_SBS) % 10) + port - 1;
+      const unsigned beat   = (step / (10 * MERGE_SBS)) % 2;
+      TxnPtr txn = make_write(sector_addr(sb, sector) + BEAT_BYTES * beat, 0, 5, BURST_INCR,
+                              uint8_t(port), WRITE_ALLOC, env.random());
+      txn->wstrb[0] = 0xFu << (8 * (step % 4) + 2 * (step % 3));
+      env.submit(port, txn);
+    }
+  };
+
+  env.step(3000);
+  const int64_t rd_before = a_reads, wr_before = a_writes, start = env.cycle();
+  unsigned measured = 0, over = 0, loaded = 0;
+  int64_t  worst = 0;
+  std::vector<int64_t> pending;
+  for (unsigned sample = 0; sample < SAMPLES; ++sample) {
+    probe_sector = sector_addr(probe_sbs[sample], (5 * sample) % SECTORS_PER_SB);
+    probe_seen   = false;
+    probe_ready  = -1;
+    b_write      = -1;
+    b_refresh    = false;
+    b_other      = false;
+    TxnPtr read  = make_read(probe_sector, 0, 5, BURST_INCR, 0xE0, READ_ALLOC);
+    if (!env.checker().check(env.submit(0, read), "probe read not queued")) break;
+    env.run_until([&] { return probe_ready >= 0; }, 20000, "the probe's far read");
+    env.run_until([&] { return b_write >= 0; }, 20000, "the probe's fill write");
+    env.run_until([&] { return read->done; }, 20000, "the probe read");
+    expect_true(env, !b_other, "sample %u: channel %u issued another column command before "
+                "the fill's WR", sample, channel_b);
+    if (b_write < 0 || b_refresh || b_other) continue;
+    const int64_t wait = b_write - probe_ready;
+    ++measured;
+    worst = std::max(worst, wait);
+    if (wait > BOUND) ++over;
+    pending.push_back(a_pending);
+    if (a_pending >= 8) ++loaded;
+    expect_true(env, wait <= BOUND, "sample %u: fill WR on channel %u %lld cycles after its far "
+                "data, with %lld merges open on channel %u", sample, channel_b,
+                static_cast<long long>(wait), static_cast<long long>(a_pending), channel_a);
+    env.step(300 + 37 * sample);
+  }
+
+  streaming = false;
+  env.on_cycle = nullptr;
+  const int64_t span = env.cycle() - start;
+  std::sort(pending.begin(), pending.end());
+  std::printf("dr28_fill_gate_per_channel: %u samples, worst %lld cycles against %lld, %u over, "
+              "channel %u merges open at the far data: median %lld, %u samples at 8 or more, "
+              "%lld RD and %lld WR on it over %lld cycles\n",
+              measured, static_cast<long long>(worst), static_cast<long long>(BOUND), over,
+              channel_a, pending.empty() ? 0ll : static_cast<long long>(pending[pending.size() / 2]),
+              loaded, static_cast<long long>(a_reads - rd_before),
+              static_cast<long long>(a_writes - wr_before), static_cast<long long>(span));
+  expect_true(env, measured >= SAMPLES / 2, "only %u samples without a refresh", measured);
+  expect_true(env, loaded * 2 >= measured, "channel %u held 8 or more open merges in only %u of "
+              "%u samples", channel_a, loaded, measured);
+  settle(env);
+  for (unsigned port = 0; port < FAR_PORTS; ++port) env.far(port).on_read = nullptr;
+  env.clean_and_compare();
+  return env.finish();
+}
+
 }  // namespace
 
 // =============================================================================
@@ -2104,6 +2288,7 @@ const std::vector<TestEntry>& feature_tests() {
       {"model_p8_s1_tag_forward", model_p8_s1_tag_forward},
       {"model_p10_plru_forward", model_p10_plru_forward},
       {"model_p11_drain_merge", model_p11_drain_merge},
+      {"dr28_fill_gate_per_channel", dr28_fill_gate_per_channel},
   };
   return list;
 }

@@ -1520,6 +1520,104 @@ int err_inj_tag_cancel(Env& env) {
   return env.finish();
 }
 
+// A write that waits behind a range clean's write-back of its sector and
+// dirties it again, then a second clean of the superblock
+int clean_rewrite_behind_writeback(Env& env) {
+  if (!begin(env)) return env.finish();
+  cache_ctrl(env, true, false, false);
+  const uint64_t sb   = in_slice(env, 0, 1, 0x8000).front();
+  const uint64_t addr = sector_addr(sb, 22);
+  unsigned acks = 0;
+  int64_t  ack  = -1;
+  env.far(0).on_response = [&](uint64_t start, unsigned beats, uint8_t) {
+    if (addr < start || addr >= start + 32ull * beats) return;
+    ++acks;
+    ack = env.cycle();
+  };
+
+  perform(env, 0, full_write(env, addr, WRITE_ALLOC));
+  settle(env);
+
+  // first clean, held at its write-back while a write to the sector arrives
+  env.far(0).settings().awready_rate = 0.0;
+  env.maint_range(sb, sb);
+  const int64_t first = env.maint_start(false, true);
+  env.step(100);
+  TxnPtr write = full_write(env, addr, NO_ALLOC, 0, 3);
+  env.submit(1, write);
+  env.step(200);
+  env.checker().check(!write->done, "write B sent while a clean held its superblock");
+  env.far(0).settings().awready_rate = 1.0;
+  env.maint_wait(100000);
+  env.clean_covers(first, [&](uint64_t s) { return superblock_of(s) == sb; });
+  env.run_until([&] { return write->done; }, 60000, "the write behind the clean");
+  env.checker().check(acks == 1 && ack > write->addr_cycle,
+                      "first clean: %u write-backs of the sector, last acknowledged at %lld, "
+                      "write's AW at %lld",
+                      acks, static_cast<long long>(ack), static_cast<long long>(write->addr_cycle));
+  settle(env);
+
+  // the write's data is dirty again and goes back exactly once
+  acks = 0;
+  const int64_t second = env.maint_start(false, true);
+  env.maint_wait(100000);
+  env.clean_covers(second, [&](uint64_t s) { return superblock_of(s) == sb; });
+  env.checker().check(acks == 1, "second clean: %u write-backs of the rewritten sector", acks);
+  env.far(0).on_response = nullptr;
+  perform(env, 2, sector_read(addr, NO_ALLOC, 0, 5));
+  settle(env);
+  env.clean_and_compare();
+  return env.finish();
+}
+
+// A clean superblock invalidated by a range walk while host read hits take
+// every lookup slot, and read without allocation throughout. Reads behind the
+// walk miss and bypass while the invalidation may still wait in the tag
+// update buffer, which the far-read check must allow.
+int inv_read_behind_walk(Env& env) {
+  if (!begin(env)) return env.finish();
+  cache_ctrl(env, true, false, false);
+  std::vector<uint64_t> resident;
+  for (uint32_t set = 0; set < env.num_sets(); ++set)
+    for (uint64_t sb : same_set(env, 0, set, 2, 0xD000)) resident.push_back(sb);
+  for (unsigned index = 0; index < resident.size(); ++index)
+    env.submit(index % HOST_PORTS, make_write(resident[index] * SUPERBLOCK_BYTES, 63, 5,
+                                              BURST_INCR, 1, WRITE_ALLOC, env.random()));
+  settle(env);
+  env.maint_start(false, false);
+  env.maint_wait(100000);
+
+  unsigned trials = 0;
+  for (unsigned trial = 0; trial < 8; ++trial) {
+    const uint64_t target = resident[(trial * 13) % resident.size()];
+    std::vector<uint64_t> others;
+    for (uint64_t sb : resident)
+      if (sb != target) others.push_back(sb);
+    uint64_t next = trial, sector = 0;
+    uint8_t  id = 0;
+    env.on_cycle = [&] {
+      for (unsigned port = 1; port < HOST_PORTS; ++port) {
+        while (env.host(port).queued() < 4) {
+          const uint64_t sb = others[(next++ * 7 + port * 11) % others.size()];
+          env.submit(port, make_read(sb * SUPERBLOCK_BYTES, 15, 5, BURST_INCR, port, READ_ALLOC));
+        }
+      }
+      while (env.host(0).queued() < 4)
+        env.submit(0, sector_read(sector_addr(target, sector++ % 32), NO_ALLOC, 0, id++ % 8));
+    };
+    env.step(500);
+    env.maint_range(target, target);
+    if (env.maint_start(true, true) < 0 || !env.maint_wait(100000)) break;
+    env.step(500);
+    env.on_cycle = nullptr;
+    settle(env);
+    ++trials;
+  }
+  env.checker().check(trials == 8, "only %u of 8 range clean-invalidates completed", trials);
+  env.clean_and_compare();
+  return env.finish();
+}
+
 }  // namespace
 
 // =============================================================================
@@ -1554,6 +1652,8 @@ const std::vector<TestEntry>& directed_tests() {
       {"dr20_read_hit_new_row_write", dr20_read_hit_new_row_write},
       {"err_inj_tag_cancel", err_inj_tag_cancel},
       {"dr26_router_record_order", dr26_router_record_order},
+      {"inv_read_behind_walk", inv_read_behind_walk},
+      {"clean_rewrite_behind_writeback", clean_rewrite_behind_writeback},
   };
   return list;
 }

@@ -385,6 +385,114 @@ int fill_turns_channels(Env& env) {
 
 
 // =============================================================================
+// Self-refresh held off while a fill is outstanding
+// =============================================================================
+
+// One allocating read miss at a time to channel 1 of slice 0, with far reads
+// of exactly 1,000 cycles and an sr_idle of 300, so the channel is idle long
+// enough for self-refresh while the fill is outstanding. The tracker holds the
+// fill's bank, which keeps the channel out of self-refresh (section 11.6), so
+// the WR of the fill must follow the last R beat of its far read within 64
+// cycles (section 5.7). After each fill the channel must enter self-refresh.
+int fill_hold_self_refresh(Env& env) {
+  constexpr unsigned SAMPLES = 6;
+  constexpr int64_t  BOUND   = 64;
+  constexpr unsigned CHANNEL = 1;
+
+  if (!begin(env)) return env.finish();
+  cache_ctrl(env, true, false, false);
+  env.checker().check(env.apb_write(reg::PD_CTRL, 0x00400000), "PD_CTRL write refused");
+  env.checker().check(env.apb_write(reg::SR_CTRL, (300u << 16) | 1u), "SR_CTRL write refused");
+  for (unsigned port = 0; port < FAR_PORTS; ++port) {
+    FarSettings& far = env.far(port).settings();
+    far.latency_min  = 1000;
+    far.latency_max  = 1000;
+  }
+
+  std::vector<uint64_t> probe_sbs;
+  for (uint64_t sb = 8192; probe_sbs.size() < SAMPLES; ++sb) {
+    const Placement where = place(sb, env.set_w());
+    if (where.slice == 0 && where.channel == CHANNEL) probe_sbs.push_back(sb);
+  }
+
+  uint64_t probe_sector = ~0ull;
+  bool     probe_seen   = false;
+  int64_t  probe_ready  = -1;
+  std::function<void(uint64_t)> saved[FAR_PORTS];
+  for (unsigned port = 0; port < FAR_PORTS; ++port) {
+    saved[port] = env.far(port).on_read;
+    env.far(port).on_read = [&, port](uint64_t sector) {
+      if (saved[port]) saved[port](sector);
+      if (sector == probe_sector) probe_seen = true;
+    };
+  }
+
+  // Channel commands from the probe's far read on
+  int64_t  write_at = -1;
+  bool     refresh  = false;
+  unsigned sre_open = 0, sre_after = 0;
+  bool     fill_done = false;
+  env.on_cycle = [&] {
+    if (probe_seen && probe_ready < 0 && !env.far(0).read_open(probe_sector) &&
+        !env.far(1).read_open(probe_sector))
+      probe_ready = env.cycle();
+    const DramPins& pins = env.dram_pins(CHANNEL);
+    if (pins.cmd == DRAM_SRE) ++(fill_done ? sre_after : sre_open);
+    if (probe_ready >= 0 && write_at < 0) {
+      if (pins.cmd == DRAM_REFAB || pins.cmd == DRAM_REFPB) refresh = true;
+      if (pins.cmd == DRAM_WR) write_at = env.cycle();
+    }
+  };
+
+  unsigned measured = 0, entered = 0;
+  int64_t  worst = 0;
+  env.step(2000);
+  for (unsigned sample = 0; sample < SAMPLES; ++sample) {
+    probe_sector = sector_addr(probe_sbs[sample], (5 * sample) % SECTORS_PER_SB);
+    probe_seen   = false;
+    probe_ready  = -1;
+    write_at     = -1;
+    refresh      = false;
+    sre_open     = 0;
+    sre_after    = 0;
+    fill_done    = false;
+    TxnPtr read  = make_read(probe_sector, 0, 5, BURST_INCR, 0x40 + sample, READ_ALLOC);
+    if (!env.checker().check(env.submit(sample % HOST_PORTS, read), "probe read not queued"))
+      break;
+    env.run_until([&] { return probe_ready >= 0; }, 20000, "the probe's far read");
+    env.run_until([&] { return write_at >= 0; }, 20000, "the probe's fill write");
+    env.run_until([&] { return read->done; }, 20000, "the probe read");
+    fill_done = true;
+    env.checker().check(sre_open == 0, "sample %u: %u SRE on channel %u while the fill was held",
+                        sample, sre_open, CHANNEL);
+    if (write_at >= 0 && !refresh) {
+      const int64_t wait = write_at - probe_ready;
+      ++measured;
+      worst = std::max(worst, wait);
+      env.checker().check(wait <= BOUND,
+                          "sample %u: fill WR on channel %u %lld cycles after its far data",
+                          sample, CHANNEL, static_cast<long long>(wait));
+    }
+    env.run_until([&] { return sre_after > 0; }, 3000, "self-refresh after the fill");
+    if (sre_after > 0) ++entered;
+    env.step(200);
+  }
+
+  env.on_cycle = nullptr;
+  std::printf("fill_hold_self_refresh: %u samples, worst %lld cycles against %lld, "
+              "self-refresh after %u of %u fills\n",
+              measured, static_cast<long long>(worst), static_cast<long long>(BOUND), entered,
+              SAMPLES);
+  env.checker().check(measured >= SAMPLES / 2, "only %u samples without a refresh", measured);
+  env.checker().check(entered == SAMPLES, "self-refresh after only %u of %u fills", entered,
+                      SAMPLES);
+  for (unsigned port = 0; port < FAR_PORTS; ++port) env.far(port).on_read = saved[port];
+  settle(env);
+  env.clean_and_compare();
+  return env.finish();
+}
+
+// =============================================================================
 // Same-sector requests arriving together
 // =============================================================================
 
@@ -447,6 +555,7 @@ const std::vector<TestEntry>& mutant_tests() {
       {"pf_stride_rule", pf_stride_rule},
       {"far_write_mix", far_write_mix},
       {"fill_turns_channels", fill_turns_channels},
+      {"fill_hold_self_refresh", fill_hold_self_refresh},
       {"same_sector_arrivals", same_sector_arrivals},
   };
   static const bool joined = [] {
