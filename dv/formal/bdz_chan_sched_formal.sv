@@ -17,8 +17,12 @@ module bdz_chan_sched_formal
     // check only waits that meet no forced refresh
     parameter bit NOT_FORCED   = 1'b0,
 
-    // one read stream to the last bank, refresh due at once
-    parameter bit WITNESS      = 1'b0
+    // one read stream to the last bank
+    parameter bit WITNESS      = 1'b0,
+
+    // corners to reach: refresh and age cap (0), or stalls and long waits
+    // (1) with requests to bank 0 only and the first tick late
+    parameter bit WAIT_CORNERS = 1'b0
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -85,16 +89,25 @@ module bdz_chan_sched_formal
   // Completion bound of the interface specification (section 10.2), with the
   // queue depth of this build in place of Q_CH
   localparam int P_REF = (REF_POSTPONE > POSTPONE_MAX) ? POSTPONE_MAX : REF_POSTPONE;
-  localparam int C_CMD = ((int'(TIMING.t_rc) > int'(TIMING.t_rcd) + int'(TIMING.t_wl) + 2 +
-                          int'(TIMING.t_wr) + int'(TIMING.t_rp)) ? int'(TIMING.t_rc) :
-                         (int'(TIMING.t_rcd) + int'(TIMING.t_wl) + 2 + int'(TIMING.t_wr) +
-                          int'(TIMING.t_rp))) +
-                        ((int'(TIMING.t_rtw) > int'(TIMING.t_wl) + 2 + int'(TIMING.t_wtr)) ?
-                         int'(TIMING.t_rtw) : (int'(TIMING.t_wl) + 2 + int'(TIMING.t_wtr)));
+  localparam int T_RCD_SEEN = (int'(TIMING.t_rcd) > 3) ? int'(TIMING.t_rcd) : 3;
+  localparam int T_WR_SPAN = int'(TIMING.t_wl) + 2 + int'(TIMING.t_wr);
+  localparam int T_CLOSE = T_RCD_SEEN + ((T_WR_SPAN > int'(TIMING.t_rtp)) ? T_WR_SPAN :
+                                        int'(TIMING.t_rtp)) + int'(TIMING.t_rp);
+  localparam int T_CYCLE = (int'(TIMING.t_rc) > int'(TIMING.t_ras) + int'(TIMING.t_rp)) ?
+      int'(TIMING.t_rc) : (int'(TIMING.t_ras) + int'(TIMING.t_rp));
+  localparam int C_ACT = (T_CYCLE > T_CLOSE) ? T_CYCLE : T_CLOSE;
+  localparam int C_CMD = C_ACT +
+      ((int'(TIMING.t_rtw) > int'(TIMING.t_wl) + 2 + int'(TIMING.t_wtr)) ? int'(TIMING.t_rtw) :
+       (int'(TIMING.t_wl) + 2 + int'(TIMING.t_wtr)));
+  localparam int T_BURST = 2 * NUM_BANKS + C_ACT + T_RCD_SEEN + int'(TIMING.t_rfcpb) +
+      int'(TIMING.t_rrd);
+  localparam int T_REF = (int'(TIMING.t_rfcab) > T_BURST) ? int'(TIMING.t_rfcab) : T_BURST;
   localparam int T_BASE = AGE_CAP + QUEUE_SLOTS * C_CMD + int'(TIMING.t_cke) + int'(TIMING.t_xs);
-  localparam int T_REFI_FREE = int'(TIMING.t_refi) - int'(TIMING.t_rfcab);
-  localparam int T_CH = (T_BASE * int'(TIMING.t_refi) + T_REFI_FREE - 1) / T_REFI_FREE +
-      (P_REF + 1) * int'(TIMING.t_rfcab);
+  localparam int T_REFI_FREE = int'(TIMING.t_refi) - T_REF;
+
+  // T_CH is defined only while t_refi exceeds T_REF
+  localparam int T_CH = (T_REFI_FREE <= 0) ? 0 :
+      (T_BASE * int'(TIMING.t_refi) + T_REFI_FREE - 1) / T_REFI_FREE + (P_REF + 1) * T_REF;
   localparam int LIMIT = (BOUND > 0) ? BOUND : T_CH;
 
   // ===========================================================================
@@ -266,10 +279,14 @@ module bdz_chan_sched_formal
     end
     assume ((i_init_refi >= REFI_W'(REFI_LEAD + 1)) && (i_init_refi <= REFI_W'(T_REFI)));
 
+    if (WAIT_CORNERS) begin
+      assume ((i_req_bank == '0) && (i_row_hold == '0) && !i_wake);
+      assume (i_init_refi == REFI_W'(T_REFI));
+    end
+
     if (WITNESS) begin
       assume (i_req_valid && !i_req_write && (i_req_bank == BANK_W'(NUM_BANKS - 1)));
       assume (!i_req_row && !i_req_col && i_rsp_ready && (i_row_hold == '0) && !i_wake);
-      assume (i_init_refi == REFI_W'(REFI_LEAD + 1));
     end
   end
 
@@ -279,7 +296,7 @@ module bdz_chan_sched_formal
 
   always_comb begin
     if (past_valid && i_rst_n) begin
-      // The stand-in clock gate of the read buffers is exact while this holds
+      // no power-down or self-refresh in the proof
       assert (u_dut.power_r == PWR_UP);
 
       // at most one new entry per cycle
@@ -298,11 +315,14 @@ module bdz_chan_sched_formal
 
   always_comb begin
     if (past_valid && i_rst_n) begin
-      cover (watch_live && u_dut.u_queue.cap_r);
-      cover (watch_live && ((u_dut.forced & (NUM_BANKS'(1) << u_dut.u_queue.entry_r[0].bank))
-                            != '0) && watch_slot_r[0]);
-      cover (watch_live && !forced_seen_r && (wait_r >= 8'd8));
-      cover (watch_live && (stall_r >= 8'd2));
+      if (!WAIT_CORNERS) begin
+        cover (watch_live && u_dut.u_queue.cap_r);
+        cover (watch_live && ((u_dut.forced & (NUM_BANKS'(1) << u_dut.u_queue.entry_r[0].bank))
+                              != '0) && watch_slot_r[0]);
+      end else begin
+        cover (watch_live && !forced_seen_r && (wait_r >= 8'd8));
+        cover (watch_live && (stall_r >= 8'd2));
+      end
     end
   end
 

@@ -24,22 +24,33 @@ module bdz_chan_sched_props
   // of this build in place of Q_CH. It is zero where t_refi does not exceed
   // t_rfcab, which the formula does not cover.
   function automatic int bound_of(input chan_cfg_t cfg);
+    int span;
+    int c_act;
     int c_cmd;
+    int t_ref;
     int base;
     int free;
     int postpone;
-    c_cmd = int'(cfg.tm.t_rcd) + int'(cfg.tm.t_wl) + 2 + int'(cfg.tm.t_wr) + int'(cfg.tm.t_rp);
-    if (int'(cfg.tm.t_rc) > c_cmd) c_cmd = int'(cfg.tm.t_rc);
-    if (int'(cfg.tm.t_rtw) > int'(cfg.tm.t_wl) + 2 + int'(cfg.tm.t_wtr)) begin
-      c_cmd = c_cmd + int'(cfg.tm.t_rtw);
-    end else begin
-      c_cmd = c_cmd + int'(cfg.tm.t_wl) + 2 + int'(cfg.tm.t_wtr);
+    span = int'(cfg.tm.t_wl) + 2 + int'(cfg.tm.t_wr);
+    if (int'(cfg.tm.t_rtp) > span) span = int'(cfg.tm.t_rtp);
+    c_act = ((int'(cfg.tm.t_rcd) > 3) ? int'(cfg.tm.t_rcd) : 3) + span + int'(cfg.tm.t_rp);
+    if (int'(cfg.tm.t_ras) + int'(cfg.tm.t_rp) > c_act) begin
+      c_act = int'(cfg.tm.t_ras) + int'(cfg.tm.t_rp);
     end
+    if (int'(cfg.tm.t_rc) > c_act) c_act = int'(cfg.tm.t_rc);
+    if (int'(cfg.tm.t_rtw) > int'(cfg.tm.t_wl) + 2 + int'(cfg.tm.t_wtr)) begin
+      c_cmd = c_act + int'(cfg.tm.t_rtw);
+    end else begin
+      c_cmd = c_act + int'(cfg.tm.t_wl) + 2 + int'(cfg.tm.t_wtr);
+    end
+    t_ref = 2 * NUM_BANKS + c_act + ((int'(cfg.tm.t_rcd) > 3) ? int'(cfg.tm.t_rcd) : 3) +
+        int'(cfg.tm.t_rfcpb) + int'(cfg.tm.t_rrd);
+    if (int'(cfg.tm.t_rfcab) > t_ref) t_ref = int'(cfg.tm.t_rfcab);
     base = int'(cfg.age_cap) + QUEUE_SLOTS * c_cmd + int'(cfg.tm.t_cke) + int'(cfg.tm.t_xs);
-    free = int'(cfg.tm.t_refi) - int'(cfg.tm.t_rfcab);
+    free = int'(cfg.tm.t_refi) - t_ref;
     postpone = (int'(cfg.ref_postpone) > 8) ? 8 : int'(cfg.ref_postpone);
     if (free <= 0) return 0;
-    return (base * int'(cfg.tm.t_refi) + free - 1) / free + (postpone + 1) * int'(cfg.tm.t_rfcab);
+    return (base * int'(cfg.tm.t_refi) + free - 1) / free + (postpone + 1) * t_ref;
   endfunction
 
   int        bound;

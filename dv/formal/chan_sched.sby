@@ -1,31 +1,36 @@
 [tasks]
-spec_q1_bmc26
+spec_q1_bmc74
 unforced_q1_bmc17
 unforced_q2_bmc22
 cover
+cover_waits
 
 [options]
-spec_q1_bmc26: mode bmc
-spec_q1_bmc26: depth 26
-spec_q1_bmc26: vcd off
+spec_q1_bmc74: mode bmc
+spec_q1_bmc74: depth 74
+spec_q1_bmc74: vcd off
 unforced_q1_bmc17: mode bmc
 unforced_q1_bmc17: depth 17
 unforced_q2_bmc22: mode bmc
 unforced_q2_bmc22: depth 22
 cover: mode cover
-cover: depth 16
+cover_waits: mode cover
+cover: depth 8
+cover_waits: depth 16
 
 [engines]
-spec_q1_bmc26: abc bmc3
+spec_q1_bmc74: abc bmc3
 unforced_q1_bmc17: abc bmc3
 unforced_q2_bmc22: abc bmc3
 cover: smtbmc yices
+cover_waits: smtbmc yices
 
 [script]
-spec_q1_bmc26: read_slang -D SYNTHESIS -D FORMAL -G QUEUE_SLOTS=1 -G WITNESS=1 bdz_pkg.sv bdz_chan_pkg.sv bdz_ram_1r1w_open.sv bdz_fifo.sv bdz_chan_queue.sv bdz_chan_timing.sv bdz_chan_refresh.sv bdz_chan_wdata.sv bdz_chan_rdata.sv bdz_chan_sched.sv bdz_chan_sched_formal.sv --top bdz_chan_sched_formal
+spec_q1_bmc74: read_slang -D SYNTHESIS -D FORMAL -G QUEUE_SLOTS=1 -G WITNESS=1 -G T_REFI=1000 bdz_pkg.sv bdz_chan_pkg.sv bdz_ram_1r1w_open.sv bdz_fifo.sv bdz_chan_queue.sv bdz_chan_timing.sv bdz_chan_refresh.sv bdz_chan_wdata.sv bdz_chan_rdata.sv bdz_chan_sched.sv bdz_chan_sched_formal.sv --top bdz_chan_sched_formal
 unforced_q1_bmc17: read_slang -D SYNTHESIS -D FORMAL -G QUEUE_SLOTS=1 -G NOT_FORCED=1 -G BOUND=8 bdz_pkg.sv bdz_chan_pkg.sv bdz_ram_1r1w_open.sv bdz_fifo.sv bdz_chan_queue.sv bdz_chan_timing.sv bdz_chan_refresh.sv bdz_chan_wdata.sv bdz_chan_rdata.sv bdz_chan_sched.sv bdz_chan_sched_formal.sv --top bdz_chan_sched_formal
 unforced_q2_bmc22: read_slang -D SYNTHESIS -D FORMAL -G QUEUE_SLOTS=2 -G NOT_FORCED=1 -G BOUND=14 bdz_pkg.sv bdz_chan_pkg.sv bdz_ram_1r1w_open.sv bdz_fifo.sv bdz_chan_queue.sv bdz_chan_timing.sv bdz_chan_refresh.sv bdz_chan_wdata.sv bdz_chan_rdata.sv bdz_chan_sched.sv bdz_chan_sched_formal.sv --top bdz_chan_sched_formal
 cover: read_slang -D SYNTHESIS -D FORMAL -G QUEUE_SLOTS=2 bdz_pkg.sv bdz_chan_pkg.sv bdz_ram_1r1w_open.sv bdz_fifo.sv bdz_chan_queue.sv bdz_chan_timing.sv bdz_chan_refresh.sv bdz_chan_wdata.sv bdz_chan_rdata.sv bdz_chan_sched.sv bdz_chan_sched_formal.sv --top bdz_chan_sched_formal
+cover_waits: read_slang -D SYNTHESIS -D FORMAL -G QUEUE_SLOTS=2 -G WAIT_CORNERS=1 bdz_pkg.sv bdz_chan_pkg.sv bdz_ram_1r1w_open.sv bdz_fifo.sv bdz_chan_queue.sv bdz_chan_timing.sv bdz_chan_refresh.sv bdz_chan_wdata.sv bdz_chan_rdata.sv bdz_chan_sched.sv bdz_chan_sched_formal.sv --top bdz_chan_sched_formal
 prep -top bdz_chan_sched_formal
 
 [files]

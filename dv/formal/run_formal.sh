@@ -28,6 +28,14 @@ for sby_file in *.sby; do
   ' "$sby_file" >>"$list"
 done
 
+# Longest first by the times of the last run in this folder, so that no long
+# task starts last. A task without a time goes first.
+order="$out/order.txt"
+while read -r sby_file task; do
+  last=$(cat "$out/${sby_file%.sby}_$task.time" 2>/dev/null)
+  echo "${last:-100000} $sby_file $task"
+done <"$list" | sort -s -k1,1nr | cut -d' ' -f2- >"$order"
+
 # A task named in the README's known issues may fail without failing the run
 known=$(awk '
   tolower($0) ~ /known issues$/ { section = 1; next }
@@ -52,7 +60,7 @@ export -f run_task
 export out
 
 start=$SECONDS
-xargs -P "$jobs" -L 1 bash -c 'run_task "$0" "$1"' <"$list"
+xargs -P "$jobs" -L 1 bash -c 'run_task "$0" "$1"' <"$order"
 
 # =============================================================================
 # Results

@@ -3,14 +3,6 @@
 # equiv.sh : prove a mutated module equal to the design
 # =============================================================================
 # Usage: equiv.sh OUTPUT_DIR ROW_ID [TABLE]
-# The row's module is read twice at default parameters, once from rtl/ and
-# once with the row's line changed, and flattened. Two netlists that are
-# equal once source locations are dropped and private names are numbered
-# need no further proof. Otherwise nets and registers are matched by name,
-# structurally equal cells are merged, and every remaining match is proved
-# by SAT, with temporal induction for registers. The proof passes only when
-# every match is proved. Names listed for the row in unmatched.tsv are left
-# out of the matching, so that their values may differ between the designs.
 set -u
 
 out=$(realpath -m "${1:?usage: equiv.sh OUTPUT_DIR ROW_ID [TABLE]}")
@@ -51,11 +43,6 @@ if ! grep -qx "$work/$(basename "$file")" "$work/gate.f"; then
   exit 1
 fi
 
-# Names left out of the matching
-awk -F'\t' -v id="$id" '$1 == id { print $2 }' "$here/unmatched.tsv" >"$work/unmatched.txt"
-blacklist=""
-[ -s "$work/unmatched.txt" ] && blacklist="-blacklist $work/unmatched.txt"
-
 # Both netlists after elaboration, with source locations dropped and private
 # names numbered in order
 for side in gold gate; do
@@ -74,50 +61,72 @@ write_rtlil $work/$side.il
 EOF
 done
 
-cat >"$work/equiv.ys" <<EOF
+# Sequential miter of the two modules. Both copies start in the same state,
+# with every register zero, and share every input, reset included. Undefined
+# constants of the elaboration read as zero on both sides.
+cat >"$work/miter.ys" <<EOF
 read_slang -D SYNTHESIS --unroll-limit=1000000 -f rtl/top.f --top $module
 prep -flatten -top $module
-memory_map
-opt -full
 rename $module gold
 design -stash gold
 read_slang -D SYNTHESIS --unroll-limit=1000000 -f $work/gate.f --top $module
 prep -flatten -top $module
-memory_map
-opt -full
 rename $module gate
 design -stash gate
 design -copy-from gold -as gold gold
 design -copy-from gate -as gate gate
-equiv_make $blacklist gold gate equiv
-hierarchy -top equiv
-equiv_struct
-equiv_simple -seq 2
-equiv_induct -seq 2
-equiv_status -assert
+miter -equiv -flatten gold gate miter
+hierarchy -top miter
+memory_map
+opt -full
+setundef -zero
+techmap
+opt -fast
+dffunmap
+async2sync
+dffunmap
+aigmap
+opt_clean
+setundef -init -zero
+write_aiger -zinit $work/miter.aig
 EOF
 
 start=$SECONDS
 
-# Equal netlists need no further proof
-if timeout 600 yosys -q -l "$work/gold.log" "$work/gold.ys" >/dev/null 2>&1 &&
-  timeout 600 yosys -q -l "$work/gate.log" "$work/gate.ys" >/dev/null 2>&1 &&
+# Equal netlists need no further proof. The two sides run at once.
+timeout 600 yosys -q -l "$work/gold.log" "$work/gold.ys" >/dev/null 2>&1 &
+gold_job=$!
+timeout 600 yosys -q -l "$work/gate.log" "$work/gate.ys" >/dev/null 2>&1
+gate_status=$?
+wait "$gold_job"
+gold_status=$?
+if [ "$gold_status" -eq 0 ] && [ "$gate_status" -eq 0 ] &&
   cmp -s "$work/gold.il" "$work/gate.il"; then
   printf '%-6s PASS     %s, line %s, netlists equal, %ss\n' "$id" "$module" "$place" \
     "$((SECONDS - start))"
   exit 0
 fi
 
-timeout "${EQUIV_TIMEOUT:-900}" yosys -q -l "$work/equiv.log" "$work/equiv.ys" >/dev/null 2>&1
+# The miter's output must never rise. Signal correspondence first merges the
+# signals that induction proves equal in both copies, then dprove runs a
+# bounded check and its own induction on what is left.
+if ! timeout 900 yosys -q -l "$work/miter.log" "$work/miter.ys" >/dev/null 2>&1; then
+  printf '%-6s FAIL     %s, line %s, no miter after %ss, see %s\n' "$id" "$module" "$place" \
+    "$((SECONDS - start))" "$work/miter.log"
+  exit 1
+fi
+steps="read_aiger $work/miter.aig; strash; print_stats; &get -n; &scorr; &put; print_stats; dprove"
+timeout "${EQUIV_TIMEOUT:-900}" yosys-abc -c "$steps" >"$work/dprove.log" 2>&1
 status=$?
-cells=$(grep -o 'Found [0-9]* \$equiv cells in equiv' "$work/equiv.log" | tail -n 1 | cut -d' ' -f2)
-if [ "$status" -eq 0 ] && [ -n "$cells" ]; then
-  printf '%-6s PASS     %s, line %s, %s matches proved, %ss\n' "$id" "$module" "$place" "$cells" \
-    "$((SECONDS - start))"
+size=$(grep -o 'lat = *[0-9]*' "$work/dprove.log" | head -n 1 | tr -s ' ')
+if [ "$status" -eq 0 ] && grep -q '^Networks are equivalent\.' "$work/dprove.log"; then
+  printf '%-6s PASS     %s, line %s, miter proved (%s), %ss\n' "$id" "$module" "$place" \
+    "$size" "$((SECONDS - start))"
   exit 0
 fi
 reason="not proved"
 [ "$status" -eq 124 ] && reason="time-out"
+grep -q '^Networks are not equivalent' "$work/dprove.log" && reason="not equal"
 printf '%-6s FAIL     %s, line %s, %s after %ss, see %s\n' "$id" "$module" "$place" "$reason" \
-  "$((SECONDS - start))" "$work/equiv.log"
+  "$((SECONDS - start))" "$work/dprove.log"
 exit 1
