@@ -101,7 +101,10 @@ newer requests to the same sector.
 
 The admitted write's entry is written from a register one cycle after
 admission. In that cycle the entry is marked pending, is compared with the
-arriving requests and is not offered as free. A request that arrives while an
+arriving requests and is not offered as free. Whether the table has a free
+entry for a write is held in a register, set a cycle ahead from the occupancy,
+the releases and the write admitted in that cycle, so admission never waits
+for the free-entry search. A request that arrives while an
 older request to its sector is admitted records that request as an older one
 and is not matched against it in the same cycle. One cycle later the record
 is dropped, or, if the older request was a write, replaced by a match of the
@@ -261,16 +264,27 @@ update buffer            S0 closed for one cycle (section 2.3.4)
 filter update queue      S0 closed while the filter's queue is nearly full
 replay offered           replay taken, router closed
 retry queue not empty    head re-issued one at a time, router closed
-maintenance turn         one slot in eight, taken only with the retry queue
-                         empty, and left empty for a drain when a maintenance
-                         tag write took a buffer entry since the last drain
+maintenance turn         one slot in eight cycles, taken only with the retry
+                         queue empty, and left empty for a drain while
+                         maintenance owes one
 =======================  ======================================================
 
-The maintenance turn closes router admission for exactly the slot that
-maintenance uses. A tag write of a maintenance lookup (clean, invalidate or
-way initialization) is drained in the next turn of maintenance. Under host
-traffic, maintenance and its drains therefore take at most one slot in eight,
-and a walk whose every lookup writes a tag issues one lookup in sixteen slots.
+The maintenance turn falls due every eight cycles on a free-running count. A
+turn that meets a closed S0, a replay or a retry stays pending until the next
+cycle in which S0 is open and takes neither, and router admission is closed
+for that cycle only. A late turn does not move the next one, so turns keep one
+in eight cycles, and a turn that falls due while one is pending is merged with
+it, so turns do not pile up. The update buffer counts the entries taken by tag
+writes of maintenance lookups (clean, invalidate or way initialization). While
+the count is not zero and the buffer holds an entry, a maintenance turn is
+left empty, the head drains in it and the count drops by one. A drain in any
+other cycle leaves the count unchanged, because under write hits those drains
+are owed to host lookups, and the host would otherwise get six lookups in
+sixteen slots instead of the seven that T_SLOT assumes (specification, section
+10.2). The count is held at or below the number of buffer entries, so entries
+that drained in idle cycles are not owed again. Under host traffic,
+maintenance and its drains therefore take at most one slot in eight, and a
+walk whose every lookup writes a tag issues one lookup in sixteen slots.
 
 2.4 Miss tracker
 ----------------
@@ -417,10 +431,28 @@ outstanding fills. Refresh is per bank under traffic and all-bank when the
 channel is idle, with up to eight refreshes postponed per bank.
 
 While the tracker holds any bank for an outstanding fill, an idle channel
-refreshes per bank instead of all-bank, so the fill's write does not wait
-tRFCab behind a refresh that started before its data (specification section
-5.7). A per-bank refresh of the held bank itself, started just before the
-data, still delays the write by up to tRFCpb.
+refreshes per bank instead of all-bank, and the per-bank rotation passes over
+every held bank, whether its row is open or closed. A held bank keeps its
+refreshes owed until the postponement limit forces one. The hold is raised
+when the miss is allocated, ahead of its far read, so the fill's write does
+not wait tRFCab or tRFCpb behind a refresh that started before its data
+(specification section 5.7). There are two exceptions, and each delays the
+write by at most T_REF of specification section 10.2. The first is a forced
+refresh of the held bank, which precharges the held row if it is open,
+refreshes the bank and opens the row again, so it costs the precharge wait,
+tRP, tRFCpb and tRCD. The second is a refresh issued before the hold was
+raised, which ends less than tRFCab after the far read's address handshake.
+
+A hold also keeps the channel out of self-refresh, and a hold that rises in
+self-refresh makes the channel leave it. Otherwise a slow far read could let
+an idle channel close the held row and enter self-refresh, and the fill's
+write would wait tXS. Power-down is still entered, with the held row open.
+
+When the hold ends, the bank repays its owed refreshes per bank. An idle
+channel issues REFAB only while no bank owes less than zero, so after a REFAB
+has taken the other banks to -1 it refreshes the formerly held bank once per
+tRFCpb until it owes nothing. Under traffic the bank is refreshed whenever
+it has no queued request.
 
 The choice between reads and writes is made a cycle ahead, from the queue as
 it will stand if no column command is issued in the current cycle. In the
@@ -434,7 +466,11 @@ the activated bank gets no conflict PRE in that cycle. With a tRCD of one
 cycle, the first column command to the new row can therefore come one cycle
 later than the timing allows, and with a tRAS of one cycle so can a conflict
 PRE of that bank. After an ACT sent from the empty-queue path this holds for a
-tRCD of up to two cycles. The default timings are not affected.
+tRCD of up to two cycles. The default timings are not affected, and the
+completion bound counts the late cycles by taking tRCD as at least three
+cycles (C_ACT of specification section 10.2). Reading the activate into the
+hit flags in the cycle of the pick would put a row compare behind the pick
+of every command.
 
 The read return buffers run on the channel clock and are not clock-gated. The
 design-rule check of the elaboration holds a clock gate as a black box, so it

@@ -190,20 +190,31 @@ DR-26  A request that records an older     data        A request that holds a re
        pass the write to its sector.                   (write). The design already did
                                                        this, and the architecture (2.2)
                                                        now says so.
-DR-27  Under write hits that each need a   target      Count the entries that maintenance  none yet (README known issues)
-       drain, any drain clears the debt                writes took, decrement only on a
-       of a maintenance tag write, so                  drain in a maintenance turn, and
-       maintenance never leaves its turn               close admission for that slot. Not
-       empty, its entries are drained in               built.
-       host slots, and the host gets 6
+DR-27  Under write hits that each need a   target      Count the entries that maintenance  dr27_maint_share_drains: pass
+       drain, any drain clears the debt                writes took, decrement only on a    (265 and 266 host lookups in 606
+       of a maintenance tag write, so                  drain in a maintenance turn, and    cycles during a grow, against 7/16
+       maintenance never leaves its turn               close admission for that slot.      less four for the buffer at the
+       empty, its entries are drained in               Built (architecture 2.3.5).         window edges, 261.1, and 227 and
+       host slots, and the host gets 6                                                     228 on the design before the fix)
        lookup slots in 16 instead of 7.
-DR-28  The order gate of a fill write      target      The gate counts only the queue and  none yet: fill_turns_channels
-       could be read as counting the                   merge slots of its own channel.     passes, without merged writes on the
-       merge slots of both channels of                 The design keeps them per channel,  other channel (README known issues)
-       the slice, so a fill would wait on              and the architecture (2.5) now
+DR-28  The order gate of a fill write      target      The gate counts only the queue and  dr28_fill_gate_per_channel: pass
+       could be read as counting the                   merge slots of its own channel.     (20 samples, worst 14 of 64 cycles,
+       merge slots of both channels of                 The design keeps them per channel,  with a median of 16 merges open on
+       the slice, so a fill would wait on              and the architecture (2.5) now      the other channel)
        the other channel's merged writes               says so.
        and miss the 64-cycle bound of
        section 5.7.
+DR-29  Write hits that each set a new      target      Maintenance turns fall due on a     dr29_maint_turn_closed: pass
+       dirty bit in another set make the               free-running count of eight         (a grow of 96 lookups per slice in
+       update buffer close S0 in runs                  cycles. A turn that meets a closed  1536 to 1542 cycles against 1600,
+       that can fall on every maintenance              S0, a replay or a retry stays       and 1731 to 1734 on the design
+       turn. A turn lost in a closed                   pending until the next cycle in     before the fix)
+       cycle stops a walk whose lookups                which S0 is open and takes
+       write tags. The design kept the                 neither, with admission closed for
+       turn pending, but counted the next              that cycle, and turns do not pile
+       one from the late slot, so the                  up. Built (architecture 2.3.5).
+       walk got one lookup in 18 cycles
+       instead of 16.
 =====  ==================================  ==========  ==================================  ====================================
 
 2. Budgets rechecked

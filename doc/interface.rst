@@ -591,6 +591,18 @@ fill. When the channel of the fill is powered up (pd_enable and sr_enable are
 the two events, the WR of the fill is issued within 64 cycles of the last R
 beat of its far read.
 
+A refresh issued before the last R beat does not extend this bound, because
+the channel issues no REFAB while it holds a bank for a fill and refreshes a
+held bank only when its refresh is forced (i_row_hold, section 11.5). The
+bound does not hold in the two cases below, in which the WR can be issued up
+to T_REF cycles (section 10.2) later:
+
+- a forced refresh of the fill's bank that starts before the last R beat,
+  which precharges the held row first if it is open and opens it again
+  after the REFPB,
+- a REFPB of the fill's bank or a REFAB issued before i_row_hold of the
+  fill's bank rose.
+
 5.8 What software observes
 --------------------------
 
@@ -714,6 +726,28 @@ data and checked on each near read. Each tag entry carries 8 SECDED check
 bits over its tag, valid, present and dirty fields. A correctable error is a
 single-bit error, including one in a check bit, and an uncorrectable error is
 a double-bit error.
+
+Both codes are built in the same way. Data bit i has as its column the i-th
+8-bit value of odd weight three or more, in order of weight and then of
+value, so data bits 0 to 3 have the columns 0x07, 0x0B, 0x0D and 0x0E, and
+data bit 56 has 0x1F. The column of check bit j is the single bit j, and
+check bit j is written as the XOR of the data bits whose columns have bit j
+set. A read forms the syndrome, the XOR of the stored check bits with the
+check bits of the stored data. A zero syndrome is clean, a syndrome equal to
+the column of one bit is a single-bit error in that bit and is corrected,
+and any other syndrome is uncorrectable. The data bits of each code are
+numbered as follows.
+
+==========  =============  ===================================================
+Code        Data bit       Content
+==========  =============  ===================================================
+near data   0 to 63        bit i of the word, data[64w+i] of a beat (11.2)
+tag entry   0 to 31        dirty bit of sector i
+tag entry   32 to 63       present bit of sector i - 32
+tag entry   64             valid
+tag entry   65 to          tag bit i - 65
+            64 + TAG_W
+==========  =============  ===================================================
 
 Poison marks data known to be bad. A near word is poisoned by writing its
 correct check bits XOR 8'b0000_0011, which decodes as uncorrectable for any
@@ -1014,10 +1048,13 @@ their field names, and P is min(ref_postpone, 8).
 ========  ================================================================  =========
 Term      Formula                                                           Default
 ========  ================================================================  =========
-C_CMD     max(t_rc, t_rcd + t_wl + 2 + t_wr + t_rp)                         35
-          + max(t_rtw, t_wl + 2 + t_wtr)
+C_ACT     max(t_rc, t_ras + t_rp, max(t_rcd, 3)                             26
+          + max(t_wl + 2 + t_wr, t_rtp) + t_rp)
+C_CMD     C_ACT + max(t_rtw, t_wl + 2 + t_wtr)                              35
+T_REF     max(t_rfcab, 2 x 16 + C_ACT + max(t_rcd, 3) + t_rfcpb             160
+          + t_rrd)
 T_CH      ceil((age_cap + Q_CH x C_CMD + t_cke + t_xs) x t_refi             4377
-          / (t_refi - t_rfcab)) + (P + 1) x t_rfcab
+          / (t_refi - T_REF)) + (P + 1) x T_REF
 T_RO      ceil(32 x M / F_W) x (L_far + 8) + T_CH + 64                      17753
 T_FR      T_RO + ceil((Q_F + 1) / F_R) x (L_far + 2)                        18157
 T_FW      T_FR + ceil((Q_F + E) / F_W) x (L_far + 8) + 12                   18793
@@ -1030,13 +1067,27 @@ T_ADM     Q_PQ x T_SLOT + T_REL                                             9742
 The terms are derived as follows.
 
 - C_CMD is the longest time one channel request can take when requests are
-  served oldest first and each one conflicts with the open row. It covers a
-  write's activate, recovery and precharge and one bus turnaround.
+  served oldest first and each one conflicts with the open row. C_ACT covers
+  the activate, the column command, its recovery and the precharge, and
+  C_CMD adds one bus turnaround. The channel sees its own activate in the
+  queue's row-hit flags a cycle after it is issued, or two cycles after for
+  an activate sent from the empty-queue path, so the first column command to
+  the new row can come up to three cycles after the activate even where
+  t_rcd is shorter.
+- T_REF bounds the time that the refresh of one tick takes from a queued
+  request. REFAB is issued only with the queue empty, so a queued request
+  meets at most the end of one REFAB. A tick that forces per-bank refreshes
+  sends up to 16 PRE and 16 REFPB ahead of the request's activate and
+  precharge, and holds every activate for t_rrd after the last REFPB. It may
+  also close the request's own row. The bank then waits for its precharge
+  and t_rp (within C_ACT), is refreshed and held for t_rfcpb, and opens the
+  row again in max(t_rcd, 3). At small timings T_REF exceeds t_rfcab.
 - T_CH bounds the time from a request entering its channel queue to the issue
   of its column command. The request waits at most age_cap cycles before it
   is served oldest first, behind at most Q_CH - 1 older requests, and may
-  first need a self-refresh exit. Refresh takes at most t_rfcab of every
-  t_refi cycles, plus a burst of P + 1 postponed refreshes.
+  first need a self-refresh exit. Refresh takes at most T_REF of every
+  t_refi cycles, plus a burst of P + 1 postponed refreshes. The bound is
+  defined only where t_refi exceeds T_REF.
 - T_RO bounds the read-out of the dirty sectors of a victim. At most M victims are
   ahead in the eviction engine, each with up to 32 dirty sectors that drain
   through F_W far writes of one sector in the worst case.
@@ -1288,18 +1339,20 @@ clears all debts to zero, and ticks that fall in self-refresh add nothing.
 The channel refreshes as follows.
 
 - When no request is queued for the channel, every bank is precharged, no
-  bank owes less than zero and one bank owes at least one refresh, it issues
-  REFAB. A bank that owed nothing then owes -1.
+  bank is held (i_row_hold), no bank owes less than zero and one bank owes at
+  least one refresh, it issues REFAB. A bank that owed nothing then owes -1.
 - Otherwise it issues REFPB to the next bank in rotation order (bank 0 to
-  bank 15) that owes a refresh, is precharged and has no queued request.
+  bank 15) that owes a refresh, is precharged, is not held and has no queued
+  request.
 - A bank may postpone up to P = min(ref_postpone, 8) refreshes. Before a tick
   would take a bank's debt above P + 1, the channel closes the bank's row and
   refreshes it ahead of any request.
 - The channel's count of each bank follows the DRAM's debt one cycle ahead,
-  with the lag of any command. A bank whose row is held open (i_row_hold) keeps postponing until it
-  is forced, while the other banks are refreshed, so after a long hold the
-  debts of the banks differ. Every debt stays within the DRAM's limits of -8
-  and 9.
+  with the lag of any command. A held bank keeps postponing until it is
+  forced, whether its row is open or closed, and while the hold lasts each
+  later refresh of it is forced too. The other banks are refreshed as above,
+  so after a long hold the debts of the banks differ. Every debt stays within
+  the DRAM's limits of -8 and 9.
 
 CH_POSTPONE counts the ticks at which at least one bank already owed a
 refresh. Ticks in self-refresh are not counted.
@@ -1319,6 +1372,12 @@ sr_enable set, the channel enters self-refresh. It leaves power-down if
 needed, precharges all banks, and issues SRE. It issues SRX when the slice
 admits a request for the channel. Leaving self-refresh is not hidden by the
 lookup, so the first request after it waits for t_xs.
+
+While any bank is held (i_row_hold), the channel does not enter self-refresh,
+and it issues SRX if it is in self-refresh. Power-down is entered as usual,
+so a held row stays open. The idle count runs on during the hold, so a
+channel that has been idle for sr_idle cycles enters self-refresh as soon as
+the hold ends.
 
 11.7 DRAM reset and initialization
 ----------------------------------

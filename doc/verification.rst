@@ -131,11 +131,13 @@ A request that met a superblock while its residency changed may have hit,
 missed or gone around, and the ports cannot tell which. Its sectors are then
 marked as possibly present or dirty, and once a sector has had no request,
 far read or far write for 64 cycles, the model takes the value that the tag
-shows, provided it lies between the certain and the possible sets. Each log
-prints how many sectors were settled this way. A tag may mark a sector
-present before its fill reaches far memory, so a present bit that the model
-cannot explain must be met by a far read or host write of the sector within
-8,192 cycles, or be withdrawn from the tag.
+shows, provided it lies between the certain and the possible sets. A tag
+write that clears a dirty bit of the same superblock is made by a clean ahead
+of its write-back, so it leaves that sector possibly dirty. Each log prints
+how many sectors were settled this way. A tag may mark a sector present
+before its fill reaches far memory, so a present bit that the model cannot
+explain must be met by a far read or host write of the sector within 8,192
+cycles, or be withdrawn from the tag.
 
 1.4 Tag probe
 -------------
@@ -144,10 +146,8 @@ dv/tb/tag_probe.sv binds a write monitor to every instance of the one-port RAM
 wrapper. The monitors of the 100-bit wrappers in each slice and way report
 every write to the testbench, which keeps a copy of every tag entry since
 reset and decodes it with the layout of the tag package. No RTL file is
-changed. Every entry is decoded with the SECDED code of the tag entry: data
-bit i (dirty from bit 0, then present, valid and tag) has as its column the
-i-th 8-bit vector of odd weight three or more, in order of weight and then
-value, and check bit j the unit vector j. The entry written by the write that
+changed. Every entry is decoded with the SECDED code of the tag entry given
+in section 7.1 of the specification. The entry written by the write that
 took an injection is the one that does not decode clean. It must differ from
 a good entry in tag bit 0 alone, or in tag bits 0 and 1 for a double flip
 (section 13.8), an injection of that width must be armed in its slice, and
@@ -190,7 +190,10 @@ Far protocol           AR, AW and W hold until READY. Reads are one sector (ARLE
                        together (section 12.3). RREADY and BREADY are high from
                        cycle 1 after reset
 DRAM                   zero DramChannel violations, and no read of a location that was
-                       never written
+                       never written. Every word written carries the check bits of
+                       its data under the code of section 7.1, XOR 0x03 where it is
+                       poisoned, or the check bits of a near injection's unflipped
+                       data (section 13.8)
 Reset                  from the second reset cycle every host READY and VALID, every far
                        VALID and READY, PREADY and o_irq are low, and every channel
                        holds o_dram_rst_n low with NOP and no write data (section 9.1).
@@ -206,7 +209,10 @@ Completion bound       every burst completes within the joint bound of section 1
 Far reads              a far read of a sector that the model holds present needs a host
                        request to its superblock that was looked up before the sector
                        became present (a bypass, a fill or its prefetch), open or done
-                       within 4,096 cycles. So a hit never reads far memory
+                       within 4,096 cycles. So a hit never reads far memory. Otherwise
+                       the superblock must leave the tag RAM within 72 cycles of the
+                       far read, because a read behind an invalidation still held in
+                       the tag update buffer misses and bypasses
 Write-backs            a far write of a resident superblock's sector must clean a dirty
                        sector, or be a write-around decided before the allocation, or
                        follow a failed fetch (E7). After a departure every dirty sector
@@ -317,7 +323,8 @@ finds it and lose the superblock's dirty data, and a single one must be
 corrected. A double near error must give SLVERR to the host read and be
 written to far memory poisoned by a range clean of the superblock, and both
 near reads are counted. The log is checked exactly after each injection
-unless a far error came in between. A host read may get SLVERR only on a
+unless a far error came in between, or a failing far read was still open when
+the log was cleared, because its error is logged when its data returns. A host read may get SLVERR only on a
 sector whose far read failed while the read was open. At the end every
 error counter must equal the count of events seen at the ports, and the
 interrupt bits of every kind seen must be set. Range and whole-cache
@@ -384,6 +391,24 @@ dr18_maint_share                  four ports reading resident data, 4,000 cycles
                                   and 4,000 cycles with back-to-back whole-cache cleans.
                                   Host lookups and R beats per cycle must keep 80% of their
                                   rate, and at least two cleans must complete (C17)
+dr27_maint_share_drains           one way enabled and filled with clean data, then ports 0
+                                  and 1 on slice 0 and ports 2 and 3 on slice 1 with
+                                  one-beat writes that each set a new dirty bit in another
+                                  set, so each needs a drain of its own. A grow to four
+                                  ways starts after 600 cycles. SL_LOOKUP of each slice
+                                  over 600 cycles inside the grow must reach 7/16 per cycle
+                                  (C17, T_SLOT of section 10.2) less four lookups, because
+                                  the update buffer may hold up to eight more entries at
+                                  the start of the window than at its end. No write may
+                                  miss, and the grow must complete
+dr29_maint_turn_closed            the write stream of dr27_maint_share_drains during three
+                                  grows from one way to four, each started at another
+                                  offset into the stream, with a shrink to one way and a
+                                  whole-cache clean between them. Every lookup of the grow
+                                  writes a tag, and the grow of 3 x NUM_SETS lookups per
+                                  slice must complete within 16 cycles per lookup plus 64
+                                  (sections 8.4 and 8.5 of the specification), before the
+                                  stream runs out. No write may miss
 dr19_tag_ue_write_release         double-bit tag injection, a write whose lookup finds it
                                   (BRESP SLVERR, dirty data of the way lost), then a write
                                   and reads of the sector, which must complete. Checks
@@ -438,6 +463,14 @@ fill_turns_channels               prefetch, power-down and self-refresh off, far
                                   R beat of its far read within 64 cycles (section 5.7).
                                   A sample with a refresh on channel 1 in between is left
                                   out, and at least six must remain
+fill_hold_self_refresh            power-down off, self-refresh on with sr_idle 300, far
+                                  reads of exactly 1,000 cycles, and six single
+                                  allocating reads of channel 1 of slice 0, one at a
+                                  time. No SRE may come on channel 1 while a fill is
+                                  outstanding (section 11.6), the WR of each fill must
+                                  follow the last R beat of its far read within 64 cycles
+                                  (section 5.7), and the channel must enter self-refresh
+                                  after each fill
 model_m5_clean_waits_eviction     one allowed way holding A with sector 1 clean and sector
                                   0 dirty, far writes held, a whole-cache clean and an
                                   allocating read of B in set 31 to 28 that evicts A, the
@@ -550,6 +583,18 @@ dr26_router_record_order          a full write of a new sector without the alloc
                                   of a sector may come while a far write of it is open
                                   (section 12.3), and a read after the write's B must
                                   return the write
+inv_read_behind_walk              64 superblocks of slice 0 written whole and cleaned. Three
+                                  ports stream read hits over them while port 0 reads one
+                                  of them sector by sector without the allocation hint, and
+                                  a range clean-invalidate of that superblock is issued, 8
+                                  times. Reads behind the walk miss and bypass (C14, L8),
+                                  and every read must return the data
+clean_rewrite_behind_writeback    X with sector 22 dirty, a range clean of X held at its
+                                  far write, and a full write of sector 22 from another
+                                  port that must wait for it (section 8.1). A second range
+                                  clean must write the sector back exactly once, and far
+                                  memory must hold every write acknowledged before each
+                                  command (section 8.3)
 dr20_evict_read_after_write       one allowed way holding X with sector 5 clean. A full or
                                   partial write hit of sector 5 meets an allocating read
                                   that evicts X, or a range clean of X, and a read hit of
@@ -624,6 +669,13 @@ cov_replay_rearm                  24 pairs of allocating reads of two absent sec
                                   one superblock from two ports, 0 to 7 cycles apart, with
                                   prefetch off. SL_FAR_DMD must rise by two and both
                                   sectors must then hit
+cov_retry_hit                     two range cleans with far writes held, each over two
+                                  superblocks of 32 dirty sectors, two of one dirty sector
+                                  and a superblock X with four dirty sectors, while every
+                                  port reads the sectors of X. The clean of X finds no
+                                  eviction place and is parked, and the reads behind it
+                                  are re-issued as hits (c_retry_hit). Each clean must
+                                  complete and cover the writes acknowledged before it
 regs_fields                       the reset value of every register of section 13.3 and
                                   of the timings of section 11.3, every read-write field
                                   written with four patterns, all 16 strobe patterns on
@@ -656,6 +708,19 @@ dr25_grow_ubuf                    every way of all 64 sets filled with dirty dat
                                   host request. Every read of the 256 superblocks must
                                   return the newest data and no tag error may be counted
                                   (DR-25, section 8.5)
+dr28_fill_gate_per_channel        prefetch, power-down and self-refresh off, far reads of
+                                  exactly 100 cycles. Sixteen resident superblocks on
+                                  channel 0 of slice 0, one per bank, take partial-word
+                                  write hits from three ports, so that read-merge-writes
+                                  and merged writes are always open on that channel.
+                                  Allocating reads of fresh superblocks on channel 1 are
+                                  dropped into the stream, 24 times, and the WR of each
+                                  fill must follow the last R beat of its far read within
+                                  64 cycles (section 5.7). A sample with a refresh on
+                                  channel 1 from t_rfcab cycles before that beat to the
+                                  WR is left out, at least 12 must remain, and in at
+                                  least half of them channel 0 must have 8 or more
+                                  merges open (RD less WR) at that beat (DR-28)
 ================================  =========================================================
 
 The protocol-model tests (``model_*``) recreate counterexamples of the protocol
@@ -779,6 +844,13 @@ stream_mix_4port         90.4% of peak                       at least 85%       
 write_hit_lookup_rate    0.972 and 0.970 lookups per cycle   at least 0.85 per     pass
                          (slices 0 and 1), 1.001 and 1.000   slice
                          over sectors already dirty
+dr27_maint_share_drains  265 and 266 host lookups in 606     at least 7/16 of the  pass
+                         cycles (0.437 and 0.439, slices 0   cycles less 4
+                         and 1) during a grow, 0.498 and     lookups (261.1)
+                         0.503 per cycle before it
+dr29_maint_turn_closed   1536 to 1542 cycles (16.00 to       at most 16 cycles     pass
+                         16.06 per lookup) for grows of 96   per lookup plus 64
+                         lookups per slice under write hits  (1600)
 =======================  ==================================  ====================  ======
 
 dr05_write_around_rate fails because write-arounds leave as one-sector
@@ -815,6 +887,7 @@ Plusarg         Effect
 +limit=N        cycles of the whole run
 +verbose        one line per completed burst
 +trace_dram     one line per DRAM command
++stop_on_fail   end the run, failed, at its first failed check (make mutants)
 ==============  ===========================================================
 
 4. Cover points
@@ -875,6 +948,17 @@ cov_replay_rearm. cov_srx_refab checks the order of the two commands itself.
 No run of make coverage has completed with these tests yet, so the cover
 points are not confirmed reached. The write-around by a re-issued retry has
 no test.
+
+A host lookup enters the retry queue only when it is short of a tracker
+entry, a wait node, an eviction queue place or a row-write credit, which a
+hit never is, or when a lookup of its superblock is already parked there.
+Router admission closes while fewer than 10 entries or 6 wait nodes are free,
+and while the queue holds a lookup. A re-issued hit (c_retry_hit) therefore
+needs a host access to a superblock in the three cycles after a lookup of
+that superblock is parked. No test set this up, and the run of make coverage
+on this release did not reach it. cov_retry_hit parks the clean lookup of a
+superblock for want of an eviction queue place, with reads of that
+superblock behind it.
 
 The corner cases of the requirements have the directed tests of section 3.1,
 except refresh falling due inside a long row-hit stream, which only the
@@ -1061,14 +1145,17 @@ Reset                  o_dram_rst_n low from the second reset cycle and in cycle
                        reset, high in cycle 1, and no beat or release for an abandoned
                        request
 Power                  PDE and SRE only with their enable set, after pd_idle or sr_idle
-                       quiet cycles and with nothing queued. The exit follows i_wake within
+                       quiet cycles and with nothing queued. SRE only when no bank was
+                       held in its cycle or the one before. The exit follows i_wake within
                        6 cycles, or t_cke + 2 after the entry if that is later. An entry
                        must come once the quiet time passes the threshold by the slack
-                       of 6.2
+                       of 6.2, and self-refresh once it does so after the last hold
 Refresh ceiling        no bank owes more than P + 1, with P = min(ref_postpone, 8)
 Refresh preconditions  REFPB only to a bank that owes at least one refresh, and REFAB only
                        when no bank owes less than zero and one bank owes at least one, both
                        in the channel's count (6.2)
+Held bank refresh      REFPB to a bank held in the cycle of its choice only when the
+                       channel's count of the bank is above P, that is when it is forced
 Events                 ACT, RD, WR, REFAB and REFPB events equal the commands seen. PD and SR
                        events are within one of the cycles in power-down and self-refresh.
                        Postpone events lie between the low and high tick counts of 6.2
@@ -1078,12 +1165,8 @@ Assertions             no assertion of the design fails
 6.2 Bounds and counts
 ---------------------
 
-The completion bound is computed from the registers of the run as
-
-  T_CH = ceil(W x t_refi / (t_refi - t_rfcab)) + (P + 1) x t_rfcab
-
-with W = age_cap + 64 x (max(t_rc, t_rcd + t_wl + 2 + t_wr + t_rp) +
-max(t_rtw, t_wl + 2 + t_wtr)) + t_cke + t_xs. A request also gets one cycle
+The completion bound is T_CH of the specification (section 10.2), computed
+from the registers of the run with Q_CH = 64. A request also gets one cycle
 for each read beat refused after its acceptance and for each read beat owed
 at its acceptance, and t_init + 2 if it was accepted before the DRAM was
 initialized. The data tail is t_rl + 6 cycles for a read and t_wl + 6 for a
@@ -1112,37 +1195,51 @@ after the last refresh and max(t_xs, t_xp) after the last exit.
 The tests are run lines of the "channel scheduler" block of dv/tests.list,
 each with a time-out of 120 seconds.
 
-======================  ==================================================================
-Test                    Covers
-======================  ==================================================================
-chan_rand_default       200,000 cycles of random traffic over all banks with default
-                        timings, held rows, long idle gaps and random back-pressure
-chan_rand_timings       eight runs of random registers, each timing from its minimum
-                        (2 for t_wl and t_ccd, 1 for the others) to about twice its
-                        default, with random scheduler, postpone and power settings
-chan_row_hit_refresh    one bank streaming row hits for P + 5 refresh intervals with P of
-                        8, 3 and 1. The bank must postpone to at least 2 and no more than
-                        P + 1, be refreshed, and reopen its row
-chan_same_column_order  two banks, four columns and half writes with masks, then 200
-                        write, read, conflict, masked write and read rounds on one column,
-                        once with default settings and once with age_cap 8, row_idle 4
-                        and watermarks of 4 and 1
-chan_backpressure       read return held off for 100 to 1,500 cycles at a time
-chan_idle_refresh       12 idle intervals with one REFAB each and no REFPB. Then rows held
-                        in banks 1, 7 and 10 after traffic, for P + 6 intervals. Each
-                        held open bank must reach P + 1 and be forced, and every debt must
-                        end at 1 or less. Then 10 intervals unheld with at least 7 REFAB
-chan_stream_util        row-hit reads and then writes over four banks with refresh
-                        running. Reads must reach 85% data-bus utilization
-chan_power_states       a held row kept open across power-down, then traffic with idle
-                        gaps for power-down alone, both states, and self-refresh alone
-chan_reset_traffic      four resets in mid-traffic, each followed by a write and a read of
-                        one column in the first cycle after reset
-chan_inject             one-bit and two-bit flips reach exactly the next WR
-chan_sched_policy       the scheduling rules of 6.4, with watermarks of 12 and 4 (age_cap
-                        1000) and 24 and 8 (age_cap 256), and age_cap 64 for the row-hit
-                        and mixed phases alone
-======================  ==================================================================
+============================  ==================================================================
+Test                          Covers
+============================  ==================================================================
+chan_rand_default             200,000 cycles of random traffic over all banks with default
+                              timings, held rows, long idle gaps and random back-pressure
+chan_rand_timings             eight runs of random registers, each timing from its minimum
+                              (2 for t_wl and t_ccd, 1 for the others) to about twice its
+                              default, with random scheduler, postpone and power settings
+chan_row_hit_refresh          one bank streaming row hits for P + 5 refresh intervals with P of
+                              8, 3 and 1. The bank must postpone to at least 2 and no more than
+                              P + 1, be refreshed, and reopen its row
+chan_same_column_order        two banks, four columns and half writes with masks, then 200
+                              write, read, conflict, masked write and read rounds on one column,
+                              once with default settings and once with age_cap 8, row_idle 4
+                              and watermarks of 4 and 1
+chan_backpressure             read return held off for 100 to 1,500 cycles at a time
+chan_idle_refresh             12 idle intervals with one REFAB each and no REFPB. Then rows held
+                              in banks 1, 7 and 10 after traffic, for P + 6 intervals. Each
+                              held open bank must reach P + 1 and be forced, and every bank not
+                              held must end at 1 or less. Then 10 intervals unheld with at least
+                              7 REFAB and every debt at 1 or less
+chan_stream_util              row-hit reads and then writes over four banks with refresh
+                              running. Reads must reach 85% data-bus utilization
+chan_power_states             a held row kept open across power-down, then traffic with idle
+                              gaps for power-down alone, both states, and self-refresh alone,
+                              with random held rows in every other phase
+chan_reset_traffic            four resets in mid-traffic, each followed by a write and a read of
+                              one column in the first cycle after reset
+chan_inject                   one-bit and two-bit flips reach exactly the next WR
+chan_sched_policy             the scheduling rules of 6.4, with watermarks of 12 and 4 (age_cap
+                              1000) and 24 and 8 (age_cap 256), and age_cap 64 for the row-hit
+                              and mixed phases alone
+chan_fill_hold_refresh        32 samples, each holding one bank (closed) in an idle channel with
+                              power-down and self-refresh off, waiting for a refresh tick and the
+                              per-bank refreshes after it, then pushing a write to the held bank.
+                              With no refresh between acceptance and WR, the WR must follow
+                              acceptance within 64 cycles (interface specification 5.7, whose
+                              bound counts from the earlier last R beat). At least 16 samples
+                              must count
+chan_fill_hold_self_refresh   eight samples per variant (power-down off, then on) that hold one
+                              bank for sr_idle + 200 to 900 idle cycles with self-refresh on. No
+                              SRE may come during the hold, and with power-down off the write
+                              that follows must issue within 64 cycles of acceptance. After each
+                              hold ends the channel must enter self-refresh
+============================  ==================================================================
 
 6.4 Scheduling policy
 ---------------------
@@ -1219,75 +1316,82 @@ or bounded, in which case the table gives its depth in cycles from reset and
 the task name carries it. A bounded proof shows only that no property fails
 within that many cycles of reset. Every proof file has a cover task that
 reaches its corners, so a proof that holds only because the harness blocks
-the case is caught. make formal fails on any task that does not pass, times
+the case is caught. The host port limit proof has a bounded stream task in
+its place, which asserts that both limits are reached. make formal fails on any task that does not pass, times
 out after 600 s or cannot run. Only a task named in the known issues of the
 README may fail without failing the run, and it must still run to a result.
 The following table lists the results of make formal.
 
 =============================================  ======================  ================  ======  ========
-Property                                       Unit                    Proof             Result  CPU time
+Property                                       Unit                    Proof             Result  Time
 =============================================  ======================  ================  ======  ========
-Count equals accepted pushes less pops, never  bdz_fifo (DEPTH 3 and   abc pdr           pass    < 1 s
+Count equals accepted pushes less pops, never  bdz_fifo (DEPTH 3 and   abc pdr           pass    1 s, 1 s
 above DEPTH, and flags match it                4, WIDTH 2)
-A tracked item leaves after exactly the items  bdz_fifo                abc pdr           pass    1 s
+A tracked item leaves after exactly the items  bdz_fifo                abc pdr           pass    1 s, 1 s
 ahead of it, with its data
-Grant is one-hot, goes to a requester, exists  bdz_rr_arb (N 3 and 4)  abc pdr           pass    < 1 s
+Grant is one-hot, goes to a requester, exists  bdz_rr_arb (N 3 and 4)  abc pdr           pass    1 s, 1 s
 whenever a request does, matches its index
-A requester held high is granted within N      bdz_rr_arb              abc pdr           pass    < 1 s
+A requester held high is granted within N      bdz_rr_arb              abc pdr           pass    1 s, 1 s
 grants
-Occupancy and address of any entry match its   bdz_router_hazard (64   bounded, depth    pass    19 s
+Occupancy and address of any entry match its   bdz_router_hazard (64   bounded, depth    pass    25 s
 allocation and release history                 entries)                10
-No entry allocated twice, also for a held      bdz_router_hazard       bounded, depth    pass    19 s
+No entry allocated twice, also for a held      bdz_router_hazard       bounded, depth    pass    25 s
 offer, and release only of an occupied entry                           10
-The probe answer one cycle later equals the    bdz_router_hazard       bounded, depth    pass    19 s
+The probe answer one cycle later equals the    bdz_router_hazard       bounded, depth    pass    25 s
 table, with a write admitted in the probe                              10
 cycle
-Each bank's owed count equals the ticks less   bdz_chan_refresh        abc pdr           pass    38 s
+Each bank's owed count equals the ticks less   bdz_chan_refresh        abc pdr           pass    21 s
 the refreshes, within -1 and min(P, 8) + 1     (t_refi 2 to 6)
-Interval ticks come exactly t_refi cycles      bdz_chan_refresh        abc pdr           pass    38 s
+Interval ticks come exactly t_refi cycles      bdz_chan_refresh        abc pdr           pass    21 s
 apart
-A queued request issues within T_CH (one      bdz_chan_sched          bounded, depth    error
-place, a read stream to bank 15)               (QUEUE_SLOTS 1)         26
-A queued request that meets no forced bank     bdz_chan_sched          bounded, depth    error
-issues within 8 cycles (T_CH is 18)            (QUEUE_SLOTS 1)         17
-A queued request that meets no forced bank     bdz_chan_sched          bounded, depth    error
-issues within 14 cycles (T_CH is 30)           (QUEUE_SLOTS 2)         22
-No superblock and no set and way has two       bdz_miss_tracker        bounded, depth 9  pass    15 s
+A queued request issues within T_CH (a read    bdz_chan_sched          bounded, depth    pass    32 s
+stream to bank 15, t_refi 1000, T_CH 65)       (QUEUE_SLOTS 1)         74
+A queued request that meets no forced bank     bdz_chan_sched          bounded, depth    pass    17 s
+issues within 8 cycles                         (QUEUE_SLOTS 1)         17
+A queued request that meets no forced bank     bdz_chan_sched          bounded, depth    pass    31 s
+issues within 14 cycles                        (QUEUE_SLOTS 2)         22
+No superblock and no set and way has two       bdz_miss_tracker        bounded, depth 9  pass    9 s
 valid entries                                  (ENTRIES 4, NODES 8)
-An entry is released only when its sectors,    bdz_miss_tracker        bounded, depth 9  pass    15 s
+An entry is released only when its sectors,    bdz_miss_tracker        bounded, depth 9  pass    9 s
 write-backs, read-out and fix-up are done and
 its list is empty
-A waiter keeps its entry valid until popped,   bdz_miss_tracker        bounded, depth 9  pass    15 s
+A waiter keeps its entry valid until popped,   bdz_miss_tracker        bounded, depth 9  pass    9 s
 and is never replayed after its pop
-A later waiter of an entry is replayed only    bdz_miss_tracker        bounded, depth 9  pass    15 s
+A later waiter of an entry is replayed only    bdz_miss_tracker        bounded, depth 9  pass    9 s
 after a new replay of each earlier one, or
 after the earlier one was popped
-The head of an ID is its oldest open burst,    bdz_host_order          bounded, depth    pass    5 s
+The head of an ID is its oldest open burst,    bdz_host_order          bounded, depth    pass    3 s
 one head per ID, and occupancy matches the     (ENTRIES 4, two IDs)    11
 allocations
-R beats of a burst come after every earlier    bdz_host_port (full     bounded, depth 8  pass    80 s
+R beats of a burst come after every earlier    bdz_host_port (full     bounded, depth 8  pass    69 s
 burst of its ID, from its own return slots,    size, reads only)
 with RLAST on its last beat
-The B of a burst comes in its ID's order,      bdz_host_port (full     bounded, depth    pass    82 s
+The B of a burst comes in its ID's order,      bdz_host_port (full     bounded, depth    pass    74 s
 after every sector of it completed             size, writes only)      10
-A far read ID and a far write ID are issued    bdz_far_mgr             bounded, depth    pass    67 s
+No AR (AW) is taken while 32 reads (writes)    bdz_host_port (full     k-induction       pass    13 s
+are open at the ports                          size, free inputs)
+One-beat reads and writes offered in every     bdz_host_port (full     bounded, depth    pass    104 s
+cycle reach 32 open of each, which are then    size)                   76
+refused
+A far read ID and a far write ID are issued    bdz_far_mgr             bounded, depth    pass    43 s
 only while not open                                                    12
-The AW of a sector waits while a far read of   bdz_far_wr (RD_N 4)     bounded, depth    pass    26 s
+The AW of a sector waits while a far read of   bdz_far_wr (RD_N 4)     bounded, depth    pass    9 s
 it is queued or open                                                   10
 =============================================  ======================  ================  ======  ========
 
-The results are those of one run of make formal on this revision, in CI's
-sequence on an otherwise idle 8-core machine, which took 447 s of wall time on
-2 jobs and passed, with chan_sched_spec_q1_bmc26 failing as listed in the
-README's known issues (section 7.1). The task list replaced host_port_read_bmc10
-and router_hazard_bmc12 under abc bmc3, which timed out at 600 s on a loaded
-machine, by host_port_read_bmc8 and router_hazard_bmc10 under smtbmc. The CPU
-time column is the process time of each task in an earlier run on a loaded
-machine, and the wall time of each task in the CI run is printed by make
-formal. The hazard table's
-proof was k-induction of depth 4 until its admitted write became a pending
-entry one cycle late, after which the induction did not close within 10 min,
-so it is now bounded. A bounded depth counts the cycles from reset, the first
+The results are those of one run of make formal on the work tree of this
+revision, on the shared 8-core machine under a load of about 12, which took
+494 s of wall time on 2 jobs and passed. The time column is the wall time of
+each task in that run, as make formal prints it. make formal starts the
+tasks longest first by the times of the last run in its output folder, and a
+task without a time first. The task list replaced host_port_read_bmc10 and
+router_hazard_bmc12 under abc bmc3, which timed out at 600 s on a loaded
+machine, by host_port_read_bmc8 and router_hazard_bmc10 under smtbmc. The
+channel cover task with all four corners at depth 16 timed out at 600 s, so
+its corners are now split into chan_sched_cover and chan_sched_cover_waits.
+The hazard table's proof was k-induction of depth 4 until its admitted write
+became a pending entry one cycle late, after which the induction did not
+close within 10 min, so it is now bounded. A bounded depth counts the cycles from reset, the first
 of which is a reset cycle.
 
 The refresh proof assumes that the scheduler refreshes a forced bank before the
@@ -1320,7 +1424,8 @@ t_init
 t_rc, t_rl, t_wl, t_ccd,       2
 t_rtw
 t_faw                          4
-t_refi                         40, and 3 to 40 until initialization ends
+t_refi                         40 (1000 in the spec task), and 3 up to
+                               that value until initialization ends
 age_cap                        2
 row_idle                       2
 wr_hi, wr_lo                   1, 0
@@ -1328,40 +1433,47 @@ ref_postpone                   0
 pd_enable, sr_enable           0
 =============================  ===========================================
 
-With these values T_CH is 18 cycles for one queue place and 30 for two. The
-interval register may hold another value while the DRAM initializes, so the
-first refresh tick can fall at any cycle of the proof, and with ref_postpone
-0 that tick forces every bank. The harness models the DRAM's read beats at
-t_rl after each RD. Requests use any bank, two rows and two columns, and
-carry no data. i_rsp_ready, i_row_hold and i_wake are free. Reset is applied
-in the first cycle only, and the registers keep their values after
-initialization. The write buffer's data array is read as zero, because its
+With these values C_ACT is 9 cycles, C_CMD 14 and T_REF 46. T_CH is defined
+only where t_refi exceeds T_REF, so it is not defined at a t_refi of 40, and
+at 1000 it is 65 cycles for one queue place. The interval register may hold
+another value while the DRAM initializes, so the first refresh tick can fall
+at any cycle of the proof, and with ref_postpone 0 that tick forces every
+bank. The harness models the DRAM's read beats at t_rl after each RD.
+Requests use any bank, two rows and two columns, and carry no data.
+i_rsp_ready, i_row_hold and i_wake are free. Reset is applied in the first
+cycle only, and the registers keep their values after initialization. The write buffer's data array is read as zero, because its
 data reaches only the write data pins.
 
-The specification's bound does not hold at these values. In
-chan_sched_spec_q1_bmc26 a read stream to bank 15 meets a refresh tick in its
-first cycle, all 16 banks are forced, and the channel sends one PRE and 16
-REFPB, lowest bank first, before the read's ACT and RD. The read waits 20
-cycles against 18. T_CH counts (P + 1) x t_rfcab for refresh, which does not
-cover the 16 per-bank refreshes of a forced burst. A random simulation of the
-same harness with two queue places reaches 31 cycles against 30. This task
-restricts the stimulus to that stream to reach the failure within the time
-limit, and it is listed as a known issue. The two unforced tasks check every
-request whose wait meets no forced bank against a tighter bound, 8 cycles for
-one place and 14 for two, which implies T_CH. Because a bounded proof sees
-only the first cycles after reset, they cover requests accepted up to cycle
-7 and 6 respectively (requests are taken from cycle 4), with the first tick
-at any cycle. They are tighter than T_CH by choice, from random runs of the harness,
-so a failure of theirs alone is not a fault of the design.
+A tick that forces all 16 banks sends a PRE and a REFPB to each bank, lowest
+bank first, ahead of a request to bank 15. An earlier T_CH counted only
+(P + 1) x t_rfcab for refresh, and with one queue place and a t_refi of 40
+chan_sched_spec_q1_bmc26 found a read that waited 20 cycles against 18. The
+specification's T_REF now counts the forced burst. Because T_REF exceeds
+2 x 16 + C_ACT, T_CH is at least about 60 cycles at any register values, and a
+bounded proof can find a longer wait only for a request accepted T_CH cycles
+before its depth. chan_sched_spec_q1_bmc74 therefore runs to 74 cycles at a
+t_refi of 1000 and checks T_CH fully for requests accepted in cycles 4 to 7,
+and for later requests as long as the proof runs. Its stimulus is a read
+stream to bank 15 with read data taken at once, and the first tick is free,
+so a forced burst can fall in any cycle of the proof. The same task with a
+bound of 19 cycles in place of T_CH failed at cycle 24, on a read that
+waited 20 cycles behind a forced burst, which shows that the check is
+reached. That run, made by hand at a depth of 70 cycles, is not part of make
+formal.
 
-The scheduler in the tree reads bdz_chan_queue.sv with $onehot in its logic,
-which the proof front end does not take, so the four channel tasks end with an
-error in make formal (table above). On the committed scheduler, read from a
-copy with the same harness, chan_sched_spec_q1_bmc26 failed at cycle 23 and
-both unforced tasks passed (42 s, 50 s and 44 s of CPU time). Its cover task,
-with two places, reached a watched request at a forced bank (cycle 6), under
-the age cap (cycle 7), with read stalls (cycle 12) and with an unforced wait
-of 8 cycles (cycle 14), in 540 s of CPU time.
+The two unforced tasks check every request whose wait meets no forced bank
+against a tighter bound, 8 cycles for one place and 14 for two, at a t_refi
+of 40. T_CH is not defined there, and where it is defined it exceeds these
+bounds. Because a bounded proof sees only the first cycles after reset, they
+cover requests accepted up to cycle 7 and 6 respectively (requests are taken
+from cycle 4), with the first tick at any cycle. They are tighter than T_CH
+by choice, from random runs of the harness, so a failure of theirs alone is
+not a fault of the design. Two cover tasks with two places reach a watched
+request at a forced bank and one under the age cap (chan_sched_cover, cycles
+6 and 7), and one with read stalls and one with an unforced wait of 8 cycles
+(chan_sched_cover_waits, cycles 13 and 14). The second task sends requests to
+bank 0 only, with the first tick late, which narrows the proofs' stimulus, so
+the corners it reaches can also be reached in the proofs.
 
 The simulation twin is bdz_chan_sched_props, bound into every instance of
 bdz_chan_sched by bdz_chan_sched_bind.sv. It checks T_CH for every queue entry
@@ -1369,8 +1481,9 @@ at the registers in use and the full queue depth, with power-down and
 self-refresh enabled as the tests set them, and skips only an entry that sees a
 register change, which the specification's bound excludes (section 10.1). In
 chan_rand_timings_twin, chan_row_hit_refresh_twin, chan_backpressure_twin and
-chan_power_states_twin it checked 82,211 requests, with a longest wait
-of 656 cycles against bounds of 1,686 to 4,379 cycles.
+chan_power_states_twin, run by make test with the corrected T_CH, it checked
+85,610 requests, with a longest wait of 672 cycles against bounds of 2,025 to
+4,608 cycles.
 
 7.2 Host port
 -------------
@@ -1397,10 +1510,26 @@ a read burst that completes while a later burst of its ID is open, an R beat
 of an earlier burst while the marked one waits, and the two write cases, at 5
 to 8 cycles. The return buffer's data array is read as zero in the proof,
 because no property reads data, so the data path from the array to RDATA is
-checked only in simulation. The limits cannot fail within the proof depth, which ends well
-before 33 bursts can be accepted, so they are not proved at the ports. A
-smaller build would need burst and slot counts as parameters of the port,
-which it does not have.
+checked only in simulation. The limits cannot fail within the depth of these
+tasks, which ends well before 33 bursts can be accepted.
+
+The limits are proved by a harness of their own, bdz_host_limit_formal, on
+the whole port at full size with every input free after a reset in the first
+cycle. It counts the open bursts at the ports, a read from its AR handshake to
+its last R beat and a write from its AW handshake to its B, and asserts that
+ARREADY (AWREADY) is low while 32 reads (writes) are open. The proof is
+unbounded, by k-induction, with the lemma that the port's own counters equal
+these counts. The counts wrap as the port's counters do, so this proof does
+not catch a response without an open burst, which would lower the count.
+That rule is checked by the order tasks above within their depth and by
+bdz_host_port_props in simulation. The stream task offers one-beat reads and
+one-beat writes with their data in every cycle, holds R and B back and
+returns each request's credit in the next cycle. It asserts that from cycle
+72 on 32 reads and 32 writes are open and AR and AW are refused. Run by hand,
+a cover of the same stimulus with one direction at a time reached 32 open
+bursts with a further AR or AW offered at cycle 34. The stream task failed
+when its check was moved to cycle 60, and the proof failed its induction
+when run with a read limit of 31, so both checks can fail.
 
 The simulation twin is bdz_host_port_props, which checks the limits, the ID
 of every response and, for two watched IDs, that each R burst ends after the
@@ -1456,14 +1585,16 @@ the write order for every sector (a_far_wr_after_reads).
   no power-down or self-refresh, reset in the first cycle only, and read beats
   at t_rl. The twin checks the bound without the first two restrictions.
 - Host port: the AXI rules of the manager, and a router that answers only
-  requests it was sent, each exactly once.
+  requests it was sent, each exactly once. The limit proof assumes only a
+  reset in the first cycle.
 
 The checks listed below are not proved, and are covered by simulation only.
 
-- The host port's limits of 32 open reads and 32 open writes at its ports,
-  and its order beyond the proof depth.
+- The host port's order beyond the proof depth, and that it sends no
+  response without an open burst, which the limit proof leaves out.
 - The channel scheduler's completion bound for requests accepted later than
-  the cycles above, and T_CH itself, which fails at the proof's values.
+  the cycles above, and T_CH with any stimulus other than the spec task's
+  read stream.
 - The far manager's feed of queued and open reads to the far write path (the
   order proof drives that vector freely).
 
@@ -1633,7 +1764,10 @@ change drawn by dv/mutants/draw.sh and the test that must fail on it.
 dv/mutants/run.py applies a row to a copy of rtl/ and dv/ in the build folder,
 never to the design itself, checks that the copy builds and runs the row's
 test there. make mutants runs every row of the table, and CI runs make
-mutants.
+mutants. A row's test is run with +stop_on_fail, which ends a run of the
+top-level testbench at its first failed check, because one failure is all a
+kill needs. The copies share their compiled testbench objects through the
+compiler cache (ccache), when it is installed.
 
 Every distinct test of the rows is first run once on an unchanged copy of
 the design, in the same run. A row whose test does not pass on the design
@@ -1649,11 +1783,14 @@ dv/mutants/equiv.sh must then prove the mutated module equal to the design at
 default parameters. The script elaborates the module from rtl/ and from the
 mutated copy, flattens both and drops source locations. Two netlists that
 are then equal after private names are numbered need no further proof.
-Otherwise the two netlists are matched by name and every match is proved
-with the equivalence passes of the open synthesis tool, by SAT and by
-temporal induction. Names listed for the row in dv/mutants/unmatched.tsv are
-left out of the matching. A waived row survives its test and gives its
-reason, and at most two rows are waived. A row fails when its copy does not
+Otherwise the script builds a sequential miter of the two modules. Both
+copies start in the same state, with every register zero, share every input,
+reset included, and read the undefined constants of the elaboration as zero.
+ABC proves that the miter's output never rises: signal correspondence first
+merges the signals that induction proves equal in both copies, and dprove
+then runs a bounded check and its own induction on the rest. Only its report
+that the networks are equivalent is a pass. A waived row survives its test
+and gives its reason, and at most two rows are waived. A row fails when its copy does not
 build, its line is gone, its test reaches the wall-clock limit, its result
 cannot be read from the test's output, or it survives without a proof or a
 waiver. Where a line has moved since the draw, the nearest line with the same
@@ -1666,28 +1803,32 @@ table already holds).
 The proofs of the earlier design ran eqy, which split each module into
 thousands of partitions of one net each and did not finish within the time
 of a CI run. The netlist comparison proves the same modules at full size in
-about a minute each on a loaded machine (make mutants prints the time).
+about a minute each on a loaded machine (make mutants prints the time). The
+earlier script matched the two netlists by name and proved each match by
+SAT and induction, which did not finish on M02 and M33 within 19 minutes.
+The miter proves M02 in 65 s and M33 in 621 s of wall time, run alone by
+dv/mutants/equiv.sh on a heavily loaded machine. M33's miter holds 108,217
+registers, of which signal correspondence leaves 7,491. As a check that the
+script can fail, it reports the killed row M07 (bdz_far_wr) as not equal in
+38 s.
 
 The rows that survive their tests are listed below.
 
 =====  =================  =============================================================
 Row    Module             Closure
 =====  =================  =============================================================
-M02    bdz_far_wr         open. The held second beat is loaded in more cycles, but it
-                          is read only in the cycle after a load that both designs
-                          make. The proof with that register unmatched did not
-                          finish in 19 minutes
+M02    bdz_far_wr         equivalent. The held second beat is loaded in more cycles,
+                          but it is read only in the cycle after a load that both
+                          designs make. The miter is proved
 M19    bdz_router         waived. The loop bound is widened by one and the extra
                           iteration only writes past the end of an array, which the
                           language defines as no write
 M21    bdz_far_mgr        waived, for the same reason as M19
 M23    bdz_dp_chan        equivalent. The netlists are equal
 M30    bdz_router_rsp     equivalent. The netlists are equal
-M33    bdz_datapath       open. The loop bound is widened as in M19. The netlists
-                          have the same cells and wires but number their private
-                          names in another order, and the SAT and induction proof
-                          of about 97,000 matches did not finish within the time of
-                          CI
+M33    bdz_datapath       equivalent. The loop bound is widened as in M19. The
+                          netlists have the same cells and wires but number their
+                          private names in another order, and the miter is proved
 M35    bdz_router_hazard  equivalent. The loop bound is widened as in M19, and the
                           netlists are equal
 =====  =================  =============================================================
@@ -1705,9 +1846,12 @@ make mutants was run on the whole table of this revision, in CI's sequence on
 an otherwise idle 8-core machine, in 17 minutes with 8 jobs. Each row's test
 passed on the unchanged copy. M23, M30 and M35 survived their tests and were
 proved by equal netlists (dv/mutants/equiv.sh), M19 and M21 survived as
-waived, and M02 and M33 are open because their proofs do not finish within
-the time of CI. Every other row was killed, M26 by chan_power_states in a
-separate run of that row.
+waived, and M02 and M33 survived and were then open, because the earlier
+script did not finish their proofs. Every other row was killed, M26 by
+chan_power_states in a separate run of that row. With the miter proof,
+make mutants was then run on rows M02 and M33 alone, with one job. The test
+passed on the unchanged copy and both rows survived it and were proved, M02
+in 39 s and M33 in 361 s. The whole table was not run again.
 
 Rows M17 and M18 left the table because the channel scheduler's timing work
 removed their lines. M34 and M35 were drawn in their place with a new seed,
