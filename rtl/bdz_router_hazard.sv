@@ -56,6 +56,21 @@ module bdz_router_hazard
   logic [      WSLOTS-1:0]              free_onehot;
   logic [      WSLOTS-1:0]              probe_match;
   logic                                 probe_hit_r;
+  logic                                 free_any;
+  logic                                 free_two;
+  logic [WSLOTS/GROUP-1:0]              group_two;
+  logic                                 free_ok_nxt;
+  logic                                 free_ok_r;
+
+  // at least two bits of a group set
+  function automatic logic two_of(input logic [GROUP-1:0] vec);
+    logic two;
+    two = 1'b0;
+    for (int i = 0; i < GROUP; i++) begin
+      for (int k = i + 1; k < GROUP; k++) two = two | (vec[i] && vec[k]);
+    end
+    return two;
+  endfunction
 
   always_comb begin
     rel = i_slc_rel_mask;
@@ -113,7 +128,27 @@ module bdz_router_hazard
     end
   end
 
-  assign o_free_ok = |group_free;
+  // Whether an entry is free is known a cycle ahead and kept in a flop, so
+  // the admission grant never waits for the search. Next cycle has a free
+  // entry if two are free now, or one is and no write takes it, or any entry
+  // is released, because only occupied entries are released.
+  always_comb begin
+    for (int g = 0; g < WSLOTS / GROUP; g++) group_two[g] = two_of(~busy[g*GROUP+:GROUP]);
+  end
+
+  assign free_any    = |group_free;
+  assign free_two    = (|group_two) || two_of(GROUP'(group_free));
+  assign free_ok_nxt = free_two || (|i_slc_rel_mask) || (|i_chan_rel_valid) || (free_any && !i_alloc);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      free_ok_r <= 1'b1;
+    end else begin
+      free_ok_r <= free_ok_nxt;
+    end
+  end
+
+  assign o_free_ok = free_ok_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -195,6 +230,9 @@ module bdz_router_hazard
 
   a_free_offer_when_any :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_free_ok == (busy != '1));
+
+  a_free_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) free_ok_r == free_any);
 
   // Shadow table from the allocation and release history
   logic [WSLOTS-1:0]              shadow_busy_r;
