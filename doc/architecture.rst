@@ -412,7 +412,8 @@ fast-path read slot       marked busy a cycle after the read is passed on, and h
                           out of the free search until then
 eviction descriptor       enters the eviction queue a cycle after the effects stage
 far read issue            slot fields written a cycle after the AR is chosen, with
-                          the staged read included in the write ordering check
+                          the staged read, not the slot's old fields, in the write
+                          ordering check
 far read beat             ID held one-hot, demand response queued a cycle after its
                           last beat
 eviction burst ready      checked a cycle before the far manager may take the burst

@@ -786,9 +786,11 @@ module bdz_far_mgr
   logic [RD_N-1:0]              rd_valid;
   logic [RD_N-1:0][SADDR_W-1:0] rd_saddr;
 
+  // A slot staged last cycle still holds its previous address, so it is left
+  // out here and its new read is shown by the staging entry instead.
   always_comb begin
     for (int s = 0; s < FILL_SLOTS; s++) begin
-      rd_valid[s] = reading_r[s];
+      rd_valid[s] = reading_r[s] && !(st_valid_r && (st_idx_r == FILL_W'(s)));
       rd_saddr[s] = slot_saddr_r[s];
     end
     for (int e = 0; e < FARQ_DEPTH; e++) begin
