@@ -137,7 +137,11 @@ of its write-back, so it leaves that sector possibly dirty. Each log prints
 how many sectors were settled this way. A tag may mark a sector present
 before its fill reaches far memory, so a present bit that the model cannot
 explain must be met by a far read or host write of the sector within 8,192
-cycles, or be withdrawn from the tag.
+cycles, or be withdrawn from the tag. A present bit that the model took from
+the tag alone may also be withdrawn later without a departure, because a
+prefetch dropped after its lookup marked the sector (section 5.4 of the
+specification) is cleared only by the fix-up of its owner, which can come
+long after the sector went quiet.
 
 1.4 Tag probe
 -------------
@@ -595,6 +599,11 @@ clean_rewrite_behind_writeback    X with sector 22 dirty, a range clean of X hel
                                   clean must write the sector back exactly once, and far
                                   memory must hold every write acknowledged before each
                                   command (section 8.3)
+pf_drop_behind_write_around       a write-around of sector 1 of X held by a 300-cycle far B,
+                                  then a partial write of sector 0 that allocates X with
+                                  prefetch on and a 2,000-cycle fetch, and a read of sector
+                                  5 800 cycles later. The prefetch of 1 must be dropped
+                                  (C12), so far memory sees no read of it
 dr20_evict_read_after_write       one allowed way holding X with sector 5 clean. A full or
                                   partial write hit of sector 5 meets an allocating read
                                   that evicts X, or a range clean of X, and a read hit of
@@ -945,6 +954,10 @@ assertion runs only in the builds of make coverage.
 Three directed tests of section 3.1 were written for the other cases:
 cov_srx_refab (REFAB after SRX), cov_clean_inv_whole_traffic and
 cov_replay_rearm. cov_srx_refab checks the order of the two commands itself.
+A held bank keeps the channel out of self-refresh (section 11.6 of the
+specification), so PREA followed by SRE needs a row that is open and not
+held when sr_idle runs out. The channel unit test cov_prea_sre (section 6.3)
+sets sr_idle below row_idle to reach it.
 No run of make coverage has completed with these tests yet, so the cover
 points are not confirmed reached. The write-around by a re-issued retry has
 no test.
@@ -1239,6 +1252,13 @@ chan_fill_hold_self_refresh   eight samples per variant (power-down off, then on
                               SRE may come during the hold, and with power-down off the write
                               that follows must issue within 64 cycles of acceptance. After each
                               hold ends the channel must enter self-refresh
+cov_prea_sre                  eight rounds per variant (power-down off, then on with pd_idle 24)
+                              of reads and writes to one to three banks with sr_idle 64 and
+                              row_idle 200, clear of refresh ticks. After the last RD or WR the
+                              channel must issue exactly PREA and SRE (PDE, PDX, PREA and SRE
+                              with power-down), PREA 64 to 112 cycles after that column command
+                              and with every accessed row still open. Each later round starts
+                              with SRX, and its reads of earlier writes are checked
 ============================  ==================================================================
 
 6.4 Scheduling policy

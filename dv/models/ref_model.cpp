@@ -329,6 +329,7 @@ bool RefModel::allocate(uint64_t sb, unsigned slice, uint32_t set, unsigned way,
   sbs.dirty           = 0;
   sbs.writeback       = 0;
   sbs.maybe_writeback = 0;
+  sbs.settled         = 0;
 
   // Requests in flight, or done so recently that their tag update may still
   // be on its way, may have made the allocation or may wait on it
@@ -359,7 +360,7 @@ void RefModel::depart(uint64_t sb, int64_t cycle, bool dropped) {
   sbs.claimed         = 0;
   sbs.writeback       = dropped ? 0 : sbs.dirty & ~recent;
   sbs.maybe_writeback = dropped ? 0 : (sbs.maybe_dirty | sbs.dirty) & ~sbs.writeback;
-  sbs.present = sbs.dirty = sbs.maybe_present = sbs.maybe_dirty = 0;
+  sbs.present = sbs.dirty = sbs.maybe_present = sbs.maybe_dirty = sbs.settled = 0;
 }
 
 void RefModel::request_open(uint64_t key, uint64_t sb, uint32_t sectors, bool write,
@@ -400,6 +401,7 @@ void RefModel::request_done(uint64_t key, uint64_t sb, uint32_t sectors, bool wr
     if (!(sbs.present & bit)) sbs.present_since[sector] = cycle;
     sbs.present |= bit;
     sbs.maybe_present &= ~bit;
+    sbs.settled &= ~bit;
     if (sbs.written_back[sector] >= addr_cycle) {
       sbs.maybe_dirty |= bit & ~sbs.dirty;
       continue;
@@ -456,6 +458,7 @@ void RefModel::far_read_done(uint64_t sector_addr, bool okay, int64_t ar_cycle, 
     sbs.maybe_dirty |= sbs.dirty & bit;
     sbs.present &= ~bit;
     sbs.dirty &= ~bit;
+    sbs.settled &= ~bit;
     return;
   }
   const bool bypass = (open_sectors(sb, false, sbs.since, cycle) & bit) || ar_cycle < sbs.since;
@@ -465,6 +468,7 @@ void RefModel::far_read_done(uint64_t sector_addr, bool okay, int64_t ar_cycle, 
   }
   sbs.present |= bit;
   sbs.maybe_present &= ~bit;
+  sbs.settled &= ~bit;
   sbs.present_since[sector] = cycle;
   ++installs_;
 }
@@ -583,11 +587,26 @@ uint32_t RefModel::settle(uint64_t sb, uint32_t present, uint32_t dirty, int64_t
   const uint32_t open_dirty = sbs.maybe_dirty & quiet & ~cleaned;
   for (unsigned sector = 0; sector < 32; ++sector)
     if ((open_present & present & ~sbs.present) & (1u << sector)) sbs.present_since[sector] = cycle;
+  sbs.settled |= open_present & present & ~sbs.present;
   sbs.present |= open_present & present;
   sbs.dirty |= open_dirty & dirty;
   sbs.maybe_present &= ~open_present;
   sbs.maybe_dirty &= ~open_dirty;
   return open_present | open_dirty;
+}
+
+// A fill marks its sectors present at its lookup, and a prefetch dropped
+// after that lookup (a write to its sector in the hazard table) is cleared by
+// the owner's fix-up, which can come long after the sector went quiet. A
+// present bit that only the tag ever showed may therefore be withdrawn.
+uint32_t RefModel::withdraw_settled(uint64_t sb, uint32_t present) {
+  SuperblockState& sbs = state(sb);
+  const uint32_t dropped = sbs.settled & ~present;
+  sbs.present &= ~dropped;
+  sbs.maybe_dirty |= sbs.dirty & dropped;
+  sbs.dirty &= ~dropped;
+  sbs.settled &= ~dropped;
+  return dropped;
 }
 
 }  // namespace bdz

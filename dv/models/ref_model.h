@@ -42,6 +42,7 @@ struct SuperblockState {
   int64_t  left            = 0;
   uint32_t far_open        = 0;
   uint32_t claimed         = 0;
+  uint32_t settled         = 0;  // present bits taken from the tag alone
   std::array<int64_t, 32>  claimed_at{};
   std::array<uint16_t, 32> far_reads{};
   std::array<int64_t, 32>  present_since{};
@@ -128,6 +129,7 @@ class RefModel {
   void withdraw_claims(uint64_t sb, uint32_t sectors);
   uint32_t settle(uint64_t sb, uint32_t present, uint32_t dirty, int64_t cycle,
                   uint32_t cleaned = 0);
+  uint32_t withdraw_settled(uint64_t sb, uint32_t present);
   const SuperblockState* superblock(uint64_t sb) const;
   const std::map<uint64_t, SuperblockState>& superblocks() const { return superblocks_; }
   uint64_t last_far_aw(uint64_t sector_addr);

@@ -928,6 +928,7 @@ void Env::take_tag_writes() {
     // departure. A write of the same superblock that drops installed sectors
     // is taken as that pair.
     if (same) {
+      ref_.withdraw_settled(sb, entry.present);
       const SuperblockState& model = *ref_.superblock(sb);
       if (model.present & ~entry.present & ref_.quiet_sectors(sb, cycle_)) {
         same = false;

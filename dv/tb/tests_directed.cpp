@@ -1570,6 +1570,55 @@ int clean_rewrite_behind_writeback(Env& env) {
   return env.finish();
 }
 
+// A prefetch dropped behind a write-around. The partial write of sector 0
+// allocates and marks 0 and its prefetch candidate 1 present, the candidate
+// meets the write-around of 1 in the hazard table and is dropped, and only
+// the fix-up after the slow fetch of 0 clears 1. A merged read of 5 writes
+// the tag in between, once 1 has been quiet for longer than the model waits.
+int pf_drop_behind_write_around(Env& env) {
+  if (!begin(env)) return env.finish();
+  cache_ctrl(env, true, false, true);
+  const uint64_t sb = in_slice(env, 0, 1, 0xE000).front();
+  for (unsigned port = 0; port < FAR_PORTS; ++port) {
+    env.far(port).settings().write_latency = 300;
+    env.far(port).read_latency = [sb](uint64_t sector) {
+      return sector == sector_addr(sb, 0) ? 2000u : 100u;
+    };
+  }
+
+  unsigned reads_of_0 = 0, reads_of_1 = 0;
+  for (unsigned port = 0; port < FAR_PORTS; ++port)
+    env.far(port).on_read = [&, sb](uint64_t sector) {
+      reads_of_0 += sector == sector_addr(sb, 0);
+      reads_of_1 += sector == sector_addr(sb, 1);
+    };
+
+  std::vector<TxnPtr> all;
+  all.push_back(full_write(env, sector_addr(sb, 1), NO_ALLOC, 0, 1));
+  env.submit(1, all.back());
+  env.step(40);
+  all.push_back(make_write(sector_addr(sb, 0), 0, 5, BURST_INCR, 2, WRITE_ALLOC, env.random()));
+  env.submit(2, all.back());
+  env.step(800);
+  all.push_back(sector_read(sector_addr(sb, 5), NO_ALLOC, 0, 3));
+  env.submit(3, all.back());
+  wait_all(env, all, 60000, "the write-around, the partial write and the read");
+  env.step(2500);
+
+  // the candidate matched the write-around, so it is never fetched (C12)
+  env.checker().check(reads_of_0 == 1 && reads_of_1 == 0,
+                      "far reads of sector 0: %u, of sector 1: %u (1 and 0 expected)", reads_of_0,
+                      reads_of_1);
+  for (unsigned port = 0; port < FAR_PORTS; ++port) {
+    env.far(port).settings().write_latency = 0;
+    env.far(port).read_latency = nullptr;
+    env.far(port).on_read = nullptr;
+  }
+  settle(env);
+  env.clean_and_compare();
+  return env.finish();
+}
+
 // A clean superblock invalidated by a range walk while host read hits take
 // every lookup slot, and read without allocation throughout. Reads behind the
 // walk miss and bypass while the invalidation may still wait in the tag
@@ -1654,6 +1703,7 @@ const std::vector<TestEntry>& directed_tests() {
       {"dr26_router_record_order", dr26_router_record_order},
       {"inv_read_behind_walk", inv_read_behind_walk},
       {"clean_rewrite_behind_writeback", clean_rewrite_behind_writeback},
+      {"pf_drop_behind_write_around", pf_drop_behind_write_around},
   };
   return list;
 }

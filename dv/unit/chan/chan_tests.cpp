@@ -952,6 +952,159 @@ void chan_fill_hold_self_refresh(Context& context) {
   }
 }
 
+// Commands of an idle channel after its last column command
+class IdleWatch : public ChanObserver {
+ public:
+  struct Event {
+    uint8_t cmd;
+    int64_t cycle;
+  };
+
+  void accepted(uint64_t, const ChanRequest&, int64_t) override {}
+  void command(const DramPins& pins, uint64_t, int64_t cycle) override {
+    events.push_back({pins.cmd, cycle});
+  }
+  void edge_done(int64_t) override {}
+  void abandoned() override {}
+
+  std::vector<Event> events;
+};
+
+// A row left open by a read or write is closed by PREA when self-refresh
+// falls due, because sr_idle is below row_idle. The rows are read back after
+// SRX on the next round.
+void cov_prea_sre(Context& context) {
+  constexpr unsigned SR_IDLE  = 64;
+  constexpr unsigned ROW_IDLE = 200;
+  // Testbench allowance for read return and write data after the column command
+  constexpr int64_t  LATE     = 48;
+  constexpr unsigned ROUNDS   = 8;
+  Checker&           check    = *context.checker;
+  for (unsigned variant = 0; variant < 2; ++variant) {
+    ChanSettings settings;
+    settings.row_idle  = ROW_IDLE;
+    settings.sr_enable = true;
+    settings.sr_idle   = SR_IDLE;
+    settings.pd_enable = variant == 1;
+    settings.pd_idle   = 24;
+    auto              bench = context.bench(settings, variant + 1);
+    std::mt19937_64&  rng   = bench->rng();
+    const DramTiming& t     = settings.timing;
+    IdleWatch         watch;
+    bench->set_observer(&watch);
+    char label[40];
+    std::snprintf(label, sizeof label, "cov_prea_sre variant %u", variant);
+    bench->run(t.t_init + 20);
+
+    // Expected commands from the last column command on
+    std::vector<uint8_t> expected = {DRAM_PREA, DRAM_SRE};
+    if (settings.pd_enable) expected = {DRAM_PDE, DRAM_PDX, DRAM_PREA, DRAM_SRE};
+
+    std::vector<ChanRequest> written;
+    unsigned                 pairs = 0;
+    for (unsigned round = 0; round < ROUNDS; ++round) {
+      // Keep refresh ticks out of the round
+      while (bench->next_refresh_tick() - static_cast<int64_t>(bench->cycle()) <
+             static_cast<int64_t>(t.t_xs + SR_IDLE + LATE + 400))
+        bench->step();
+      watch.events.clear();
+      const bool woken = bench->dram().power() == DramPower::SELF_REFRESH;
+
+      // One request per bank, a read of an earlier write or a new write
+      std::vector<unsigned> banks = all_banks();
+      std::shuffle(banks.begin(), banks.end(), rng);
+      banks.resize(pick(rng, 1, 3));
+      std::array<int, DRAM_BANKS> row_of_bank;
+      row_of_bank.fill(-1);
+      for (unsigned bank : banks) {
+        std::vector<const ChanRequest*> earlier;
+        for (const ChanRequest& old : written)
+          if (old.bank == bank) earlier.push_back(&old);
+        ChanRequest request;
+        if (!earlier.empty() && rng() % 2) {
+          request       = *earlier[rng() % earlier.size()];
+          request.write = false;
+          request.wmask = 0;
+        } else {
+          request.write = true;
+          request.bank  = bank;
+          request.row   = row_of(bank, rng() % 4);
+          request.col   = rng() % DRAM_COLUMNS;
+          if (rng() % 4 == 0) request.wmask = 0x3c;
+          bench->fill_random(request);
+          written.push_back(request);
+        }
+        row_of_bank[bank] = static_cast<int>(request.row);
+        bench->push(request, 1);
+      }
+      if (!check.check(bench->drain(settings.channel_bound()), "%s round %u: requests not done",
+                       label, round))
+        break;
+
+      // Idle into self-refresh, noting which rows were open just before PREA
+      std::array<bool, DRAM_BANKS>     open_at_prea{};
+      std::array<unsigned, DRAM_BANKS> row_at_prea{};
+      bool                             prea_seen = false;
+      for (unsigned i = 0; i < SR_IDLE + ROW_IDLE + 1000; ++i) {
+        std::array<bool, DRAM_BANKS>     open{};
+        std::array<unsigned, DRAM_BANKS> row{};
+        for (unsigned bank = 0; bank < DRAM_BANKS; ++bank) {
+          open[bank] = bench->dram().bank_open(bank);
+          row[bank]  = bench->dram().open_row(bank);
+        }
+        bench->step();
+        if (!prea_seen && !watch.events.empty() && watch.events.back().cmd == DRAM_PREA) {
+          prea_seen    = true;
+          open_at_prea = open;
+          row_at_prea  = row;
+        }
+        if (bench->dram().power() == DramPower::SELF_REFRESH) break;
+      }
+
+      // SRX first when woken, then the rows and the last column command
+      const auto& events = watch.events;
+      if (woken)
+        check.check(!events.empty() && events.front().cmd == DRAM_SRX,
+                    "%s round %u: first command after the wake is not SRX", label, round);
+      size_t last_column = events.size();
+      for (size_t i = 0; i < events.size(); ++i)
+        if (events[i].cmd == DRAM_RD || events[i].cmd == DRAM_WR) last_column = i;
+      if (!check.check(last_column < events.size(), "%s round %u: no column command", label, round))
+        break;
+      static const char* const names[] = {"NOP", "ACT",   "RD",    "WR",  "PRE", "PREA",
+                                          "REFAB", "REFPB", "PDE", "PDX", "SRE", "SRX"};
+      std::vector<uint8_t> tail;
+      std::string          seen;
+      for (size_t i = last_column + 1; i < events.size(); ++i) {
+        tail.push_back(events[i].cmd);
+        seen += std::string(" ") + (events[i].cmd < 12 ? names[events[i].cmd] : "?");
+      }
+      if (!check.check(tail == expected, "%s round %u: after the last column command%s, not%s",
+                       label, round, seen.c_str(),
+                       settings.pd_enable ? " PDE PDX PREA SRE" : " PREA SRE"))
+        continue;
+      ++pairs;
+
+      // PREA after sr_idle idle cycles and before row_idle closed the rows
+      const int64_t column = events[last_column].cycle;
+      const int64_t prea   = events[events.size() - 2].cycle;
+      check.check(prea - column >= SR_IDLE && prea - column <= SR_IDLE + LATE,
+                  "%s round %u: PREA %" PRId64 " cycles after the last column command, sr_idle %u",
+                  label, round, prea - column, SR_IDLE);
+      for (unsigned bank : banks) {
+        check.check(open_at_prea[bank] && row_at_prea[bank] == unsigned(row_of_bank[bank]),
+                    "%s round %u: row %d of bank %u not open at PREA", label, round,
+                    row_of_bank[bank], bank);
+      }
+    }
+    bench->set_observer(nullptr);
+    close(*bench, label);
+    std::printf("%s: PREA then SRE in %u of %u rounds, SRE %" PRIu64 " SRX %" PRIu64 "\n", label,
+                pairs, ROUNDS, bench->stats().sre, bench->stats().srx);
+    check.check(pairs == ROUNDS, "%s: PREA then SRE in only %u of %u rounds", label, pairs, ROUNDS);
+  }
+}
+
 // =============================================================================
 // Table
 // =============================================================================
@@ -975,6 +1128,7 @@ const TestEntry TESTS[] = {
     {"chan_sched_policy", chan_sched_policy},
     {"chan_fill_hold_refresh", chan_fill_hold_refresh},
     {"chan_fill_hold_self_refresh", chan_fill_hold_self_refresh},
+    {"cov_prea_sre", cov_prea_sre},
 };
 
 }  // namespace
