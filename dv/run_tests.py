@@ -9,13 +9,14 @@ run; every other failure, a build error or a time-out fails it.
 """
 
 import argparse
-import concurrent.futures
 import glob
 import os
 import re
 import shlex
+import shutil
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
@@ -74,19 +75,32 @@ def known_issues():
 # Build and run
 # =============================================================================
 
-def run(command, log, timeout, cwd=ROOT):
+def run(command, log, timeout, cwd=ROOT, env=None):
+    """Returns the exit code or "timeout", the wall time and the processor time."""
     start = time.time()
     with open(log, "w") as out:
         out.write("$ " + " ".join(command) + "\n")
         out.flush()
-        try:
-            result = subprocess.run(command, cwd=cwd, stdout=out, stderr=subprocess.STDOUT,
-                                    timeout=timeout)
-            code = result.returncode
-        except subprocess.TimeoutExpired:
-            out.write(f"\nTIMEOUT after {timeout} s\n")
-            code = "timeout"
-    return code, time.time() - start
+        process = subprocess.Popen(command, cwd=cwd, stdout=out, stderr=subprocess.STDOUT,
+                                   env=env)
+        # wait4 gives the processor time of the run and of every process it waited for
+        while True:
+            pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+            if pid:
+                code = os.waitstatus_to_exitcode(status)
+                break
+            if time.time() - start > timeout:
+                process.kill()
+                _, _, usage = os.wait4(process.pid, 0)
+                out.write(f"\nTIMEOUT after {timeout} s\n")
+                code = "timeout"
+                break
+            time.sleep(0.1)
+        process.returncode = code
+    return code, time.time() - start, usage.ru_utime + usage.ru_stime
+
+
+BUILD_TIMES = {}
 
 
 def build_harness(name, spec, build):
@@ -97,11 +111,12 @@ def build_harness(name, spec, build):
     command += ["-f", spec["flist"], "--top-module", spec["top"], "--Mdir", folder,
                 "-o", "sim", "-CFLAGS", "-I" + os.path.join(ROOT, "dv")]
     command += spec["flags"] + spec["sources"]
-    code, _ = run(command, os.path.join(build, f"build_{name}.log"), 1800)
+    code, seconds, cpu = run(command, os.path.join(build, f"build_{name}.log"), 1800)
+    BUILD_TIMES[name] = (seconds, cpu)
     return code == 0 and os.path.exists(os.path.join(folder, "sim"))
 
 
-def run_test(test, harness_ok, build, seed):
+def run_test(test, harness_ok, build, seed, plusargs=()):
     log = os.path.join(build, test["name"] + ".log")
     kind, args = test["kind"], test["args"]
     if kind == "sv":
@@ -114,19 +129,110 @@ def run_test(test, harness_ok, build, seed):
         if not harness_ok.get(harness):
             with open(log, "w") as out:
                 out.write(f"harness {harness} did not build\n")
-            return test["name"], "build", 0.0
+            return test["name"], "build", 0.0, 0.0
         command = [os.path.join(build, "harness_" + harness, "sim"), f"+seed={seed}"] + args[1:]
+        command += list(plusargs)
     else:
         command = ["bash", "-c", " ".join(args)]
-    code, seconds = run(command, log, test["timeout"])
+    code, seconds, cpu = run(command, log, test["timeout"])
     passed = code == 0 and contains_pass(log)
-    return test["name"], "pass" if passed else ("timeout" if code == "timeout" else "fail"), seconds
+    status = "pass" if passed else ("timeout" if code == "timeout" else "fail")
+    return test["name"], status, seconds, cpu
 
 
 def contains_pass(log):
     with open(log, errors="replace") as handle:
         text = handle.read()
     return re.search(r"\b0 failed\b", text) is not None or "TEST PASSED" in text
+
+
+# =============================================================================
+# Scheduling
+# =============================================================================
+
+def use_compiler_cache(build):
+    """Shares the harnesses' C++ objects between builds through ccache, if installed."""
+    if "OBJCACHE" in os.environ or not shutil.which("ccache"):
+        return
+    os.environ["OBJCACHE"] = "ccache"
+    os.environ.setdefault("CCACHE_DIR", os.path.join(os.path.dirname(build), "ccache"))
+    # Relative paths let copies of the tree, such as the mutants', hit each other's objects
+    os.environ.setdefault("CCACHE_BASEDIR", ROOT)
+
+
+def expected_seconds(build, tests):
+    """Time of each test in the last run of this build folder, else its time limit."""
+    seconds = {test["name"]: float(test["timeout"]) for test in tests}
+    try:
+        with open(os.path.join(build, "times.txt")) as handle:
+            for line in handle:
+                words = line.split()
+                if len(words) == 2 and words[0] in seconds:
+                    seconds[words[0]] = float(words[1])
+    except OSError:
+        pass
+    return seconds
+
+
+def save_times(build, results):
+    with open(os.path.join(build, "times.txt"), "w") as handle:
+        for name, status, seconds, *_ in results:
+            if status in ("pass", "fail"):
+                handle.write(f"{name} {seconds:.1f}\n")
+
+
+def schedule(builds, tests, needs, build_one, run_one, expected, jobs):
+    """Runs builds and tests on jobs workers, longest first.
+
+    Every build goes first, the one whose tests take longest in front. A test
+    whose needs(test) names a build waits for it, and any other test starts at
+    once. Returns the result of each build and of each test, in list order.
+    """
+    load = {key: sum(expected[t["name"]] for t in tests if needs(t) == key) for key in builds}
+    builds = sorted(builds, key=lambda key: (-load[key], str(key)))
+    waiting = sorted(range(len(tests)), key=lambda i: (-expected[tests[i]["name"]], i))
+    # A test that the runner could not start or finish counts as failed
+    built, results = {}, [(test["name"], "crash", 0.0, 0.0) for test in tests]
+    lock = threading.Condition()
+
+    def ready(index):
+        key = needs(tests[index])
+        return key is None or key in built
+
+    def worker():
+        while True:
+            with lock:
+                while True:
+                    if builds:
+                        job = ("build", builds.pop(0))
+                        break
+                    picked = next((i for i in waiting if ready(i)), None)
+                    if picked is not None:
+                        waiting.remove(picked)
+                        job = ("test", picked)
+                        break
+                    if not waiting:
+                        return
+                    lock.wait()
+            if job[0] == "build":
+                ok = False
+                try:
+                    ok = build_one(job[1])
+                finally:
+                    with lock:
+                        built[job[1]] = ok
+                        lock.notify_all()
+            else:
+                with lock:
+                    known = dict(built)
+                results[job[1]] = run_one(tests[job[1]], known)
+
+    workers = [threading.Thread(target=worker) for _ in range(max(1, jobs))]
+    for thread in workers:
+        thread.start()
+    for thread in workers:
+        thread.join()
+    return built, results
 
 
 # =============================================================================
@@ -140,6 +246,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--manifest", default=os.path.join(ROOT, "dv", "tests.list"))
     parser.add_argument("--only", default="", help="regular expression on test names")
+    parser.add_argument("--plusarg", action="append", default=[],
+                        help="extra argument of every C++ harness run")
     options = parser.parse_args()
 
     for name in ("SIM_SV", "SIM_CXX", "SIM_CXX_FLAGS"):
@@ -154,29 +262,34 @@ def main():
     needed = {t["args"][0] for t in tests if t["kind"] == "run"}
     waived = known_issues()
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
-        futures = {name: pool.submit(build_harness, name, harnesses[name], build)
-                   for name in sorted(needed)}
-        harness_ok = {name: future.result() for name, future in futures.items()}
-        for name, ok in sorted(harness_ok.items()):
-            print(f"build  {name:32s} {'ok' if ok else 'FAILED'}")
-        results = list(pool.map(lambda t: run_test(t, harness_ok, build, options.seed), tests))
+    use_compiler_cache(build)
+    harness_ok, results = schedule(
+        sorted(needed), tests, lambda t: t["args"][0] if t["kind"] == "run" else None,
+        lambda name: build_harness(name, harnesses[name], build),
+        lambda t, known: run_test(t, known, build, options.seed, options.plusarg),
+        expected_seconds(build, tests), options.jobs)
+    for name, ok in sorted(harness_ok.items()):
+        seconds, cpu = BUILD_TIMES.get(name, (0.0, 0.0))
+        print(f"build  {name:32s} {'ok    ' if ok else 'FAILED'} {seconds:7.1f} s {cpu:7.1f} s CPU")
+    save_times(build, results)
 
     passed = failed = known = 0
-    for name, status, seconds in results:
+    for name, status, seconds, cpu in results:
         if status == "pass":
             passed += 1
             note = "known issue now passes" if name in waived else ""
-        elif name in waived:
+        elif name in waived and status != "crash":
             known += 1
             note = "known issue"
         else:
             failed += 1
             note = "see " + os.path.relpath(os.path.join(build, name + ".log"), ROOT)
-        print(f"{status.upper():8s} {name:40s} {seconds:7.1f} s  {note}")
+        print(f"{status.upper():8s} {name:40s} {seconds:7.1f} s {cpu:7.1f} s CPU  {note}")
     for name, ok in harness_ok.items():
         if not ok:
             failed += 1
+    total = sum(cpu for _, cpu in BUILD_TIMES.values()) + sum(r[3] for r in results)
+    print(f"processor time: {total:.0f} s")
     print(f"known failures: {known}")
     print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 and passed > 0 else 1

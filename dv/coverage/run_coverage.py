@@ -12,7 +12,6 @@ import shlex
 import shutil
 import subprocess
 import sys
-import time
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.dirname(os.path.dirname(HERE))
@@ -55,16 +54,14 @@ def fail(message):
     sys.exit("coverage: " + message)
 
 
+PROCESSOR = []
+TEST_CPU = {}
+
+
 def run(command, log, timeout, env=None):
-    with open(log, "w") as out:
-        out.write("$ " + " ".join(command) + "\n")
-        out.flush()
-        try:
-            return subprocess.run(command, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
-                                  timeout=timeout, env=env).returncode
-        except subprocess.TimeoutExpired:
-            out.write(f"\nTIMEOUT after {timeout} s\n")
-            return "timeout"
+    code, _, cpu = run_tests.run(command, log, timeout, env=env)
+    PROCESSOR.append(cpu)
+    return code
 
 
 # =============================================================================
@@ -108,9 +105,13 @@ def write_exclusions(path):
 # =============================================================================
 
 def build(name, command, folder, build_dir):
-    code = run([VERILATOR] + FLAGS + command + ["--Mdir", folder, "-o", "sim"],
-               os.path.join(build_dir, f"build_{name}.log"), 3600)
-    return code == 0 and os.path.exists(os.path.join(folder, "sim"))
+    command = [VERILATOR] + FLAGS + command + ["--Mdir", folder, "-o", "sim"]
+    code, seconds, cpu = run_tests.run(command, os.path.join(build_dir, f"build_{name}.log"), 3600)
+    PROCESSOR.append(cpu)
+    ok = code == 0 and os.path.exists(os.path.join(folder, "sim"))
+    print(f"build    {name:40s} {seconds:7.1f} s {cpu:7.1f} s CPU  {'ok' if ok else 'FAILED'}",
+          flush=True)
+    return ok
 
 
 def cover_files(flist):
@@ -125,9 +126,11 @@ def cover_files(flist):
     return files
 
 
-def build_all(tests, harnesses, build_dir, exclusions, jobs):
+def build_specs(tests, harnesses, build_dir, exclusions, jobs):
+    """Verilator arguments of every build that the tests need, by build key."""
+    # Builds run side by side, and each may compile on every job while another verilates
     common = ["--build-jobs", str(jobs), exclusions]
-    ready = {}
+    specs = {}
     for name in sorted({t["args"][0] for t in tests if t["kind"] == "run"}):
         spec = harnesses[name]
         folder = os.path.join(build_dir, "harness_" + name)
@@ -139,7 +142,7 @@ def build_all(tests, harnesses, build_dir, exclusions, jobs):
         command += cover_files(spec["flist"]) + [os.path.join(HERE, "bdz_cov_dump.sv"), bind]
         command += ["--top-module", spec["top"]]
         command += spec["flags"] + spec["sources"] + [os.path.join(HERE, "bdz_cov_dump.cpp")]
-        ready[name] = build(name, command, folder, build_dir)
+        specs[name] = (name, command, folder)
     for flist, top in sorted({tuple(t["args"][:2]) for t in tests if t["kind"] == "sv"}):
         name = os.path.basename(flist)[:-2] + "_" + top
         # The benches run briefly, and their initial blocks become single functions
@@ -148,8 +151,12 @@ def build_all(tests, harnesses, build_dir, exclusions, jobs):
         command += ["--top-module", top, "-MAKEFLAGS", "OPT_FAST=-O0"]
         folder = os.path.join(build_dir, "bench_" + name)
         os.makedirs(folder, exist_ok=True)
-        ready[(flist, top)] = build(name, command, folder, build_dir)
-    return ready
+        specs[(flist, top)] = (name, command, folder)
+    return specs
+
+
+def build_key(test):
+    return test["args"][0] if test["kind"] == "run" else tuple(test["args"][:2])
 
 
 def run_one(test, ready, build_dir, seed, short):
@@ -171,12 +178,13 @@ def run_one(test, ready, build_dir, seed, short):
     log = os.path.join(build_dir, test["name"] + ".log")
     if not ready.get(key):
         return test["name"], "build", [], 0.0
-    start = time.time()
-    code = run(command, log, test["timeout"] * 3, dict(os.environ, BDZ_COV_DIR=folder))
+    code, seconds, cpu = run_tests.run(command, log, test["timeout"] * 3,
+                                       env=dict(os.environ, BDZ_COV_DIR=folder))
+    PROCESSOR.append(cpu)
+    TEST_CPU[test["name"]] = cpu
     passed = code == 0 and run_tests.contains_pass(log)
     status = "pass" if passed else ("timeout" if code == "timeout" else "fail")
-    return (test["name"], status, sorted(glob.glob(os.path.join(folder, "*.dat"))),
-            time.time() - start)
+    return test["name"], status, sorted(glob.glob(os.path.join(folder, "*.dat"))), seconds
 
 
 def read_short_runs():
@@ -195,18 +203,18 @@ def read_short_runs():
 # Figures from lcov
 # =============================================================================
 
-def lcov_summary(info, log):
-    """Returns (lines hit, lines, branches hit, branches) from lcov's summary."""
+def lcov_summary(info, log, kinds=("lines", "branches")):
+    """Returns (hit, total) of each kind from lcov's summary, lines before branches."""
     result = subprocess.run(LCOV + ["--summary", info], cwd=ROOT, capture_output=True, text=True)
     with open(log, "a") as out:
         out.write(result.stdout + result.stderr)
     figures = {}
-    for kind in ("lines", "branches"):
+    for kind in kinds:
         match = re.search(rf"^\s*{kind}\.+: [0-9.]+% \((\d+) of (\d+) ", result.stdout, re.M)
         if result.returncode != 0 or not match:
             fail(f"no {kind} figure in the summary of {info}, see {log}")
         figures[kind] = (int(match.group(1)), int(match.group(2)))
-    return figures["lines"] + figures["branches"]
+    return sum((figures[kind] for kind in kinds), ())
 
 
 def extract(info, patterns, out, log):
@@ -247,6 +255,7 @@ def main():
     listed = {t["name"] for t in run_tests.read_manifest(os.path.join(ROOT, "dv", "tests.list"))[1]}
     if set(short) - listed:
         fail("short_runs.txt names tests not in the list: " + " ".join(sorted(set(short) - listed)))
+    run_tests.use_compiler_cache(build_dir)
     exclusions = os.path.join(build_dir, "exclusions.vlt")
     write_exclusions(exclusions)
 
@@ -257,11 +266,23 @@ def main():
                                                                     "*.dat"))), 0.0)
                    for t in tests]
     else:
-        ready = build_all(tests, harnesses, build_dir, exclusions, options.jobs)
+        # Builds and runs share the workers, and each test starts once its build is done
+        specs = build_specs(tests, harnesses, build_dir, exclusions, options.jobs)
+        # Longest first, by this folder's last run or else by make test's
+        timing = build_dir
+        if not os.path.exists(os.path.join(build_dir, "times.txt")):
+            timing = os.path.join(os.path.dirname(build_dir), "test")
+        expected = run_tests.expected_seconds(timing, tests)
+        ready, results = run_tests.schedule(
+            sorted(specs, key=str), tests, build_key,
+            lambda key: build(specs[key][0], specs[key][1], specs[key][2], build_dir),
+            lambda t, known: run_one(t, known, build_dir, options.seed, short),
+            expected, options.jobs)
         broken = [str(key) for key, ok in ready.items() if not ok]
-        with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
-            results = list(pool.map(
-                lambda t: run_one(t, ready, build_dir, options.seed, short), tests))
+        results = [(result[0], "crash", [], 0.0) if result[1] == "crash" else result
+                   for result in results]
+        run_tests.save_times(build_dir, [(name, status, seconds)
+                                         for name, status, _, seconds in results])
     data = []
     for name, status, files, seconds in results:
         note = ""
@@ -272,7 +293,9 @@ def main():
         if not files:
             note += " no coverage data"
             broken.append(name)
-        print(f"{status.upper():8s} {name:40s} {seconds:7.1f} s  {len(files)} file(s) {note}")
+        cpu = TEST_CPU.get(name, 0.0)
+        print(f"{status.upper():8s} {name:40s} {seconds:7.1f} s {cpu:7.1f} s CPU"
+              f"  {len(files)} file(s) {note}")
         data += files
     if not data:
         fail("no coverage data")
@@ -305,19 +328,25 @@ def main():
         elif name not in measured and not name.endswith("_pkg.sv"):
             print(f"note     rtl/{name}: no statement or condition to measure")
 
-    # Figures per unit and in total
+    # Figures per unit and in total, the units side by side
+    def unit_figures(index):
+        unit_log = os.path.join(build_dir, f"lcov_unit{index}.log")
+        part = extract(rtl, ["*/" + word for word in UNITS[index][1].split()],
+                       os.path.join(build_dir, f"unit{index}.info"), unit_log)
+        return lcov_summary(part, unit_log)
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
+        figures = list(pool.map(unit_figures, range(len(UNITS))))
     print(f"\n{'unit':20s} {'lines':>15s} {'branches':>15s}")
-    for unit, pattern in UNITS:
-        part = extract(rtl, ["*/" + word for word in pattern.split()],
-                       os.path.join(build_dir, "unit.info"), log)
-        lh, lt, bh, bt = lcov_summary(part, log)
+    for (unit, _), (lh, lt, bh, bt) in zip(UNITS, figures):
         print(f"{unit:20s} {lh:5d}/{lt:5d} {percent(lh, lt)} {bh:5d}/{bt:5d} {percent(bh, bt)}")
     lh, lt, bh, bt = lcov_summary(rtl, log)
     print(f"{'total':20s} {lh:5d}/{lt:5d} {percent(lh, lt)} {bh:5d}/{bt:5d} {percent(bh, bt)}")
     short_of = lt == 0 or bt == 0 or 100.0 * lh / lt < options.min or 100.0 * bh / bt < options.min
 
-    # Cover points: every cover statement of dv/coverage is one line
-    ph, pt, _, _ = lcov_summary(points, log)
+    # Cover points: every cover statement of dv/coverage is one line, and a
+    # run may give them no branch at all
+    ph, pt = lcov_summary(points, log, ("lines",))
     print(f"\ncover points reached: {ph} of {pt}")
     unreached = []
     with open(points) as handle:
@@ -360,6 +389,7 @@ def main():
         print(f"lines or branches below {options.min:.0f}%")
     if broken:
         print("failed, not built or without data: " + " ".join(sorted(set(broken))))
+    print(f"processor time of builds, runs and merges: {sum(PROCESSOR):.0f} s")
     return 1 if short_of or unreached or broken else 0
 
 

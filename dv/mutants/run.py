@@ -32,6 +32,9 @@ import subprocess
 import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+sys.path.insert(0, os.path.join(ROOT, "dv"))
+import run_tests  # noqa: E402
+
 COLUMNS = ["id", "file", "line", "kind", "old", "new", "test", "closure"]
 MAX_WAIVED = 2
 DESIGN_FAILS = "fails on the design"
@@ -80,9 +83,10 @@ def apply(copy, rows):
 
 
 def run_test(copy, build, ident, test, seed):
+    # The top-level bench ends a run at its first failed check, which is all a kill needs
     command = [sys.executable, os.path.join(copy, "dv", "run_tests.py"), "--build",
                os.path.join(copy, "test"), "--seed", str(seed), "--jobs", "1",
-               "--only", "^" + test + "$"]
+               "--only", "^" + test + "$", "--plusarg=+stop_on_fail"]
     log = os.path.join(build, ident + ".log")
     with open(log, "w") as out:
         try:
@@ -222,6 +226,12 @@ def resync(path):
     return 1 if gone else 0
 
 
+def test_limits():
+    """Time limit of each test of the list, in seconds."""
+    _, tests = run_tests.read_manifest(os.path.join(ROOT, "dv", "tests.list"))
+    return {test["name"]: test["timeout"] for test in tests}
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build/mutants")
@@ -242,10 +252,17 @@ def main():
         faults = {i: rows for i, rows in faults.items() if re.search(options.only, i)}
     tests = {rows[0]["test"] for rows in faults.values()}
     jobs = max(1, options.jobs)
+    # Every copy builds its harness alone, and the compiler cache shares the objects
+    os.environ.setdefault("CCACHE_DIR", os.path.join(os.path.dirname(build), "ccache"))
+    limits = test_limits()
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         design_run = pool.submit(run_design, build, tests, options.seed, min(2, jobs))
-        runs = [pool.submit(check_fault, ident, rows, build, options.seed, options.table)
-                for ident, rows in faults.items()]
+        # Longest first: rows with a proof after their test, then by the test's time limit
+        order = sorted(faults, key=lambda i: (faults[i][0]["closure"] != "equivalent",
+                                              -limits.get(faults[i][0]["test"], 0)))
+        started = {ident: pool.submit(check_fault, ident, faults[ident], build, options.seed,
+                                      options.table) for ident in order}
+        runs = [started[ident] for ident in faults]
         design = design_run.result()
         results = [judge(ident, rows, run.result(), design[rows[0]["test"]])
                    for (ident, rows), run in zip(faults.items(), runs)]
