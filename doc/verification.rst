@@ -1862,16 +1862,12 @@ M26, which keeps a channel in power-down while a refresh is forced, no longer
 fails chan_rand_default on the rewritten scheduler, and chan_power_states
 kills it with overdue refreshes in the DRAM model.
 
-make mutants was run on the whole table of this revision, in CI's sequence on
-an otherwise idle 8-core machine, in 17 minutes with 8 jobs. Each row's test
-passed on the unchanged copy. M23, M30 and M35 survived their tests and were
-proved by equal netlists (dv/mutants/equiv.sh), M19 and M21 survived as
-waived, and M02 and M33 survived and were then open, because the earlier
-script did not finish their proofs. Every other row was killed, M26 by
-chan_power_states in a separate run of that row. With the miter proof,
-make mutants was then run on rows M02 and M33 alone, with one job. The test
-passed on the unchanged copy and both rows survived it and were proved, M02
-in 39 s and M33 in 361 s. The whole table was not run again.
+make mutants was run on the whole table of this revision on a clean clone,
+with two jobs, beside the test, proof and synthesis runs of the same tree, in
+11.4 minutes and 1,455 processor seconds. Each row's test passed on the
+unchanged copy. 23 rows were killed. M02, M23, M30, M33 and M35 survived their
+tests and were proved equivalent (dv/mutants/equiv.sh), M35 again after the
+change of its module. M19 and M21 survived as waived.
 
 Rows M17 and M18 left the table because the channel scheduler's timing work
 removed their lines. M34 and M35 were drawn in their place with a new seed,
