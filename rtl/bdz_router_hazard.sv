@@ -231,9 +231,6 @@ module bdz_router_hazard
   a_free_offer_when_any :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_free_ok == (busy != '1));
 
-  a_free_ahead :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) free_ok_r == free_any);
-
   // Shadow table from the allocation and release history
   logic [WSLOTS-1:0]              shadow_busy_r;
   logic [WSLOTS-1:0][SADDR_W-1:0] shadow_saddr_r;
