@@ -7,6 +7,7 @@
 
 #include <algorithm>
 #include <cstdint>
+#include <functional>
 #include <vector>
 
 #include "tb/tests.h"
@@ -101,6 +102,42 @@ inline void settle(Env& env, unsigned cycles = 300) {
                 "far memory to go idle");
   env.step(cycles);
 }
+
+
+// One far read, seen at its AR and done once no far port holds it open. The
+// ports' read hooks are chained while the probe is installed.
+class FarProbe {
+ public:
+  explicit FarProbe(Env& env) : env_(env) {
+    for (unsigned port = 0; port < FAR_PORTS; ++port) {
+      saved_[port] = env_.far(port).on_read;
+      env_.far(port).on_read = [this, port](uint64_t sector) {
+        if (saved_[port]) saved_[port](sector);
+        if (sector == sector_) seen_ = true;
+      };
+    }
+  }
+  FarProbe(const FarProbe&) = delete;
+  FarProbe& operator=(const FarProbe&) = delete;
+
+  void arm(uint64_t sector) {
+    sector_ = sector;
+    seen_   = false;
+  }
+  uint64_t sector() const { return sector_; }
+  bool done() const {
+    return seen_ && !env_.far(0).read_open(sector_) && !env_.far(1).read_open(sector_);
+  }
+  void remove() {
+    for (unsigned port = 0; port < FAR_PORTS; ++port) env_.far(port).on_read = saved_[port];
+  }
+
+ private:
+  Env&                          env_;
+  uint64_t                      sector_ = ~0ull;
+  bool                          seen_   = false;
+  std::function<void(uint64_t)> saved_[FAR_PORTS];
+};
 
 }  // namespace directed
 }  // namespace bdz

@@ -2157,13 +2157,8 @@ int dr28_fill_gate_per_channel(Env& env) {
               merge_banks.size());
 
   // Far read of the probe, done when its last R beat is taken
-  uint64_t probe_sector = ~0ull;
-  bool     probe_seen   = false;
-  int64_t  probe_ready  = -1;
-  for (unsigned port = 0; port < FAR_PORTS; ++port)
-    env.far(port).on_read = [&](uint64_t sector) {
-      if (sector == probe_sector) probe_seen = true;
-    };
+  FarProbe probe(env);
+  int64_t  probe_ready = -1;
 
   // Channel commands: merges on A as RD less WR, and B's fill WR
   int64_t  a_reads = 0, a_writes = 0, a_pending = 0;
@@ -2177,8 +2172,7 @@ int dr28_fill_gate_per_channel(Env& env) {
     if (a_pins.cmd == DRAM_RD) ++a_reads;
     if (a_pins.cmd == DRAM_WR) ++a_writes;
 
-    if (probe_seen && probe_ready < 0 && !env.far(0).read_open(probe_sector) &&
-        !env.far(1).read_open(probe_sector)) {
+    if (probe_ready < 0 && probe.done()) {
       probe_ready = env.cycle();
       a_pending   = a_reads - a_writes;
       // a refresh just before the data may still hold the bank (section 5.7)
@@ -2190,7 +2184,7 @@ int dr28_fill_gate_per_channel(Env& env) {
       if (b_pins.cmd == DRAM_RD) b_other = true;
       if (b_pins.cmd == DRAM_WR) {
         b_write = env.cycle();
-        b_other = b_other || b_pins.col != sector_index_of(probe_sector);
+        b_other = b_other || b_pins.col != sector_index_of(probe.sector());
       }
     }
 
@@ -2216,13 +2210,12 @@ int dr28_fill_gate_per_channel(Env& env) {
   int64_t  worst = 0;
   std::vector<int64_t> pending;
   for (unsigned sample = 0; sample < SAMPLES; ++sample) {
-    probe_sector = sector_addr(probe_sbs[sample], (5 * sample) % SECTORS_PER_SB);
-    probe_seen   = false;
+    probe.arm(sector_addr(probe_sbs[sample], (5 * sample) % SECTORS_PER_SB));
     probe_ready  = -1;
     b_write      = -1;
     b_refresh    = false;
     b_other      = false;
-    TxnPtr read  = make_read(probe_sector, 0, 5, BURST_INCR, 0xE0, READ_ALLOC);
+    TxnPtr read  = make_read(probe.sector(), 0, 5, BURST_INCR, 0xE0, READ_ALLOC);
     if (!env.checker().check(env.submit(0, read), "probe read not queued")) break;
     env.run_until([&] { return probe_ready >= 0; }, 20000, "the probe's far read");
     env.run_until([&] { return b_write >= 0; }, 20000, "the probe's fill write");
@@ -2257,7 +2250,7 @@ int dr28_fill_gate_per_channel(Env& env) {
   expect_true(env, loaded * 2 >= measured, "channel %u held 8 or more open merges in only %u of "
               "%u samples", channel_a, loaded, measured);
   settle(env);
-  for (unsigned port = 0; port < FAR_PORTS; ++port) env.far(port).on_read = nullptr;
+  probe.remove();
   env.clean_and_compare();
   return env.finish();
 }

@@ -9,6 +9,7 @@
 #include <string>
 #include <vector>
 
+#include "tb/directed.h"
 #include "tb/tests.h"
 
 namespace bdz {
@@ -301,17 +302,8 @@ int fill_turns_channels(Env& env) {
   }
 
   // Far read of the probe: seen at its AR, done when its last R beat is taken
-  uint64_t probe_sector = ~0ull;
-  bool     probe_seen   = false;
-  int64_t  probe_ready  = -1;
-  std::function<void(uint64_t)> saved[FAR_PORTS];
-  for (unsigned port = 0; port < FAR_PORTS; ++port) {
-    saved[port] = env.far(port).on_read;
-    env.far(port).on_read = [&, port](uint64_t sector) {
-      if (saved[port]) saved[port](sector);
-      if (sector == probe_sector) probe_seen = true;
-    };
-  }
+  directed::FarProbe probe(env);
+  int64_t            probe_ready = -1;
 
   // Stream of unit-stride allocating reads, 16 open per port
   size_t   next_sb = 0;
@@ -325,9 +317,7 @@ int fill_turns_channels(Env& env) {
   bool    b_refresh = false;
 
   env.on_cycle = [&] {
-    if (probe_seen && probe_ready < 0 && !env.far(0).read_open(probe_sector) &&
-        !env.far(1).read_open(probe_sector))
-      probe_ready = env.cycle();
+    if (probe_ready < 0 && probe.done()) probe_ready = env.cycle();
     const DramPins& pins = env.dram_pins(channel_b);
     if (probe_ready >= 0 && b_write < 0) {
       if (pins.cmd == DRAM_REFAB || pins.cmd == DRAM_REFPB) b_refresh = true;
@@ -351,12 +341,11 @@ int fill_turns_channels(Env& env) {
   int64_t  worst = 0;
   env.step(2000);
   for (unsigned sample = 0; sample < SAMPLES; ++sample) {
-    probe_sector = sector_addr(probe_sbs[sample], sample % SECTORS_PER_SB);
-    probe_seen   = false;
+    probe.arm(sector_addr(probe_sbs[sample], sample % SECTORS_PER_SB));
     probe_ready  = -1;
     b_write      = -1;
     b_refresh    = false;
-    TxnPtr read  = make_read(probe_sector, 0, 5, BURST_INCR, 0xF0, READ_ALLOC);
+    TxnPtr read  = make_read(probe.sector(), 0, 5, BURST_INCR, 0xF0, READ_ALLOC);
     if (!env.checker().check(env.submit(sample % HOST_PORTS, read), "probe read not queued"))
       break;
     env.run_until([&] { return probe_ready >= 0; }, 20000, "the probe's far read");
@@ -378,7 +367,7 @@ int fill_turns_channels(Env& env) {
               measured, static_cast<long long>(worst), static_cast<long long>(BOUND), over);
   env.checker().check(measured >= SAMPLES / 2, "only %u samples without a refresh", measured);
   settle(env);
-  for (unsigned port = 0; port < FAR_PORTS; ++port) env.far(port).on_read = saved[port];
+  probe.remove();
   env.clean_and_compare();
   return env.finish();
 }
@@ -415,17 +404,8 @@ int fill_hold_self_refresh(Env& env) {
     if (where.slice == 0 && where.channel == CHANNEL) probe_sbs.push_back(sb);
   }
 
-  uint64_t probe_sector = ~0ull;
-  bool     probe_seen   = false;
-  int64_t  probe_ready  = -1;
-  std::function<void(uint64_t)> saved[FAR_PORTS];
-  for (unsigned port = 0; port < FAR_PORTS; ++port) {
-    saved[port] = env.far(port).on_read;
-    env.far(port).on_read = [&, port](uint64_t sector) {
-      if (saved[port]) saved[port](sector);
-      if (sector == probe_sector) probe_seen = true;
-    };
-  }
+  directed::FarProbe probe(env);
+  int64_t            probe_ready = -1;
 
   // Channel commands from the probe's far read on
   int64_t  write_at = -1;
@@ -433,9 +413,7 @@ int fill_hold_self_refresh(Env& env) {
   unsigned sre_open = 0, sre_after = 0;
   bool     fill_done = false;
   env.on_cycle = [&] {
-    if (probe_seen && probe_ready < 0 && !env.far(0).read_open(probe_sector) &&
-        !env.far(1).read_open(probe_sector))
-      probe_ready = env.cycle();
+    if (probe_ready < 0 && probe.done()) probe_ready = env.cycle();
     const DramPins& pins = env.dram_pins(CHANNEL);
     if (pins.cmd == DRAM_SRE) ++(fill_done ? sre_after : sre_open);
     if (probe_ready >= 0 && write_at < 0) {
@@ -448,15 +426,14 @@ int fill_hold_self_refresh(Env& env) {
   int64_t  worst = 0;
   env.step(2000);
   for (unsigned sample = 0; sample < SAMPLES; ++sample) {
-    probe_sector = sector_addr(probe_sbs[sample], (5 * sample) % SECTORS_PER_SB);
-    probe_seen   = false;
+    probe.arm(sector_addr(probe_sbs[sample], (5 * sample) % SECTORS_PER_SB));
     probe_ready  = -1;
     write_at     = -1;
     refresh      = false;
     sre_open     = 0;
     sre_after    = 0;
     fill_done    = false;
-    TxnPtr read  = make_read(probe_sector, 0, 5, BURST_INCR, 0x40 + sample, READ_ALLOC);
+    TxnPtr read  = make_read(probe.sector(), 0, 5, BURST_INCR, 0x40 + sample, READ_ALLOC);
     if (!env.checker().check(env.submit(sample % HOST_PORTS, read), "probe read not queued"))
       break;
     env.run_until([&] { return probe_ready >= 0; }, 20000, "the probe's far read");
@@ -486,7 +463,7 @@ int fill_hold_self_refresh(Env& env) {
   env.checker().check(measured >= SAMPLES / 2, "only %u samples without a refresh", measured);
   env.checker().check(entered == SAMPLES, "self-refresh after only %u of %u fills", entered,
                       SAMPLES);
-  for (unsigned port = 0; port < FAR_PORTS; ++port) env.far(port).on_read = saved[port];
+  probe.remove();
   settle(env);
   env.clean_and_compare();
   return env.finish();
