@@ -52,8 +52,11 @@ known=$(awk '
 run_task() {
   local sby_file=$1 task=$2 name=${1%.sby}
   local start=$SECONDS
+  # Each task gets a folder of its own. With a shared prefix, tasks of one
+  # file share a status database that a task starting with -f may delete
+  # under one already running.
   rm -rf "$out/${name}_$task"
-  timeout 600 sby -f -j 1 --prefix "$out/$name" "$sby_file" "$task" >"$out/${name}_$task.log" 2>&1
+  timeout 600 sby -f -j 1 -d "$out/${name}_$task" "$sby_file" "$task" >"$out/${name}_$task.log" 2>&1
   echo "$((SECONDS - start))" >"$out/${name}_$task.time"
 }
 export -f run_task
@@ -67,6 +70,7 @@ xargs -P "$jobs" -L 1 bash -c 'run_task "$0" "$1"' <"$order"
 # =============================================================================
 
 status=0
+failed=()
 while read -r sby_file task; do
   name=${sby_file%.sby}_$task
   dir="$out/$name"
@@ -92,11 +96,18 @@ while read -r sby_file task; do
   elif [ "$result" != "PASS" ]; then
     status=1
     note="see ${name}.log"
+    failed+=("$name")
   fi
   [ "$mode" = "bmc" ] || [ "$mode" = "prove" ] || [ "$mode" = "cover" ] || status=1
   printf '%-32s %-6s %-24s %5ss  %s\n' "$name" "$result" "$kind" \
     "$(cat "$out/$name.time" 2>/dev/null)" "$note"
 done <"$list"
+
+# tails of failed logs last, where a cut-off report still shows them
+for name in "${failed[@]}"; do
+  echo "--- $name.log (last lines)"
+  tail -n 8 "$out/$name.log" 2>/dev/null
+done
 
 echo "formal: $((SECONDS - start)) s on $jobs jobs"
 if [ "$status" -ne 0 ]; then
