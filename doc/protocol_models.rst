@@ -35,7 +35,8 @@ Pipeline  dv/model/bdz_pipe.m  Tag pipeline of one slice, cycle by cycle:
                                arbitration with the RAM read, compare, outcome
                                and effects stages, update buffer, pseudo-LRU
                                array, tracker allocation and completion,
-                               wait-list replay, retry queue.
+                               wait-list replay, retry queue, maintenance turn
+                               and the buffer's count of maintenance entries.
 ========  ===================  ==================================================
 
 2. Message Model
@@ -168,6 +169,29 @@ cycle. A new lookup whose superblock matches the retry queue, or the lookup
 that S3 is parking there, joins the queue. The retry head is re-issued one at
 a time and leaves the queue only when it passes.
 
+A clean or clean-invalidate walk can start at any point of a run and looks up
+the two ways of the set in order. It takes every slot that no completion,
+replay, retry or host lookup takes, and it has a turn on the last cycle of
+each period of MAINT_SHARE cycles on a free-running count, unless it has
+already had a slot in that period. A turn closes admission. A turn that
+meets a closed S0, a completion, a replay or a retry stays pending until the
+next cycle in which S0 is open and takes none of them, and a turn that falls
+due while one is pending merges with it. The count may stand at any phase
+when the walk starts. While a walk runs, host lookups of other sets may take
+every slot that the port requests leave, so maintenance meets unbounded host
+traffic. They pass the stages without effect on the set.
+
+A maintenance lookup of a way waits in the list of the entry that owns the
+way or its superblock. Otherwise a dirty way takes a clean entry, which owns
+the superblock and the way until its write-back is acknowledged, and has its
+dirty bit cleared, or the way invalidated for a clean-invalidate. A clean way
+is invalidated by a clean-invalidate and left alone by a clean. Maintenance
+lookups change no pseudo-LRU state, and a lookup short of an entry is parked
+in the retry queue. The update buffer counts the entries that maintenance
+writes take. While the count is not zero and the head can drain, a
+maintenance slot is left empty for the drain and the count drops by one. The
+count is held at or below the number of entries in the buffer.
+
 3.2 Sizes
 ---------
 
@@ -180,11 +204,24 @@ Ports             2
 Sets and ways     1 set of 2 ways
 Superblocks       3, all mapping to the set
 Sectors           1 per superblock
-Requests          4 per run
+Operations        4 per run, shared by host requests and the walk's lookups
+Maintenance       at most one walk per run, clean or clean-invalidate, one
+                  lookup per way, so a run with a walk has two host requests
+Turn period       3 cycles (MAINT_SHARE, eight in the design)
 Tracker entries   2
 Retry queue       2 lookups
 Update buffer     2 entries, no forced drain (eight entries in the design)
 ================  =============================================================
+
+A period of three cycles is the smallest at which the walk's second lookup,
+in a turn that is not delayed, can find the entry of its first lookup ready
+to drain, because an entry drains from the second cycle after the effects
+stage writes it.
+
+Superblocks and ports are scalarsets, so Rumur's symmetry reduction checks
+one state of each group that differs only in their names. Ways and tracker
+entries are not, because the victim and free-entry choices take the lowest
+number.
 
 3.3 Bypasses and Rules
 ----------------------
@@ -217,6 +254,9 @@ RETRY_HEAD_STAYS       The retry head stays queued while it is re-issued and
                        leaves only when it passes.
 OWNER_HOLDS_REPLAYS    A done entry keeps its superblock until the replay of
                        its last waiter has passed.
+MAINT_TURN_PENDING     DR-29. A turn that cannot be served stays pending until
+                       the next open cycle without a completion, replay or
+                       retry.
 =====================  ========================================================
 
 4. Properties
@@ -234,8 +274,15 @@ One tag entry per superblock    pipeline  Invariant on the tags as applied in
 One owner per superblock        both      Invariant on the tracker entries.
 One owner per way               both      Invariant on the entries that own a
                                           way.
-Owned way holds its superblock  pipeline  Invariant on fill entries and the
-                                          applied tags.
+Owned way holds its superblock  pipeline  Invariant on fill entries that are
+                                          not done and the applied tags (D15).
+                                          A clean entry's way holds its
+                                          superblock clean or is invalid.
+Written data kept               pipeline  Invariant. A superblock whose last
+                                          write went into the cache is dirty
+                                          in the applied tags or in a fill
+                                          entry, until a victim or clean entry
+                                          takes its write-back.
 One write per sector            message   Invariant on the hazard entries.
 Read data                       message   A read returns the last write admitted
                                           before it. After a write dropped for a
@@ -281,8 +328,18 @@ Deadlock                        message   Stuck-state check. An idle rule is
                                           enabled only when all work is done and
                                           the budget is spent.
 Progress                        pipeline  Liveness: from every reachable state, a
-                                          state with no request in flight can be
-                                          reached.
+                                          state with no request or maintenance
+                                          lookup in flight can be reached.
+Maintenance share               pipeline  Maintenance, with the drains left to
+                                          it, takes a slot from an admissible
+                                          port request or other-set lookup only
+                                          if the last cycle of a period has come
+                                          since its previous such slot.
+Maintenance turn                pipeline  While the walk offers a lookup, it
+                                          gets a slot within 2 x MAINT_SHARE - 2
+                                          host lookups, counting only cycles in
+                                          which S0 is open and takes no
+                                          completion, replay or retry.
 ==============================  ========  =======================================
 
 The message model has no cycle in its state graph, because every transition
@@ -299,26 +356,36 @@ compiled with ``cc -O2 -mcx16`` and checked with eight threads under a limit
 of five minutes. The script fails a model that reports an error, does not
 finish its search or runs past the limit.
 
-========  ==========  ===========  ==========  ==========================
+========  ==========  ===========  ==========  ===============================
 Model     States      Rules fired  Check time  Result
-========  ==========  ===========  ==========  ==========================
-bdz_msg   11,594,571  48,948,821   144 s       no error
-bdz_pipe  6,412,243   14,950,660   299 s       no error, liveness proved
-========  ==========  ===========  ==========  ==========================
+========  ==========  ===========  ==========  ===============================
+bdz_msg   11,594,571  48,948,821   713 s       no error, past the limit
+bdz_pipe  814,179     2,128,318    59 s        no error, liveness proved
+========  ==========  ===========  ==========  ===============================
 
 The check times are from a machine shared with other jobs. Over several runs
-of the same models they ranged from 81 s to 148 s for the message model. The
-pipeline model of the four-stage pipeline with the registered outcome was
-checked once, on a machine loaded about four times over, and its liveness
-search took most of the 299 s, close to the limit. Translation and
-compilation add about a minute per model.
+of an earlier release they ranged from 81 s to 148 s for the message model,
+which this release does not change. In this release make model ran three
+times while the machine carried a load average of 20 to 36 on eight cores.
+Each time the message model reached the limit about halfway through its
+search (5.8 to 6.2 million states), so make model failed, and the pipeline
+model passed in 51 s to 59 s. The message model's binary from the last run,
+started again without the limit, finished in the 713 s of the table. It has
+not been cut down. Translation and compilation add one to two minutes per
+model.
+
+Without the symmetry of superblocks, the pipeline model with the walk and
+four operations had 4,702,983 states and took 454 s in one run on the same
+machine, past the limit. That run reported no error either.
 
 With each switch of the pipeline model set false in turn, the checker reports
-the failure of section 6 within seconds: FWD_UPDATE_BUFFER,
-FWD_S1_ACTION_TAG and FWD_ACTION_TAG (P8), FWD_S1_ACTION_PLRU and
-FWD_ACTION_PLRU (P10), FWD_PLRU_PREVIOUS (P6) and DRAIN_KEEPS_MERGED (P11).
-REPLAY_HEAD_AT_S2 set false gives no error within the model's sizes (section
-8).
+the failure of section 6 within 30 s: FWD_UPDATE_BUFFER, FWD_S1_ACTION_TAG
+and FWD_ACTION_TAG (P8), FWD_S1_ACTION_PLRU and FWD_ACTION_PLRU (P10),
+FWD_PLRU_PREVIOUS (P6), DRAIN_KEEPS_MERGED (P11), FWD_TRACKER_RELEASE (P5),
+FWD_TRACKER_ALLOC (P7) and MAINT_TURN_PENDING (P12). RETRY_JOIN (P1),
+FWD_RETRY_PUSH (P2), RETRY_HEAD_STAYS (P3) and OWNER_HOLDS_REPLAYS (P4)
+report an order violation. REPLAY_HEAD_AT_S2 set false gives no error within
+the model's sizes (section 8).
 
 6. Counterexamples
 ==================
@@ -455,6 +522,18 @@ P11  DRAIN_KEEPS_MERGED     A write hit sets a      The buffer keeps  The buffer
                             to the same way merges  again.            holds the older tag,
                             into the head entry in                    so the newer dirty
                             the cycle it drains.                      bit is lost.
+P12  MAINT_TURN_PENDING     Allocating read of A.   The turn stays    The turn is lost,
+                            The walk issues way 0   pending and way   and the walk gets
+                            in an idle slot, which  1 is issued in    no slot for five
+                            uses that period's      the next open     host lookups, over
+                            turn, and joins the     cycle.            the four of its
+                            fill. Other-set                           turns (DR-29).
+                            lookups take every
+                            open slot, and the
+                            fill's completion
+                            takes S0 in the cycle
+                            the next turn falls
+                            due.
 ===  =====================  ======================  ================  ====================
 
 7. Decisions
@@ -522,6 +601,20 @@ D14  Update-buffer stall     The stall is a bubble at arbitration, so the drain
                              lookups ahead of the bubble can each add one. The
                              one-set model cannot fill its buffer with distinct
                              ways, so this margin is argued, not checked.
+D15  Way of a done owner     A maintenance lookup that waited on a fill replays
+                             like any waiter. A clean-invalidate can therefore
+                             empty the way while the done entry still holds its
+                             superblock and way for the waiters behind it. The
+                             way stays closed to allocation, and requests to the
+                             superblock still join the entry, so a later waiter
+                             finds the superblock absent and misses.
+D16  Idle maintenance slots  Maintenance takes every slot that nothing else
+                             takes. A slot taken in a period without a pending
+                             turn stands for that period's turn, as in the
+                             design, so after such a slot maintenance can wait
+                             up to 2 x MAINT_SHARE - 2 host lookups for its
+                             next turn. The architecture (2.3.5) does not state
+                             this rule.
 ===  ======================  ====================================================
 
 8. Limits
@@ -555,10 +648,18 @@ Pipeline  One sector per superblock and no data. Read-merge-writes and fill
 Pipeline  One set, so the update buffer holds at most one entry per way and
           cannot overflow. The close rule of the design (fewer than four
           entries free) is never reached and is argued, not checked.
-Pipeline  Maintenance lookups, tag errors and the correction replay of DR-09.
-          Admission stops only for a full tracker or a non-empty retry queue,
-          without the margins of the design.
-Pipeline  More than four requests. The data loss behind P4 needs five and is
+Pipeline  Range and whole-cache walks, way initialization for a grow, a
+          second command per run, tag errors and the correction replay of
+          DR-09. The walk looks up the two ways of one set. Admission stops
+          only for a full tracker, a non-empty retry queue or a maintenance
+          turn, without the margins of the design, and closes in the turn's
+          own cycle rather than through the design's admission register.
+Pipeline  The host's share of slots under write hits (DR-27). Other-set
+          lookups write no tags, so the buffer never closes S0 for them, and
+          the model checks only that maintenance and its drains stay within
+          their turns. The share is measured by dr27_maint_share_drains.
+Pipeline  More than four operations, so a walk meets at most two host
+          requests. The data loss behind P4 needs five requests and is
           checked only as an order violation. The cancelled replay of DR-21
           needs a dirty victim for a replay while both tracker entries are
           busy, which takes five requests, so REPLAY_HEAD_AT_S2 set false

@@ -1,5 +1,5 @@
 -- =============================================================================
--- bdz_pipe.m : tag pipeline cycle model with forwarding and retry
+-- bdz_pipe.m : tag pipeline cycle model with maintenance turns
 -- =============================================================================
 
 -- -----------------------------------------------------------------------------
@@ -14,8 +14,10 @@ const
   MAX_REQUESTS : 4;
   RETRY_DEPTH  : 2;
   UB_DEPTH     : 2;
-  UB_AGE_MAX : 2;
+  UB_AGE_MAX   : 2;
   DRAIN_DELAY  : 2;
+  MAINT_SHARE  : 3;
+  MAINT_WAIT   : 2 * MAINT_SHARE - 2;
 
   -- Each switch is true in the shipped design. Setting one false removes
   -- that bypass or rule so the checker can show the failure it prevents.
@@ -33,6 +35,7 @@ const
   FWD_RETRY_PUSH      : true;
   RETRY_HEAD_STAYS    : true;
   OWNER_HOLDS_REPLAYS : true;
+  MAINT_TURN_PENDING  : true;
 
 -- -----------------------------------------------------------------------------
 -- Types
@@ -40,9 +43,9 @@ const
 
 type
   way_t    : 0..NUM_WAYS-1;
-  sb_t     : 0..NUM_SBS-1;
+  sb_t     : scalarset(NUM_SBS);
   entry_t  : 0..NUM_ENTRIES-1;
-  port_t   : 0..NUM_PORTS-1;
+  port_t   : scalarset(NUM_PORTS);
   req_t    : 0..MAX_REQUESTS-1;
   count_t  : 0..MAX_REQUESTS;
   rq_cnt_t : 0..RETRY_DEPTH;
@@ -51,8 +54,12 @@ type
   ub_idx_t : 0..UB_DEPTH-1;
   age_t    : 0..UB_AGE_MAX;
   free_t   : 0..NUM_ENTRIES;
+  walk_t   : 0..NUM_WAYS;
+  phase_t  : 0..MAINT_SHARE-1;
+  wait_t   : 0..MAINT_WAIT;
 
-  op_t     : enum { OP_READ, OP_WRITE };
+  op_t     : enum { OP_READ, OP_WRITE, OP_MAINT };
+  mop_t    : enum { MOP_CLEAN, MOP_CLEAN_INV };
   status_t : enum { RS_INPUT, RS_PIPE, RS_WAIT, RS_REPLAY, RS_RETRY, RS_DONE };
 
   request_t : record
@@ -62,6 +69,7 @@ type
     alloc     : boolean;
     hazard    : boolean;
     performed : boolean;
+    way       : way_t;
   end;
 
   -- One sector per superblock is enough for the pipeline
@@ -72,7 +80,7 @@ type
     dirty   : boolean;
   end;
 
-  kind_t : enum { E_FILL, E_VICTIM };
+  kind_t : enum { E_FILL, E_VICTIM, E_CLEAN };
 
   -- A done entry that still has waiters keeps its superblock while the
   -- replay engine sends them, next counting those sent in this run.
@@ -98,10 +106,13 @@ type
   end;
 
   outcome_t : enum { O_COMPLETE, O_WAIT, O_RETRY, O_CANCEL, O_HIT, O_FILL,
-                     O_DIRECT, O_ALLOC, O_BYPASS, O_AROUND };
+                     O_DIRECT, O_ALLOC, O_BYPASS, O_AROUND, O_M_CLEAN,
+                     O_M_INV, O_M_NONE, O_OTHER };
 
+  -- Other marks a host lookup of another set, which has no effect here
   stage_t : record
     valid    : boolean;
+    other    : boolean;
     complete : boolean;
     replay   : boolean;
     retry    : boolean;
@@ -126,6 +137,8 @@ type
     has_alloc   : boolean;
     rearm       : boolean;
     alloc_entry : entry_t;
+    alloc_kind  : kind_t;
+    alloc_sb    : sb_t;
     alloc_dirty : boolean;
     has_victim  : boolean;
     victim      : entry_t;
@@ -162,9 +175,27 @@ var
   cmp_plru  : way_t;
   act_stage : action_t;
 
+  -- Maintenance walk of the set, by way, and its turns. Phase, pending and
+  -- used are the turn registers. Credit and wait are checker state.
+  maint : record
+    started : boolean;
+    op      : mop_t;
+    base    : req_t;
+    next    : walk_t;
+    phase   : phase_t;
+    pend    : boolean;
+    used    : boolean;
+    credit  : boolean;
+    wait    : wait_t;
+  end;
+  ub_owed   : ub_cnt_t;
+
   -- Tags and pseudo-LRU as if every lookup took effect at once
   arch_tags : array [way_t] of tag_t;
   arch_plru : way_t;
+
+  -- Superblocks whose newest write is held only in the near copy
+  wb_owed   : array [sb_t] of boolean;
 
 -- -----------------------------------------------------------------------------
 -- Helpers
@@ -190,6 +221,38 @@ end;
 function live(r : req_t) : boolean;
 begin
   return r < arrived & req[r].status != RS_DONE;
+end;
+
+function is_maint(r : req_t) : boolean;
+begin
+  return req[r].op = OP_MAINT;
+end;
+
+-- The walk offers its next lookup until every way has been issued
+function maint_valid() : boolean;
+begin
+  if !maint.started then
+    return false;
+  endif;
+  return maint.next < NUM_WAYS;
+end;
+
+-- A walk lookup is still waiting, parked or in the pipeline
+function maint_live() : boolean;
+begin
+  for r : req_t do
+    if live(r) then
+      if is_maint(r) then
+        return true;
+      endif;
+    endif;
+  endfor;
+  return false;
+end;
+
+function owns_way(k : kind_t) : boolean;
+begin
+  return k = E_FILL | k = E_CLEAN;
 end;
 
 function ub_has(w : way_t) : boolean;
@@ -379,7 +442,7 @@ begin
         return act_stage.victim_sb;
       endif;
     endif;
-    return req[act_stage.req].sb;
+    return act_stage.alloc_sb;
   endif;
   return entry[e].sb;
 end;
@@ -399,7 +462,7 @@ begin
     endif;
     return false;
   endif;
-  return entry[e].kind = E_FILL & entry[e].way = w;
+  return owns_way(entry[e].kind) & entry[e].way = w;
 end;
 
 function view_owned(b : sb_t) : boolean;
@@ -438,6 +501,18 @@ begin
   return false;
 end;
 
+function view_way_owner(w : way_t) : entry_t;
+begin
+  for e : entry_t do
+    if view_entry_valid(e) then
+      if view_entry_fill_way(e, w) then
+        return e;
+      endif;
+    endif;
+  endfor;
+  error "no way owner";
+end;
+
 function view_free() : free_t;
 var n : free_t;
 begin
@@ -465,15 +540,19 @@ function retry_match(b : sb_t) : boolean;
 begin
   for i : rq_idx_t do
     if i < retry_q.count then
-      if req[retry_q.item[i]].sb = b then
-        return true;
+      if !is_maint(retry_q.item[i]) then
+        if req[retry_q.item[i]].sb = b then
+          return true;
+        endif;
       endif;
     endif;
   endfor;
   if FWD_RETRY_PUSH & is_lookup_act() then
     if act_stage.outcome = O_RETRY & !(act_stage.retry & RETRY_HEAD_STAYS) then
-      if req[act_stage.req].sb = b then
-        return true;
+      if !is_maint(act_stage.req) then
+        if req[act_stage.req].sb = b then
+          return true;
+        endif;
       endif;
     endif;
   endif;
@@ -549,6 +628,69 @@ end;
 -- Compare stage
 -- -----------------------------------------------------------------------------
 
+-- Maintenance lookup of one way. An owner of the way is waited for, and a
+-- replay takes its own owner again for the clean. No pseudo-LRU change.
+procedure compare_maint(var a : action_t; held : boolean);
+var
+  r : req_t;
+  w : way_t;
+  t : tag_t;
+begin
+  r := a.req;
+  w := req[r].way;
+  t := view_tag(w);
+  if !held & view_way_owned(w) then
+    a.outcome := O_WAIT;
+    a.entry := view_way_owner(w);
+    return;
+  endif;
+  if !held & t.valid then
+    if view_owned(t.sb) then
+      a.outcome := O_WAIT;
+      a.entry := view_owner(t.sb);
+      return;
+    endif;
+  endif;
+  if !t.valid then
+    a.outcome := O_M_NONE;
+    return;
+  endif;
+  a.way := w;
+  if t.dirty then
+    if !held & view_free() = 0 then
+      undefine a.way;
+      a.outcome := O_RETRY;
+      return;
+    endif;
+    a.outcome := O_M_CLEAN;
+    a.alloc_kind := E_CLEAN;
+    a.alloc_sb := t.sb;
+    a.alloc_dirty := false;
+    if held then
+      a.rearm := true;
+    else
+      a.has_alloc := true;
+      a.alloc_entry := view_free_entry(false, 0);
+    endif;
+    if maint.op = MOP_CLEAN then
+      t.dirty := false;
+    else
+      set_invalid(t);
+    endif;
+    a.has_update := true;
+    a.update := t;
+    return;
+  endif;
+  if maint.op = MOP_CLEAN_INV then
+    a.outcome := O_M_INV;
+    set_invalid(t);
+    a.has_update := true;
+    a.update := t;
+    return;
+  endif;
+  a.outcome := O_M_NONE;
+end;
+
 procedure compare(var a : action_t);
 var
   r      : req_t;
@@ -574,6 +716,10 @@ begin
   a.has_alloc := false;
   a.rearm := false;
   a.has_victim := false;
+  if cmp_stage.other then
+    a.outcome := O_OTHER;
+    return;
+  endif;
 
   -- Tracker completion, which sets the present bit of a fill
   if cmp_stage.complete then
@@ -600,7 +746,6 @@ begin
 
   -- A replay acts as if its own owner had let the superblock go
   r := cmp_stage.req;
-  b := req[r].sb;
   a.req := r;
   held := OWNER_HOLDS_REPLAYS & cmp_stage.replay;
   if held then
@@ -614,6 +759,12 @@ begin
       return;
     endif;
   endif;
+
+  if is_maint(r) then
+    compare_maint(a, held);
+    return;
+  endif;
+  b := req[r].sb;
 
   -- New lookups queue behind a parked one
   if RETRY_JOIN & !cmp_stage.retry & !held & retry_match(b) then
@@ -668,6 +819,8 @@ begin
     a.outcome := O_FILL;
     a.has_alloc := true;
     a.alloc_entry := view_free_entry(false, 0);
+    a.alloc_kind := E_FILL;
+    a.alloc_sb := b;
     a.alloc_dirty := false;
     return;
   endif;
@@ -718,6 +871,8 @@ begin
       else
         a.has_alloc := true;
         a.alloc_entry := view_free_entry(dirty, v);
+        a.alloc_kind := E_FILL;
+        a.alloc_sb := b;
       endif;
     else
       t.present := true;
@@ -780,8 +935,10 @@ procedure perform(r : req_t);
 begin
   for q : req_t do
     if q < r & live(q) then
-      if req[q].sb = req[r].sb & req[q].status != RS_INPUT & !req[q].performed then
-        error "request takes effect ahead of an older one to its superblock";
+      if !is_maint(q) then
+        if req[q].sb = req[r].sb & req[q].status != RS_INPUT & !req[q].performed then
+          error "request takes effect ahead of an older one to its superblock";
+        endif;
       endif;
     endif;
   endfor;
@@ -796,7 +953,7 @@ procedure check_fill(r : req_t);
 begin
   for q : req_t do
     if q > r & live(q) then
-      if req[q].sb = req[r].sb & req[q].op = OP_WRITE & req[q].performed & req[q].hazard then
+      if req[q].op = OP_WRITE & req[q].sb = req[r].sb & req[q].performed & req[q].hazard then
         error "fill issued while a newer write to the sector is outstanding";
       endif;
     endif;
@@ -915,6 +1072,10 @@ begin
     return;
   endif;
 
+  if a.outcome = O_OTHER then
+    return;
+  endif;
+
   -- Cancelled replay stays at the head, and the rest of its run follows
   r := a.req;
   if a.outcome = O_CANCEL then
@@ -957,6 +1118,22 @@ begin
 
   case O_HIT, O_DIRECT, O_BYPASS, O_AROUND:
     perform(r);
+    if req[r].op = OP_WRITE & a.outcome != O_AROUND then
+      wb_owed[req[r].sb] := true;
+    endif;
+    finish(r);
+
+  case O_M_CLEAN:
+    if a.has_alloc then
+      new_entry(a.alloc_entry, E_CLEAN, a.alloc_sb, a.way, false);
+    endif;
+    if a.rearm then
+      arm_entry(a.entry, E_CLEAN, a.alloc_sb, a.way, false);
+    endif;
+    wb_owed[a.alloc_sb] := false;
+    finish(r);
+
+  case O_M_INV, O_M_NONE:
     finish(r);
 
   case O_FILL, O_ALLOC:
@@ -966,6 +1143,10 @@ begin
     perform(r);
     if a.has_victim then
       new_entry(a.victim, E_VICTIM, a.victim_sb, a.way, false);
+      wb_owed[a.victim_sb] := false;
+    endif;
+    if req[r].op = OP_WRITE then
+      wb_owed[req[r].sb] := true;
     endif;
     if a.has_alloc then
       new_entry(a.alloc_entry, E_FILL, req[r].sb, a.way, a.alloc_dirty);
@@ -1045,7 +1226,20 @@ begin
   return false;
 end;
 
-procedure arbitrate(var s : stage_t);
+-- A turn falls due on the last phase of a period unless maintenance has
+-- already had a slot in it, and stays pending while it is not served.
+function maint_turn() : boolean;
+begin
+  if !maint_valid() then
+    return false;
+  endif;
+  return maint.pend | (maint.phase = MAINT_SHARE - 1 & !maint.used);
+end;
+
+-- Free is a cycle in which S0 is open and takes no completion, replay or
+-- retry. Waits tells whether a port request could be admitted in it.
+procedure arbitrate(var s : stage_t; busy : boolean; var slot : boolean;
+                    var owed_drain : boolean; var free : boolean; var waits : boolean);
 var
   best  : port_t;
   found : boolean;
@@ -1053,9 +1247,14 @@ var
 begin
   undefine s;
   s.valid := false;
+  slot := false;
+  owed_drain := false;
+  free := false;
+  waits := false;
   if ub_stall() then
     return;
   endif;
+  s.other := false;
   s.complete := false;
   s.replay := false;
   s.retry := false;
@@ -1129,21 +1328,27 @@ begin
   endif;
 
   -- New requests, oldest first, while the tracker has room
-  if tracker_full() then
+  free := true;
+  found := false;
+  if !tracker_full() then
+    for p : port_t do
+      if port_eligible(p) then
+        if !found then
+          best := p;
+          found := true;
+        elsif port_reg[p].req < port_reg[best].req then
+          best := p;
+        endif;
+      endif;
+    endfor;
+  endif;
+  waits := found | busy;
+  if !found & busy & !maint_turn() then
+    s.valid := true;
+    s.other := true;
     return;
   endif;
-  found := false;
-  for p : port_t do
-    if port_eligible(p) then
-      if !found then
-        best := p;
-        found := true;
-      elsif port_reg[p].req < port_reg[best].req then
-        best := p;
-      endif;
-    endif;
-  endfor;
-  if found then
+  if found & !maint_turn() then
     s.valid := true;
     s.req := port_reg[best].req;
     req[s.req].status := RS_PIPE;
@@ -1152,7 +1357,57 @@ begin
     endif;
     undefine port_reg[best];
     port_reg[best].valid := false;
+    return;
   endif;
+
+  -- Maintenance in its turn or in an idle slot. A slot that owes a drain
+  -- is left empty for the head of the update buffer.
+  if !maint_valid() then
+    return;
+  endif;
+  slot := true;
+  if ub_owed > 0 & ub_count > 0 then
+    if ub[0].age >= DRAIN_DELAY then
+      owed_drain := true;
+      return;
+    endif;
+  endif;
+  s.valid := true;
+  s.req := maint.base + maint.next;
+  maint.next := maint.next + 1;
+  req[s.req].status := RS_PIPE;
+end;
+
+-- Turn registers, with the share and progress checks
+procedure maint_step(slot : boolean; free : boolean; waits : boolean);
+var turn : boolean;
+begin
+  turn := maint_turn();
+  if maint.phase = MAINT_SHARE - 1 then
+    maint.credit := true;
+  endif;
+  if slot & waits then
+    if !maint.credit then
+      error "maintenance takes more than one slot a period from a waiting request";
+    endif;
+    maint.credit := false;
+  endif;
+  if slot then
+    maint.wait := 0;
+  elsif free then
+    if maint.wait = MAINT_WAIT then
+      error "maintenance gets no slot within its turn";
+    endif;
+    maint.wait := maint.wait + 1;
+  endif;
+
+  maint.pend := MAINT_TURN_PENDING & turn & !slot;
+  if maint.phase = MAINT_SHARE - 1 then
+    maint.used := false;
+  elsif slot & !turn then
+    maint.used := true;
+  endif;
+  maint.phase := (maint.phase + 1) % MAINT_SHARE;
 end;
 
 -- -----------------------------------------------------------------------------
@@ -1196,6 +1451,12 @@ begin
   undefine cmp_plru;
   undefine act_stage;
   act_stage.valid := false;
+  undefine maint;
+  maint.started := false;
+  ub_owed := 0;
+  for b : sb_t do
+    wb_owed[b] := false;
+  endfor;
 end;
 
 -- -----------------------------------------------------------------------------
@@ -1204,7 +1465,7 @@ end;
 
 ruleset p : port_t; op : op_t; b : sb_t; alloc : boolean do
 rule "request arrives"
-  arrived < MAX_REQUESTS & !port_reg[p].valid
+  op != OP_MAINT & arrived < MAX_REQUESTS & !port_reg[p].valid
 ==>
 var r : req_t;
 begin
@@ -1222,7 +1483,36 @@ begin
 end;
 end;
 
--- Fill data written, or victim written back and acknowledged
+-- A clean or clean-invalidate walk of the set's ways, once per run. Its
+-- lookups take the next request numbers, and the turn count may stand at
+-- any phase when it arrives.
+ruleset op : mop_t; phase : phase_t do
+rule "maintenance command"
+  !maint.started & arrived + NUM_WAYS <= MAX_REQUESTS
+==>
+begin
+  maint.started := true;
+  maint.op := op;
+  maint.base := arrived;
+  maint.next := 0;
+  maint.phase := phase;
+  maint.pend := false;
+  maint.used := false;
+  maint.credit := false;
+  maint.wait := 0;
+  for w : way_t do
+    undefine req[arrived];
+    req[arrived].status := RS_INPUT;
+    req[arrived].op := OP_MAINT;
+    req[arrived].way := w;
+    req[arrived].hazard := false;
+    req[arrived].performed := false;
+    arrived := arrived + 1;
+  endfor;
+end;
+end;
+
+-- Fill data written, victim written back and acknowledged, or clean done
 ruleset e : entry_t do
 rule "tracker entry ready"
   entry[e].valid & !entry[e].ready & !entry[e].done
@@ -1247,8 +1537,11 @@ end;
 -- Clock
 -- -----------------------------------------------------------------------------
 
+-- Busy offers a lookup of another set whenever no port request is
+-- eligible, so that maintenance meets unbounded host traffic.
+ruleset busy : boolean do
 rule "clock"
-  true
+  !busy | maint_valid()
 ==>
 var
   next_act  : action_t;
@@ -1259,6 +1552,13 @@ var
   view      : tag_t;
   drain     : boolean;
   head      : ub_entry_t;
+  offered   : boolean;
+  slot      : boolean;
+  owed_drain : boolean;
+  free      : boolean;
+  waits     : boolean;
+  maint_new : boolean;
+  owed      : 0..UB_DEPTH+1;
 begin
   -- Without the S2 head rule, the old check in S3 is gone too
   if !REPLAY_HEAD_AT_S2 & OWNER_HOLDS_REPLAYS & is_lookup_act() & act_stage.replay then
@@ -1268,7 +1568,7 @@ begin
   endif;
 
   -- S2 outcome, checked against the tags as if every lookup ahead took effect
-  if cmp_stage.valid then
+  if cmp_stage.valid & !cmp_stage.other then
     for w : way_t do
       view := view_tag(w);
       if act_stage.valid & act_stage.has_update & act_stage.way = w then
@@ -1292,7 +1592,7 @@ begin
   -- S1 builds its view before this cycle's writes reach the buffer
   undefine next_cmp;
   undefine next_plru;
-  if rd_stage.valid then
+  if rd_stage.valid & !rd_stage.other then
     for w : way_t do
       next_cmp[w] := s1_tag(w);
     endfor;
@@ -1300,9 +1600,13 @@ begin
   endif;
 
   -- S0 arbitration and RAM read, before this cycle's writes
-  arbitrate(next_rd);
+  offered := maint_valid();
+  arbitrate(next_rd, busy, slot, owed_drain, free, waits);
+  if offered then
+    maint_step(slot, free, waits);
+  endif;
   undefine read_plru;
-  if next_rd.valid then
+  if next_rd.valid & !next_rd.other then
     read_plru := plru_ram;
   endif;
 
@@ -1325,6 +1629,12 @@ begin
     plru_prev.valid := false;
   endif;
   ub_head_merged := false;
+  maint_new := false;
+  if is_lookup_act() & act_stage.has_update then
+    if is_maint(act_stage.req) & !ub_has(act_stage.way) then
+      maint_new := true;
+    endif;
+  endif;
   action();
 
   -- A write that merged into the draining head keeps it for a later drain
@@ -1341,6 +1651,35 @@ begin
     endif;
   endif;
   ub_head_merged := false;
+
+  -- Entries owed a maintenance drain, never more than the buffer holds
+  if maint_valid() then
+    owed := ub_owed;
+    if maint_new then
+      owed := owed + 1;
+    endif;
+    if owed_drain then
+      owed := owed - 1;
+    endif;
+    if owed > ub_count then
+      owed := ub_count;
+    endif;
+    ub_owed := owed;
+  else
+    ub_owed := 0;
+    if maint.started then
+      undefine maint.phase;
+      undefine maint.pend;
+      undefine maint.used;
+      undefine maint.credit;
+      undefine maint.wait;
+      if !maint_live() then
+        undefine maint.op;
+        undefine maint.base;
+      endif;
+    endif;
+  endif;
+
   for i : ub_idx_t do
     if i < ub_count then
       if ub[i].age < UB_AGE_MAX then
@@ -1353,16 +1692,17 @@ begin
   act_stage := next_act;
   undefine cmp_tags;
   undefine cmp_plru;
-  if rd_stage.valid then
+  if rd_stage.valid & !rd_stage.other then
     cmp_tags := next_cmp;
     cmp_plru := next_plru;
   endif;
   cmp_stage := rd_stage;
   undefine rd_plru;
-  if next_rd.valid then
+  if next_rd.valid & !next_rd.other then
     rd_plru := read_plru;
   endif;
   rd_stage := next_rd;
+end;
 end;
 
 -- -----------------------------------------------------------------------------
@@ -1400,13 +1740,31 @@ invariant "one tracker owner per superblock"
 
 invariant "one tracker owner per way"
   forall e : entry_t do forall f : entry_t do
-    (e != f & entry[e].valid & entry[f].valid & entry[e].kind = E_FILL & entry[f].kind = E_FILL)
+    (e != f & entry[e].valid & entry[f].valid & owns_way(entry[e].kind) & owns_way(entry[f].kind))
     -> entry[e].way != entry[f].way
   end end;
 
+invariant "a cleaned way holds its superblock clean or is invalid"
+  forall e : entry_t do
+    (entry[e].valid & entry[e].kind = E_CLEAN)
+    -> (!arch_tags[entry[e].way].valid
+        | (arch_tags[entry[e].way].sb = entry[e].sb & !arch_tags[entry[e].way].dirty))
+  end;
+
+invariant "written data is dirty in the tags or in a fill"
+  forall b : sb_t do
+    wb_owed[b] ->
+      (exists w : way_t do
+         arch_tags[w].valid & arch_tags[w].sb = b & arch_tags[w].dirty end
+       | exists e : entry_t do
+         entry[e].valid & entry[e].kind = E_FILL & entry[e].sb = b & entry[e].dirty end)
+  end;
+
+-- A done fill keeps its way while its waiters replay, and a clean-invalidate
+-- among them may empty the way before the last one passes.
 invariant "an owned way holds its superblock"
   forall e : entry_t do
-    (entry[e].valid & entry[e].kind = E_FILL)
+    (entry[e].valid & entry[e].kind = E_FILL & !entry[e].done)
     -> (arch_tags[entry[e].way].valid & arch_tags[entry[e].way].sb = entry[e].sb)
   end;
 

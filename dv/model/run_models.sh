@@ -22,7 +22,7 @@ for model in bdz_msg bdz_pipe; do
   log="$out/$model.log"
 
   # Translate and build
-  if ! rumur --deadlock-detection stuck --pack-state off \
+  if ! rumur --deadlock-detection stuck --pack-state off --symmetry-reduction heuristic \
       --output "$out/$model.c" "$here/$model.m"; then
     echo "$model: FAIL (rumur)"
     status=1
