@@ -597,9 +597,9 @@ held bank only when its refresh is forced (i_row_hold, section 11.5). The
 bound does not hold in the two cases below, in which the WR can be issued up
 to T_REF cycles (section 10.2) later:
 
-- a forced refresh of the fill's bank that starts before the last R beat,
-  which precharges the held row first if it is open and opens it again
-  after the REFPB,
+- a forced refresh of the fill's bank that starts before the WR, which
+  precharges the held row first if it is open, so that the WR waits for
+  tRFCpb and a new ACT,
 - a REFPB of the fill's bank or a REFAB issued before i_row_hold of the
   fill's bank rose.
 
@@ -1374,10 +1374,11 @@ admits a request for the channel. Leaving self-refresh is not hidden by the
 lookup, so the first request after it waits for t_xs.
 
 While any bank is held (i_row_hold), the channel does not enter self-refresh,
-and it issues SRX if it is in self-refresh. Power-down is entered as usual,
-so a held row stays open. The idle count runs on during the hold, so a
-channel that has been idle for sr_idle cycles enters self-refresh as soon as
-the hold ends.
+and it issues SRX if it is in self-refresh. PREA and SRE are seen on
+o_dram_cmd only when i_row_hold was zero in each of the two cycles before
+them. Power-down is entered as usual, so a held row stays open. The idle
+count runs on during the hold, so a channel that has been idle for sr_idle
+cycles enters self-refresh as soon as the hold ends.
 
 11.7 DRAM reset and initialization
 ----------------------------------

@@ -236,6 +236,7 @@ module bdz_chan_queue
   logic [NUM_BANKS-1:0] act_banks_r;
   logic [NUM_BANKS-1:0] pre_banks_r;
   logic [    ROW_W-1:0] act_row_r;
+  logic [NUM_BANKS-1:0] bank_hot_r  [N];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -266,9 +267,9 @@ module bdz_chan_queue
       // Row commands of the last cycle. The new request's hit already
       // counts them, since it is taken from the bank state.
       hit          = hit_r[i];
-      if (act_banks_r[entry_r[i].bank]) begin
+      if ((act_banks_r & bank_hot_r[i]) != '0) begin
         hit = (act_row_r == entry_r[i].row);
-      end else if (pre_banks_r[entry_r[i].bank]) begin
+      end else if ((pre_banks_r & bank_hot_r[i]) != '0) begin
         hit = 1'b0;
       end
       hit_nxt[i] = is_slot ? new_hit : hit;
@@ -353,11 +354,14 @@ module bdz_chan_queue
     end
   end
 
-  // Payload, not reset
+  // Payload, not reset. The bank is also kept one-hot, so the bank state
+  // reaches each entry through an AND-OR rather than a decoder on the
+  // entry's bank bits, which would load them with every bank's compare.
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < N; i++) begin
       if (taken && alloc_onehot[i]) begin
-        entry_r[i] <= new_entry;
+        entry_r[i]    <= new_entry;
+        bank_hot_r[i] <= NUM_BANKS'(1) << i_req.bank;
       end
     end
   end
@@ -378,8 +382,8 @@ module bdz_chan_queue
     for (int i = 0; i < N; i++) begin
       free_of_deps[i] = nodep_r[i];
       is_write[i] = entry_r[i].write;
-      col_ready[i]    = i_bank_col_ready[entry_r[i].bank];
-      act_ready[i] = i_bank_act_ready[entry_r[i].bank];
+      col_ready[i] = (i_bank_col_ready & bank_hot_r[i]) != '0;
+      act_ready[i] = (i_bank_act_ready & bank_hot_r[i]) != '0;
     end
   end
 
@@ -475,10 +479,10 @@ module bdz_chan_queue
     for (int i = 0; i < N; i++) begin
       if (col_onehot[i]) begin
         o_col_entry = o_col_entry | entry_r[i];
-        o_col_banks = o_col_banks | (NUM_BANKS'(1) << entry_r[i].bank);
+        o_col_banks = o_col_banks | bank_hot_r[i];
       end
       if (act_onehot[i]) begin
-        o_act_banks = o_act_banks | (NUM_BANKS'(1) << entry_r[i].bank);
+        o_act_banks = o_act_banks | bank_hot_r[i];
         o_act_bank  = o_act_bank | entry_r[i].bank;
         o_act_row   = o_act_row | entry_r[i].row;
       end
@@ -509,22 +513,22 @@ module bdz_chan_queue
     aged_hit        = '0;
     for (int i = 0; i < N; i++) begin
       if (valid_r[i]) begin
-        bank_busy[entry_r[i].bank] = 1'b1;
+        bank_busy = bank_busy | bank_hot_r[i];
       end
       if (valid_r[i] && direction[i]) begin
-        bank_busy_dir[entry_r[i].bank] = 1'b1;
+        bank_busy_dir = bank_busy_dir | bank_hot_r[i];
       end
       if (valid_r[i] && direction[i] && hit_r[i]) begin
-        bank_hit_dir[entry_r[i].bank] = 1'b1;
+        bank_hit_dir = bank_hit_dir | bank_hot_r[i];
       end
       if (oldest_onehot[i] && !hit_r[i]) begin
-        oldest_conflict[entry_r[i].bank] = 1'b1;
+        oldest_conflict = oldest_conflict | bank_hot_r[i];
       end
       if (aged[i] && !hit_r[i]) begin
-        aged_miss[entry_r[i].bank] = 1'b1;
+        aged_miss = aged_miss | bank_hot_r[i];
       end
       if (aged[i] && hit_r[i]) begin
-        aged_hit[entry_r[i].bank] = 1'b1;
+        aged_hit = aged_hit | bank_hot_r[i];
       end
     end
   end
@@ -584,6 +588,12 @@ module bdz_chan_queue
 
   a_act_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(act_onehot));
+
+  for (genvar i = 0; i < N; i++) begin : g_bank_check
+    a_bank_hot_matches :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        valid_r[i] |-> (bank_hot_r[i] == (NUM_BANKS'(1) << entry_r[i].bank)));
+  end
 
   a_col_hits_open_row :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

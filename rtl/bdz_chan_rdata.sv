@@ -99,29 +99,30 @@ module bdz_chan_rdata
   logic [      TAG_W-1:0] tag_rd_r;
   logic [TAG_COUNT_W-1:0] tag_count_r;
 
-  assign tag_full  = tag_count_r == TAG_COUNT_W'(RSP_READS);
-  assign tag_empty = tag_count_r == '0;
-  assign tag_count = tag_count_r;
-  assign tag_head  = tags_r[tag_rd_r];
-
-  // Sums are formed ahead of the RD decision, which only selects
+  // The counts of tags, credits and reads in flight are kept without the RD
+  // of the last cycle, which is added back from a flop. The RD decision
+  // comes late from the pick, so it then reaches only the tag pointer.
+  logic                   issue_r;
   logic [      TAG_W-1:0] tag_wr_next;
-  logic [TAG_COUNT_W-1:0] tag_count_kept;
-  logic [TAG_COUNT_W-1:0] tag_count_added;
 
-  assign tag_wr_next     = tag_wr_r + TAG_W'(1);
-  assign tag_count_kept  = pop_last ? tag_count_r - TAG_COUNT_W'(1) : tag_count_r;
-  assign tag_count_added = pop_last ? tag_count_r : tag_count_r + TAG_COUNT_W'(1);
+  assign tag_wr_next = tag_wr_r + TAG_W'(1);
+
+  assign tag_count = tag_count_r + TAG_COUNT_W'(issue_r);
+  assign tag_full = tag_count == TAG_COUNT_W'(RSP_READS);
+  assign tag_empty = tag_count == '0;
+  assign tag_head = tags_r[tag_rd_r];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      issue_r     <= 1'b0;
       tag_wr_r    <= '0;
       tag_rd_r    <= '0;
       tag_count_r <= '0;
     end else begin
+      issue_r     <= i_issue;
       tag_wr_r    <= i_issue ? tag_wr_next : tag_wr_r;
       tag_rd_r    <= tag_rd_r + TAG_W'(pop_last);
-      tag_count_r <= i_issue ? tag_count_added : tag_count_kept;
+      tag_count_r <= tag_count - TAG_COUNT_W'(pop_last);
     end
   end
 
@@ -144,20 +145,15 @@ module bdz_chan_rdata
   // ===========================================================================
 
   logic [  CREDIT_W-1:0] credit_r;
-  logic [  CREDIT_W-1:0] credit_kept;
-  logic [  CREDIT_W-1:0] credit_taken;
+  logic [  CREDIT_W-1:0] credit;
   logic [INFLIGHT_W-1:0] inflight_r;
-  logic [INFLIGHT_W-1:0] inflight_kept;
-  logic [INFLIGHT_W-1:0] inflight_added;
+  logic [INFLIGHT_W-1:0] inflight;
   logic                  read_done;
   logic                  in_second_r;
 
-  // both outcomes of this cycle's RD decision
-  assign read_done      = i_dram_rvalid && in_second_r;
-  assign credit_kept    = pop_last ? credit_r + CREDIT_W'(1) : credit_r;
-  assign credit_taken   = pop_last ? credit_r : credit_r - CREDIT_W'(1);
-  assign inflight_kept  = read_done ? inflight_r - INFLIGHT_W'(1) : inflight_r;
-  assign inflight_added = read_done ? inflight_r : inflight_r + INFLIGHT_W'(1);
+  assign read_done = i_dram_rvalid && in_second_r;
+  assign credit    = credit_r - CREDIT_W'(issue_r);
+  assign inflight  = inflight_r + INFLIGHT_W'(issue_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -166,8 +162,8 @@ module bdz_chan_rdata
       in_second_r  <= 1'b0;
       out_second_r <= 1'b0;
     end else begin
-      credit_r   <= i_issue ? credit_taken : credit_kept;
-      inflight_r <= i_issue ? inflight_added : inflight_kept;
+      credit_r   <= credit + CREDIT_W'(pop_last);
+      inflight_r <= inflight - INFLIGHT_W'(read_done);
 
       if (i_dram_rvalid) begin
         in_second_r <= !in_second_r;
@@ -178,8 +174,8 @@ module bdz_chan_rdata
     end
   end
 
-  assign o_credit_ok = (credit_r != '0);
-  assign o_busy      = (inflight_r != '0);
+  assign o_credit_ok = (credit != '0);
+  assign o_busy      = (inflight != '0);
   assign o_pending   = !beat_empty || !tag_empty;
 
   // ===========================================================================
@@ -196,14 +192,14 @@ module bdz_chan_rdata
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue |-> !tag_full);
 
   a_beat_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_dram_rvalid |-> (inflight_r != '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_dram_rvalid |-> (inflight != '0));
 
   a_credit_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(credit_r) <= RSP_READS);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(credit) <= RSP_READS);
 
   a_credits_cover_buffers :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      int'(credit_r) + int'(tag_count) == RSP_READS);
+      int'(credit) + int'(tag_count) == RSP_READS);
 
   a_beats_fit_credits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(beat_count) <= 2 * int'(tag_count));

@@ -138,15 +138,13 @@ module bdz_chan_refresh
   logic [NUM_BANKS-1:0] force_ref;
   logic [NUM_BANKS-1:0] opp_ref;
   logic [NUM_BANKS-1:0] opp_pre;
-  logic [NUM_BANKS-1:0] held;
 
   // A held bank is passed over until its refresh is forced, because a REFPB
   // started just before the fill's data would hold its WR for t_rfcpb.
-  assign held              = i_row_hold;
   assign force_pre         = o_forced & i_bank_open & i_bank_pre_ok;
   assign force_ref         = o_forced & i_bank_act_ok;
-  assign opp_ref           = owes & i_bank_act_ok & ~i_bank_busy & ~held;
-  assign opp_pre           = owes & i_bank_pre_ok & ~i_bank_busy & ~held;
+  assign opp_ref           = owes & i_bank_act_ok & ~i_bank_busy & ~i_row_hold;
+  assign opp_pre           = owes & i_bank_pre_ok & ~i_bank_busy & ~i_row_hold;
 
   assign o_force_pre_valid = (force_pre != '0);
   assign o_force_pre_bank  = lowest_bank(force_pre);
@@ -175,7 +173,7 @@ module bdz_chan_refresh
 
   // A held bank keeps its refresh owed until it is forced
   assign o_refab_ok = (|owes) && (&not_ahead);
-  assign o_needed   = |(owes & (o_forced | ~held));
+  assign o_needed   = |(owes & (o_forced | ~i_row_hold));
   assign o_postpone = grow && (|owes);
 
   // ===========================================================================

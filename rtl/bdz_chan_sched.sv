@@ -382,8 +382,9 @@ module bdz_chan_sched
   assign held_open = ((bank_open & i_row_hold) != '0);
   assign hold_any = (i_row_hold != '0);
   // A held bank keeps the channel out of self-refresh, because the exit time
-  // would fall on the fill's write. Power-down is still entered. The hold is
-  // taken a cycle late here to keep the input off the pick.
+  // would fall on the fill's write. Power-down is still entered. The hold
+  // reaches the idle choice a cycle late to keep the input off its priority
+  // chain, so PREA and SRE are also gated by the hold of their own cycle.
   logic hold_any_r;
 
   always_ff @(posedge i_clk) begin
@@ -495,9 +496,9 @@ module bdz_chan_sched
     quiet_idle_pre = 1'b0;
     quiet_pde      = 1'b0;
     if (sr_want && !all_closed) begin
-      quiet_prea = all_pre_ok;
+      quiet_prea = all_pre_ok && !hold_any;
     end else if (sr_want) begin
-      quiet_sre = (bank_act_ok == '1) && refpb_ok;
+      quiet_sre = (bank_act_ok == '1) && refpb_ok && !hold_any;
     end else if (!activity && all_closed && refab_ok && !hold_any) begin
       quiet_refab = (bank_act_ok == '1) && refpb_ok;
     end else if (opp_ref_valid && (activity || held_open || all_closed)) begin
@@ -764,8 +765,9 @@ module bdz_chan_sched
   a_sre_all_closed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (issue.cmd == CMD_SRE) |-> all_closed);
 
-  a_sre_none_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (issue.cmd == CMD_SRE) |-> !hold_any_r);
+  a_sr_entry_none_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (issue.cmd inside {CMD_PREA, CMD_SRE}) |-> (!hold_any && !hold_any_r));
 
   a_refab_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -257,7 +257,7 @@ void ChanBench::drive_inputs() {
 
   // Hints and injection
   dut_->i_row_hold = row_hold_;
-  hold_settled_    = hold_picked_ & hold_now_;
+  hold_before_     = hold_picked_;
   hold_picked_     = hold_now_;
   hold_now_        = rst_n_ ? row_hold_ : 0;
   if (hold_now_) last_held_ = cycle_;
@@ -444,6 +444,8 @@ void ChanBench::on_command(const DramPins& pins) {
       open_row_[bank] = -1;
       return;
     case DRAM_PREA:
+      check_.check((hold_picked_ | hold_before_) == 0, "PREA with banks %04x held",
+                   hold_picked_ | hold_before_);
       open_row_.fill(-1);
       last_refresh_ = cycle_;
       return;
@@ -469,8 +471,9 @@ void ChanBench::on_command(const DramPins& pins) {
                    name);
       check_.check(quiet + 2 >= static_cast<int64_t>(need),
                    "%s after %" PRId64 " idle cycles, threshold %u", name, quiet, need);
-      // The channel reads the hold a cycle late for self-refresh
-      if (self) check_.check(hold_settled_ == 0, "SRE with banks %04x held", hold_settled_);
+      if (self)
+        check_.check((hold_picked_ | hold_before_) == 0, "SRE with banks %04x held",
+                     hold_picked_ | hold_before_);
       check_.check(unissued_ == 0 && !presenting_, "%s with %zu requests queued%s", name, unissued_,
                    presenting_ ? " and one waiting at the input" : "");
       if (self) {

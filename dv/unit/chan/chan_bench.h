@@ -240,7 +240,7 @@ class ChanBench {
   uint16_t                      row_hold_      = 0;
   uint16_t                      hold_now_      = 0;  // driven this cycle
   uint16_t                      hold_picked_   = 0;  // driven when the pins' command was picked
-  uint16_t                      hold_settled_  = 0;  // also driven in the cycle before that
+  uint16_t                      hold_before_   = 0;  // driven in the cycle before that
   int64_t                       last_held_     = -1;
   bool                          wake_          = false;
   int                           inject_state_  = 0;  // 0 none, 1 pulse pending, 2 awaiting write

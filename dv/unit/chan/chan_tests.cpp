@@ -1105,6 +1105,136 @@ void cov_prea_sre(Context& context) {
   }
 }
 
+// A hold that rises in the cycle in which the channel would choose SRE, or
+// the PREA ahead of it, keeps the channel out of self-refresh (specification
+// 11.6). Quiet rounds without a hold give the distance from the WR to each
+// command, and the later rounds raise the hold at that distance or up to two
+// cycles before it. Variant 1 leaves its row open for PREA.
+void chan_hold_rise_sre(Context& context) {
+  constexpr unsigned SR_IDLE = 64;
+  constexpr unsigned HOLD    = 120;
+  constexpr unsigned ROUNDS  = 11;
+  constexpr unsigned MEASURE = 3;  // rounds 1 and 2 measure, round 0 settles refresh
+  Checker&           check   = *context.checker;
+  for (unsigned variant = 0; variant < 2; ++variant) {
+    ChanSettings settings;
+    settings.sr_enable = true;
+    settings.sr_idle   = SR_IDLE;
+    settings.pd_enable = variant == 1;
+    settings.pd_idle   = 24;
+    settings.row_idle  = variant == 1 ? 200 : 8;
+    auto              bench = context.bench(settings, variant + 1);
+    std::mt19937_64&  rng   = bench->rng();
+    const DramTiming& t     = settings.timing;
+    IdleWatch         watch;
+    bench->set_observer(&watch);
+    char label[40];
+    std::snprintf(label, sizeof label, "chan_hold_rise_sre variant %u", variant);
+    bench->run(t.t_init + 20);
+
+    int64_t  to_sre = -1, to_prea = -1;
+    unsigned kept = 0, entered = 0, exact_sre = 0, exact_prea = 0;
+    for (unsigned round = 0; round < ROUNDS; ++round) {
+      // Keep refresh ticks out of the round
+      while (bench->next_refresh_tick() - static_cast<int64_t>(bench->cycle()) <
+             static_cast<int64_t>(t.t_xs + SR_IDLE + HOLD + 800))
+        bench->step();
+      watch.events.clear();
+
+      const unsigned bank = (5 * round + 1) % DRAM_BANKS;
+      ChanRequest    request;
+      request.write = true;
+      request.bank  = bank;
+      request.row   = row_of(bank, rng() % 4);
+      request.col   = rng() % DRAM_COLUMNS;
+      bench->fill_random(request);
+      bench->push(request, 1);
+      if (!check.check(bench->drain(settings.channel_bound()), "%s round %u: write not done", label,
+                       round))
+        break;
+      int64_t column = -1;
+      for (const auto& event : watch.events)
+        if (event.cmd == DRAM_WR) column = event.cycle;
+      if (!check.check(column >= 0, "%s round %u: no WR", label, round)) break;
+
+      // Quiet rounds: the distances from WR to PREA and SRE must repeat
+      if (round < MEASURE) {
+        for (unsigned i = 0; i < SR_IDLE + 2000; ++i) {
+          bench->step();
+          if (bench->dram().power() == DramPower::SELF_REFRESH) break;
+        }
+        int64_t sre = -1, prea = -1;
+        for (const auto& event : watch.events) {
+          if (event.cmd == DRAM_SRE) sre = event.cycle;
+          if (event.cmd == DRAM_PREA) prea = event.cycle;
+        }
+        if (!check.check(sre > column, "%s round %u: no SRE after the WR", label, round)) break;
+        if (!check.check((prea > column) == (variant == 1), "%s round %u: PREA %s", label, round,
+                         variant == 1 ? "missing" : "with the row closed"))
+          break;
+        if (round == 0) continue;
+        if (prea < 0) prea = column - 1;  // no PREA, so nothing to compare
+        if (to_sre < 0) {
+          to_sre  = sre - column;
+          to_prea = prea - column;
+        }
+        check.check(sre - column == to_sre && prea - column == to_prea,
+                    "%s round %u: PREA and SRE %" PRId64 " and %" PRId64
+                    " cycles after the WR, %" PRId64 " and %" PRId64 " before",
+                    label, round, prea - column, sre - column, to_prea, to_sre);
+        continue;
+      }
+
+      // The hold is driven from the cycle in which the command would be
+      // chosen, or one or two cycles earlier, and neither PREA nor SRE may
+      // come until it ends
+      const bool    aim_prea = variant == 1 && round >= 7;
+      const int64_t early    = (round % 2 == 1) ? 0 : (round % 4 == 0 ? 1 : 2);
+      const int64_t rise     = column + (aim_prea ? to_prea : to_sre) - 1 - early;
+      if (early == 0) ++(aim_prea ? exact_prea : exact_sre);
+      if (!check.check(static_cast<int64_t>(bench->cycle()) <= rise,
+                       "%s round %u: write drained after the expected command", label, round))
+        break;
+      while (static_cast<int64_t>(bench->cycle()) < rise) bench->step();
+      check.check(bench->dram().power() != DramPower::SELF_REFRESH,
+                  "%s round %u: self-refresh before the hold rose", label, round);
+      bench->set_row_hold(static_cast<uint16_t>(1u << bank));
+      bench->run(HOLD);
+      bench->set_row_hold(0);
+      int64_t held = -1;
+      uint8_t held_cmd = DRAM_NOP;
+      for (const auto& event : watch.events)
+        if ((event.cmd == DRAM_SRE || event.cmd == DRAM_PREA) && event.cycle > rise &&
+            event.cycle <= rise + HOLD && held < 0) {
+          held     = event.cycle;
+          held_cmd = event.cmd;
+        }
+      if (check.check(held < 0, "%s round %u: %s %" PRId64 " cycles after the hold of bank %u rose",
+                      label, round, held_cmd == DRAM_SRE ? "SRE" : "PREA", held - rise, bank))
+        ++kept;
+
+      // Self-refresh once the hold ends
+      for (unsigned i = 0; i < SR_IDLE + 2000; ++i) {
+        bench->step();
+        if (bench->dram().power() == DramPower::SELF_REFRESH) break;
+      }
+      if (bench->dram().power() == DramPower::SELF_REFRESH) ++entered;
+    }
+    bench->set_observer(nullptr);
+    close(*bench, label);
+    const unsigned holds = ROUNDS - MEASURE;
+    char prea_text[32] = "no PREA";
+    if (to_prea >= 0) std::snprintf(prea_text, sizeof prea_text, "PREA %" PRId64, to_prea);
+    std::printf("%s: WR to SRE %" PRId64
+                " cycles (%s), %u of %u holds (%u rising with SRE, %u with PREA) kept both out, "
+                "self-refresh after %u\n",
+                label, to_sre, prea_text, kept, holds, exact_sre, exact_prea, entered);
+    check.check(kept == holds && entered == holds,
+                "%s: %u holds kept PREA and SRE out and %u ended in self-refresh, of %u", label,
+                kept, entered, holds);
+  }
+}
+
 // =============================================================================
 // Table
 // =============================================================================
@@ -1129,6 +1259,7 @@ const TestEntry TESTS[] = {
     {"chan_fill_hold_refresh", chan_fill_hold_refresh},
     {"chan_fill_hold_self_refresh", chan_fill_hold_self_refresh},
     {"cov_prea_sre", cov_prea_sre},
+    {"chan_hold_rise_sre", chan_hold_rise_sre},
 };
 
 }  // namespace
