@@ -155,6 +155,17 @@ module bdz_host_limit_formal
     end
   end
 
+  // Bursts that the write side holds: valid entries of its order table and a
+  // loaded B
+  logic [COUNT_W-1:0] wr_held;
+
+  always_comb begin
+    wr_held = COUNT_W'(u_dut.u_write.b_valid_r);
+    for (int e = 0; e < BURSTS; e++) begin
+      wr_held += COUNT_W'(u_dut.u_write.u_order.valid_r[e]);
+    end
+  end
+
   // ===========================================================================
   // Environment
   // ===========================================================================
@@ -208,6 +219,15 @@ module bdz_host_limit_formal
       // the port's own counters follow the open bursts
       assert (u_dut.u_read.count_r == rd_open_r);
       assert (u_dut.u_write.count_r == wr_open_r);
+
+      // No B while no write is open, from the bursts the write side holds.
+      // The stream task leaves it out, because the induction proves it.
+      if (STREAM == STREAM_FREE) begin
+        if (bvalid) begin
+          assert (wr_open_r != '0);
+        end
+        assert (wr_held == wr_open_r);
+      end
 
       // the stream fills both directions and is then held off
       if ((STREAM == STREAM_BOTH) && (int'(cycle_r) >= FULL_CYCLE)) begin

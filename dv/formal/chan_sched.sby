@@ -16,14 +16,16 @@ unforced_q2_bmc22: depth 22
 cover: mode cover
 cover_waits: mode cover
 cover: depth 8
+cover: vcd off
 cover_waits: depth 16
+cover_waits: vcd off
 
 [engines]
 spec_q1_bmc74: abc bmc3
 unforced_q1_bmc17: abc bmc3
 unforced_q2_bmc22: abc bmc3
-cover: smtbmc yices
-cover_waits: smtbmc yices
+cover: smtbmc bitwuzla
+cover_waits: smtbmc bitwuzla
 
 [script]
 spec_q1_bmc74: read_slang -D SYNTHESIS -D FORMAL -G QUEUE_SLOTS=1 -G WITNESS=1 -G T_REFI=1000 bdz_pkg.sv bdz_chan_pkg.sv bdz_ram_1r1w_open.sv bdz_fifo.sv bdz_chan_queue.sv bdz_chan_timing.sv bdz_chan_refresh.sv bdz_chan_wdata.sv bdz_chan_rdata.sv bdz_chan_sched.sv bdz_chan_sched_formal.sv --top bdz_chan_sched_formal

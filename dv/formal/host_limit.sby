@@ -4,7 +4,7 @@ stream_bmc76
 
 [options]
 prove: mode prove
-prove: depth 2
+prove: depth 1
 stream_bmc76: mode bmc
 stream_bmc76: depth 76
 

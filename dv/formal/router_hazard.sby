@@ -1,15 +1,15 @@
 [tasks]
-bmc10
+prove
 cover
 
 [options]
-bmc10: mode bmc
-bmc10: depth 10
+prove: mode prove
+prove: depth 2
 cover: mode cover
 cover: depth 8
 
 [engines]
-bmc10: smtbmc yices
+prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]

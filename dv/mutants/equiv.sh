@@ -61,6 +61,40 @@ write_rtlil $work/$side.il
 EOF
 done
 
+# Both modules with their registers paired. A flip-flop that drives an
+# internal signal is cut into an input and an output named after it, and any
+# other is merged with its twin when both have the same inputs.
+# With no flip-flop left, equal outputs and next states over the same inputs
+# and register values make the two modules equal from any common state.
+cat >"$work/cut.ys" <<EOF
+read_slang -D SYNTHESIS --unroll-limit=1000000 -f rtl/top.f --top $module
+prep -flatten -top $module
+rename $module gold
+design -stash gold
+read_slang -D SYNTHESIS --unroll-limit=1000000 -f $work/gate.f --top $module
+prep -flatten -top $module
+rename $module gate
+design -stash gate
+design -copy-from gold -as gold gold
+design -copy-from gate -as gate gate
+memory_map
+opt -full
+setundef -zero
+async2sync
+dffunmap
+opt_clean -purge
+select -assert-none t:\$dlatch* t:\$sr* t:\$mem*
+expose -evert-dff -dff
+miter -equiv -flatten gold gate miter
+hierarchy -top miter
+opt -fast
+techmap
+dffunmap
+aigmap
+opt_clean
+write_aiger -zinit $work/cut.aig
+EOF
+
 # Sequential miter of the two modules. Both copies start in the same state,
 # with every register zero, and share every input, reset included. Undefined
 # constants of the elaboration read as zero on both sides.
@@ -105,6 +139,24 @@ if [ "$gold_status" -eq 0 ] && [ "$gate_status" -eq 0 ] &&
   printf '%-6s PASS     %s, line %s, netlists equal, %ss\n' "$id" "$module" "$place" \
     "$((SECONDS - start))"
   exit 0
+fi
+
+# A copy that adds, drops or renames a register, or whose next state differs
+# only in states that never occur, is left to the sequential miter.
+if timeout 900 yosys -q -l "$work/cut.log" "$work/cut.ys" >/dev/null 2>&1; then
+  timeout 900 yosys-abc -c "read_aiger $work/cut.aig; print_stats; dprove" \
+    >"$work/cut_abc.log" 2>&1
+  status=$?
+  if [ "$status" -eq 0 ] && grep -q 'lat = *0 ' "$work/cut_abc.log" &&
+    grep -q '^UNSATISFIABLE' "$work/cut_abc.log"; then
+    inputs=$(grep -o 'i/o = *[0-9]*' "$work/cut_abc.log" | head -n 1 | grep -o '[0-9]*$')
+    printf '%-6s PASS     %s, line %s, registers paired (%s inputs), %ss\n' "$id" "$module" \
+      "$place" "$inputs" "$((SECONDS - start))"
+    exit 0
+  fi
+  echo "$id: registers not all paired or not proved, see $work/cut_abc.log; trying the miter"
+else
+  echo "$id: no paired netlist, see $work/cut.log; trying the miter"
 fi
 
 # The miter's output must never rise. Signal correspondence first merges the
