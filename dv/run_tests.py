@@ -10,10 +10,12 @@ run; every other failure, a build error or a time-out fails it.
 
 import argparse
 import glob
+import hashlib
 import os
 import re
 import shlex
 import shutil
+import signal
 import subprocess
 import sys
 import threading
@@ -75,29 +77,86 @@ def known_issues():
 # Build and run
 # =============================================================================
 
-def run(command, log, timeout, cwd=ROOT, env=None):
-    """Returns the exit code or "timeout", the wall time and the processor time."""
+CLOCK_TICKS = os.sysconf("SC_CLK_TCK")
+
+# A run whose processor time stops growing for this long is hung, whatever its limit
+STALL_SECONDS = 900
+
+# Seconds between two counts of a run's processor time, each a scan of /proc
+CHECK_SECONDS = 5
+
+
+def process_tree(root):
+    """Returns the processes that descend from root, root included, and their
+    processor time so far with that of the children that they have waited for."""
+    parents, ticks = {}, {}
+    for entry in os.listdir("/proc"):
+        if not entry.isdigit():
+            continue
+        try:
+            with open(f"/proc/{entry}/stat") as handle:
+                fields = handle.read().rsplit(")", 1)[1].split()
+        except OSError:
+            continue
+        parents.setdefault(int(fields[1]), []).append(int(entry))
+        ticks[int(entry)] = sum(int(value) for value in fields[11:15])
+    tree, pending = [], [root]
+    while pending:
+        pid = pending.pop()
+        tree.append(pid)
+        pending += parents.get(pid, [])
+    return tree, sum(ticks.get(pid, 0) for pid in tree) / CLOCK_TICKS
+
+
+def stop_tree(root):
+    tree, _ = process_tree(root)
+    for pid in tree:
+        try:
+            os.kill(pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+
+
+def run(command, log, limit, cwd=ROOT, env=None):
+    """Returns the exit code or "timeout", the wall time and the processor time.
+
+    The limit is in processor seconds of the command and of every process that it
+    starts, so that a slow or loaded machine stretches a run without ending it.
+    """
     start = time.time()
     with open(log, "w") as out:
         out.write("$ " + " ".join(command) + "\n")
         out.flush()
         process = subprocess.Popen(command, cwd=cwd, stdout=out, stderr=subprocess.STDOUT,
                                    env=env)
-        # wait4 gives the processor time of the run and of every process it waited for
+        used, progress, checked = 0.0, start, start
         while True:
+            # wait4 gives the processor time of the run and of every process it waited for
             pid, status, usage = os.wait4(process.pid, os.WNOHANG)
             if pid:
                 code = os.waitstatus_to_exitcode(status)
                 break
-            if time.time() - start > timeout:
-                process.kill()
-                _, _, usage = os.wait4(process.pid, 0)
-                out.write(f"\nTIMEOUT after {timeout} s\n")
-                code = "timeout"
-                break
+            now = time.time()
+            if now - checked >= CHECK_SECONDS:
+                checked = now
+                _, seconds = process_tree(process.pid)
+                if seconds > used:
+                    used, progress = seconds, now
+                reason = None
+                if used > limit:
+                    reason = f"TIMEOUT after {limit} s of processor time"
+                elif now - progress > STALL_SECONDS:
+                    reason = f"TIMEOUT: no processor time used for {STALL_SECONDS} s"
+                if reason:
+                    stop_tree(process.pid)
+                    _, _, usage = os.wait4(process.pid, 0)
+                    out.write(f"\n{reason}\n")
+                    code = "timeout"
+                    break
             time.sleep(0.1)
         process.returncode = code
-    return code, time.time() - start, usage.ru_utime + usage.ru_stime
+    # Children ended by a time-out are never waited for, so their time is the last sample
+    return code, time.time() - start, max(used, usage.ru_utime + usage.ru_stime)
 
 
 BUILD_TIMES = {}
@@ -172,6 +231,46 @@ def expected_seconds(build, tests):
     except OSError:
         pass
     return seconds
+
+
+def tree_digest():
+    """Digest of everything that decides a test's result: the sources, the scripts,
+    the simulator's commands and the README's known issues."""
+    digest = hashlib.sha256()
+    for name in ("SIM_SV", "SIM_SV_FLAGS", "SIM_CXX", "SIM_CXX_FLAGS"):
+        digest.update(f"{name}={os.environ.get(name, '')}\n".encode())
+    paths = [os.path.join(ROOT, name) for name in ("Makefile", "README.rst")
+             if os.path.exists(os.path.join(ROOT, name))]
+    for folder in ("rtl", "dv", "tools"):
+        for base, folders, files in os.walk(os.path.join(ROOT, folder)):
+            folders[:] = sorted(f for f in folders if f != "__pycache__")
+            paths += [os.path.join(base, name) for name in sorted(files)]
+    for path in paths:
+        digest.update(os.path.relpath(path, ROOT).encode() + b"\0")
+        with open(path, "rb") as handle:
+            digest.update(handle.read())
+    return digest.hexdigest()
+
+
+def save_results(build, digest, seed, results):
+    """Writes each test's result with the tree it was run on, for make mutants."""
+    with open(os.path.join(build, "results.txt"), "w") as handle:
+        handle.write(f"tree {digest}\nseed {seed}\n")
+        for name, status, *_ in results:
+            handle.write(f"{name} {status}\n")
+
+
+def read_results(build, seed):
+    """Results of the last run in a build folder if it ran on this tree with this
+    seed, else an empty dictionary."""
+    try:
+        with open(os.path.join(build, "results.txt")) as handle:
+            lines = handle.read().split("\n")
+    except OSError:
+        return {}
+    if lines[:2] != [f"tree {tree_digest()}", f"seed {seed}"]:
+        return {}
+    return dict(line.split() for line in lines[2:] if line)
 
 
 def save_times(build, results):
@@ -263,6 +362,9 @@ def main():
     waived = known_issues()
 
     use_compiler_cache(build)
+    whole = not options.only and not options.plusarg and \
+        os.path.abspath(options.manifest) == os.path.join(ROOT, "dv", "tests.list")
+    digest = tree_digest() if whole else None
     harness_ok, results = schedule(
         sorted(needed), tests, lambda t: t["args"][0] if t["kind"] == "run" else None,
         lambda name: build_harness(name, harnesses[name], build),
@@ -272,6 +374,9 @@ def main():
         seconds, cpu = BUILD_TIMES.get(name, (0.0, 0.0))
         print(f"build  {name:32s} {'ok    ' if ok else 'FAILED'} {seconds:7.1f} s {cpu:7.1f} s CPU")
     save_times(build, results)
+    # Only a whole run of unchanged files stands for the design
+    if whole and tree_digest() == digest:
+        save_results(build, digest, options.seed, results)
 
     passed = failed = known = 0
     for name, status, seconds, cpu in results:

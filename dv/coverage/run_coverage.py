@@ -58,8 +58,8 @@ PROCESSOR = []
 TEST_CPU = {}
 
 
-def run(command, log, timeout, env=None):
-    code, _, cpu = run_tests.run(command, log, timeout, env=env)
+def run(command, log, limit, env=None):
+    code, _, cpu = run_tests.run(command, log, limit, env=env)
     PROCESSOR.append(cpu)
     return code
 
@@ -114,10 +114,22 @@ def build(name, command, folder, build_dir):
     return ok
 
 
+def listed_files(flist):
+    """Every entry of a file list and of the lists that it names with -f."""
+    entries = []
+    with open(os.path.join(ROOT, flist)) as handle:
+        for line in handle:
+            line = line.strip()
+            if line.startswith("-f "):
+                entries += listed_files(line[3:].strip())
+            elif line:
+                entries.append(line)
+    return entries
+
+
 def cover_files(flist):
     """Cover-point files whose bound module is in the file list."""
-    with open(os.path.join(ROOT, flist)) as handle:
-        listed = {os.path.basename(line.strip()) for line in handle}
+    listed = {os.path.basename(entry) for entry in listed_files(flist)}
     files = []
     for path in sorted(glob.glob(os.path.join(HERE, "bdz_cov_*.sv"))):
         target = "bdz_" + os.path.basename(path)[len("bdz_cov_"):]
@@ -159,21 +171,48 @@ def build_key(test):
     return test["args"][0] if test["kind"] == "run" else tuple(test["args"][:2])
 
 
-def run_one(test, ready, build_dir, seed, short):
+def build_contents(key, harnesses):
+    """A build's top and options, and the set of its files."""
+    if isinstance(key, tuple):
+        flist, top = key
+        return ("bench", top), set(listed_files(flist))
+    spec = harnesses[key]
+    files = {os.path.relpath(path, ROOT) for path in spec["sources"]}
+    return ("harness", spec["top"], spec["flist"], tuple(spec["flags"])), files
+
+
+def shared_builds(keys, harnesses):
+    """Maps a build to a larger one of keys that adds only the property checkers of
+    dv/formal/ to its files, with the same top and options.
+
+    The tests of the smaller build then run on the larger one, which saves a
+    build. The checkers only observe the design, so every such test keeps its
+    stimulus and its coverage, and gains their assertions.
+    """
+    contents = {key: build_contents(key, harnesses) for key in keys}
+    host = {}
+    for key in keys:
+        kind, files = contents[key]
+        larger = [other for other in keys
+                  if contents[other][0] == kind and contents[other][1] > files
+                  and all(extra.startswith("dv/formal/") and extra.endswith(".sv")
+                          for extra in contents[other][1] - files)]
+        if larger:
+            host[key] = max(larger, key=lambda other: (len(contents[other][1]), str(other)))
+    return host
+
+
+def run_one(test, key, sim, ready, build_dir, seed, short):
     folder = os.path.join(build_dir, "run", test["name"])
     os.makedirs(folder, exist_ok=True)
     for old in glob.glob(os.path.join(folder, "*.dat")):
         os.remove(old)
     args = test["args"]
     if test["kind"] == "sv":
-        name = os.path.basename(args[0])[:-2] + "_" + args[1]
-        key = (args[0], args[1])
-        command = [os.path.join(build_dir, "bench_" + name, "sim"),
-                   f"+verilator+seed+{seed}", "+verilator+rand+reset+2",
+        command = [sim, f"+verilator+seed+{seed}", "+verilator+rand+reset+2",
                    "+verilator+coverage+file+" + os.path.join(folder, "cov.dat")] + args[2:]
     else:
-        key = args[0]
-        command = [os.path.join(build_dir, "harness_" + key, "sim"), f"+seed={seed}"] + args[1:]
+        command = [sim, f"+seed={seed}"] + args[1:]
     command += short.get(test["name"], [])
     log = os.path.join(build_dir, test["name"] + ".log")
     if not ready.get(key):
@@ -268,15 +307,24 @@ def main():
     else:
         # Builds and runs share the workers, and each test starts once its build is done
         specs = build_specs(tests, harnesses, build_dir, exclusions, options.jobs)
+        host = shared_builds(list(specs), harnesses)
+        for key in sorted(host, key=str):
+            print(f"shared   {specs[key][0]} runs on {specs[host[key]][0]}")
+            del specs[key]
+
+        def key_of(test):
+            return host.get(build_key(test), build_key(test))
+
         # Longest first, by this folder's last run or else by make test's
         timing = build_dir
         if not os.path.exists(os.path.join(build_dir, "times.txt")):
             timing = os.path.join(os.path.dirname(build_dir), "test")
         expected = run_tests.expected_seconds(timing, tests)
         ready, results = run_tests.schedule(
-            sorted(specs, key=str), tests, build_key,
+            sorted(specs, key=str), tests, key_of,
             lambda key: build(specs[key][0], specs[key][1], specs[key][2], build_dir),
-            lambda t, known: run_one(t, known, build_dir, options.seed, short),
+            lambda t, known: run_one(t, key_of(t), os.path.join(specs[key_of(t)][2], "sim"),
+                                     known, build_dir, options.seed, short),
             expected, options.jobs)
         broken = [str(key) for key, ok in ready.items() if not ok]
         results = [(result[0], "crash", [], 0.0) if result[1] == "crash" else result

@@ -9,14 +9,16 @@ the build folder, never to the product, and the row's test is run there. Rows
 that share an id form one fault of several lines. A row is closed when its
 test fails with a failure that the testbench reports, when its equivalence
 proof passes, or when it is waived with a reason. A copy that does not build,
-a line that is gone, a wall-clock time-out or a result that cannot be read
+a line that is gone, a time-out or a result that cannot be read
 fails the row. A row marked open survives as a listed known issue: its test is
 run and reported, its proof is not, and it does not fail the run.
 
 Every distinct test of the rows run is first run once on an unchanged copy of
-the design. A row whose test does not pass there cannot be killed by it: the
-row reports so, and fails the run unless it is open or waived with the reason
-that its test fails on the design.
+the design, unless make test's folder beside this one holds a run of the whole
+list on exactly these files and seed, whose results then stand for it. A row
+whose test does not pass on the design cannot be killed by it: the row reports
+so, and fails the run unless it is open or waived with the reason that its test
+fails on the design.
 
 With --resync the table's line numbers are brought up to date with the RTL
 instead, and rows whose line is gone are listed.
@@ -37,6 +39,9 @@ import run_tests  # noqa: E402
 
 COLUMNS = ["id", "file", "line", "kind", "old", "new", "test", "closure"]
 MAX_WAIVED = 2
+
+# Processor seconds that a copy may spend on its builds, beside the limits of its tests
+RUNNER_LIMIT = 3600
 DESIGN_FAILS = "fails on the design"
 
 # Lines by which a testbench reports a failed check, assertion or watchdog
@@ -88,17 +93,14 @@ def run_test(copy, build, ident, test, seed):
                os.path.join(copy, "test"), "--seed", str(seed), "--jobs", "1",
                "--only", "^" + test + "$", "--plusarg=+stop_on_fail"]
     log = os.path.join(build, ident + ".log")
-    with open(log, "w") as out:
-        try:
-            result = subprocess.run(command, cwd=copy, stdout=subprocess.PIPE,
-                                    stderr=subprocess.STDOUT, text=True, timeout=2400)
-        except subprocess.TimeoutExpired:
-            out.write("wall-clock limit reached\n")
-            return "timeout"
-        out.write(result.stdout)
-    if re.search(r"^build\s+\S+\s+FAILED", result.stdout, re.M):
+    code, _, _ = run_tests.run(command, log, RUNNER_LIMIT + test_limits().get(test, 0), cwd=copy)
+    if code == "timeout":
+        return "timeout"
+    with open(log, errors="replace") as handle:
+        output = handle.read()
+    if re.search(r"^build\s+\S+\s+FAILED", output, re.M):
         return "no build"
-    match = re.search(rf"^(PASS|FAIL|TIMEOUT|BUILD)\s+{re.escape(test)}\s", result.stdout, re.M)
+    match = re.search(rf"^(PASS|FAIL|TIMEOUT|BUILD)\s+{re.escape(test)}\s", output, re.M)
     if not match:
         return "unreadable"
     status = match.group(1)
@@ -130,21 +132,30 @@ def make_copy(build, name):
     return copy
 
 
+def design_from_make_test(build, tests, seed):
+    """Results of the tests in make test's folder beside this one, if that run was
+    of the whole list on exactly this tree and seed, else None."""
+    results = run_tests.read_results(os.path.join(os.path.dirname(build), "test"), seed)
+    if not all(test in results for test in tests):
+        return None
+    names = {"pass": "passes", "fail": "fails", "timeout": "timeout", "build": "no build"}
+    return {test: names.get(results[test], "unreadable") for test in tests}
+
+
 def run_design(build, tests, seed, jobs):
     """Runs each test once on an unchanged copy. Returns its result per test."""
     copy = make_copy(build, "design")
     command = [sys.executable, os.path.join(copy, "dv", "run_tests.py"), "--build",
                os.path.join(copy, "test"), "--seed", str(seed), "--jobs", str(jobs),
                "--only", "^(" + "|".join(re.escape(t) for t in sorted(tests)) + ")$"]
-    with open(os.path.join(build, "design.log"), "w") as out:
-        try:
-            result = subprocess.run(command, cwd=copy, stdout=subprocess.PIPE,
-                                    stderr=subprocess.STDOUT, text=True, timeout=2400)
-            output = result.stdout
-        except subprocess.TimeoutExpired:
-            out.write("wall-clock limit reached\n")
-            return {test: "timeout" for test in tests}
-        out.write(output)
+    log = os.path.join(build, "design.log")
+    limits = test_limits()
+    code, _, _ = run_tests.run(command, log, RUNNER_LIMIT + sum(limits.get(t, 0) for t in tests),
+                               cwd=copy)
+    if code == "timeout":
+        return {test: "timeout" for test in tests}
+    with open(log, errors="replace") as handle:
+        output = handle.read()
     names = {"PASS": "passes", "FAIL": "fails", "TIMEOUT": "timeout", "BUILD": "no build"}
     results = {}
     for test in tests:
@@ -256,14 +267,19 @@ def main():
     os.environ.setdefault("CCACHE_DIR", os.path.join(os.path.dirname(build), "ccache"))
     limits = test_limits()
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        design_run = pool.submit(run_design, build, tests, options.seed, min(2, jobs))
+        design = design_from_make_test(build, tests, options.seed)
+        if design is None:
+            design_run = pool.submit(run_design, build, tests, options.seed, min(2, jobs))
         # Longest first: rows with a proof after their test, then by the test's time limit
         order = sorted(faults, key=lambda i: (faults[i][0]["closure"] != "equivalent",
                                               -limits.get(faults[i][0]["test"], 0)))
         started = {ident: pool.submit(check_fault, ident, faults[ident], build, options.seed,
                                       options.table) for ident in order}
         runs = [started[ident] for ident in faults]
-        design = design_run.result()
+        if design is None:
+            design = design_run.result()
+        else:
+            print("design results: make test of this tree and seed, beside this folder")
         results = [judge(ident, rows, run.result(), design[rows[0]["test"]])
                    for (ident, rows), run in zip(faults.items(), runs)]
     for test in sorted(design):
