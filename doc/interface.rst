@@ -1689,7 +1689,10 @@ other and writing arm as 0 cancels an armed injection before it is applied.
 The new setting applies to tag entries written from the second cycle after
 the one in which PREADY completes the write. An entry written in the PREADY
 cycle may still be corrupted under the earlier setting, and none is
-corrupted in the cycle after it.
+corrupted in the cycle after it. A write to ERR_INJ_NEAR applies to the WR
+commands of its channel in the same way from the second cycle after PREADY,
+and a WR issued in the cycle after PREADY may take the earlier setting, the
+new one or neither.
 
 The error log holds the first uncorrectable or far-memory error after it was
 last cleared. Every later logged error, including one reported in the same

@@ -201,6 +201,20 @@ int64_t RefModel::version_aw(uint64_t sector_addr, uint64_t index) {
   return index >= line.base && index <= line.top() ? line.at(index).aw_cycle : CYCLE_NEVER;
 }
 
+// A word may be written to DRAM poisoned only if a version of its sector
+// that can still be in flight, one whose AW came before now, holds it
+// poisoned. A write that covers the word whole clears it (E5).
+bool RefModel::may_be_poisoned(uint64_t sector_addr, unsigned word, int64_t cycle) const {
+  auto found = chains_.find(sector_addr);
+  if (found == chains_.end()) return false;
+  const Chain& line = found->second;
+  for (uint64_t index = line.base; index <= line.top(); ++index) {
+    const Version& version = line.at(index);
+    if (version.aw_cycle < cycle && ((version.unknown >> (8 * word)) & 0xFF)) return true;
+  }
+  return false;
+}
+
 // Far memory holds the newest version acknowledged before the command, or a
 // later one
 bool RefModel::far_covers(uint64_t sector_addr, const Sector& image, uint8_t image_poison,
@@ -378,11 +392,12 @@ void RefModel::request_open(uint64_t key, uint64_t sb, uint32_t sectors, bool wr
 
 // A write that completes OKAY into a superblock resident since before its AW
 // handshake hit, so its sectors are present and dirty. A sector written back
-// by a clean while the write was open may have been cleaned after the write,
-// so only its presence is certain. Any other outcome is left open until the
+// by a clean while the write was open is dirty if the write-back carried an
+// older version than the write's, because the write then waited for the
+// clean and replayed (section 8.1). Any other outcome is left open until the
 // tag probe settles it.
 void RefModel::request_done(uint64_t key, uint64_t sb, uint32_t sectors, bool write, bool okay,
-                            int64_t addr_cycle, int64_t cycle) {
+                            int64_t addr_cycle, int64_t cycle, const uint64_t* versions) {
   for (SuperblockRequest& request : requests(sb, cycle))
     if (request.key == key && request.done_cycle == CYCLE_NEVER) request.done_cycle = cycle;
   SuperblockState& sbs = state(sb);
@@ -403,12 +418,35 @@ void RefModel::request_done(uint64_t key, uint64_t sb, uint32_t sectors, bool wr
     sbs.maybe_present &= ~bit;
     sbs.settled &= ~bit;
     if (sbs.written_back[sector] >= addr_cycle) {
-      sbs.maybe_dirty |= bit & ~sbs.dirty;
-      continue;
+      const uint64_t sector_addr = (sb << 11) | (uint64_t(sector) << 6);
+      const bool after = versions && versions[sector] &&
+                         applied_before_writeback(sector_addr, versions[sector]) == 0;
+      if (!after) {
+        sbs.maybe_dirty |= bit & ~sbs.dirty;
+        continue;
+      }
+      ++rewritten_after_clean_;
     }
     sbs.dirty |= bit;
     sbs.maybe_dirty &= ~bit;
   }
+}
+
+// 1 if the last far write of the sector carried this version or a later
+// one, 0 if it carried an older one, and -1 if its data matches this version
+// or a later one as well, so the two cannot be told apart
+int RefModel::applied_before_writeback(uint64_t sector_addr, uint64_t version) const {
+  auto found = chains_.find(sector_addr);
+  if (found == chains_.end()) return -1;
+  const Chain& line = found->second;
+  if (version < line.base || version > line.top()) return -1;
+  if (line.last_far >= version) return 1;
+  const Version& carried = line.at(line.last_far);
+  for (uint64_t index = version; index <= line.top(); ++index) {
+    const Version& later = line.at(index);
+    if (same_bytes(later.bytes, carried.bytes, ~(later.unknown | carried.unknown))) return -1;
+  }
+  return 0;
 }
 
 // A far read of a present sector needs a request to the superblock that was

@@ -91,6 +91,7 @@ class RefModel {
   void lose(uint64_t sector_addr, int64_t cycle);
   std::vector<uint64_t> matching(uint64_t sector_addr, const Sector& data, uint64_t mask);
   int64_t version_aw(uint64_t sector_addr, uint64_t index);
+  bool may_be_poisoned(uint64_t sector_addr, unsigned word, int64_t cycle) const;
   bool far_covers(uint64_t sector_addr, const Sector& image, uint8_t image_poison,
                   int64_t command_cycle, std::string* why);
 
@@ -118,7 +119,8 @@ class RefModel {
   void depart(uint64_t sb, int64_t cycle, bool dropped);
   void request_open(uint64_t key, uint64_t sb, uint32_t sectors, bool write, int64_t cycle);
   void request_done(uint64_t key, uint64_t sb, uint32_t sectors, bool write, bool okay,
-                    int64_t addr_cycle, int64_t cycle);
+                    int64_t addr_cycle, int64_t cycle, const uint64_t* versions = nullptr);
+  int applied_before_writeback(uint64_t sector_addr, uint64_t version) const;
   bool far_read_issued(uint64_t sector_addr, int64_t cycle, std::string* why);
   void far_read_done(uint64_t sector_addr, bool okay, int64_t ar_cycle, int64_t cycle);
   bool far_write_sector(uint64_t sector_addr, int64_t cycle, std::string* why);
@@ -138,6 +140,7 @@ class RefModel {
   uint64_t clean_writebacks() const { return clean_writebacks_; }
   uint64_t write_arounds() const { return write_arounds_; }
   uint64_t installs() const { return installs_; }
+  uint64_t rewritten_after_clean() const { return rewritten_after_clean_; }
 
  private:
   // unknown marks the bytes of poisoned words, whose value is undefined
@@ -174,6 +177,7 @@ class RefModel {
   uint64_t                               clean_writebacks_ = 0;
   uint64_t                               write_arounds_    = 0;
   uint64_t                               installs_         = 0;
+  uint64_t                               rewritten_after_clean_ = 0;
   int64_t                                oldest_open_read_ = CYCLE_NEVER;
   uint64_t                               host_writes_      = 0;
   uint64_t                               far_writes_       = 0;

@@ -310,25 +310,129 @@ uint8_t near_check_bits(uint64_t word) {
   return check;
 }
 
+// A stored word that reads back uncorrectable: its syndrome is neither zero
+// nor the column of one data or check bit
+bool near_uncorrectable(uint64_t word, uint8_t check) {
+  const uint8_t syndrome = check ^ near_check_bits(word);
+  if (syndrome == 0 || __builtin_popcount(syndrome) == 1) return false;
+  for (unsigned bit = 0; bit < 64; ++bit)
+    if (syndrome == near_check_bits(1ull << bit)) return false;
+  return true;
+}
+
+// Data flip of an injection and poison of a written word, from its syndrome.
+// Bit 0 has the column 0x07 and bits 0 and 1 together 0x0C (section 7.1).
+bool split_syndrome(uint8_t syndrome, unsigned* flip, bool* poisoned) {
+  static const struct {
+    uint8_t  syndrome;
+    unsigned flip;
+    bool     poisoned;
+  } CASES[] = {{0x00, 0, false}, {0x07, 1, false}, {0x0C, 3, false},
+               {0x03, 0, true},  {0x04, 1, true},  {0x0F, 3, true}};
+  for (const auto& entry : CASES) {
+    if (entry.syndrome != syndrome) continue;
+    *flip     = entry.flip;
+    *poisoned = entry.poisoned;
+    return true;
+  }
+  return false;
+}
+
 }  // namespace
 
-// Every written word carries its code, or the poison pattern of section 7.1,
-// or the data flip of a near injection (13.8) over either. Only failures are
-// counted.
+// WR commands of a channel in issue order, each with the near injection that
+// it must take, or may take in the cycle after PREADY. Section 13.8 gives no
+// such cycle for ERR_INJ_NEAR, so the tag injection's rule is used.
+void Env::take_dram_command(unsigned channel, const DramPins& pins) {
+  if (pins.cmd != DRAM_WR) return;
+  DramWrite write;
+  write.bank = pins.bank;
+  write.row  = drams_[channel].open_row(pins.bank);
+  write.col  = pins.col;
+  auto mine = [channel](const NearSetting& setting) {
+    return setting.pending && setting.channel == channel && !setting.pending->taken
+               ? setting.pending
+               : nullptr;
+  };
+  if (cycle_ == near_changed_) {
+    write.may[0] = mine(near_now_);
+    write.may[1] = mine(near_before_);
+  } else {
+    write.must = mine(near_now_);
+    if (write.must) near_now_.pending = nullptr;
+  }
+  dram_writes_[channel].push_back(write);
+}
+
+// Every written word carries the code of section 7.1 over its data. The
+// poison pattern is allowed only where E5 makes it: the word read back
+// uncorrectable and the model holds it poisoned. The data flip of a near
+// injection is allowed only on the first word of the WR that the armed
+// injection falls on, and there it is required. Only failures are counted.
 void Env::check_write_code(unsigned channel, const DramPins& pins) {
+  take_dram_command(channel, pins);
   if (!pins.wvalid) return;
+  std::deque<DramWrite>& queue = dram_writes_[channel];
+  DramWrite* write = queue.empty() ? nullptr : &queue.front();
+  if (!write)
+    checker_.check(false, "channel %u: write data beat with no WR command before it", channel);
+
+  // first word written by the WR
+  int first = -1;
+  if (write && !write->resolved && (pins.wmask & 0xF) != 0xF) {
+    first           = __builtin_ctz(~unsigned(pins.wmask) & 0xF);
+    write->resolved = true;
+  }
+
   for (unsigned word = 0; word < DRAM_WORDS; ++word) {
     if ((pins.wmask >> word) & 1) continue;
-    const uint8_t stored = uint8_t(pins.wcheck[word]);
-    bool known = false;
-    for (uint64_t flip : {0ull, 1ull, 3ull})
-      for (uint8_t poison : {0x00, 0x03})
-        known = known || stored == (near_check_bits(pins.wdata[word] ^ flip) ^ poison);
-    if (!known)
+    const uint8_t stored   = uint8_t(pins.wcheck[word]);
+    const uint8_t syndrome = stored ^ near_check_bits(pins.wdata[word]);
+    unsigned flip = 0;
+    bool poisoned = false;
+    if (!split_syndrome(syndrome, &flip, &poisoned)) {
       checker_.check(false, "channel %u: word %u written with check bits 0x%02x, not the code "
                      "0x%02x of its data (section 7.1)", channel, word, stored,
                      near_check_bits(pins.wdata[word]));
+      continue;
+    }
+
+    // poison
+    if (poisoned) {
+      ++poison_words_;
+      const bool allowed = write && poison_allowed(channel, write->bank, write->row, write->col,
+                                                   write->beat, word);
+      if (!allowed)
+        checker_.check(false, "channel %u bank %u row 0x%03x col %u beat %u: word %u written "
+                       "poisoned, and it neither read back uncorrectable nor is poisoned in the "
+                       "model (E5)", channel, write ? write->bank : 0, write ? write->row : 0,
+                       write ? write->col : 0, write ? write->beat : 0, word);
+    }
+
+    // near injection
+    unsigned expected = 0;
+    bool     good     = flip == 0;
+    if (int(word) == first && write->must && !write->must->taken) {
+      expected            = write->must->flip;
+      write->must->taken  = true;
+      good                = flip == expected;
+    } else if (int(word) == first && flip) {
+      for (const auto& candidate : write->may) {
+        if (!candidate || candidate->taken || candidate->flip != flip) continue;
+        candidate->taken = true;
+        good             = true;
+        break;
+      }
+    }
+    near_taken_ += good && flip;
+    if (!good)
+      checker_.check(false, "channel %u bank %u row 0x%03x col %u beat %u: word %u written with "
+                     "data flip 0x%x, expected 0x%x, as the armed near injection gives it "
+                     "(section 13.8)", channel, write ? write->bank : 0, write ? write->row : 0,
+                     write ? write->col : 0, write ? write->beat : 0, word, flip, expected);
   }
+
+  if (write && ++write->beat == DRAM_BEATS) queue.pop_front();
 }
 
 // While i_rst_n is low every READY and VALID output, PREADY and the DRAM
@@ -376,7 +480,13 @@ void Env::reset(unsigned cycles) {
   slots_.clear();
   victim_checks_.clear();
   inject_pending_ = {};
-  inject_until_   = {-1, -1};
+  inject_from_    = 0;
+  inject_double_  = false;
+  for (auto& queue : dram_writes_) queue.clear();
+  near_now_       = NearSetting();
+  near_before_    = NearSetting();
+  near_changed_   = -1;
+  near_double_    = false;
   way_masks_      = {0xFFFFFFFFu, 0xFFFFFFFFu};
   alloc_ways_     = 4;
   ways_changed_   = cycle_;
@@ -491,15 +601,24 @@ void Env::snoop_register(uint16_t addr, uint32_t data, uint8_t strb) {
         &DramTiming::t_xp,  &DramTiming::t_xs,    &DramTiming::t_cke,   &DramTiming::t_init};
     timing_regs_.*FIELDS[(addr - reg::T_RCD) / 4] = data & 0xFFF;
   }
-  // Every ERR_INJ_TAG write replaces the setting of both slices. An entry
-  // written up to the cycle after PREADY may still take the earlier one.
+  // Every ERR_INJ_TAG write replaces the setting of both slices. Entries of
+  // the PREADY cycle have been taken already, none is corrupted in the next
+  // cycle, and the new setting applies from the one after.
   if (addr == reg::ERR_INJ_TAG && (strb & 1)) {
-    for (unsigned slice = 0; slice < 2; ++slice)
-      inject_until_[slice] = std::min(inject_until_[slice], cycle_ + 1);
-    if (data & 1) {
-      inject_pending_[(data >> 4) & 1] = (data & 0x100) ? 3 : 1;
-      inject_until_[(data >> 4) & 1]   = CYCLE_NEVER;
-    }
+    if (strb & 2) inject_double_ = data & 0x100;
+    inject_pending_ = {};
+    if (data & 1) inject_pending_[(data >> 4) & 1] = inject_double_ ? 3 : 1;
+    inject_from_ = cycle_ + 2;
+  }
+  // ERR_INJ_NEAR holds one setting for the four channels
+  if (addr == reg::ERR_INJ_NEAR && (strb & 1)) {
+    if (strb & 2) near_double_ = data & 0x100;
+    near_before_         = near_now_;
+    near_now_.channel    = (data >> 4) & 3;
+    near_now_.pending    = nullptr;
+    if (data & 1)
+      near_now_.pending = std::make_shared<NearInjection>(NearInjection{near_double_ ? 3u : 1u});
+    near_changed_ = cycle_;
   }
 }
 
@@ -605,9 +724,15 @@ void Env::track_requests(const AxiTxn& txn, bool done) {
   }
   const uint64_t key = (uint64_t(txn.port) << 56) | txn.serial;
   const bool okay = txn.write && txn.bresp == RESP_OKAY;
+  std::map<uint64_t, std::array<uint64_t, SECTORS_PER_SB>> versions;
+  for (const auto& [sector, version] : txn.versions) {
+    uint64_t& newest = versions[superblock_of(sector)][sector_index_of(sector)];
+    newest = std::max(newest, version);
+  }
   for (const auto& [sb, sectors] : touched) {
     if (done) {
-      ref_.request_done(key, sb, sectors, txn.write, okay, txn.addr_cycle, cycle_);
+      ref_.request_done(key, sb, sectors, txn.write, okay, txn.addr_cycle, cycle_,
+                        versions[sb].data());
     } else {
       ref_.request_open(key, sb, sectors, txn.write, cycle_);
     }
@@ -883,6 +1008,22 @@ uint64_t slot_key(unsigned slice, unsigned way, uint32_t set) {
   return (uint64_t(slice) << 40) | (uint64_t(way) << 32) | set;
 }
 
+// Set and way of a bank and row of a channel, the inverse of section 4.4
+bool set_of_row(unsigned channel, unsigned bank, unsigned row, unsigned set_w, uint32_t* set,
+                unsigned* way) {
+  const unsigned row_bits = set_w - 5;
+  if ((row >> row_bits) > 3) return false;
+  *way = row >> row_bits;
+  const uint32_t high = row & ((1u << row_bits) - 1);
+  unsigned fold = 0;
+  for (unsigned bit = 5; bit < set_w; ++bit) fold ^= ((high >> (bit - 5)) & 1) << ((bit - 5) % 4);
+  const uint32_t value = (high << 5) | ((((bank - 4 * *way) & 15) ^ fold) << 1);
+  unsigned low = channel & 1;
+  for (unsigned bit = 1; bit < set_w; bit += 2) low ^= (value >> bit) & 1;
+  *set = value | low;
+  return true;
+}
+
 std::string sector_names(uint32_t mask) {
   std::string text;
   for (unsigned sector = 0; sector < 32; ++sector)
@@ -901,6 +1042,29 @@ uint64_t Env::superblock_at(unsigned slice, uint32_t set, uint32_t tag) const {
   return sb;
 }
 
+// E5: a word is written poisoned only if it read back uncorrectable, which
+// the DRAM model still shows before the write, and the model holds it
+// poisoned in a version that may be in flight. A sector that no tag entry
+// names yet is judged by the DRAM alone, and counted.
+bool Env::poison_allowed(unsigned channel, unsigned bank, unsigned row, unsigned col,
+                         unsigned beat, unsigned word) {
+  if (bank >= DRAM_BANKS || row >= DRAM_ROWS || col >= DRAM_COLUMNS) return false;
+  uint64_t data[DRAM_WORDS];
+  uint8_t  check[DRAM_WORDS];
+  drams_[channel].peek(bank, row, col, beat, data, check);
+  if (!near_uncorrectable(data[word], check[word])) return false;
+  uint32_t set = 0;
+  unsigned way = 0;
+  if (!set_of_row(channel, bank, row, set_w_, &set, &way)) return false;
+  auto found = slots_.find(slot_key(channel / 2, way, set));
+  if (found == slots_.end() || !found->second.known || !found->second.valid) {
+    ++poison_unplaced_;
+    return true;
+  }
+  const uint64_t sector = (found->second.sb << 11) | (uint64_t(col) << 6);
+  return ref_.may_be_poisoned(sector, DRAM_WORDS * beat + word, cycle_);
+}
+
 // Every tag RAM write moves the model's residency: a new tag is an
 // allocation, and the superblock it replaces departs with its dirty sectors
 // owed to far memory. The write that took an armed tag injection is the one
@@ -908,11 +1072,21 @@ uint64_t Env::superblock_at(unsigned slice, uint32_t set, uint32_t tag) const {
 // flip, is restored before the write is checked, and if a double flip is
 // later invalidated nothing is owed.
 void Env::take_tag_writes() {
+  // an injection armed and due must be taken by the slice's next tag write
+  std::array<unsigned, 2> due{}, counted{};
+  for (unsigned slice = 0; slice < 2; ++slice)
+    due[slice] = cycle_ >= inject_from_ ? inject_pending_[slice] : 0;
+
   for (TagWrite& write : probe_.take()) {
     ++tag_writes_;
     TagSlot& slot = slots_[slot_key(write.slice, write.way, write.set)];
     const unsigned flipped = take_injection(write);
     const TagEntry& entry = write.entry;
+
+    // Writes of an invalid entry into a way not known valid include the
+    // initialization after reset and after a way grow, which section 13.8
+    // leaves out, so they neither take nor pass on the injection
+    if (entry.valid || (slot.known && slot.valid)) ++counted[write.slice];
 
     uint64_t sb = 0;
     if (entry.valid) {
@@ -978,6 +1152,14 @@ void Env::take_tag_writes() {
     slot.dirty   = entry.dirty;
   }
 
+  for (unsigned slice = 0; slice < 2; ++slice) {
+    if (!due[slice] || !counted[slice] || inject_pending_[slice] != due[slice]) continue;
+    checker_.check(false, "slice %u: %u tag entries written with a %s tag injection armed, and "
+                   "none took it (section 13.8)", slice, counted[slice],
+                   due[slice] == 3 ? "double" : "single");
+    inject_pending_[slice] = 0;
+  }
+
   // a present bit that no far read or host write explained in time
   if (cycle_ % 256 == 0) check_claims(cycle_ - CLAIM_LIMIT);
 
@@ -1014,8 +1196,8 @@ unsigned Env::take_injection(TagWrite& write) {
                         write.entry.tag == (stored.tag ^ flipped) &&
                         write.entry.valid == stored.valid &&
                         write.entry.present == stored.present && write.entry.dirty == stored.dirty;
-  const bool armed = cycle_ <= inject_until_[write.slice] &&
-                     inject_pending_[write.slice] == flipped;
+  const bool armed = cycle_ >= inject_from_ && inject_pending_[write.slice] == flipped;
+  injections_taken_ += restored && armed;
   checker_.check(restored && armed,
                  "slice %u set %u way %u: tag entry written with a %s error (tag 0x%x, check "
                  "0x%02x), %s",
@@ -1380,6 +1562,14 @@ int Env::finish() {
                   static_cast<unsigned long long>(stats.write_sectors), stats.peak_reads,
                   stats.peak_writes);
   }
+  checker_.note("injections taken: %llu tag, %llu near. Poisoned DRAM words written: %llu, of "
+                "which %llu in a way that no tag entry named. Sectors rewritten after a clean "
+                "read them: %llu",
+                static_cast<unsigned long long>(injections_taken_),
+                static_cast<unsigned long long>(near_taken_),
+                static_cast<unsigned long long>(poison_words_),
+                static_cast<unsigned long long>(poison_unplaced_),
+                static_cast<unsigned long long>(ref_.rewritten_after_clean()));
   refresh_bounds();
   checker_.note("completion: longest burst %lld cycles from its address handshake, bound of a "
                 "one-sector read with no write ahead %lld (section 10.4)",

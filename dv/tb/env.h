@@ -5,6 +5,7 @@
 #pragma once
 
 #include <array>
+#include <deque>
 #include <functional>
 #include <map>
 #include <memory>
@@ -219,6 +220,9 @@ class Env {
   void check_reset_outputs();
   void check_drams();
   void check_write_code(unsigned channel, const DramPins& pins);
+  void take_dram_command(unsigned channel, const DramPins& pins);
+  bool poison_allowed(unsigned channel, unsigned bank, unsigned row, unsigned col, unsigned beat,
+                      unsigned word);
   void check_watchdog();
   void check_running_outputs();
   unsigned take_injection(TagWrite& write);
@@ -297,7 +301,37 @@ class Env {
   };
   std::vector<HeldRead>        held_reads_;
   std::array<unsigned, 2>      inject_pending_{};
-  std::array<int64_t, 2>       inject_until_{-1, -1};
+  int64_t                      inject_from_    = 0;
+  bool                         inject_double_  = false;
+  uint64_t                     injections_taken_ = 0;
+
+  // ERR_INJ_NEAR: one setting for all channels, and the WR commands whose
+  // beats are still due, each with the injection it must or may take
+  struct NearInjection {
+    unsigned flip  = 0;
+    bool     taken = false;
+  };
+  struct NearSetting {
+    unsigned                       channel = 0;
+    std::shared_ptr<NearInjection> pending;
+  };
+  struct DramWrite {
+    unsigned                       bank;
+    unsigned                       row;
+    unsigned                       col;
+    unsigned                       beat = 0;
+    bool                           resolved = false;
+    std::shared_ptr<NearInjection> must;
+    std::shared_ptr<NearInjection> may[2];
+  };
+  std::array<std::deque<DramWrite>, CHANNELS> dram_writes_;
+  NearSetting                  near_now_;
+  NearSetting                  near_before_;
+  int64_t                      near_changed_   = -1;
+  bool                         near_double_    = false;
+  uint64_t                     near_taken_     = 0;
+  uint64_t                     poison_words_   = 0;
+  uint64_t                     poison_unplaced_ = 0;
   std::array<uint32_t, 2>      way_masks_{0xFFFFFFFFu, 0xFFFFFFFFu};
   unsigned                     alloc_ways_     = 4;
   int64_t                      ways_changed_   = 0;
