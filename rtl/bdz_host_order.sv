@@ -17,7 +17,7 @@ module bdz_host_order
     output logic             o_alloc_ok,
     output logic [IDX_W-1:0] o_alloc_idx,
 
-    // bursts finished, one-hot, each one's successor of the same ID goes next
+    // bursts finished, each one's successor of the same ID goes next
     input logic [ENTRIES-1:0] i_retire,
 
     output logic [ENTRIES-1:0]           o_valid,
@@ -50,6 +50,8 @@ module bdz_host_order
   logic [ENTRIES-1:0]            unused_free_onehot;
   logic [ENTRIES-1:0]            tail_onehot;
   logic                          tail_retiring;
+  logic                          orphan_r;
+  logic [  IDX_W-1:0]            orphan_idx_r;
   logic [ENTRIES-1:0]            promote;
 
   // ===========================================================================
@@ -71,10 +73,16 @@ module bdz_host_order
   // which is harmless because nothing can complete it so early.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      link_r <= 1'b0;
+      link_r   <= 1'b0;
+      orphan_r <= 1'b0;
     end else begin
-      link_r <= i_alloc;
+      link_r   <= i_alloc;
+      orphan_r <= link_r && tail_retiring;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    orphan_idx_r <= link_idx_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -133,12 +141,18 @@ module bdz_host_order
       linked_nxt[o_alloc_idx] = 1'b0;
     end
 
+    // A burst whose tail retires as it links becomes head a cycle later,
+    // which keeps the retire vector off the link decode.
+    if (orphan_r) begin
+      head_nxt[orphan_idx_r] = 1'b1;
+    end
+
     // link behind the same-ID tail
     if (link_r) begin
       tail_nxt[link_idx_r] = 1'b1;
-      head_nxt[link_idx_r] = !tail_found || tail_retiring;
+      head_nxt[link_idx_r] = !tail_found;
       for (int e = 0; e < ENTRIES; e++) begin
-        if (tail_onehot[e] && !tail_retiring) begin
+        if (tail_onehot[e] && !i_retire[e]) begin
           tail_nxt[e]   = 1'b0;
           linked_nxt[e] = 1'b1;
           next_nxt[e]   = link_idx_r;
@@ -183,8 +197,6 @@ module bdz_host_order
   a_retire_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_retire & ~(valid_r & head_r)) == '0);
 
-  a_retire_one :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_retire));
 
   a_one_tail_per_id :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) link_r |-> $onehot0(tail_match));
@@ -192,6 +204,10 @@ module bdz_host_order
   a_linked_not_retired :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       link_r |-> (valid_r[link_idx_r] && !head_r[link_idx_r] && !tail_r[link_idx_r]));
+
+  a_orphan_waits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      orphan_r |-> (valid_r[orphan_idx_r] && !head_r[orphan_idx_r]));
 
   a_head_is_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (head_r & ~valid_r) == '0);

@@ -201,6 +201,12 @@ module bdz_router_hazard
   // Assertions
   // ===========================================================================
 
+  // The group level of the free search reuses two_of, which is GROUP wide
+  if ((WSLOTS % GROUP != 0) || (WSLOTS / GROUP > GROUP)) begin : g_group_check
+    $fatal(1, "bdz_router_hazard: %0d entries do not split into at most %0d groups of %0d",
+           WSLOTS, GROUP, GROUP);
+  end
+
 `ifndef SYNTHESIS
   a_alloc_free_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> !busy[i_alloc_idx]);
