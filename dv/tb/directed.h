@@ -33,6 +33,24 @@ inline void cache_ctrl(Env& env, bool hint, bool touch, bool prefetch) {
   env.checker().check(env.apb_write(reg::CACHE_CTRL, value), "CACHE_CTRL write refused");
 }
 
+// Power-down and self-refresh disabled, idle counts at their reset values
+constexpr uint32_t PD_OFF = 0x00400000;
+constexpr uint32_t SR_OFF = 0x10000000;
+
+// Allocation on the hint alone, no prefetch, power-down off, self-refresh as
+// given and far reads of a fixed latency, so every fill is a single demand
+// sector whose data comes at a known time
+inline void fill_bound_setup(Env& env, unsigned far_latency, uint32_t sr_ctrl = SR_OFF) {
+  cache_ctrl(env, true, false, false);
+  env.checker().check(env.apb_write(reg::PD_CTRL, PD_OFF), "PD_CTRL write refused");
+  env.checker().check(env.apb_write(reg::SR_CTRL, sr_ctrl), "SR_CTRL write refused");
+  for (unsigned port = 0; port < FAR_PORTS; ++port) {
+    FarSettings& far = env.far(port).settings();
+    far.latency_min  = far_latency;
+    far.latency_max  = far_latency;
+  }
+}
+
 inline void one_way_partition(Env& env) {
   env.checker().check(env.apb_write(reg::WAY_MASK0, 0xFFFFFF1F), "WAY_MASK0 write refused");
 }
@@ -125,6 +143,7 @@ class FarProbe {
     seen_   = false;
   }
   uint64_t sector() const { return sector_; }
+  bool seen() const { return seen_; }
   bool done() const {
     return seen_ && !env_.far(0).read_open(sector_) && !env_.far(1).read_open(sector_);
   }

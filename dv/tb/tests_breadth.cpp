@@ -2111,14 +2111,7 @@ int dr28_fill_gate_per_channel(Env& env) {
   constexpr unsigned channel_b  = 1;
 
   if (!begin(env)) return env.finish();
-  cache_ctrl(env, true, false, false);
-  env.checker().check(env.apb_write(reg::PD_CTRL, 0x00400000), "PD_CTRL write refused");
-  env.checker().check(env.apb_write(reg::SR_CTRL, 0x10000000), "SR_CTRL write refused");
-  for (unsigned port = 0; port < FAR_PORTS; ++port) {
-    FarSettings& far = env.far(port).settings();
-    far.latency_min  = 100;
-    far.latency_max  = 100;
-  }
+  fill_bound_setup(env, 100);
 
   // One superblock per set of channel A, and probes at most two to a set of B
   std::vector<uint64_t> merge_sbs, probe_sbs;
@@ -2255,6 +2248,281 @@ int dr28_fill_gate_per_channel(Env& env) {
   return env.finish();
 }
 
+// =============================================================================
+// Forced refresh of a bank held for a fill (DR-30)
+// =============================================================================
+
+// A refresh interval of 200 cycles and ref_postpone 2 make a bank held for a
+// fill run out of postponement within a few ticks, so it is refreshed by force
+// (section 11.5). Each sample is one allocating read miss into a resident
+// superblock of one channel, and every other sample also reads a present
+// sector of it, which opens the row that the hold then keeps open. In the
+// first part the far read of the miss is given the latency that brings its
+// data a swept distance after the tick that takes the held bank to P + 1, as
+// counted by the DRAM model at the AR, so the first forced refresh of the
+// hold, which closes an open row, falls just before the data. In the second
+// part far reads take 1,000 cycles and start at a swept distance from a
+// tick, so the data meets later forced refreshes of the hold.
+//
+// The fill's WR must come within 64 cycles of its last R beat, or within
+// 64 + T_REF when a forced refresh of the fill's bank started before that
+// beat and had not ended (REFPB plus t_rfcpb) by then, or when a forced
+// refresh of the fill's bank started between the data and the WR (section
+// 5.7). Any other refresh before the data allows nothing more. A sample with
+// only a refresh of another bank between the two events is outside the bound
+// and is only counted. A REFPB or REFAB issued before the hold rose comes more
+// than T_REF before the data here, so the second exception of 5.7 does not
+// arise.
+int dr30_fill_forced_refresh(Env& env) {
+  constexpr unsigned AIMED       = 24;
+  constexpr unsigned SAMPLES     = 40;
+  constexpr int64_t  BOUND       = 64;
+  constexpr unsigned LONG_READ   = 1000;
+  constexpr unsigned T_REFI      = 200;
+  constexpr unsigned POSTPONE    = 2;
+  constexpr uint16_t T_REFI_REG  = reg::T_RCD + 4 * 13;
+  constexpr unsigned CHANNEL     = 1;
+  constexpr int64_t  HOLD_RISE   = 8;
+
+  if (!begin(env)) return env.finish();
+  fill_bound_setup(env, LONG_READ);
+
+  // Refresh settings, written before the first tick and copied to the DRAM models
+  expect_true(env, env.apb_write(reg::REF_CTRL, POSTPONE), "REF_CTRL write refused");
+  expect_true(env, env.apb_write(T_REFI_REG, T_REFI), "T_REFI write refused");
+  for (unsigned channel = 0; channel < CHANNELS; ++channel) {
+    DramTiming timing = env.dram(channel).timing();
+    timing.t_refi     = T_REFI;
+    env.dram(channel).set_timing(timing);
+  }
+
+  // T_REF of section 10.2
+  const DramTiming& t = env.dram(CHANNEL).timing();
+  const int64_t rcd   = std::max<int64_t>(t.t_rcd, 3);
+  const int64_t c_act = std::max<int64_t>(
+      {t.t_rc, t.t_ras + t.t_rp, rcd + std::max<int64_t>(t.t_wl + 2 + t.t_wr, t.t_rtp) + t.t_rp});
+  const int64_t t_ref = std::max<int64_t>(t.t_rfcab, 2 * 16 + c_act + rcd + t.t_rfcpb + t.t_rrd);
+  const int64_t exception_bound = BOUND + t_ref;
+
+  // Two resident superblocks of the channel in different sets
+  std::vector<uint64_t> sbs;
+  for (uint64_t sb : in_slice(env, 0, 64, 0x61000)) {
+    const Placement where = place(sb, env.set_w());
+    if (sbs.size() < 2 && where.channel == CHANNEL &&
+        (sbs.empty() || where.set != place(sbs[0], env.set_w()).set))
+      sbs.push_back(sb);
+  }
+  if (!expect_true(env, sbs.size() == 2, "no two superblocks on channel %u", CHANNEL))
+    return env.finish();
+  std::array<unsigned, 2> banks{};
+  for (unsigned index = 0; index < 2; ++index) {
+    perform(env, index, full_write(env, sector_addr(sbs[index], 0), WRITE_ALLOC));
+    settle(env);
+    const int way = way_holding(env, sector_addr(sbs[index], 0));
+    if (!expect_true(env, way >= 0, "superblock 0x%llx not found in DRAM",
+                     static_cast<unsigned long long>(sbs[index])))
+      return env.finish();
+    banks[index] = place(sbs[index], env.set_w()).bank(unsigned(way));
+  }
+
+  // Refreshes of the channel from the probe's far read to the fill's WR
+  struct Refresh {
+    int64_t at;
+    int64_t start;  // the PRE that closed the held row, if any
+    bool    own;
+  };
+  FarProbe             probe(env);
+  std::vector<Refresh> refreshes;
+  int64_t  tick_at = -1, ar_at = -1, data_at = -1, write_at = -1, bank_pre = -1;
+  bool     pre_last = false, other_column = false;
+  unsigned bank = 0, column = 0;
+  unsigned refab_held = 0, unforced = 0;
+  int      highest_debt = -100;
+
+  // Ticks are seen as the DRAM model's debt sum rising by 16
+  std::array<int, 16> debts{};
+  int debt_sum = 0;
+  auto read_debts = [&] {
+    debt_sum = 0;
+    for (unsigned index = 0; index < 16; ++index) {
+      debts[index] = env.dram(CHANNEL).refresh_debt(index);
+      debt_sum += debts[index];
+    }
+  };
+  read_debts();
+
+  // Aimed far latency: the data comes aim cycles after the forcing tick
+  bool    aiming = false;
+  int64_t aim    = 0;
+  for (unsigned port = 0; port < FAR_PORTS; ++port) {
+    env.far(port).read_latency = [&](uint64_t sector) -> unsigned {
+      if (!aiming || sector != probe.sector() || tick_at < 0) return 0;
+      const int owed  = env.dram(CHANNEL).refresh_debt(bank);
+      const int ticks = std::max(1, int(POSTPONE) + 1 - owed);
+      const int64_t forcing = tick_at + int64_t(ticks) * T_REFI;
+      return unsigned(std::clamp<int64_t>(forcing + aim - env.cycle(), t_ref + 40, LONG_READ));
+    };
+  }
+
+  env.on_cycle = [&] {
+    const DramPins& pins = env.dram_pins(CHANNEL);
+    const int sum_before = debt_sum, own_before = debts[bank];
+    read_debts();
+    const int  taken = pins.cmd == DRAM_REFAB ? 16 : pins.cmd == DRAM_REFPB ? 1 : 0;
+    const bool tick  = debt_sum - sum_before + taken == 16;
+    if (tick) tick_at = env.cycle();
+
+    if (ar_at < 0 && probe.seen()) ar_at = env.cycle();
+    if (data_at < 0 && probe.done()) data_at = env.cycle();
+    if (ar_at < 0 || write_at >= 0) return;
+
+    // A held bank is refreshed only when forced, and never by REFAB. A tick
+    // on the edge of the REFPB counts first (section 11.4).
+    const bool held = env.cycle() >= ar_at + HOLD_RISE && data_at < 0;
+    const int  owed = own_before + (tick ? 1 : 0);
+    if (held) highest_debt = std::max(highest_debt, debts[bank]);
+    if (pins.cmd == DRAM_REFAB || pins.cmd == DRAM_REFPB) {
+      const bool own = pins.cmd == DRAM_REFPB && pins.bank == bank;
+      const bool after_pre = own && pre_last && env.cycle() - bank_pre <= c_act;
+      refreshes.push_back({env.cycle(), after_pre ? bank_pre : env.cycle(), own});
+      if (held && pins.cmd == DRAM_REFAB) ++refab_held;
+      if (held && own && owed < int(POSTPONE) + 1) {
+        ++unforced;
+        expect_true(env, false, "REFPB of held bank %u owing %d, forced only at %u", bank, owed,
+                    POSTPONE + 1);
+      }
+    }
+    if (pins.cmd != DRAM_NOP && pins.cmd != DRAM_REFAB && pins.bank == bank) {
+      pre_last = pins.cmd == DRAM_PRE;
+      if (pre_last) bank_pre = env.cycle();
+    }
+    if (pins.cmd == DRAM_PREA) {
+      pre_last = true;
+      bank_pre = env.cycle();
+    }
+    if (data_at >= 0 && pins.cmd == DRAM_RD) other_column = true;
+    if (data_at >= 0 && pins.cmd == DRAM_WR) {
+      write_at     = env.cycle();
+      other_column = other_column || pins.bank != bank || pins.col != column;
+    }
+  };
+
+  unsigned forced = 0, forced_open = 0, plain = 0, excluded = 0, own_after = 0;
+  int64_t  worst_forced = -1, worst_open = -1, worst_plain = -1, worst_excluded = -1;
+  int64_t  lead_min = INT64_MAX, lead_max = -1;
+  for (unsigned sample = 0; sample < SAMPLES; ++sample) {
+    const unsigned index  = (sample / 2) % 2;
+    const unsigned sector = 1 + 2 * (sample / 4) + sample % 2;
+    bank   = banks[index];
+    column = sector;
+    aiming = sample < AIMED;
+    aim    = -20 + 10 * int64_t(sample / 2);
+    probe.arm(sector_addr(sbs[index], sector));
+    ar_at = data_at = write_at = bank_pre = -1;
+    pre_last     = false;
+    other_column = false;
+    refreshes.clear();
+
+    // the second part starts at a swept distance from a tick
+    const int64_t mark = tick_at;
+    env.run_until([&] { return tick_at != mark; }, 4 * T_REFI, "a refresh tick");
+    env.step(aiming ? 20 : (sample - AIMED) * 23 % T_REFI);
+    TxnPtr hit;
+    if (sample % 2 == 0) {
+      hit = sector_read(sector_addr(sbs[index], 0), NO_ALLOC, 0, 3);
+      env.submit(1, hit);
+    }
+    TxnPtr miss = sector_read(probe.sector(), READ_ALLOC, 0, uint8_t(0x10 + sample % 8));
+    if (!expect_true(env, env.submit(0, miss), "sample %u: miss not queued", sample)) break;
+    env.run_until([&] { return write_at >= 0 && miss->done && (!hit || hit->done); },
+                  3 * LONG_READ + 4000, "the fill's WR and the reads");
+    if (write_at < 0 || data_at < 0) continue;
+    expect_true(env, !other_column, "sample %u: channel %u issued another column command "
+                "before the fill's WR", sample, CHANNEL);
+
+    // Classify by the refreshes around the far data. A forced refresh that
+    // ended before the data, or any other refresh before it, allows nothing.
+    const int64_t wait = write_at - data_at;
+    bool    exception = false, between = false, own_between = false, closed = false;
+    int64_t lead = -1;
+    for (const Refresh& refresh : refreshes) {
+      if (refresh.own && refresh.start < data_at) {
+        if (refresh.at + t.t_rfcpb <= data_at) continue;
+        exception = true;
+        closed    = refresh.start != refresh.at;
+        lead      = data_at - refresh.start;
+      } else if (refresh.at >= data_at) {
+        between     = true;
+        own_between = own_between || refresh.own;
+      }
+    }
+    std::printf("sample %2u: far read %lld, bank %2u, row %s, fill WR %lld cycles after the far "
+                "data, %s\n", sample, static_cast<long long>(data_at - ar_at), bank,
+                hit ? "opened" : "left", static_cast<long long>(wait),
+                exception ? (closed ? "forced refresh with PRE under way at the data"
+                                    : "forced refresh under way at the data")
+                          : between ? "refresh after the data" : "no refresh in reach");
+    if (exception) {
+      ++forced;
+      worst_forced = std::max(worst_forced, wait);
+      if (closed) {
+        ++forced_open;
+        worst_open = std::max(worst_open, wait);
+      }
+      lead_min = std::min(lead_min, lead);
+      lead_max = std::max(lead_max, lead);
+      expect_true(env, wait <= exception_bound, "sample %u: fill WR on bank %u %lld cycles after "
+                  "its far data, with a forced refresh started %lld cycles before it, bound %lld",
+                  sample, bank, static_cast<long long>(wait), static_cast<long long>(lead),
+                  static_cast<long long>(exception_bound));
+    } else if (between) {
+      ++excluded;
+      worst_excluded = std::max(worst_excluded, wait);
+      if (own_between) {
+        ++own_after;
+        expect_true(env, wait <= exception_bound, "sample %u: fill WR on bank %u %lld cycles "
+                    "after its far data, with a forced refresh of its bank after the data, "
+                    "bound %lld", sample, bank, static_cast<long long>(wait),
+                    static_cast<long long>(exception_bound));
+      }
+    } else {
+      ++plain;
+      worst_plain = std::max(worst_plain, wait);
+      expect_true(env, wait <= BOUND, "sample %u: fill WR on bank %u %lld cycles after its far "
+                  "data with no refresh in reach, bound %lld", sample, bank,
+                  static_cast<long long>(wait), static_cast<long long>(BOUND));
+    }
+    env.step(200);
+  }
+  env.on_cycle = nullptr;
+  for (unsigned port = 0; port < FAR_PORTS; ++port) env.far(port).read_latency = nullptr;
+
+  std::printf("dr30_fill_forced_refresh: %u samples, %u with a forced refresh of the fill's bank "
+              "under way at its data (worst %lld cycles against 64 + T_REF = %lld, started %lld "
+              "to %lld cycles before the data), %u of them closing the held row (worst %lld), %u "
+              "with no refresh in reach (worst %lld against %lld), %u with a refresh started "
+              "after the data (worst %lld, %u of them of the fill's bank, held to 64 + T_REF), "
+              "highest debt of a held bank %d\n",
+              SAMPLES, forced, static_cast<long long>(worst_forced),
+              static_cast<long long>(exception_bound),
+              static_cast<long long>(lead_max < 0 ? -1 : lead_min),
+              static_cast<long long>(lead_max), forced_open, static_cast<long long>(worst_open),
+              plain, static_cast<long long>(worst_plain), static_cast<long long>(BOUND), excluded,
+              static_cast<long long>(worst_excluded), own_after, highest_debt);
+  expect_true(env, forced >= 4, "only %u samples met a forced refresh of the held bank", forced);
+  expect_true(env, forced_open >= 2, "only %u forced refreshes closed the held row", forced_open);
+  expect_true(env, plain >= 4, "only %u samples without a refresh in reach", plain);
+  expect_true(env, refab_held == 0, "%u REFAB while a bank was held for a fill", refab_held);
+  expect_true(env, unforced == 0, "%u REFPB of a held bank before its postponement ran out",
+              unforced);
+  expect_true(env, highest_debt <= int(POSTPONE) + 1, "a held bank reached a debt of %d, above "
+              "P + 1 = %u", highest_debt, POSTPONE + 1);
+  settle(env);
+  probe.remove();
+  env.clean_and_compare();
+  return env.finish();
+}
+
 }  // namespace
 
 // =============================================================================
@@ -2282,6 +2550,7 @@ const std::vector<TestEntry>& feature_tests() {
       {"model_p10_plru_forward", model_p10_plru_forward},
       {"model_p11_drain_merge", model_p11_drain_merge},
       {"dr28_fill_gate_per_channel", dr28_fill_gate_per_channel},
+      {"dr30_fill_forced_refresh", dr30_fill_forced_refresh},
   };
   return list;
 }

@@ -16,57 +16,11 @@ namespace bdz {
 
 namespace {
 
-constexpr uint8_t READ_ALLOC  = 0x4;
-constexpr uint8_t WRITE_ALLOC = 0x8;
-constexpr uint8_t NO_ALLOC    = 0x0;
-
-// partition whose way mask is programmed to way 0 alone
-constexpr uint8_t ONE_WAY = 1;
+using namespace directed;
 
 // =============================================================================
-// Setup
+// Helpers
 // =============================================================================
-
-bool begin(Env& env) {
-  env.reset(8);
-  for (unsigned port = 0; port < HOST_PORTS; ++port) env.host(port).timing() = HostTiming();
-  return env.wait_ready();
-}
-
-void cache_ctrl(Env& env, bool hint, bool touch, bool prefetch) {
-  const uint32_t value =
-      (hint ? 0x1u : 0u) | (touch ? 0x2u : 0u) | (prefetch ? 0x10u : 0u) | 0x400u;
-  env.checker().check(env.apb_write(reg::CACHE_CTRL, value), "CACHE_CTRL write refused");
-}
-
-uint64_t sector_addr(uint64_t sb, unsigned sector) {
-  return sb * SUPERBLOCK_BYTES + sector * SECTOR_BYTES;
-}
-
-// Superblocks of one slice and set, searched upwards from a start
-std::vector<uint64_t> same_set(Env& env, unsigned slice, uint32_t set, unsigned count,
-                               uint64_t from) {
-  std::vector<uint64_t> list;
-  for (uint64_t sb = from; list.size() < count; ++sb) {
-    const Placement where = place(sb, env.set_w());
-    if (where.slice == slice && where.set == set) list.push_back(sb);
-  }
-  return list;
-}
-
-bool perform(Env& env, unsigned port, const TxnPtr& txn, int64_t limit = 60000) {
-  if (!env.checker().check(env.submit(port, txn), "host %u: request to 0x%llx could not be queued",
-                           port, static_cast<unsigned long long>(txn->addr)))
-    return false;
-  return env.run_until([&] { return txn->done; }, limit, "a directed transaction");
-}
-
-void settle(Env& env, unsigned cycles = 300) {
-  env.drain();
-  env.run_until([&] { return env.far(0).idle() && env.far(1).idle(); }, 50000,
-                "far memory to go idle");
-  env.step(cycles);
-}
 
 std::string sector_list(const std::set<unsigned>& sectors) {
   std::string text;
@@ -190,7 +144,7 @@ int pf_stride_rule(Env& env) {
 int far_write_mix(Env& env) {
   if (!begin(env)) return env.finish();
   cache_ctrl(env, true, false, false);
-  env.checker().check(env.apb_write(reg::WAY_MASK0, 0xFFFFFF1F), "WAY_MASK0 write refused");
+  one_way_partition(env);
   for (unsigned port = 0; port < FAR_PORTS; ++port) {
     FarSettings& far  = env.far(port).settings();
     far.write_latency = 400;
@@ -282,14 +236,7 @@ int fill_turns_channels(Env& env) {
   constexpr int64_t  BOUND   = 64;
 
   if (!begin(env)) return env.finish();
-  cache_ctrl(env, true, false, false);
-  env.checker().check(env.apb_write(reg::PD_CTRL, 0x00400000), "PD_CTRL write refused");
-  env.checker().check(env.apb_write(reg::SR_CTRL, 0x10000000), "SR_CTRL write refused");
-  for (unsigned port = 0; port < FAR_PORTS; ++port) {
-    FarSettings& far = env.far(port).settings();
-    far.latency_min  = 100;
-    far.latency_max  = 100;
-  }
+  fill_bound_setup(env, 100);
 
   // Superblocks of slice 0 by channel
   std::vector<uint64_t> stream_sbs, probe_sbs;
@@ -302,7 +249,7 @@ int fill_turns_channels(Env& env) {
   }
 
   // Far read of the probe: seen at its AR, done when its last R beat is taken
-  directed::FarProbe probe(env);
+  FarProbe           probe(env);
   int64_t            probe_ready = -1;
 
   // Stream of unit-stride allocating reads, 16 open per port
@@ -389,14 +336,7 @@ int fill_hold_self_refresh(Env& env) {
   constexpr unsigned CHANNEL = 1;
 
   if (!begin(env)) return env.finish();
-  cache_ctrl(env, true, false, false);
-  env.checker().check(env.apb_write(reg::PD_CTRL, 0x00400000), "PD_CTRL write refused");
-  env.checker().check(env.apb_write(reg::SR_CTRL, (300u << 16) | 1u), "SR_CTRL write refused");
-  for (unsigned port = 0; port < FAR_PORTS; ++port) {
-    FarSettings& far = env.far(port).settings();
-    far.latency_min  = 1000;
-    far.latency_max  = 1000;
-  }
+  fill_bound_setup(env, 1000, (300u << 16) | 1u);
 
   std::vector<uint64_t> probe_sbs;
   for (uint64_t sb = 8192; probe_sbs.size() < SAMPLES; ++sb) {
@@ -404,7 +344,7 @@ int fill_hold_self_refresh(Env& env) {
     if (where.slice == 0 && where.channel == CHANNEL) probe_sbs.push_back(sb);
   }
 
-  directed::FarProbe probe(env);
+  FarProbe           probe(env);
   int64_t            probe_ready = -1;
 
   // Channel commands from the probe's far read on
