@@ -120,7 +120,10 @@ Tag write, valid low    the superblock departs with its dirty sectors owed, or w
                         after the eviction's lookup
 Host write B, OKAY      sectors present and dirty, when the superblock was resident
                         before the AW handshake. A sector cleaned while the write was
-                        open is present and possibly dirty
+                        open stays dirty if the write-back carried an older version,
+                        because the write then waited for the clean and replayed
+                        (section 8.1). It is possibly dirty if the write-back carried
+                        the write's version or a later one, or matches one of them
 Far read, last beat     sector present, unless it failed (E7) or a read that met the
                         superblock before its allocation is still open
 Far write               dirty sector of a resident superblock cleaned, or an owed
@@ -156,11 +159,15 @@ took an injection is the one that does not decode clean. It must differ from
 a good entry in tag bit 0 alone, or in tag bits 0 and 1 for a double flip
 (section 13.8), an injection of that width must be armed in its slice, and
 the entry is restored before it is checked. The ERR_INJ_TAG setting is
-followed as section 13.8 gives it: every write replaces it in both slices,
-and an entry written up to the cycle after PREADY may still take the earlier
-setting. A superblock invalidated from an entry with a double flip owes no
-write-back (E2). A way emptied by a departure is left out of the
-lowest-invalid-way rule for 4,096 cycles, because it may still be owned.
+followed as section 13.8 gives it: every write replaces it in both slices, no
+entry written in the cycle after PREADY may be corrupted, and from the cycle
+after that an armed injection must be taken by the next tag write of its
+slice. A write of an invalid entry into a way that the probe does not hold
+valid is left out of that rule, because it cannot be told apart from the
+initialization after reset or after a way grow. A superblock invalidated from
+an entry with a double flip owes no write-back (E2). A way emptied by a
+departure is left out of the lowest-invalid-way rule for 4,096 cycles,
+because it may still be owned.
 
 2. Checks
 =========
@@ -195,9 +202,14 @@ Far protocol           AR, AW and W hold until READY. Reads are one sector (ARLE
                        cycle 1 after reset
 DRAM                   zero DramChannel violations, and no read of a location that was
                        never written. Every word written carries the check bits of
-                       its data under the code of section 7.1, XOR 0x03 where it is
-                       poisoned, or the check bits of a near injection's unflipped
-                       data (section 13.8)
+                       its data under the code of section 7.1. They are XOR 0x03
+                       (poison) only on a word that the DRAM model holds
+                       uncorrectable before the write and that the model holds
+                       poisoned in a version whose AW came earlier (E5). Only the
+                       first word of the WR that an armed near injection falls on
+                       carries the check bits of its unflipped data, and it must
+                       (section 13.8). A WR in the cycle after PREADY may take the
+                       earlier setting, the new one or none
 Reset                  from the second reset cycle every host READY and VALID, every far
                        VALID and READY, PREADY and o_irq are low, and every channel
                        holds o_dram_rst_n low with NOP and no write data (section 9.1).
@@ -334,6 +346,13 @@ error counter must equal the count of events seen at the ports, and the
 interrupt bits of every kind seen must be set. Range and whole-cache
 maintenance is checked with the clean guarantee of section 8.3, and no ACT
 may open a row of a removed way from 2,000 cycles after a shrink.
+
+Every run has a limit in processor seconds, given by its timeout line in
+dv/tests.list (600 where none is given). It counts every process of the run,
+so a slow or loaded machine makes a run longer but does not end it. A run that
+reaches its limit fails as a time-out, and one that uses no processor time for
+900 seconds is ended as hung and fails the same way. The cycle watchdog of
+each testbench is separate from these limits.
 
 3.1 Directed tests
 ------------------
@@ -730,6 +749,26 @@ dr28_fill_gate_per_channel        prefetch, power-down and self-refresh off, far
                                   WR is left out, at least 12 must remain, and in at
                                   least half of them channel 0 must have 8 or more
                                   merges open (RD less WR) at that beat (DR-28)
+dr30_fill_forced_refresh          prefetch, power-down and self-refresh off, t_refi 200
+                                  and ref_postpone 2. Forty allocating read misses into two
+                                  resident superblocks of channel 1, one at a time, half
+                                  of them behind a read hit that opens the held row. In
+                                  24 samples the far read's latency is chosen from the
+                                  DRAM model's debt at the AR, so the data comes -20 to
+                                  90 cycles after the tick that forces the held bank's
+                                  refresh. In 16 samples far reads take 1,000 cycles from
+                                  a swept tick phase. The fill's WR must follow the last R
+                                  beat within 64 + T_REF cycles when a forced refresh of
+                                  its bank started before that beat and had not ended
+                                  (REFPB plus t_rfcpb), and within 64 cycles otherwise
+                                  (section 5.7), as when a forced refresh of its bank
+                                  starts after the beat. A sample with only another
+                                  bank's refresh after the beat is counted only. At
+                                  least four forced samples,
+                                  two of them closing the held row, and four without a
+                                  refresh must remain. No REFAB may come while the bank is
+                                  held, and its debt must reach P + 1 before a REFPB of it
+                                  and never pass P + 1 (section 11.5, DR-30)
 ================================  =========================================================
 
 The protocol-model tests (``model_*``) recreate counterexamples of the protocol
@@ -1158,11 +1197,12 @@ Reset                  o_dram_rst_n low from the second reset cycle and in cycle
                        reset, high in cycle 1, and no beat or release for an abandoned
                        request
 Power                  PDE and SRE only with their enable set, after pd_idle or sr_idle
-                       quiet cycles and with nothing queued. SRE only when no bank was
-                       held in its cycle or the one before. The exit follows i_wake within
-                       6 cycles, or t_cke + 2 after the entry if that is later. An entry
-                       must come once the quiet time passes the threshold by the slack
-                       of 6.2, and self-refresh once it does so after the last hold
+                       quiet cycles and with nothing queued. PREA and SRE only when no
+                       bank was held in the cycle of their choice or the one before. The
+                       exit follows i_wake within 6 cycles, or t_cke + 2 after the entry
+                       if that is later. An entry must come once the quiet time passes
+                       the threshold by the slack of 6.2, and self-refresh once it does
+                       so after the last hold
 Refresh ceiling        no bank owes more than P + 1, with P = min(ref_postpone, 8)
 Refresh preconditions  REFPB only to a bank that owes at least one refresh, and REFAB only
                        when no bank owes less than zero and one bank owes at least one, both
@@ -1259,6 +1299,12 @@ cov_prea_sre                  eight rounds per variant (power-down off, then on 
                               with power-down), PREA 64 to 112 cycles after that column command
                               and with every accessed row still open. Each later round starts
                               with SRX, and its reads of earlier writes are checked
+chan_hold_rise_sre            two quiet rounds per variant (power-down off with row_idle 8, then
+                              on with row_idle 200) give the distance from a lone WR to SRE and
+                              to PREA. Eight later rounds raise i_row_hold for 120 cycles in the
+                              cycle in which SRE or PREA would be chosen, or one or two cycles
+                              earlier. Neither may come during the hold, and the channel must
+                              enter self-refresh after it
 ============================  ==================================================================
 
 6.4 Scheduling policy
@@ -1345,74 +1391,85 @@ The following table lists the results of make formal.
 =============================================  ======================  ================  ======  ========
 Property                                       Unit                    Proof             Result  Time
 =============================================  ======================  ================  ======  ========
-Count equals accepted pushes less pops, never  bdz_fifo (DEPTH 3 and   abc pdr           pass    1 s, 1 s
+Count equals accepted pushes less pops, never  bdz_fifo (DEPTH 3 and   abc pdr           pass    1 s, 2 s
 above DEPTH, and flags match it                4, WIDTH 2)
-A tracked item leaves after exactly the items  bdz_fifo                abc pdr           pass    1 s, 1 s
+A tracked item leaves after exactly the items  bdz_fifo                abc pdr           pass    1 s, 2 s
 ahead of it, with its data
 Grant is one-hot, goes to a requester, exists  bdz_rr_arb (N 3 and 4)  abc pdr           pass    1 s, 1 s
 whenever a request does, matches its index
 A requester held high is granted within N      bdz_rr_arb              abc pdr           pass    1 s, 1 s
 grants
-Occupancy and address of any entry match its   bdz_router_hazard (64   bounded, depth    pass    25 s
-allocation and release history                 entries)                10
-No entry allocated twice, also for a held      bdz_router_hazard       bounded, depth    pass    25 s
-offer, and release only of an occupied entry                           10
-The probe answer one cycle later equals the    bdz_router_hazard       bounded, depth    pass    25 s
-table, with a write admitted in the probe                              10
+Occupancy and address of any entry match its   bdz_router_hazard (64   k-induction       pass    15 s
+allocation and release history                 entries)
+No entry allocated twice, also for a held      bdz_router_hazard       k-induction       pass    15 s
+offer, and release only of an occupied entry
+The probe answer one cycle later equals the    bdz_router_hazard       k-induction       pass    15 s
+table, with a write admitted in the probe
 cycle
-Each bank's owed count equals the ticks less   bdz_chan_refresh        abc pdr           pass    21 s
+Each bank's owed count equals the ticks less   bdz_chan_refresh        abc pdr           pass    37 s
 the refreshes, within -1 and min(P, 8) + 1     (t_refi 2 to 6)
-Interval ticks come exactly t_refi cycles      bdz_chan_refresh        abc pdr           pass    21 s
+Interval ticks come exactly t_refi cycles      bdz_chan_refresh        abc pdr           pass    37 s
 apart
-A queued request issues within T_CH (a read    bdz_chan_sched          bounded, depth    pass    32 s
+A queued request issues within T_CH (a read    bdz_chan_sched          bounded, depth    pass    49 s
 stream to bank 15, t_refi 1000, T_CH 65)       (QUEUE_SLOTS 1)         74
-A queued request that meets no forced bank     bdz_chan_sched          bounded, depth    pass    17 s
+A queued request that meets no forced bank     bdz_chan_sched          bounded, depth    pass    33 s
 issues within 8 cycles                         (QUEUE_SLOTS 1)         17
-A queued request that meets no forced bank     bdz_chan_sched          bounded, depth    pass    31 s
+A queued request that meets no forced bank     bdz_chan_sched          bounded, depth    pass    77 s
 issues within 14 cycles                        (QUEUE_SLOTS 2)         22
-No superblock and no set and way has two       bdz_miss_tracker        bounded, depth 9  pass    9 s
+No superblock and no set and way has two       bdz_miss_tracker        bounded, depth 9  pass    15 s
 valid entries                                  (ENTRIES 4, NODES 8)
-An entry is released only when its sectors,    bdz_miss_tracker        bounded, depth 9  pass    9 s
+An entry is released only when its sectors,    bdz_miss_tracker        bounded, depth 9  pass    15 s
 write-backs, read-out and fix-up are done and
 its list is empty
-A waiter keeps its entry valid until popped,   bdz_miss_tracker        bounded, depth 9  pass    9 s
+A waiter keeps its entry valid until popped,   bdz_miss_tracker        bounded, depth 9  pass    15 s
 and is never replayed after its pop
-A later waiter of an entry is replayed only    bdz_miss_tracker        bounded, depth 9  pass    9 s
+A later waiter of an entry is replayed only    bdz_miss_tracker        bounded, depth 9  pass    15 s
 after a new replay of each earlier one, or
 after the earlier one was popped
-The head of an ID is its oldest open burst,    bdz_host_order          bounded, depth    pass    3 s
+The head of an ID is its oldest open burst,    bdz_host_order          bounded, depth    pass    5 s
 one head per ID, and occupancy matches the     (ENTRIES 4, two IDs)    11
 allocations
-R beats of a burst come after every earlier    bdz_host_port (full     bounded, depth 8  pass    69 s
+R beats of a burst come after every earlier    bdz_host_port (full     bounded, depth 8  pass    169 s
 burst of its ID, from its own return slots,    size, reads only)
 with RLAST on its last beat
-The B of a burst comes in its ID's order,      bdz_host_port (full     bounded, depth    pass    74 s
+The B of a burst comes in its ID's order,      bdz_host_port (full     bounded, depth    pass    190 s
 after every sector of it completed             size, writes only)      10
-No AR (AW) is taken while 32 reads (writes)    bdz_host_port (full     k-induction       pass    13 s
+No AR (AW) is taken while 32 reads (writes)    bdz_host_port (full     k-induction       pass    149 s
 are open at the ports                          size, free inputs)
-One-beat reads and writes offered in every     bdz_host_port (full     bounded, depth    pass    104 s
+No B is given while no write is open           bdz_host_port (full     k-induction       pass    149 s
+                                               size, free inputs)
+One-beat reads and writes offered in every     bdz_host_port (full     bounded, depth    pass    330 s
 cycle reach 32 open of each, which are then    size)                   76
 refused
-A far read ID and a far write ID are issued    bdz_far_mgr             bounded, depth    pass    43 s
+A far read ID and a far write ID are issued    bdz_far_mgr             bounded, depth    pass    83 s
 only while not open                                                    12
-The AW of a sector waits while a far read of   bdz_far_wr (RD_N 4)     bounded, depth    pass    9 s
+The AW of a sector waits while a far read of   bdz_far_wr (RD_N 4)     bounded, depth    pass    20 s
 it is queued or open                                                   10
 =============================================  ======================  ================  ======  ========
 
 The results are those of one run of make formal on the work tree of this
-revision, on the shared 8-core machine under a load of about 12, which took
-494 s of wall time on 2 jobs and passed. The time column is the wall time of
-each task in that run, as make formal prints it. make formal starts the
+revision, on the shared 8-core machine under a load of 20 to 40, which took
+731 s of wall time and 687 processor seconds on 2 jobs and passed. The time
+column is the wall time of each task in that run, as make formal prints it. make formal starts the
 tasks longest first by the times of the last run in its output folder, and a
 task without a time first. The task list replaced host_port_read_bmc10 and
 router_hazard_bmc12 under abc bmc3, which timed out at 600 s on a loaded
-machine, by host_port_read_bmc8 and router_hazard_bmc10 under smtbmc. The
+machine, by host_port_read_bmc8 and router_hazard_bmc10 under smtbmc, and
+router_hazard_bmc10 has since become router_hazard_prove. The
 channel cover task with all four corners at depth 16 timed out at 600 s, so
 its corners are now split into chan_sched_cover and chan_sched_cover_waits.
+Both run under Bitwuzla and write no waveform. Under Yices
+chan_sched_cover_waits timed out at 600 s under a load of about 27, and
+Bitwuzla spent about two minutes writing each of its waveforms.
 The hazard table's proof was k-induction of depth 4 until its admitted write
-became a pending entry one cycle late, after which the induction did not
-close within 10 min, so it is now bounded. A bounded depth counts the cycles from reset, the first
-of which is a reset cycle.
+became a pending entry one cycle late, after which the induction under Yices
+did not close within 10 min and the proof was bounded at 10 cycles. It is
+k-induction of depth 2 again, under Bitwuzla, with the harness unchanged.
+abc pdr did not close it within 9 min. Run by hand, the induction failed at
+the check that the free flag matches the table on a copy of
+bdz_router_hazard whose next free flag left out the channel releases, a
+fault that needs at least 63 entries occupied, far beyond the old bound. A bounded
+depth counts the cycles from reset, the first of which is a reset cycle.
 
 The refresh proof assumes that the scheduler refreshes a forced bank before the
 next interval tick. That assumption is checked in simulation by the assertion
@@ -1538,11 +1595,24 @@ the whole port at full size with every input free after a reset in the first
 cycle. It counts the open bursts at the ports, a read from its AR handshake to
 its last R beat and a write from its AW handshake to its B, and asserts that
 ARREADY (AWREADY) is low while 32 reads (writes) are open. The proof is
-unbounded, by k-induction, with the lemma that the port's own counters equal
-these counts. The counts wrap as the port's counters do, so this proof does
-not catch a response without an open burst, which would lower the count.
-That rule is checked by the order tasks above within their depth and by
-bdz_host_port_props in simulation. The stream task offers one-beat reads and
+unbounded, by k-induction of depth 1, with the lemma that the port's own
+counters equal these counts. The counts wrap as the port's counters do, so
+that lemma alone does not catch a response without an open burst, which
+would lower the count. For writes a second lemma closes this: the open
+writes equal the valid entries of the write side's order table plus a B
+loaded in its output register, and BVALID is asserted only while a write is
+open. Run by hand, a copy of bdz_host_write that kept BVALID high after a B
+handshake failed the induction at both checks, and a bounded run of the same
+copy from reset gave a B with no write open in step 7 of its trace. The stream task
+leaves the second lemma out, because the induction proves it. The same lemma
+counted for one watched ID, which would cover the ID of each B, did not close
+within 10 min under Yices or 5 min under Bitwuzla. The read side has no such lemma. Its beats pass through the
+selection, a RAM stage and a four-entry output queue, and the lemma would
+have to count the bursts and last beats held there and rule out two bursts
+that share a return beat, which needs invariants of the return-slot ring. A
+read response without an open burst, and any response without an open burst
+of its ID, are therefore checked only by the order tasks above within their
+depth and by bdz_host_port_props in simulation. The stream task offers one-beat reads and
 one-beat writes with their data in every cycle, holds R and B back and
 returns each request's credit in the next cycle. It asserts that from cycle
 72 on 32 reads and 32 writes are open and AR and AW are refused. Run by hand,
@@ -1610,8 +1680,9 @@ the write order for every sector (a_far_wr_after_reads).
 
 The checks listed below are not proved, and are covered by simulation only.
 
-- The host port's order beyond the proof depth, and that it sends no
-  response without an open burst, which the limit proof leaves out.
+- The host port's order beyond the proof depth, that it sends no response
+  without an open burst of its ID, and that it sends no R beat while no read
+  is open. The limit proof covers only the B without any open write.
 - The channel scheduler's completion bound for requests accepted later than
   the cycles above, and T_CH with any stimulus other than the spec task's
   read stream.
@@ -1634,7 +1705,12 @@ the tool.
 
 The long random tests run shorter under coverage, with the extra arguments of
 dv/coverage/short_runs.txt, and every other test runs as in make test with
-three times its time limit. The shorter runs are listed below.
+three times its limit of processor seconds. A build that differs from another
+build of the list only by the property checkers of dv/formal/ is not made, and
+its tests run on that other build (top_small on top_twin, chan on chan_twin,
+and the host and miss tracker benches on their twins). The checkers only
+observe the design, so these runs keep their stimulus and coverage and are
+checked by the properties too. The shorter runs are listed below.
 
 =========================  ===================  ===================
 Test                       make test            make coverage
@@ -1790,7 +1866,9 @@ kill needs. The copies share their compiled testbench objects through the
 compiler cache (ccache), when it is installed.
 
 Every distinct test of the rows is first run once on an unchanged copy of
-the design, in the same run. A row whose test does not pass on the design
+the design, in the same run. Where make test has run the whole list on
+exactly the same files and seed into the folder beside it, as in CI, its
+results are taken instead. A row whose test does not pass on the design
 cannot be killed by it. The row is then reported with its test's result, and
 it fails the run unless it is open or waived with the reason that its test
 fails on the design. A test that cannot be run on the design (no build, a
@@ -1803,15 +1881,24 @@ dv/mutants/equiv.sh must then prove the mutated module equal to the design at
 default parameters. The script elaborates the module from rtl/ and from the
 mutated copy, flattens both and drops source locations. Two netlists that
 are then equal after private names are numbered need no further proof.
-Otherwise the script builds a sequential miter of the two modules. Both
-copies start in the same state, with every register zero, share every input,
-reset included, and read the undefined constants of the elaboration as zero.
+Otherwise the script pairs the registers of the two modules. A flip-flop
+that drives an internal signal is cut into an input and an output named
+after its register, and any other (one that drives a port, for example) is
+merged with its twin in the other copy when both have the same inputs. If
+no flip-flop is left, ABC proves the two combinational networks equal
+(dprove, which runs a combinational check on a network without latches).
+Equal outputs and next states for the same inputs and register values make
+the modules equal from any common state. A copy whose registers cannot all
+be paired, or whose next state differs only in states that never occur, goes
+on to a sequential miter of the two modules. Both copies start in the same
+state, with every register zero, share every input, reset included, and read
+the undefined constants of the elaboration as zero.
 ABC proves that the miter's output never rises: signal correspondence first
 merges the signals that induction proves equal in both copies, and dprove
 then runs a bounded check and its own induction on the rest. Only its report
 that the networks are equivalent is a pass. A waived row survives its test
 and gives its reason, and at most two rows are waived. A row fails when its copy does not
-build, its line is gone, its test reaches the wall-clock limit, its result
+build, its line is gone, its test reaches its processor-time limit, its result
 cannot be read from the test's output, or it survives without a proof or a
 waiver. Where a line has moved since the draw, the nearest line with the same
 text is changed. ``dv/mutants/run.py --resync`` writes those line numbers
@@ -1830,7 +1917,13 @@ The miter proves M02 in 65 s and M33 in 621 s of wall time, run alone by
 dv/mutants/equiv.sh on a heavily loaded machine. M33's miter holds 108,217
 registers, of which signal correspondence leaves 7,491. As a check that the
 script can fail, it reports the killed row M07 (bdz_far_wr) as not equal in
-38 s.
+38 s. The miter of M21 did not finish within 900 s. With the registers paired
+the script proves M19 in 267 s and M21 in 145 s of wall time, run alone under
+a load of about 40. A copy of bdz_far_mgr with ``<`` changed to ``<=`` in the
+line of M21, which is not equal, is not proved by that step, and the miter
+then reports it not equal (406 s). M33 keeps 2,677 flip-flops that the
+step cannot pair, so it too goes on to the miter, and the script took 1,130 s
+in all on it under a load of about 25.
 
 The rows that survive their tests are listed below.
 
@@ -1840,10 +1933,11 @@ Row    Module             Closure
 M02    bdz_far_wr         equivalent. The held second beat is loaded in more cycles,
                           but it is read only in the cycle after a load that both
                           designs make. The miter is proved
-M19    bdz_router         waived. The loop bound is widened by one and the extra
+M19    bdz_router         equivalent. The loop bound is widened by one and the extra
                           iteration only writes past the end of an array, which the
-                          language defines as no write
-M21    bdz_far_mgr        waived, for the same reason as M19
+                          language defines as no write. The registers are paired
+M21    bdz_far_mgr        equivalent, for the same reason as M19. The registers are
+                          paired
 M23    bdz_dp_chan        equivalent. The netlists are equal
 M30    bdz_router_rsp     equivalent. The netlists are equal
 M33    bdz_datapath       equivalent. The loop bound is widened as in M19. The
@@ -1867,7 +1961,10 @@ with two jobs, beside the test, proof and synthesis runs of the same tree, in
 11.4 minutes and 1,455 processor seconds. Each row's test passed on the
 unchanged copy. 23 rows were killed. M02, M23, M30, M33 and M35 survived their
 tests and were proved equivalent (dv/mutants/equiv.sh), M35 again after the
-change of its module. M19 and M21 survived as waived.
+change of its module. M19 and M21 survived as waived. Both rows were
+closed later by the paired registers: make mutants ROWS='^(M19|M21)$' ran
+rand_small_mixed on the design and on both copies, where it passed, and
+proved both copies equivalent, in 948 s of wall time on two jobs.
 
 Rows M17 and M18 left the table because the channel scheduler's timing work
 removed their lines. M34 and M35 were drawn in their place with a new seed,
