@@ -218,11 +218,11 @@ DR-29  Write hits that each set a new      target      Maintenance turns fall du
 DR-30  A forced refresh of a held bank     target      The specification (5.7) states the  chan_fill_hold_refresh: pass (worst
        whose row is open, falling due                  exception exactly, as up to T_REF   8 of 64 cycles; 19 of 31 samples
        just before the fill's data, adds               of section 10.2, which counts the   over 64 on the scheduler before the
-       a precharge, tRFCpb and a new                   precharge wait, tRP, tRFCpb and     change). The forced case itself is
-       activate to the fill's write, more              the new activate. A held bank is    not reached by a directed test, and
-       than the tRFCpb that the plan                   refreshed only when forced          rests on the unit bench's rule
-       gave.                                           (assertion                          check and the assertion.
-                                                       a_held_refreshed_when_forced).
+       a precharge, tRFCpb and a new                   precharge wait, tRP, tRFCpb and     change). dr30_fill_forced_refresh:
+       activate to the fill's write, more              the new activate. A held bank is    pass (22 samples with the forced
+       than the tRFCpb that the plan                   refreshed only when forced          refresh under way at the data, 8 of
+       gave.                                           (assertion                          them closing the held row, worst 83
+                                                       a_held_refreshed_when_forced).      of 224 cycles)
 DR-31  An idle channel with a held bank    target      A hold blocks self-refresh entry    chan_fill_hold_self_refresh and
        could enter self-refresh, closing               and brings the channel out of       fill_hold_self_refresh: pass (the
        the held row, so the fill's write               self-refresh. Power-down is still   scheduler before the change entered
