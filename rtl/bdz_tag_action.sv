@@ -156,6 +156,7 @@ module bdz_tag_action
   logic       [       WAY_W-1:0] ue_way;
   logic                          ce_any;
   logic       [       WAY_W-1:0] ce_way;
+  logic                          ce_fix;
   logic                          replay_ok;
   logic                          fix_ok;
   logic                          owned;
@@ -193,6 +194,7 @@ module bdz_tag_action
       if (i_ce[w]) ce_way = WAY_W'(w);
     end
     cur = i_view[hit_way];
+    ce_fix = i_valid && ce_any && !ue_any;
 
     // A replay stays at the head of its list until it passes here. Replays
     // behind one that was cancelled are cancelled too, to keep arrival order.
@@ -280,32 +282,41 @@ module bdz_tag_action
   // Resources
   // ===========================================================================
 
-  logic [SB_W-1:0] own_sb;
+  logic            rearm_lk;
+  logic            rearm_maint;
+  logic            new_ok_lk;
+  logic            new_ok_maint;
+  logic            vic_ok_lk;
   logic            rearm;
   logic [MT_W-1:0] new_id;
-  logic            new_ok;
   logic [MT_W-1:0] vic_id;
-  logic            vic_ok;
   logic            evict_ok;
   logic            rowwr_ok;
   logic            short;
 
+  // A replay takes its owner back when the owner holds the superblock it
+  // needs, the lookup's own one or, for a clean, the one in the target way.
+  // Both compares and the entries they give are made before the action is
+  // known, which only picks among them, to keep the superblock compare off
+  // the path from the action to the cancel.
   always_comb begin
-    own_sb   = (action == A_M_CLEAN) ? maint_sb : i_lk.sb;
-    rearm    = i_lk.from_replay && i_sel.valid && (i_sel.sb == own_sb);
-    new_id   = rearm ? i_lk.rp_entry : i_free_id[0];
-    new_ok   = rearm || i_free_ok[0];
-    vic_id   = rearm ? i_free_id[0] : i_free_id[1];
-    vic_ok   = rearm ? i_free_ok[0] : i_free_ok[1];
-    evict_ok = i_evict_ok;
-    rowwr_ok = i_rowwr_ok;
+    rearm_lk     = i_lk.from_replay && i_sel.valid && (i_sel.sb == i_lk.sb);
+    rearm_maint  = i_lk.from_replay && i_sel.valid && (i_sel.sb == maint_sb);
+    new_ok_lk    = rearm_lk || i_free_ok[0];
+    new_ok_maint = rearm_maint || i_free_ok[0];
+    vic_ok_lk    = rearm_lk ? i_free_ok[0] : i_free_ok[1];
+    rearm        = (action == A_M_CLEAN) ? rearm_maint : rearm_lk;
+    new_id       = rearm ? i_lk.rp_entry : i_free_id[0];
+    vic_id       = rearm ? i_free_id[0] : i_free_id[1];
+    evict_ok     = i_evict_ok;
+    rowwr_ok     = i_rowwr_ok;
     unique case (action)
       A_JOIN: short = !i_node_ok;
-      A_RMW, A_FILL: short = !new_ok;
+      A_RMW, A_FILL: short = !new_ok_lk;
       A_ALLOC:
-      short = !new_ok || (victim.valid && (!vic_ok || !evict_ok))
+      short = !new_ok_lk || (victim.valid && (!vic_ok_lk || !evict_ok))
                            || (wr && full_sector && !rowwr_ok);
-      A_M_CLEAN: short = !new_ok || !evict_ok;
+      A_M_CLEAN: short = !new_ok_maint || !evict_ok;
       default: short = 1'b0;
     endcase
     o_cancel = (action == A_CANCEL) || short || ((action == A_UE) && !is_req);
@@ -319,9 +330,11 @@ module bdz_tag_action
   logic [SECTORS-1:0] pf_present;
   logic [  WAY_W-1:0] pf_way;
   logic [   MT_W-1:0] pf_entry;
+  logic               pf_fits;
   logic               pf_ok;
   logic               pf_issue;
   logic [SECTORS-1:0] pf_bit;
+  logic [SECTORS-1:0] pf_kept_bit;
 
   always_comb begin
     pf_demand  = 1'b0;
@@ -341,11 +354,16 @@ module bdz_tag_action
       end
       default: pf_demand = 1'b0;
     endcase
-    pf_ok = !short && pf_demand && i_pf_cand_valid && i_cfg.pf_enable && i_farq_pf_space
-        && i_pf_slot_ok && !pf_present[i_pf_cand_sector];
+    pf_fits = pf_demand && i_pf_cand_valid && i_cfg.pf_enable && i_farq_pf_space && i_pf_slot_ok
+        && !pf_present[i_pf_cand_sector];
+    pf_ok = !short && pf_fits;
     pf_issue = pf_ok && i_pf_allow;
     pf_bit = pf_issue ? (SECTORS'(1) << i_pf_cand_sector) : '0;
   end
+
+  // Effects that are kept never come from a short lookup, so they take the
+  // prefetch bit without the short check, which settles late.
+  assign pf_kept_bit = (pf_fits && i_pf_allow) ? (SECTORS'(1) << i_pf_cand_sector) : '0;
 
   assign o_pf_access = i_valid && is_req && !o_cancel && (action != A_UE);
   assign o_pf_ok     = pf_ok;
@@ -355,16 +373,7 @@ module bdz_tag_action
   // Effects
   // ===========================================================================
 
-  // Present bits are set when a fill is issued, not when it lands. The
-  // superblock stays owned until then, and reads of a sector still pending
-  // wait in the owner's list.
-  tag_entry_t new_entry;
-
   always_comb begin
-    o_tag_wr_valid         = 1'b0;
-    o_tag_wr_set           = i_lk.set;
-    o_tag_wr_way           = hit_way;
-    o_tag_wr_entry         = cur;
     o_plru_hit             = 1'b0;
     o_plru_way             = hit_way;
     o_chq_valid            = 1'b0;
@@ -399,7 +408,6 @@ module bdz_tag_action
     o_err_event            = '0;
     o_err_event.set        = i_lk.set;
     o_err_event.saddr      = i_lk.req.req.saddr;
-    new_entry              = cur;
 
     // common command fields
     o_chq.near             = near_of(i_lk.set, hit_way, sector, SET_W);
@@ -430,7 +438,7 @@ module bdz_tag_action
     o_alloc.set            = i_lk.set;
     o_alloc.way            = hit_way;
     o_alloc.has_way        = 1'b1;
-    o_alloc.pending        = sector_bit | pf_bit;
+    o_alloc.pending        = sector_bit;
     o_alloc.row_ok         = 1'b1;
     o_alloc.wb_wait        = 1'b0;
     o_alloc.ch             = ch;
@@ -439,9 +447,6 @@ module bdz_tag_action
     if (!o_cancel || (action == A_UE)) begin
       unique case (action)
         A_UE: begin
-          o_tag_wr_valid    = 1'b1;
-          o_tag_wr_way      = ue_way;
-          o_tag_wr_entry    = '0;
           o_err_event.valid = 1'b1;
           o_err_event.kind  = ERR_TAG_UE;
           o_err_event.way   = ue_way;
@@ -466,14 +471,11 @@ module bdz_tag_action
           o_plru_hit  = 1'b1;
         end
         A_WRITE_HIT: begin
-          o_chq_valid     = 1'b1;
-          o_chq.write     = 1'b1;
-          o_used_chq      = 1'b1;
-          o_plru_hit      = 1'b1;
-          o_wdone         = 1'b1;
-          new_entry.dirty = cur.dirty | sector_bit;
-          o_tag_wr_valid  = !cur.dirty[sector];
-          o_tag_wr_entry  = new_entry;
+          o_chq_valid = 1'b1;
+          o_chq.write = 1'b1;
+          o_used_chq  = 1'b1;
+          o_plru_hit  = 1'b1;
+          o_wdone     = 1'b1;
         end
         A_RMW: begin
           o_chq_valid     = 1'b1;
@@ -485,58 +487,39 @@ module bdz_tag_action
           o_alloc.pending = sector_bit;
           o_plru_hit      = 1'b1;
           o_wdone         = 1'b1;
-          new_entry.dirty = cur.dirty | sector_bit;
-          o_tag_wr_valid  = !cur.dirty[sector];
-          o_tag_wr_entry  = new_entry;
         end
         A_WRITE_DIRECT: begin
-          o_chq_valid       = 1'b1;
-          o_chq.write       = 1'b1;
-          o_used_chq        = 1'b1;
-          o_plru_hit        = 1'b1;
-          o_wdone           = 1'b1;
-          new_entry.present = cur.present | sector_bit;
-          new_entry.dirty   = cur.dirty | sector_bit;
-          o_tag_wr_valid    = 1'b1;
-          o_tag_wr_entry    = new_entry;
+          o_chq_valid = 1'b1;
+          o_chq.write = 1'b1;
+          o_used_chq  = 1'b1;
+          o_plru_hit  = 1'b1;
+          o_wdone     = 1'b1;
         end
         A_FILL: begin
-          o_farq_valid[0]   = 1'b1;
-          o_used_farq       = 1'b1;
-          o_alloc_valid     = 1'b1;
-          o_plru_hit        = 1'b1;
-          o_wdone           = wr;
-          new_entry.present = cur.present | sector_bit | pf_bit;
-          new_entry.dirty   = wr ? (cur.dirty | sector_bit) : cur.dirty;
-          o_tag_wr_valid    = 1'b1;
-          o_tag_wr_entry    = new_entry;
+          o_farq_valid[0] = 1'b1;
+          o_used_farq     = 1'b1;
+          o_alloc_valid   = 1'b1;
+          o_alloc.pending = sector_bit | pf_kept_bit;
+          o_plru_hit      = 1'b1;
+          o_wdone         = wr;
         end
         A_MERGE: begin
           o_farq_valid[0]    = 1'b1;
           o_farq[0].mt_entry = i_own_id;
           o_used_farq        = 1'b1;
           o_merge_valid      = 1'b1;
-          new_entry.present  = cur.present | sector_bit | pf_bit;
-          o_tag_wr_valid     = 1'b1;
-          o_tag_wr_entry     = new_entry;
+          o_alloc.pending    = sector_bit | pf_kept_bit;
         end
         A_ALLOC: begin
-          o_plru_hit        = 1'b1;
-          o_plru_way        = victim_way;
-          o_ev_alloc        = 1'b1;
-          o_wdone           = wr;
-          new_entry.tag     = i_tag;
-          new_entry.valid   = 1'b1;
-          new_entry.present = sector_bit | pf_bit;
-          new_entry.dirty   = wr ? sector_bit : '0;
-          o_tag_wr_valid    = 1'b1;
-          o_tag_wr_way      = victim_way;
-          o_tag_wr_entry    = new_entry;
-          o_alloc_valid     = 1'b1;
-          o_alloc.way       = victim_way;
-          o_alloc.bank      = bank_of(i_lk.set, victim_way, SET_W);
-          o_alloc.row_ok    = !victim.valid;
-          o_farq[0].near    = near_of(i_lk.set, victim_way, sector, SET_W);
+          o_plru_hit     = 1'b1;
+          o_plru_way     = victim_way;
+          o_ev_alloc     = 1'b1;
+          o_wdone        = wr;
+          o_alloc_valid  = 1'b1;
+          o_alloc.way    = victim_way;
+          o_alloc.bank   = bank_of(i_lk.set, victim_way, SET_W);
+          o_alloc.row_ok = !victim.valid;
+          o_farq[0].near = near_of(i_lk.set, victim_way, sector, SET_W);
           if (wr && full_sector) begin
             o_alloc.pending  = sector_bit;
             o_rowwr_valid    = 1'b1;
@@ -544,6 +527,7 @@ module bdz_tag_action
             o_rowwr.mt_entry = new_id;
             o_rowwr.wslot    = i_lk.req.wslot;
           end else begin
+            o_alloc.pending = sector_bit | pf_kept_bit;
             o_farq_valid[0] = 1'b1;
             o_used_farq     = 1'b1;
           end
@@ -578,18 +562,7 @@ module bdz_tag_action
           o_wdone           = 1'b1;
           o_touch_upd_valid = i_cfg.alloc_on_touch;
         end
-        A_M_INIT: begin
-          o_tag_wr_valid = 1'b1;
-          o_tag_wr_way   = i_lk.way;
-          o_tag_wr_entry = '0;
-        end
         A_M_CLEAN: begin
-          new_entry       = maint_entry;
-          new_entry.dirty = '0;
-          if (i_lk.maint.op == MOP_CLEAN_INV) new_entry = '0;
-          o_tag_wr_valid    = 1'b1;
-          o_tag_wr_way      = maint_way;
-          o_tag_wr_entry    = new_entry;
           o_alloc_valid     = 1'b1;
           o_alloc.kind      = MT_CLEAN;
           o_alloc.sb        = maint_sb;
@@ -604,37 +577,115 @@ module bdz_tag_action
           o_evict.owner     = new_id;
           o_evict.row_entry = new_id;
         end
-        A_M_INV: begin
-          o_tag_wr_valid = 1'b1;
-          o_tag_wr_way   = maint_way;
-          o_tag_wr_entry = '0;
-        end
-        A_FIX: begin
-          new_entry         = i_view[i_lk.way];
-          new_entry.present = new_entry.present & ~i_sel.err;
-          new_entry.dirty   = new_entry.dirty & ~i_sel.err;
-          o_tag_wr_way      = i_lk.way;
-          o_tag_wr_entry    = new_entry;
-          o_tag_wr_valid    = i_view[i_lk.way].valid && (i_view[i_lk.way].tag == i_tag);
-        end
         default: ;
       endcase
     end
 
-    // A single error is corrected in the same pass. The corrected entry is
-    // written back when the lookup writes no tag of its own, and the lookup
-    // is never parked for it, so a stuck bit cannot hold a lookup forever.
-    if (i_valid && ce_any && !ue_any) begin
+    if (ce_fix) begin
       o_err_event.valid = 1'b1;
       o_err_event.kind  = ERR_TAG_CE;
       o_err_event.way   = ce_way;
-      if (!o_tag_wr_valid) begin
-        o_tag_wr_valid = 1'b1;
-        o_tag_wr_way   = ce_way;
-        o_tag_wr_entry = i_view[ce_way];
-      end
     end
     o_farq_valid[1] = pf_issue;
+  end
+
+  // ===========================================================================
+  // Tag write
+  // ===========================================================================
+
+  // Present bits are set when a fill is issued, not when it lands. The
+  // superblock stays owned until then, and reads of a sector still pending
+  // wait in the owner's list.
+  logic                   keep;
+  logic                   act_wr_valid;
+  logic       [WAY_W-1:0] act_wr_way;
+  tag_entry_t             act_wr_entry;
+  logic                   kept_first;
+
+  // The write of each action is formed as if the lookup went ahead, and the
+  // cancel only picks at the end, because it settles last.
+  assign keep = !o_cancel || (action == A_UE);
+
+  always_comb begin
+    act_wr_valid = 1'b0;
+    act_wr_way   = hit_way;
+    act_wr_entry = cur;
+    unique case (action)
+      A_UE: begin
+        act_wr_valid = 1'b1;
+        act_wr_way   = ue_way;
+        act_wr_entry = '0;
+      end
+      A_WRITE_HIT, A_RMW: begin
+        act_wr_valid       = !cur.dirty[sector];
+        act_wr_entry.dirty = cur.dirty | sector_bit;
+      end
+      A_WRITE_DIRECT: begin
+        act_wr_valid         = 1'b1;
+        act_wr_entry.present = cur.present | sector_bit;
+        act_wr_entry.dirty   = cur.dirty | sector_bit;
+      end
+      A_FILL: begin
+        act_wr_valid         = 1'b1;
+        act_wr_entry.present = cur.present | sector_bit | pf_kept_bit;
+        act_wr_entry.dirty   = wr ? (cur.dirty | sector_bit) : cur.dirty;
+      end
+      A_MERGE: begin
+        act_wr_valid         = 1'b1;
+        act_wr_entry.present = cur.present | sector_bit | pf_kept_bit;
+      end
+      A_ALLOC: begin
+        act_wr_valid         = 1'b1;
+        act_wr_way           = victim_way;
+        act_wr_entry.tag     = i_tag;
+        act_wr_entry.valid   = 1'b1;
+        act_wr_entry.present = sector_bit | pf_kept_bit;
+        act_wr_entry.dirty   = wr ? sector_bit : '0;
+      end
+      A_M_INIT: begin
+        act_wr_valid = 1'b1;
+        act_wr_way   = i_lk.way;
+        act_wr_entry = '0;
+      end
+      A_M_CLEAN: begin
+        act_wr_valid       = 1'b1;
+        act_wr_way         = maint_way;
+        act_wr_entry       = maint_entry;
+        act_wr_entry.dirty = '0;
+        if (i_lk.maint.op == MOP_CLEAN_INV) act_wr_entry = '0;
+      end
+      A_M_INV: begin
+        act_wr_valid = 1'b1;
+        act_wr_way   = maint_way;
+        act_wr_entry = '0;
+      end
+      A_FIX: begin
+        act_wr_valid         = i_view[i_lk.way].valid && (i_view[i_lk.way].tag == i_tag);
+        act_wr_way           = i_lk.way;
+        act_wr_entry         = i_view[i_lk.way];
+        act_wr_entry.present = i_view[i_lk.way].present & ~i_sel.err;
+        act_wr_entry.dirty   = i_view[i_lk.way].dirty & ~i_sel.err;
+      end
+      default: ;
+    endcase
+  end
+
+  // A single error is corrected in the same pass. The corrected entry is
+  // written back when the lookup writes no tag of its own, and the lookup is
+  // never parked for it, so a stuck bit cannot hold a lookup forever.
+  assign kept_first = act_wr_valid || !ce_fix;
+
+  always_comb begin
+    o_tag_wr_set = i_lk.set;
+    if (keep) begin
+      o_tag_wr_valid = act_wr_valid || ce_fix;
+      o_tag_wr_way   = kept_first ? act_wr_way : ce_way;
+      o_tag_wr_entry = kept_first ? act_wr_entry : i_view[ce_way];
+    end else begin
+      o_tag_wr_valid = ce_fix;
+      o_tag_wr_way   = ce_fix ? ce_way : hit_way;
+      o_tag_wr_entry = ce_fix ? i_view[ce_way] : cur;
+    end
   end
 
   // The tracker matches this lookup's allocation and victim against the
