@@ -286,6 +286,16 @@ that drained in idle cycles are not owed again. Under host traffic,
 maintenance and its drains therefore take at most one slot in eight, and a
 walk whose every lookup writes a tag issues one lookup in sixteen slots.
 
+Maintenance also takes every S0 slot that nothing else takes, and such a slot
+stands for the turn of its eight-cycle period, so no turn falls due in that
+period. Router admission is closed a cycle ahead of a turn from the
+maintenance request of that cycle, so in the first turn of a command the
+router can take the slot and the turn is pending for one cycle. A turn is left
+empty for an owed drain only when the head can drain, which it can from the
+second cycle after it was written. The count drops on a drain in a
+maintenance turn even when a write merges into the head and keeps it, and
+the entry then drains in a later cycle, so one owed drain can go unpaid.
+
 2.4 Miss tracker
 ----------------
 
@@ -306,7 +316,10 @@ updates that S3 presents in the same cycle (allocation and victim, re-arm,
 merge, join, pop and fix-up done), so S2 needs no tracker forwarding of its
 own. S3 presents the allocation and the victim together with their superblock
 and set matches against the lookup in S2, which were computed in the cycle
-before and registered, so no compare of an S3 field reaches the answer. The S3
+before and registered, so no superblock or set compare of an S3 field reaches
+the answer. The decode of the allocated and victim entry ids, and their
+compare with the entry that S2 selected, still reach it, and they form the
+tag pipeline's worst path in synthesis. The S3
 updates are applied side by side to the registered selection, the allocation
 and the victim, and the matches only choose among the three results. Each
 list keeps the successor of its head beside the head, so the head after a pop
