@@ -38,10 +38,10 @@ export CORE_ASPECT_RATIO   = 1
 export CORE_MARGIN         = 2
 export PLACE_DENSITY      ?= 0.55
 
-# Hold repair aims 30 ps past the limit, because extraction after detailed
-# routing read fast-corner hold 20 ps worse than the global-route estimate
-# that the repair had worked to.
-export HOLD_SLACK_MARGIN  ?= 30
+# Hold repair aims 50 ps past the limit, because extraction after detailed
+# routing read fast-corner hold up to 33 ps worse than the global-route
+# estimate that the repair had worked to.
+export HOLD_SLACK_MARGIN  ?= 50
 
 # =============================================================================
 # Reports
