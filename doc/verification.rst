@@ -1957,14 +1957,14 @@ fails chan_rand_default on the rewritten scheduler, and chan_power_states
 kills it with overdue refreshes in the DRAM model.
 
 make mutants was run on the whole table of this revision on a clean clone,
-with two jobs, beside the test, proof and synthesis runs of the same tree, in
-11.4 minutes and 1,455 processor seconds. Each row's test passed on the
-unchanged copy. 23 rows were killed. M02, M23, M30, M33 and M35 survived their
-tests and were proved equivalent (dv/mutants/equiv.sh), M35 again after the
-change of its module. M19 and M21 survived as waived. Both rows were
-closed later by the paired registers: make mutants ROWS='^(M19|M21)$' ran
-rand_small_mixed on the design and on both copies, where it passed, and
-proved both copies equivalent, in 948 s of wall time on two jobs.
+with eight jobs, after make test of the same tree and beside synthesis and
+layout runs, in about nine minutes. The design results came from make test.
+22 rows were killed, and M02, M19, M21, M23, M30, M33 and M35 survived their
+tests and were proved equivalent, M19 and M21 by the paired registers. M16
+failed because the tag action's timing work had rewritten its line, so it
+left the table. M36 and M37 were drawn in its place (draw.sh 2 20261224,
+skipping lines in the table), and make mutants ROWS='^(M36|M37)$' showed
+both killed by rand_small_mixed. No row is waived.
 
 Rows M17 and M18 left the table because the channel scheduler's timing work
 removed their lines. M34 and M35 were drawn in their place with a new seed,
