@@ -881,6 +881,17 @@ void Env::refresh_bounds() {
   bound_l_far_  = l_far;
 }
 
+int64_t c_act_cycles(const DramTiming& t) {
+  const int64_t rcd = std::max<int64_t>(t.t_rcd, 3);
+  return std::max<int64_t>(
+      {t.t_rc, t.t_ras + t.t_rp, rcd + std::max<int64_t>(t.t_wl + 2 + t.t_wr, t.t_rtp) + t.t_rp});
+}
+
+int64_t t_ref_cycles(const DramTiming& t) {
+  const int64_t rcd = std::max<int64_t>(t.t_rcd, 3);
+  return std::max<int64_t>(t.t_rfcab, 2 * 16 + c_act_cycles(t) + rcd + t.t_rfcpb + t.t_rrd);
+}
+
 // Completion bound of section 10.4 for the registers written so far, with
 // L_far the far model's longest latency plus 128 cycles of R queueing
 void Env::compute_bounds(int64_t l_far) {
@@ -890,11 +901,9 @@ void Env::compute_bounds(int64_t l_far) {
   const int64_t postpone = std::min<int64_t>(ref_postpone_, 8);
   auto ceil_div = [](int64_t a, int64_t b) { return (a + b - 1) / b; };
 
-  const int64_t rcd   = std::max<int64_t>(t.t_rcd, 3);
-  const int64_t c_act = std::max<int64_t>(
-      {t.t_rc, t.t_ras + t.t_rp, rcd + std::max<int64_t>(t.t_wl + 2 + t.t_wr, t.t_rtp) + t.t_rp});
+  const int64_t c_act = c_act_cycles(t);
   const int64_t c_cmd = c_act + std::max<int64_t>(t.t_rtw, t.t_wl + 2 + t.t_wtr);
-  const int64_t t_ref = std::max<int64_t>(t.t_rfcab, 2 * 16 + c_act + rcd + t.t_rfcpb + t.t_rrd);
+  const int64_t t_ref = t_ref_cycles(t);
   const int64_t t_ch  = ceil_div((age_cap_ + q_ch * c_cmd + t.t_cke + t.t_xs) * t.t_refi,
                                  std::max<int64_t>(1, int64_t(t.t_refi) - t_ref)) +
                        (postpone + 1) * t_ref;

@@ -45,6 +45,10 @@ constexpr int64_t DEPART_SETTLE   = 72;
 // lowest-invalid-way rule for this long
 constexpr int64_t OWNED_AFTER_EMPTY = 4096;
 
+// C_ACT and T_REF of specification section 10.2
+int64_t c_act_cycles(const DramTiming& t);
+int64_t t_ref_cycles(const DramTiming& t);
+
 // =============================================================================
 // Register offsets
 // =============================================================================

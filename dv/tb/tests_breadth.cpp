@@ -2298,10 +2298,8 @@ int dr30_fill_forced_refresh(Env& env) {
 
   // T_REF of section 10.2
   const DramTiming& t = env.dram(CHANNEL).timing();
-  const int64_t rcd   = std::max<int64_t>(t.t_rcd, 3);
-  const int64_t c_act = std::max<int64_t>(
-      {t.t_rc, t.t_ras + t.t_rp, rcd + std::max<int64_t>(t.t_wl + 2 + t.t_wr, t.t_rtp) + t.t_rp});
-  const int64_t t_ref = std::max<int64_t>(t.t_rfcab, 2 * 16 + c_act + rcd + t.t_rfcpb + t.t_rrd);
+  const int64_t c_act = c_act_cycles(t);
+  const int64_t t_ref = t_ref_cycles(t);
   const int64_t exception_bound = BOUND + t_ref;
 
   // Two resident superblocks of the channel in different sets
