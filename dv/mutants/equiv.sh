@@ -61,12 +61,8 @@ write_rtlil $work/$side.il
 EOF
 done
 
-# Both modules with their registers paired. A flip-flop that drives an
-# internal signal is cut into an input and an output named after it, and any
-# other is merged with its twin when both have the same inputs.
-# With no flip-flop left, equal outputs and next states over the same inputs
-# and register values make the two modules equal from any common state.
-cat >"$work/cut.ys" <<EOF
+# Both modules, flattened, side by side for the two proofs below
+cat >"$work/pair.ys" <<EOF
 read_slang -D SYNTHESIS --unroll-limit=1000000 -f rtl/top.f --top $module
 prep -flatten -top $module
 rename $module gold
@@ -77,6 +73,15 @@ rename $module gate
 design -stash gate
 design -copy-from gold -as gold gold
 design -copy-from gate -as gate gate
+EOF
+
+# Both modules with their registers paired. A flip-flop that drives an
+# internal signal is cut into an input and an output named after it, and any
+# other is merged with its twin when both have the same inputs.
+# With no flip-flop left, equal outputs and next states over the same inputs
+# and register values make the two modules equal from any common state.
+cat >"$work/cut.ys" <<EOF
+script $work/pair.ys
 memory_map
 opt -full
 setundef -zero
@@ -99,16 +104,7 @@ EOF
 # with every register zero, and share every input, reset included. Undefined
 # constants of the elaboration read as zero on both sides.
 cat >"$work/miter.ys" <<EOF
-read_slang -D SYNTHESIS --unroll-limit=1000000 -f rtl/top.f --top $module
-prep -flatten -top $module
-rename $module gold
-design -stash gold
-read_slang -D SYNTHESIS --unroll-limit=1000000 -f $work/gate.f --top $module
-prep -flatten -top $module
-rename $module gate
-design -stash gate
-design -copy-from gold -as gold gold
-design -copy-from gate -as gate gate
+script $work/pair.ys
 miter -equiv -flatten gold gate miter
 hierarchy -top miter
 memory_map
