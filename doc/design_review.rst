@@ -99,9 +99,9 @@ DR-12  A unit-stride stream with one read  target      Power-down leaves rows op
        timeout were shorter, each pair
        would pay an activate, four times
        the target.
-DR-13  A one-port pseudo-LRU array needs   minor (hit  The pseudo-LRU state moves to a     not tested: no tag pipeline unit
-       a read per lookup and a read-       rate)       one-read-one-write array written    test checks the exact pseudo-LRU
-       modify-write per hit, so most                   from the action stage.              order
+DR-13  A one-port pseudo-LRU array needs   minor (hit  The pseudo-LRU state moves to a     dr13_plru_order: pass (24 trials of
+       a read per lookup and a read-       rate)       one-read-one-write array written    back-to-back hits, each victim the
+       modify-write per hit, so most                   from the action stage.              way of the tree of section 5.3)
        updates for scattered hits would
        be dropped.
 DR-14  If prefetch waste were counted at   target      A prefetch counts as wasted when    pointer_chase_far_bytes: pass, 1.062
@@ -162,10 +162,10 @@ DR-22  An entry waits in the update        data        A way forwarded from S3 o
        word's check flag invalidates the
        way, and the dirty sectors are
        lost.
-DR-23  A stuck tag bit makes every read    hang        S2 compares a way with a single     dr23_tag_ce_stuck_bit: its checks
-       of a way a correctable error. A                 error again on its corrected entry  during the run pass, and it fails
-       lookup that is parked for each                  and performs the lookup in the      in the testbench's end-of-test tag
-       correction is re-issued, finds the              same pass. The corrected entry is   compare (README known issues)
+DR-23  A stuck tag bit makes every read    hang        S2 compares a way with a single     dr23_tag_ce_stuck_bit: pass (50
+       of a way a correctable error. A                 error again on its corrected entry  reads of the way, each OKAY and
+       lookup that is parked for each                  and performs the lookup in the      counted once; the end-of-test tag
+       correction is re-issued, finds the              same pass. The corrected entry is   compare decodes with SECDED)
        error again and never passes, and               written back when the lookup
        the router stays closed while the               writes no tag of its own.
        retry queue is not empty.
