@@ -269,32 +269,45 @@ maintenance turn         one slot in eight cycles, taken only with the retry
                          maintenance owes one
 =======================  ======================================================
 
-The maintenance turn falls due every eight cycles on a free-running count. A
-turn that meets a closed S0, a replay or a retry stays pending until the next
-cycle in which S0 is open and takes neither, and router admission is closed
-for that cycle only. A late turn does not move the next one, so turns keep one
-in eight cycles, and a turn that falls due while one is pending is merged with
-it, so turns do not pile up. The update buffer counts the entries taken by tag
-writes of maintenance lookups (clean, invalidate or way initialization). While
-the count is not zero and the buffer holds an entry, a maintenance turn is
-left empty, the head drains in it and the count drops by one. A drain in any
-other cycle leaves the count unchanged, because under write hits those drains
-are owed to host lookups, and the host would otherwise get six lookups in
-sixteen slots instead of the seven that T_SLOT assumes (specification, section
-10.2). The count is held at or below the number of buffer entries, so entries
-that drained in idle cycles are not owed again. Under host traffic,
-maintenance and its drains therefore take at most one slot in eight, and a
-walk whose every lookup writes a tag issues one lookup in sixteen slots.
+The maintenance turn falls due every eight cycles on a count of cycles. A
+turn that meets a closed S0, a replay or a retry stays pending until a cycle
+in which S0 is open and takes neither, and router admission is closed while a
+turn is pending. A late turn does not move the next one, so turns keep one in
+eight cycles while fewer than two are pending. Up to two turns are held pending, and a cycle that serves
+maintenance serves one of them. While two turns are pending and neither is
+served, the count stops, so a turn never falls due that could not be held.
+Two pending turns mean that the older one has waited eight counted cycles, so
+the count stops only behind a run of replays, retries or closed cycles. While
+maintenance requests a lookup, router admission is closed in every cycle that
+stops the count, and maintenance cannot be served in it, so the stop gives no
+slot to new host requests at the expense of maintenance. Under host traffic,
+maintenance takes at most ceil(n / 8) + 2 slots in any n consecutive cycles.
+
+The update buffer counts the entries taken by tag writes of maintenance
+lookups (clean, invalidate or way initialization). While the count is not
+zero and the buffer holds an entry, a maintenance turn is left empty and the
+head drains in it. The count drops by one only when that drain removes the
+head from the buffer. A write that merges into the head in the same cycle
+keeps the entry (section 2.3.4), so the count stays and a later turn is left
+empty for the entry again. A drain in any other cycle leaves the count
+unchanged, because under write hits those drains are owed to host lookups,
+and the host would otherwise get six lookups in sixteen slots instead of the
+seven that T_SLOT assumes (specification, section 10.2). The count is held
+at or below the number of buffer entries, so entries that drained in idle
+cycles are not owed again. Both rules lower the count only in a cycle in
+which an entry leaves the buffer. Under host traffic, maintenance and its
+drains therefore take only its turns, and a walk whose every lookup writes a
+tag issues one lookup in sixteen slots while no write merges into a draining
+head.
 
 Maintenance also takes every S0 slot that nothing else takes, and such a slot
 stands for the turn of its eight-cycle period, so no turn falls due in that
 period. Router admission is closed a cycle ahead of a turn from the
 maintenance request of that cycle, so in the first turn of a command the
-router can take the slot and the turn is pending for one cycle. A turn is left
+router can take the slot and the turn is pending for one cycle. Pending turns
+are kept in cycles in which maintenance requests no lookup. A turn is left
 empty for an owed drain only when the head can drain, which it can from the
-second cycle after it was written. The count drops on a drain in a
-maintenance turn even when a write merges into the head and keeps it, and
-the entry then drains in a later cycle, so one owed drain can go unpaid.
+second cycle after it was written.
 
 2.4 Miss tracker
 ----------------

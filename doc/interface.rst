@@ -894,10 +894,32 @@ may still be dirty at completion.
 8.4 Share of lookup slots
 -------------------------
 
-Maintenance lookups use the tag pipeline of the slice. While a new host request or
-a replay is waiting for a lookup slot, maintenance takes at most one slot in
-eight in each slice. When no host request waits, maintenance may use all
-slots. The initialization writes of a way grow follow the same rule.
+Maintenance lookups use the tag pipeline of the slice. Each slice gives
+maintenance one turn in every eight cycles, and a turn is one lookup slot.
+While a new host request or a replay is waiting for a lookup slot,
+maintenance takes only its turns. When no host request waits, maintenance may
+use all slots, and a slot that it takes this way stands for the turn of its
+eight-cycle period. The initialization writes of a way grow follow the same
+rules.
+
+A turn that falls due while the slot goes to a replay, a retry or a stall is
+kept and served in the next slot that none of them takes. While maintenance
+has a lookup to issue, a kept turn closes the slice to new host requests from
+the second cycle of the offer on. Up to two turns are kept. While two are
+kept and neither can be served, the eight-cycle count stops, so every turn
+that falls due is served. Maintenance therefore takes at most
+ceil(n / 8) + 2 slots in any n consecutive cycles while host requests wait.
+
+Every tag entry that a maintenance lookup changes must also be written to the
+tag RAM, and maintenance pays for one such write with a turn left without a
+lookup, in which the oldest entry of the tag update buffer is written. The
+write counts as paid only if that entry leaves the buffer. When a host lookup
+changes the same entry in that cycle, the entry stays, and a later turn is
+left empty again. Writes in other cycles are not counted as paid. While host
+requests wait, maintenance and the tag RAM writes that it owes therefore take
+only its turns. A walk whose every lookup changes a tag entry then issues one
+lookup in 16 cycles, as long as no replay, retry or stall holds a turn back
+and no host lookup changes an entry as it is written.
 
 8.5 Way power
 -------------
