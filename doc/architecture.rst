@@ -317,14 +317,15 @@ merge, join, pop and fix-up done), so S2 needs no tracker forwarding of its
 own. S3 presents the allocation and the victim together with their superblock
 and set matches against the lookup in S2, which were computed in the cycle
 before and registered, so no superblock or set compare of an S3 field reaches
-the answer. The decode of the allocated and victim entry ids, and their
-compare with the entry that S2 selected, still reach it, and they form the
-tag pipeline's worst path in synthesis. The S3
-updates are applied side by side to the registered selection, the allocation
-and the victim, and the matches only choose among the three results. Each
-list keeps the successor of its head beside the head, so the head after a pop
-is known without reading the links at the popped node. The tracker keeps the
-following rules for the added stage.
+the answer. The allocated and victim entries arrive as one-hot vectors that
+the tracker selects from its own registers (the free pair it offered in the
+cycle before, or the entry that a re-arming replay selected), so only the
+compare of their ids with the entry that S2 selected, and no decode, reaches
+the answer. The S3 updates are applied side by side to the registered
+selection, the allocation and the victim, and the matches only choose among
+the three results. Each list keeps the successor of its head beside the head,
+so the head after a pop is known without reading the links at the popped
+node. The tracker keeps the following rules for the added stage.
 
 - The pair of free entries offered to S2 is registered and never holds an
   entry that S3 allocates in the same cycle. The wait-node check in S2 means
