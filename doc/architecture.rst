@@ -377,7 +377,10 @@ reaches a host port, a merge or the eviction buffer.
 
 Writes into a newly allocated row wait until the tracker reports the row
 writable, which happens once the victim's dirty sectors are in the eviction
-buffer.
+buffer. Each waiting row write keeps its own registered copy of that flag,
+cleared on arrival and refreshed from the tracker every cycle, so its pick
+comes one cycle after the tracker's report and no tracker flag reaches the
+write buffer's read address in the same cycle.
 
 Requests of one channel that name the same bank, row and column reach the
 scheduler in the order in which the slice produced them, and the scheduler
