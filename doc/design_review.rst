@@ -194,14 +194,23 @@ DR-27  Under write hits that each need a   target      Count the entries that ma
        drain, any drain clears the debt                writes took, decrement only on a    (265 and 266 host lookups in 606
        of a maintenance tag write, so                  drain in a maintenance turn, and    cycles during a grow, against 7/16
        maintenance never leaves its turn               close admission for that slot.      less four for the buffer at the
-       empty, its entries are drained in               Built (architecture 2.3.5).         window edges, 261.1, and 227 and
-       host slots, and the host gets 6                                                     228 on the design before the fix)
-       lookup slots in 16 instead of 7.
+       empty, its entries are drained in               Built (architecture 2.3.5). A       window edges, 261.1, and 227 and
+       host slots, and the host gets 6                 drain in a maintenance turn that a  228 on the design before the fix).
+       lookup slots in 16 instead of 7.                write keeps by merging into the     dr27_clean_share_new_entries: pass
+       A merge into the head in its                    head still lowers the count, and a  (host slots 566 and 567 of 646
+       drain cycle still lowers the                    turn pending for eight cycles       against at least 563).
+       count, so one owed drain goes                   merges with the next. The exact     dr27_clean_share_head_merge: fail
+       unpaid, and a turn pending for                  count and held turns are not yet    (10 heads kept by a merge in a
+       eight cycles or more is lost.                   in this design.                     turn per slice, host slots 921 and
+                                                                                           920 of 1056 against at least 922).
+                                                                                           dr27_turn_pending_replays: pass
+                                                                                           (12 runs of 24 replays, walk of 40
+                                                                                           lookups in 576 cycles against 798)
 DR-28  The order gate of a fill write      target      The gate counts only the queue and  dr28_fill_gate_per_channel: pass
        could be read as counting the                   merge slots of its own channel.     (20 samples, worst 14 of 64 cycles,
        merge slots of both channels of                 The design keeps them per channel,  with a median of 16 merges open on
-       the slice, so a fill would wait on              and the architecture (2.5) now      the other channel)
-       the other channel's merged writes               says so.
+       the slice, so a fill would wait on              and the architecture (2.5) now      the other channel, all 20 with 8 or
+       the other channel's merged writes               says so.                            more)
        and miss the 64-cycle bound of
        section 5.7.
 DR-29  Write hits that each set a new      target      Maintenance turns fall due on a     dr29_maint_turn_closed: pass

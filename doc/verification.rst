@@ -432,6 +432,36 @@ dr29_maint_turn_closed            the write stream of dr27_maint_share_drains du
                                   slice must complete within 16 cycles per lookup plus 64
                                   (sections 8.4 and 8.5 of the specification), before the
                                   stream runs out. No write may miss
+dr27_clean_share_new_entries      the write stream of dr27_maint_share_drains over way 0
+                                  with ways 1 to 3 holding a clean range of 128
+                                  superblocks, and a range clean-invalidate of that range,
+                                  so every walk lookup writes a tag. Over 640 cycles inside
+                                  the walk, the host lookups (SL_LOOKUP) and the tag RAM
+                                  writes of way 0 seen by the tag probe must fill at least
+                                  n - ceil(n / 8) - 2 of the n cycles, the slots that
+                                  maintenance leaves (architecture, section 2.3.5). The
+                                  drains counted by the probe take the place of an
+                                  allowance for the buffer at the window edges. No write
+                                  may merge or miss
+dr27_clean_share_head_merge       ports 0 to 3 write sectors already dirty, which write no
+                                  tag and keep S0 busy, so drains fall only on the phase of
+                                  the maintenance turns. Every 24 cycles a train of eight
+                                  writes, eight cycles apart, sets new dirty bits in one
+                                  way-0 superblock, with its start moved by one cycle per
+                                  train, so some merge into the head in its drain cycle in
+                                  a turn (seen as two drains of one entry in a row). Over
+                                  the whole range clean-invalidate, host lookups plus the
+                                  drains of host entries, less the drains made useless in
+                                  a turn, must reach n - ceil(n / 8) - 2, and at least one
+                                  such merge must be seen
+dr27_turn_pending_replays         the stream of dr27_clean_share_head_merge, and every 48
+                                  cycles an allocating read of a fresh superblock into way
+                                  3 (partition 1) with 24 reads of its sector behind it,
+                                  which replay back to back when the fill is done. A range
+                                  clean-invalidate of 40 lookups per slice must complete
+                                  within 16 cycles per lookup, plus r - 8 cycles per run
+                                  of r replays, one cycle per drain of a host entry, one
+                                  more run and 32 cycles. Half the runs must have replayed
 dr19_tag_ue_write_release         double-bit tag injection, a write whose lookup finds it
                                   (BRESP SLVERR, dirty data of the way lost), then a write
                                   and reads of the sector, which must complete. Checks
@@ -872,38 +902,56 @@ The figures below were measured by make test with seed 1 on the current RTL.
 Seed 2 gave the same results for lat_closed_bank_hit and the three tests of
 section 3.2, and other seeds were not run.
 
-=======================  ==================================  ====================  ======
-Test                     Figure                              Target                Result
-=======================  ==================================  ====================  ======
-lat_open_row_hit         18 cycles over 8 samples            at most 10 + t_rl     pass
-                                                             (18)
-lat_closed_bank_hit      25 cycles over 12 samples, and 25   at most 10 + t_rl +   pass
-                         over 7 samples from power-down      t_rcd (25)
-stream_resident_4port    96.8% of peak                       at least 85%          pass
-stream_pow2_spacing      99.8% of peak, every channel 25%    at least 85%          pass
-dr05_write_around_rate   50.2% of the far W rate, one        at least 85%          fail
-                         sector per burst
-miss_stream_activates    one ACT per 18.5 sector transfers   at most one per 8     pass
-                         with one read outstanding, one per
-                         48.0 with 16
-pointer_chase_far_bytes  1.062 times the demand-miss bytes   at most 1.15          pass
-stream_write_4port       96.8% of peak                       at least 85%          pass
-stream_mix_4port         90.4% of peak                       at least 85%          pass
-write_hit_lookup_rate    0.972 and 0.970 lookups per cycle   at least 0.85 per     pass
-                         (slices 0 and 1), 1.001 and 1.000   slice
-                         over sectors already dirty
-dr27_maint_share_drains  265 and 266 host lookups in 606     at least 7/16 of the  pass
-                         cycles (0.437 and 0.439, slices 0   cycles less 4
-                         and 1) during a grow, 0.498 and     lookups (261.1)
-                         0.503 per cycle before it
-dr29_maint_turn_closed   1536 to 1542 cycles (16.00 to       at most 16 cycles     pass
-                         16.06 per lookup) for grows of 96   per lookup plus 64
-                         lookups per slice under write hits  (1600)
-=======================  ==================================  ====================  ======
+============================  ==================================  ====================  ======
+Test                          Figure                              Target                Result
+============================  ==================================  ====================  ======
+lat_open_row_hit              18 cycles over 8 samples            at most 10 + t_rl     pass
+                                                                  (18)
+lat_closed_bank_hit           25 cycles over 12 samples, and 25   at most 10 + t_rl +   pass
+                              over 7 samples from power-down      t_rcd (25)
+stream_resident_4port         96.8% of peak                       at least 85%          pass
+stream_pow2_spacing           99.8% of peak, every channel 25%    at least 85%          pass
+dr05_write_around_rate        50.2% of the far W rate, one        at least 85%          fail
+                              sector per burst
+miss_stream_activates         one ACT per 18.5 sector transfers   at most one per 8     pass
+                              with one read outstanding, one per
+                              48.0 with 16
+pointer_chase_far_bytes       1.062 times the demand-miss bytes   at most 1.15          pass
+stream_write_4port            96.8% of peak                       at least 85%          pass
+stream_mix_4port              90.4% of peak                       at least 85%          pass
+write_hit_lookup_rate         0.972 and 0.970 lookups per cycle   at least 0.85 per     pass
+                              (slices 0 and 1), 1.001 and 1.000   slice
+                              over sectors already dirty
+dr27_maint_share_drains       265 and 266 host lookups in 606     at least 7/16 of the  pass
+                              cycles (0.437 and 0.439, slices 0   cycles less 4
+                              and 1) during a grow, 0.498 and     lookups (261.1)
+                              0.503 per cycle before it
+dr29_maint_turn_closed        1536 to 1542 cycles (16.00 to       at most 16 cycles     pass
+                              16.06 per lookup) for grows of 96   per lookup plus 64
+                              lookups per slice under write hits  (1600)
+dr27_clean_share_new_entries  566 and 567 host slots of 646       at least 563          pass
+                              (282 and 284 lookups, 7/16 is
+                              282.6)
+dr27_clean_share_head_merge   921 and 920 host slots of 1056,     at least 922          fail
+                              10 heads kept by a merge in a turn
+                              per slice
+dr27_turn_pending_replays     walk of 40 lookups per slice in     at most 798           pass
+                              576 cycles, 12 runs of 24 replays
+============================  ==================================  ====================  ======
 
 dr05_write_around_rate fails because write-arounds leave as one-sector
 bursts, so the 32 bursts that a far manager may have outstanding carry only
 64 beats per round trip.
+
+dr27_clean_share_head_merge fails because a drain in a maintenance turn
+lowers the owed count even when a write merges into the head and keeps it,
+so each such merge leaves one maintenance entry to drain in a host slot.
+dr27_turn_pending_replays does not show that a turn stayed pending, because
+the fills of its runs hold their banks, the write stream then leaves S0
+slots free, and maintenance takes them (80 turns in 576 cycles, where
+ceil(n / 8) + 2 is 74). dr27_maint_share_drains keeps its allowance of four
+lookups, because it counts lookups alone and the update buffer may hold up
+to eight more entries at one edge of its window than at the other.
 
 The energy figures printed by energy_idle_counters (make test, seed 1) are
 listed below. They have no target. The load reads 280 sectors in bursts
