@@ -175,9 +175,10 @@ replay, retry or host lookup takes, and it has a turn on the last cycle of
 each period of MAINT_SHARE cycles on a free-running count, unless it has
 already had a slot in that period. A turn closes admission. A turn that
 meets a closed S0, a completion, a replay or a retry stays pending until the
-next cycle in which S0 is open and takes none of them, and a turn that falls
-due while one is pending merges with it. The count may stand at any phase
-when the walk starts. While a walk runs, host lookups of other sets may take
+next cycle in which S0 is open and takes none of them. Up to two turns are
+pending at a time, and while two are pending and none is served the count
+stops, as in the design. The count may stand at any phase when the walk
+starts. While a walk runs, host lookups of other sets may take
 every slot that the port requests leave, so maintenance meets unbounded host
 traffic. They pass the stages without effect on the set.
 
@@ -189,8 +190,9 @@ is invalidated by a clean-invalidate and left alone by a clean. Maintenance
 lookups change no pseudo-LRU state, and a lookup short of an entry is parked
 in the retry queue. The update buffer counts the entries that maintenance
 writes take. While the count is not zero and the head can drain, a
-maintenance slot is left empty for the drain and the count drops by one. The
-count is held at or below the number of entries in the buffer.
+maintenance slot is left empty for the drain, and the count drops by one
+only if the head leaves the buffer in that drain. The count is held at or
+below the number of entries in the buffer.
 
 3.2 Sizes
 ---------
@@ -208,6 +210,7 @@ Operations        4 per run, shared by host requests and the walk's lookups
 Maintenance       at most one walk per run, clean or clean-invalidate, one
                   lookup per way, so a run with a walk has two host requests
 Turn period       3 cycles (MAINT_SHARE, eight in the design)
+Pending turns     2 (MAINT_PEND, as in the design)
 Tracker entries   2
 Retry queue       2 lookups
 Update buffer     2 entries, no forced drain (eight entries in the design)
@@ -257,6 +260,10 @@ OWNER_HOLDS_REPLAYS    A done entry keeps its superblock until the replay of
 MAINT_TURN_PENDING     DR-29. A turn that cannot be served stays pending until
                        the next open cycle without a completion, replay or
                        retry.
+MAINT_COUNT_STOPS      DR-27. The turn count stops while two turns are pending
+                       and none is served.
+OWED_DRAIN_ON_POP      DR-27. A drain in a maintenance slot lowers the count of
+                       owed drains only when the head leaves the buffer.
 =====================  ========================================================
 
 4. Properties
@@ -333,8 +340,18 @@ Progress                        pipeline  Liveness: from every reachable state, 
 Maintenance share               pipeline  Maintenance, with the drains left to
                                           it, takes a slot from an admissible
                                           port request or other-set lookup only
-                                          if the last cycle of a period has come
-                                          since its previous such slot.
+                                          against a period of the turn count
+                                          that has ended since its earlier such
+                                          slots, with at most two periods held.
+                                          The count stops only in a cycle that
+                                          no host lookup takes.
+Turns kept                      pipeline  No turn falls due while two are
+                                          pending and none is served.
+Owed drains                     pipeline  The count of owed drains drops in a
+                                          maintenance slot only when the head
+                                          leaves the buffer. This check restates
+                                          the rule, and it shows with the switch
+                                          set false that the case is reached.
 Maintenance turn                pipeline  While the walk offers a lookup, it
                                           gets a slot within 2 x MAINT_SHARE - 2
                                           host lookups, counting only cycles in
@@ -360,32 +377,38 @@ finish its search or runs past the limit.
 Model     States      Rules fired  Check time  Result
 ========  ==========  ===========  ==========  ===============================
 bdz_msg   11,594,571  48,948,821   713 s       no error, past the limit
-bdz_pipe  814,179     2,128,318    59 s        no error, liveness proved
+bdz_pipe  815,424     2,131,630    87 s        no error, liveness proved
 ========  ==========  ===========  ==========  ===============================
 
 The check times are from a machine shared with other jobs. Over several runs
 of an earlier release they ranged from 81 s to 148 s for the message model,
-which this release does not change. In this release make model ran three
-times while the machine carried a load average of 20 to 36 on eight cores.
-Each time the message model reached the limit about halfway through its
-search (5.8 to 6.2 million states), so make model failed, and the pipeline
-model passed in 51 s to 59 s. The message model's binary from the last run,
-started again without the limit, finished in the 713 s of the table. It has
-not been cut down. Translation and compilation add one to two minutes per
-model.
+which this release does not change. In this release make model ran three times
+while the machine carried a load average of 20 to 36 on eight cores. Each time
+the message model reached the limit about halfway through its search (5.8 to
+6.2 million states), so make model failed, and the pipeline model passed in
+51 s to 59 s. The message model's binary from the last run, started again without
+the limit, finished in the 713 s of the table. It has not been cut down. The
+pipeline model was changed afterwards for the kept turns and the owed drains
+(DR-27), and its row of the table is from one run of that model alone,
+translated for two threads, on the same shared machine. Translation and
+compilation add one to two minutes per model.
 
 Without the symmetry of superblocks, the pipeline model with the walk and
 four operations had 4,702,983 states and took 454 s in one run on the same
 machine, past the limit. That run reported no error either.
 
-With each switch of the pipeline model set false in turn, the checker reports
-the failure of section 6 within 30 s: FWD_UPDATE_BUFFER, FWD_S1_ACTION_TAG
-and FWD_ACTION_TAG (P8), FWD_S1_ACTION_PLRU and FWD_ACTION_PLRU (P10),
-FWD_PLRU_PREVIOUS (P6), DRAIN_KEEPS_MERGED (P11), FWD_TRACKER_RELEASE (P5),
-FWD_TRACKER_ALLOC (P7) and MAINT_TURN_PENDING (P12). RETRY_JOIN (P1),
-FWD_RETRY_PUSH (P2), RETRY_HEAD_STAYS (P3) and OWNER_HOLDS_REPLAYS (P4)
-report an order violation. REPLAY_HEAD_AT_S2 set false gives no error within
-the model's sizes (section 8).
+With each switch of the pipeline model set false in turn, on the model as it
+was before the DR-27 change for all but the two switches that the change
+added, the checker reports the failure of section 6 within 30 s:
+FWD_UPDATE_BUFFER, FWD_S1_ACTION_TAG and FWD_ACTION_TAG (P8),
+FWD_S1_ACTION_PLRU and FWD_ACTION_PLRU (P10), FWD_PLRU_PREVIOUS (P6),
+DRAIN_KEEPS_MERGED (P11), FWD_TRACKER_RELEASE (P5), FWD_TRACKER_ALLOC (P7) and
+MAINT_TURN_PENDING (P12). RETRY_JOIN (P1), FWD_RETRY_PUSH (P2),
+RETRY_HEAD_STAYS (P3) and OWNER_HOLDS_REPLAYS (P4) report an order violation.
+OWED_DRAIN_ON_POP set false reports an owed drain paid while the head stays,
+within 10 s, which shows that the model reaches a write merging into the head
+in a drain that maintenance owes. REPLAY_HEAD_AT_S2 and MAINT_COUNT_STOPS set
+false give no error within the model's sizes (section 8).
 
 6. Counterexamples
 ==================
@@ -666,4 +689,9 @@ Pipeline  More than four operations, so a walk meets at most two host
           reports no error. DR-21 is covered by its directed test only.
 Pipeline  The read hit's channel command from S2 and the order of commands
           to the data side. The model has no commands.
+Pipeline  A run of completions, replays, retries or closed cycles long enough
+          to bring a third turn due while two are pending. The model reaches
+          two pending turns, but with four operations no such run, so
+          MAINT_COUNT_STOPS set false reports no error, and the stop is
+          checked only by the assertions of the design.
 ========  =====================================================================

@@ -137,6 +137,8 @@ module bdz_tag_pipe
   localparam int PLRU_DEPTH = NUM_SETS / PLRU_PACK;
   localparam int PLRU_ADDR_W = $clog2(PLRU_DEPTH);
   localparam int PLRU_WORD_W = PLRU_PACK * PLRU_W;
+  localparam int MAINT_PEND_MAX = 2;
+  localparam int MAINT_PEND_W = $clog2(MAINT_PEND_MAX + 1);
 
   // tag_of leaves the bits above TAG_W clear
   function automatic logic [TAG_W_MAX-1:0] tag_bits(input logic [SB_W-1:0] sb);
@@ -273,33 +275,39 @@ module bdz_tag_pipe
   // S0 arbitration and RAM read
   // ===========================================================================
 
-  logic                 ready_r;
-  logic                 take_router;
-  logic                 take_replay;
-  logic                 take_retry;
-  logic                 take_maint;
-  logic                 maint_slot;
-  logic [          2:0] maint_phase_r;
-  logic                 maint_used_r;
-  logic                 maint_pend_r;
-  logic                 maint_turn;
-  logic                 maint_turn_ahead;
-  logic                 maint_turn_nxt;
-  logic                 s0_open;
-  logic [SET_W_MAX-1:0] router_set;
-  logic [SET_W_MAX-1:0] replay_set;
-  logic [SET_W_MAX-1:0] retry_set;
-  logic [SET_W_MAX-1:0] maint_set;
+  logic                    ready_r;
+  logic                    take_router;
+  logic                    take_replay;
+  logic                    take_retry;
+  logic                    take_maint;
+  logic                    maint_slot;
+  logic [             2:0] maint_phase_r;
+  logic                    maint_used_r;
+  logic [MAINT_PEND_W-1:0] maint_pend_r;
+  logic [MAINT_PEND_W-1:0] maint_pend_nxt;
+  logic                    maint_count_run;
+  logic                    maint_due_now;
+  logic                    maint_due;
+  logic                    maint_served;
+  logic                    maint_turn_ahead;
+  logic                    maint_turn_nxt;
+  logic                    s0_open;
+  logic [   SET_W_MAX-1:0] router_set;
+  logic [   SET_W_MAX-1:0] replay_set;
+  logic [   SET_W_MAX-1:0] retry_set;
+  logic [   SET_W_MAX-1:0] maint_set;
 
   assign o_req_ready = ready_r;
   assign s0_open = o_init_done && !init_busy && !ub_stall && !i_touch_stall;
 
-  // Maintenance turns fall due on a free-running count of MAINT_SHARE
-  // cycles. A turn that meets a closed S0, a replay or a retry stays pending
-  // and is not counted again. A slot that maintenance took in the period
-  // without a pending turn stands for that period's turn.
-  assign maint_turn = i_maint_valid && (maint_pend_r
-      || ((maint_phase_r == 3'(MAINT_SHARE - 1)) && !maint_used_r));
+  // Maintenance turns fall due on a count of MAINT_SHARE cycles. A turn that
+  // meets a closed S0, a replay or a retry stays pending. A slot that
+  // maintenance took in the period without a pending turn stands for that
+  // period's turn. The count stops while MAINT_PEND_MAX turns are pending and
+  // none is served, so no turn falls due that could not be held.
+  assign maint_due_now = i_maint_valid && (maint_phase_r == 3'(MAINT_SHARE - 1)) && !maint_used_r;
+  assign maint_count_run = (maint_pend_r != MAINT_PEND_W'(MAINT_PEND_MAX)) || maint_slot;
+  assign maint_due = maint_due_now && maint_count_run;
   assign maint_turn_ahead = i_maint_valid && (maint_phase_r == 3'(MAINT_SHARE - 2))
       && !maint_used_r;
 
@@ -313,8 +321,19 @@ module bdz_tag_pipe
         && retry_empty;
     maint_drain = maint_slot && ub_maint_drain;
     take_maint = maint_slot && !ub_maint_drain;
-    maint_turn_nxt = maint_slot ? (maint_turn_ahead && maint_pend_r)
-        : (maint_turn_ahead || maint_turn);
+    maint_served = maint_slot && ((maint_pend_r != '0) || maint_due);
+    maint_pend_nxt = maint_pend_r + MAINT_PEND_W'(maint_due) - MAINT_PEND_W'(maint_served);
+  end
+
+  // The turn of the next cycle is formed for both outcomes of the slot, so
+  // the late slot only selects one on its way to the admission flop.
+  always_comb begin
+    if (maint_slot) begin
+      maint_turn_nxt = (maint_pend_r > MAINT_PEND_W'(1))
+          || ((maint_pend_r != '0) && (maint_due_now || maint_turn_ahead));
+    end else begin
+      maint_turn_nxt = ((maint_pend_r != '0) && i_maint_valid) || maint_due_now || maint_turn_ahead;
+    end
   end
 
   assign o_rp_take     = take_replay;
@@ -363,15 +382,17 @@ module bdz_tag_pipe
       ready_r       <= 1'b0;
       maint_phase_r <= '0;
       maint_used_r  <= 1'b0;
-      maint_pend_r  <= 1'b0;
+      maint_pend_r  <= '0;
     end else begin
       ready_r <= o_init_done && !init_busy && !ub_stall_nxt && !i_touch_stall_nxt && !i_rp_valid
           && retry_empty_nxt
           && !maint_turn_nxt && i_admit_ok;
-      maint_phase_r <= (maint_phase_r == 3'(MAINT_SHARE - 1)) ? '0 : maint_phase_r + 3'd1;
-      maint_pend_r <= maint_turn && !maint_slot;
-      if (maint_phase_r == 3'(MAINT_SHARE - 1)) maint_used_r <= 1'b0;
-      else if (maint_slot && !maint_pend_r) maint_used_r <= 1'b1;
+      maint_pend_r <= maint_pend_nxt;
+      if (maint_count_run) begin
+        maint_phase_r <= (maint_phase_r == 3'(MAINT_SHARE - 1)) ? '0 : maint_phase_r + 3'd1;
+        if (maint_phase_r == 3'(MAINT_SHARE - 1)) maint_used_r <= 1'b0;
+        else if (maint_slot && (maint_pend_r == '0)) maint_used_r <= 1'b1;
+      end
     end
   end
 
@@ -952,13 +973,39 @@ module bdz_tag_pipe
   a_maint_drain_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) maint_drain |-> !s0_valid);
 
-  // a pending turn keeps the router out and is served in the first free slot
+  // A pending turn keeps the router out and is served in the first free
+  // slot. Turns kept while maintenance offered nothing close admission from
+  // the second cycle of the next offer.
+  logic maint_offered_r;
+
+  always_ff @(posedge i_clk) maint_offered_r <= i_rst_n && i_maint_valid;
+
   a_maint_pend_closed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) maint_pend_r |-> !take_router);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (maint_pend_r != '0) && maint_offered_r |-> !take_router);
 
   a_maint_pend_served :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      maint_pend_r && i_maint_valid && s0_open && !i_rp_valid && retry_empty |-> maint_slot);
+      (maint_pend_r != '0) && maint_offered_r && i_maint_valid && s0_open && !i_rp_valid
+      && retry_empty |-> maint_slot);
+
+  // pending turns stay within their bound, and every turn that falls due is kept
+  a_maint_pend_max :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(maint_pend_r) <= MAINT_PEND_MAX);
+
+  a_maint_turn_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      int'(maint_pend_r) + int'(maint_due) - int'(maint_served) <= MAINT_PEND_MAX);
+
+  // a stopped count costs maintenance no slot that the router takes
+  a_maint_turn_nxt :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      maint_turn_nxt == (i_maint_valid && ((maint_pend_nxt != '0)
+      || (maint_turn_ahead && !(maint_slot && (maint_pend_r == '0))))));
+
+  a_maint_count_stop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !maint_count_run && i_maint_valid && maint_offered_r |-> !take_router && !maint_slot);
 
   a_ready_no_stall :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req_ready |-> s0_open);

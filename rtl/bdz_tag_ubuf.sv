@@ -190,14 +190,17 @@ module bdz_tag_ubuf
 
   // Every entry that a maintenance write takes owes one drain, given by a
   // maintenance turn. Drains in other cycles are owed to host lookups and
-  // leave the count alone. The count is held to the entries left, so entries
-  // that drained in idle cycles are not owed again.
+  // leave the count alone. A turn whose head is kept by a merging write has
+  // paid nothing, so the count drops only when the head leaves. The count is
+  // held to the entries left, so entries that drained in idle cycles are not
+  // owed again.
   logic [UB_COUNT_W-1:0] maint_owed_r;
   logic [UB_COUNT_W-1:0] maint_owed_sum;
   logic [UB_COUNT_W-1:0] maint_owed_nxt;
 
   always_comb begin
-    maint_owed_sum = maint_owed_r + UB_COUNT_W'(wr_new && i_wr_maint) - UB_COUNT_W'(i_maint_drain);
+    maint_owed_sum = maint_owed_r + UB_COUNT_W'(wr_new && i_wr_maint)
+        - UB_COUNT_W'(i_maint_drain && pop);
     maint_owed_nxt = (maint_owed_sum > count_nxt) ? count_nxt : maint_owed_sum;
   end
 
@@ -362,6 +365,14 @@ module bdz_tag_ubuf
 
   a_maint_owed_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) maint_owed_r <= count_r);
+
+  // the owed count drops only when an entry leaves the buffer
+  a_maint_owed_paid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (maint_owed_nxt < maint_owed_r) |-> pop);
+
+  a_maint_owed_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_maint_drain && drain_keep |-> (maint_owed_nxt >= maint_owed_r));
 
   a_count_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(count_r) == $countones(ub_valid_r));

@@ -18,6 +18,7 @@ const
   DRAIN_DELAY  : 2;
   MAINT_SHARE  : 3;
   MAINT_WAIT   : 2 * MAINT_SHARE - 2;
+  MAINT_PEND   : 2;
 
   -- Each switch is true in the shipped design. Setting one false removes
   -- that bypass or rule so the checker can show the failure it prevents.
@@ -36,6 +37,8 @@ const
   RETRY_HEAD_STAYS    : true;
   OWNER_HOLDS_REPLAYS : true;
   MAINT_TURN_PENDING  : true;
+  MAINT_COUNT_STOPS   : true;
+  OWED_DRAIN_ON_POP   : true;
 
 -- -----------------------------------------------------------------------------
 -- Types
@@ -57,6 +60,7 @@ type
   walk_t   : 0..NUM_WAYS;
   phase_t  : 0..MAINT_SHARE-1;
   wait_t   : 0..MAINT_WAIT;
+  pend_t   : 0..MAINT_PEND;
 
   op_t     : enum { OP_READ, OP_WRITE, OP_MAINT };
   mop_t    : enum { MOP_CLEAN, MOP_CLEAN_INV };
@@ -176,16 +180,17 @@ var
   act_stage : action_t;
 
   -- Maintenance walk of the set, by way, and its turns. Phase, pending and
-  -- used are the turn registers. Credit and wait are checker state.
+  -- used are the turn registers. Credit counts the periods not yet used
+  -- against waiting requests, and it and wait are checker state.
   maint : record
     started : boolean;
     op      : mop_t;
     base    : req_t;
     next    : walk_t;
     phase   : phase_t;
-    pend    : boolean;
+    pend    : pend_t;
     used    : boolean;
-    credit  : boolean;
+    credit  : pend_t;
     wait    : wait_t;
   end;
   ub_owed   : ub_cnt_t;
@@ -1233,7 +1238,7 @@ begin
   if !maint_valid() then
     return false;
   endif;
-  return maint.pend | (maint.phase = MAINT_SHARE - 1 & !maint.used);
+  return maint.pend > 0 | (maint.phase = MAINT_SHARE - 1 & !maint.used);
 end;
 
 -- Free is a cycle in which S0 is open and takes no completion, replay or
@@ -1378,19 +1383,30 @@ begin
   req[s.req].status := RS_PIPE;
 end;
 
--- Turn registers, with the share and progress checks
-procedure maint_step(slot : boolean; free : boolean; waits : boolean);
-var turn : boolean;
+-- Turn registers, with the share and progress checks. The count stops
+-- while MAINT_PEND turns are pending and none is served.
+procedure maint_step(slot : boolean; free : boolean; waits : boolean; host : boolean);
+var
+  run    : boolean;
+  due    : boolean;
+  served : boolean;
+  held   : 0..MAINT_PEND+1;
 begin
-  turn := maint_turn();
-  if maint.phase = MAINT_SHARE - 1 then
-    maint.credit := true;
+  run := !(MAINT_COUNT_STOPS & maint.pend = MAINT_PEND & !slot);
+  due := run & maint.phase = MAINT_SHARE - 1 & !maint.used;
+  served := slot & (maint.pend > 0 | due);
+  if !run & host then
+    error "the turn count stops in a cycle that a host lookup takes";
+  endif;
+
+  if run & maint.phase = MAINT_SHARE - 1 & maint.credit < MAINT_PEND then
+    maint.credit := maint.credit + 1;
   endif;
   if slot & waits then
-    if !maint.credit then
-      error "maintenance takes more than one slot a period from a waiting request";
+    if maint.credit = 0 then
+      error "maintenance takes more slots than its periods from a waiting request";
     endif;
-    maint.credit := false;
+    maint.credit := maint.credit - 1;
   endif;
   if slot then
     maint.wait := 0;
@@ -1401,13 +1417,29 @@ begin
     maint.wait := maint.wait + 1;
   endif;
 
-  maint.pend := MAINT_TURN_PENDING & turn & !slot;
-  if maint.phase = MAINT_SHARE - 1 then
-    maint.used := false;
-  elsif slot & !turn then
-    maint.used := true;
+  if MAINT_TURN_PENDING then
+    held := maint.pend;
+    if due then
+      held := held + 1;
+    endif;
+    if served then
+      held := held - 1;
+    endif;
+    if held > MAINT_PEND then
+      error "a turn falls due that cannot be kept";
+    endif;
+    maint.pend := held;
+  else
+    maint.pend := 0;
   endif;
-  maint.phase := (maint.phase + 1) % MAINT_SHARE;
+  if run then
+    if maint.phase = MAINT_SHARE - 1 then
+      maint.used := false;
+    elsif slot & !served then
+      maint.used := true;
+    endif;
+    maint.phase := (maint.phase + 1) % MAINT_SHARE;
+  endif;
 end;
 
 -- -----------------------------------------------------------------------------
@@ -1496,9 +1528,9 @@ begin
   maint.base := arrived;
   maint.next := 0;
   maint.phase := phase;
-  maint.pend := false;
+  maint.pend := 0;
   maint.used := false;
-  maint.credit := false;
+  maint.credit := 0;
   maint.wait := 0;
   for w : way_t do
     undefine req[arrived];
@@ -1557,7 +1589,9 @@ var
   owed_drain : boolean;
   free      : boolean;
   waits     : boolean;
+  host      : boolean;
   maint_new : boolean;
+  popped    : boolean;
   owed      : 0..UB_DEPTH+1;
 begin
   -- Without the S2 head rule, the old check in S3 is gone too
@@ -1602,8 +1636,12 @@ begin
   -- S0 arbitration and RAM read, before this cycle's writes
   offered := maint_valid();
   arbitrate(next_rd, busy, slot, owed_drain, free, waits);
+  host := false;
+  if next_rd.valid & !next_rd.complete & !next_rd.replay & !next_rd.retry then
+    host := next_rd.other | !is_maint(next_rd.req);
+  endif;
   if offered then
-    maint_step(slot, free, waits);
+    maint_step(slot, free, waits, host);
   endif;
   undefine read_plru;
   if next_rd.valid & !next_rd.other then
@@ -1638,9 +1676,11 @@ begin
   action();
 
   -- A write that merged into the draining head keeps it for a later drain
+  popped := false;
   if drain then
     tag_ram[head.way] := head.value;
     if !(DRAIN_KEEPS_MERGED & ub_head_merged) then
+      popped := true;
       for i : 0..UB_DEPTH-2 do
         if i + 1 < ub_count then
           ub[i] := ub[i + 1];
@@ -1658,8 +1698,11 @@ begin
     if maint_new then
       owed := owed + 1;
     endif;
-    if owed_drain then
+    if owed_drain & (popped | !OWED_DRAIN_ON_POP) then
       owed := owed - 1;
+      if !popped then
+        error "an owed drain counts as paid while the head stays in the buffer";
+      endif;
     endif;
     if owed > ub_count then
       owed := ub_count;
