@@ -192,20 +192,24 @@ DR-26  A request that records an older     data        A request that holds a re
                                                        now says so.
 DR-27  Under write hits that each need a   target      Count the entries that maintenance  dr27_maint_share_drains: pass
        drain, any drain clears the debt                writes took, decrement only on a    (265 and 266 host lookups in 606
-       of a maintenance tag write, so                  drain in a maintenance turn, and    cycles during a grow, against 7/16
-       maintenance never leaves its turn               close admission for that slot.      less four for the buffer at the
-       empty, its entries are drained in               Built (architecture 2.3.5). A       window edges, 261.1, and 227 and
-       host slots, and the host gets 6                 drain in a maintenance turn that a  228 on the design before the fix).
-       lookup slots in 16 instead of 7.                write keeps by merging into the     dr27_clean_share_new_entries: pass
-       A merge into the head in its                    head still lowers the count, and a  (host slots 566 and 567 of 646
-       drain cycle still lowers the                    turn pending for eight cycles       against at least 563).
-       count, so one owed drain goes                   merges with the next. The exact     dr27_clean_share_head_merge: fail
-       unpaid, and a turn pending for                  count and held turns are not yet    (10 heads kept by a merge in a
-       eight cycles or more is lost.                   in this design.                     turn per slice, host slots 921 and
-                                                                                           920 of 1056 against at least 922).
+       of a maintenance tag write, so                  drain in a maintenance turn that    cycles during a grow, against 7/16
+       maintenance never leaves its turn               removes the head, and close         less four for the buffer at the
+       empty, its entries are drained in               admission for that slot. Up to two  window edges, 261.1, and 227 and
+       host slots, and the host gets 6                 turns are held pending, and the     228 on the design before the fix).
+       lookup slots in 16 instead of 7.                turn count stops while two are      dr27_clean_share_new_entries: pass
+       A merge into the head in its                    pending and neither is served.      (host slots 566 and 567 of 646
+       drain cycle still lowered the                   Built (architecture 2.3.5).         against at least 563, on the
+       count, so one owed drain went                                                       design before and after the
+       unpaid, and a turn pending for                                                      exact count).
+       eight cycles or more was lost.                                                      dr27_clean_share_head_merge: pass
+                                                                                           (952 of 1081 against 943, 5 heads
+                                                                                           kept in a turn per slice, and 921
+                                                                                           and 920 of 1056 against 922 before
+                                                                                           the exact count).
                                                                                            dr27_turn_pending_replays: pass
-                                                                                           (12 runs of 24 replays, walk of 40
-                                                                                           lookups in 576 cycles against 798)
+                                                                                           (walk of 40 lookups in 561 cycles
+                                                                                           against 814, 576 against 798
+                                                                                           before)
 DR-28  The order gate of a fill write      target      The gate counts only the queue and  dr28_fill_gate_per_channel: pass
        could be read as counting the                   merge slots of its own channel.     (20 samples, worst 14 of 64 cycles,
        merge slots of both channels of                 The design keeps them per channel,  with a median of 16 merges open on

@@ -932,26 +932,34 @@ dr29_maint_turn_closed        1536 to 1542 cycles (16.00 to       at most 16 cyc
 dr27_clean_share_new_entries  566 and 567 host slots of 646       at least 563          pass
                               (282 and 284 lookups, 7/16 is
                               282.6)
-dr27_clean_share_head_merge   921 and 920 host slots of 1056,     at least 922          fail
-                              10 heads kept by a merge in a turn
-                              per slice
-dr27_turn_pending_replays     walk of 40 lookups per slice in     at most 798           pass
-                              576 cycles, 12 runs of 24 replays
+dr27_clean_share_head_merge   952 host slots of 1081 in each      at least 943          pass
+                              slice, 5 heads kept by a merge in
+                              a turn per slice
+dr27_turn_pending_replays     walk of 40 lookups per slice in     at most 814           pass
+                              561 cycles, 14 runs of 24 replays
 ============================  ==================================  ====================  ======
 
 dr05_write_around_rate fails because write-arounds leave as one-sector
 bursts, so the 32 bursts that a far manager may have outstanding carry only
 64 beats per round trip.
 
-dr27_clean_share_head_merge fails because a drain in a maintenance turn
-lowers the owed count even when a write merges into the head and keeps it,
-so each such merge leaves one maintenance entry to drain in a host slot.
+On the design before the owed count dropped only with the head,
+dr27_clean_share_head_merge failed with 921 and 920 host slots of 1056
+against 922, because each of its 10 merges per slice into the head in a
+turn left a maintenance entry to drain in a host slot.
+
 dr27_turn_pending_replays does not show that a turn stayed pending, because
 the fills of its runs hold their banks, the write stream then leaves S0
-slots free, and maintenance takes them (80 turns in 576 cycles, where
-ceil(n / 8) + 2 is 74). dr27_maint_share_drains keeps its allowance of four
-lookups, because it counts lookups alone and the update buffer may hold up
-to eight more entries at one edge of its window than at the other.
+slots free, and maintenance takes them (80 turns in 561 cycles, where
+ceil(n / 8) + 2 is 73).
+
+dr27_maint_share_drains keeps its allowance of four lookups, because it
+counts lookups alone and the update buffer may hold up to eight more entries
+at one edge of its window than at the other. With the owed count dropping
+only with the head it still measures 265 and 266 lookups against 265.1 for
+7/16 of 606 cycles, so slice 0 would miss without the allowance. The edges
+are counted exactly by dr27_clean_share_new_entries, which adds the drains
+seen by the tag probe.
 
 The energy figures printed by energy_idle_counters (make test, seed 1) are
 listed below. They have no target. The load reads 280 sectors in bursts
