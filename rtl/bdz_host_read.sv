@@ -153,57 +153,21 @@ module bdz_host_read
   logic       [      BURSTS-1:0]              valid;
   logic       [      BURSTS-1:0]              head;
   logic       [      BURSTS-1:0][   ID_W-1:0] id;
-  beat_mode_t [      BURSTS-1:0]              mode_r;
-  logic       [      BURSTS-1:0][ PAGE_W-1:0] addr_r;
-  logic       [      BURSTS-1:0][  LEN_W-1:0] beats_r;
-  logic       [      BURSTS-1:0][ RING_W-1:0] slot_r;
-  logic       [      BURSTS-1:0][ RING_W-1:0] next_slot_r;
-  logic       [      BURSTS-1:0]              next_half_r;
-  logic       [      BURSTS-1:0][ PAGE_W-1:0] addr_next_r;
-  logic       [      BURSTS-1:0][ PAGE_W-1:0] addr_after_r;
-  logic       [      BURSTS-1:0][ PAGE_W-1:0] addr_later;
   logic       [      BURSTS-1:0]              change;
   logic       [      BURSTS-1:0]              last;
-  logic       [      BURSTS-1:0][RBEAT_W-1:0] beat_now;
-  logic       [      BURSTS-1:0][RBEAT_W-1:0] beat_now_r;
-  logic       [      BURSTS-1:0][RBEAT_W-1:0] beat_ahead;
-  logic       [      BURSTS-1:0]              next_ready;
+  logic       [      BURSTS-1:0][RBEAT_W-1:0] beat;
+  logic       [      BURSTS-1:0]              arrive;
+  logic       [      BURSTS-1:0]              eligible;
+  logic       [      BURSTS-1:0]              pass_first;
+  logic       [      BURSTS-1:0]              pass_second;
   view_t      [      BURSTS-1:0]              view;
   view_t                                      view_ready;
   view_t                                      view_first;
   view_t                                      view_second;
   view_t                                      view_pass;
   view_t                                      view_sel;
-  logic       [      PAGE_W-1:0]              ar_addr_next;
-  logic       [      RING_W-1:0]              ar_slot_next;
-  logic       [      BURSTS-1:0]              ready_r;
-  logic       [      BURSTS-1:0]              ready_nxt;
-  logic       [      BURSTS-1:0]              unalloc_r;
-  logic       [      BURSTS-1:0]              unalloc_nxt;
-  logic       [      BURSTS-1:0]              advance_r;
-  logic       [      BURSTS-1:0]              load_r;
-  logic       [      PAGE_W-1:0]              load_addr_r;
-  logic       [      PAGE_W-1:0]              load_addr_next_r;
-  logic       [       LEN_W-1:0]              load_len_r;
-  logic       [      RING_W-1:0]              load_slot_r;
-  logic       [      RING_W-1:0]              load_slot_next_r;
-  logic       [      PAGE_W-1:0]              load_addr_after;
-  logic       [      RING_W-1:0]              load_slot_after;
-  beat_mode_t                                 load_mode_r;
-  logic       [      BURSTS-1:0][ RING_W-1:0] slot_now;
-  logic       [      BURSTS-1:0][ RING_W-1:0] slot_ahead;
-  logic       [      BURSTS-1:0][ RING_W-1:0] slot_after_r;
-  logic       [      BURSTS-1:0][ RING_W-1:0] slot_later;
-  logic       [      BURSTS-1:0]              half_now;
-  logic       [      BURSTS-1:0]              half_ahead;
-  logic       [      BURSTS-1:0]              arrive;
-  logic       [      BURSTS-1:0]              arrive_first;
-  logic       [      BURSTS-1:0]              arrive_second;
-  logic       [      BURSTS-1:0]              eligible;
   logic       [      BURSTS-1:0]              ready_grant;
   logic                                       ready_any;
-  logic       [      BURSTS-1:0]              pass_first;
-  logic       [      BURSTS-1:0]              pass_second;
   logic                                       pass_first_any;
   logic                                       pass_any;
   logic                                       go_ready;
@@ -514,6 +478,41 @@ module bdz_host_read
   end
 
   // ===========================================================================
+  // Burst table
+  // ===========================================================================
+
+  bdz_host_read_table #(
+      .IN_LANES(IN_LANES)
+  ) u_table (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_load           (ar_hs),
+      .i_load_idx       (alloc_idx),
+      .i_load_addr      (i_araddr[PAGE_W-1:0]),
+      .i_load_len       (i_arlen),
+      .i_load_mode      (ar_mode),
+      .i_valid          (valid),
+      .i_head           (head),
+      .i_split_valid    (split_valid_r),
+      .i_split_valid_nxt(split_valid_nxt),
+      .i_split_entry    (split_entry_r),
+      .i_ptr            (ptr_r),
+      .i_ptr_nxt        (ptr_nxt),
+      .i_got            (got_r),
+      .i_arrive_valid   (i_rbeat_valid),
+      .i_arrive_beat    (arrive_beat),
+      .i_select         (sel_onehot),
+      .i_retire_pass    (retire_pass_r),
+      .o_eligible       (eligible),
+      .o_pass_first     (pass_first),
+      .o_pass_second    (pass_second),
+      .o_arrive         (arrive),
+      .o_last           (last),
+      .o_change         (change),
+      .o_beat           (beat)
+  );
+
+  // ===========================================================================
   // Beat selection
   // ===========================================================================
 
@@ -521,19 +520,6 @@ module bdz_host_read
   // selected now, so the selection never looks at RREADY.
   assign issue_ok  = (rq_count + RQ_CNT_W'(pipe_valid_r)) <= RQ_CNT_W'(RQ_DEPTH - 1);
   assign bypass_ok = !pipe_valid_r;
-
-  always_comb begin
-    for (int e = 0; e < BURSTS; e++) begin
-      arrive_first[e] = i_rbeat_valid[0] && (arrive_beat[0] == beat_now[e]) &&
-                        !unalloc_r[e] && !retire_pass_r[e];
-      arrive_second[e] = i_rbeat_valid[1] && (arrive_beat[1] == beat_now[e]) &&
-                         !unalloc_r[e] && !retire_pass_r[e];
-      arrive[e] = arrive_first[e] || arrive_second[e];
-      eligible[e] = valid[e] && head[e] && ready_r[e];
-      pass_first[e] = valid[e] && head[e] && arrive_first[e];
-      pass_second[e] = valid[e] && head[e] && arrive_second[e];
-    end
-  end
 
   // Beats already in the RAM are chosen round robin from flops alone. Only
   // when none is ready does a beat arriving now go straight out, lane 0
@@ -594,72 +580,13 @@ module bdz_host_read
     end
   end
 
-  // Each burst keeps its next beat's address, slot and readiness worked out
-  // from its own flops, so the grant only steers one-hot AND-OR selects.
-  // A selected burst's table entry steps one cycle later, from a flop, which
-  // keeps the grant off the enables of some fifty flops per burst. Until it
-  // steps, the burst's current beat is the one its entry keeps as next.
-  always_comb begin
-    for (int e = 0; e < BURSTS; e++) begin
-      addr_later[e] = beat_next(addr_after_r[e], mode_r[e]);
-      slot_later[e] = slot_after_r[e] +
-                      RING_W'(addr_later[e][PAGE_W-1:6] != addr_after_r[e][PAGE_W-1:6]);
-      slot_now[e] = advance_r[e] ? next_slot_r[e] : slot_r[e];
-      slot_ahead[e] = advance_r[e] ? slot_after_r[e] : next_slot_r[e];
-      half_now[e] = advance_r[e] ? next_half_r[e] : addr_r[e][5];
-      half_ahead[e] = advance_r[e] ? addr_after_r[e][5] : next_half_r[e];
-      change[e] = (slot_ahead[e] != slot_now[e]);
-      last[e] = (beats_r[e] == (advance_r[e] ? LEN_W'(1) : '0));
-      beat_now[e] = beat_now_r[e];
-      beat_ahead[e] = {slot_ahead[e][RSLOT_W-1:0], half_ahead[e]};
-    end
-  end
-
-  // The next beat is looked up in the arrival flags from flops alone, and
-  // the arriving beats are compared with it beside the lookup, which keeps
-  // them off the 256-way select. A slot ahead of a burst is never freed while
-  // the burst still needs it.
-  always_comb begin
-    for (int e = 0; e < BURSTS; e++) begin
-      next_ready[e] = got_r[beat_ahead[e]] ||
-                      (i_rbeat_valid[0] && (arrive_beat[0] == beat_ahead[e])) ||
-                      (i_rbeat_valid[1] && (arrive_beat[1] == beat_ahead[e]));
-      if (split_valid_r && (split_entry_r == BURST_W'(e)) && (slot_ahead[e] == ptr_r)) begin
-        next_ready[e] = 1'b0;
-      end
-    end
-  end
-
-  // Whether a burst's current slot is still unreserved is kept in a flop, so
-  // the ring pointer stays off the arrival compare.
-  always_comb begin
-    for (int e = 0; e < BURSTS; e++) begin
-      unalloc_nxt[e] = !ar_hs && split_valid_nxt && (split_entry_r == BURST_W'(e)) &&
-                       (load_r[e] ? (load_slot_r == ptr_nxt) :
-                        sel_onehot[e] ? (slot_ahead[e] == ptr_nxt) : (slot_now[e] == ptr_nxt));
-      if (ar_hs && (alloc_idx == BURST_W'(e))) begin
-        unalloc_nxt[e] = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      unalloc_r <= '0;
-      advance_r <= '0;
-    end else begin
-      unalloc_r <= unalloc_nxt;
-      advance_r <= sel_onehot;
-    end
-  end
-
   // The three candidate selects are formed side by side and only then
   // chosen, so the arriving beats' compare meets a single 3:1 mux.
   always_comb begin
     for (int e = 0; e < BURSTS; e++) begin
       view[e] = '{
-          slot: beat_now_r[e][RBEAT_W-1:1],
-          beat: beat_now[e],
+          slot: beat[e][RBEAT_W-1:1],
+          beat: beat[e],
           id: id[e],
           last: last[e],
           change: change[e]
@@ -684,103 +611,6 @@ module bdz_host_read
   assign sel_second    = !ready_any && !pass_first_any;
   assign bypass_data   = i_rbeat[sel_second].data;
   assign bypass_err    = i_rbeat[sel_second].err;
-
-  assign ar_addr_next  = beat_next(i_araddr[PAGE_W-1:0], ar_mode);
-  assign ar_slot_next  = ptr_nxt + RING_W'(ar_addr_next[PAGE_W-1:6] != i_araddr[PAGE_W-1:6]);
-
-  // ===========================================================================
-  // Burst table
-  // ===========================================================================
-
-  // A burst being allocated is never selected, so the grant can come last.
-  always_comb begin
-    for (int e = 0; e < BURSTS; e++) begin
-      ready_nxt[e] = ready_r[e] || arrive[e];
-      if (sel_onehot[e]) begin
-        ready_nxt[e] = next_ready[e] && !last[e];
-      end else if (ar_hs && (alloc_idx == BURST_W'(e))) begin
-        ready_nxt[e] = 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ready_r <= '0;
-    end else begin
-      ready_r <= ready_nxt;
-    end
-  end
-
-  // The current beat is also kept whole in flops of its own, so the arriving
-  // beats meet no select before their compare.
-  always_ff @(posedge i_clk) begin
-    for (int e = 0; e < BURSTS; e++) begin
-      if (sel_onehot[e]) begin
-        beat_now_r[e] <= beat_ahead[e];
-      end else if (load_r[e]) begin
-        beat_now_r[e] <= {load_slot_r[RSLOT_W-1:0], load_addr_r[5]};
-      end
-    end
-  end
-
-  // A new burst is written into its entry a cycle after its AR handshake,
-  // from flops, so the free-entry search and the AR valid stay off the entry's
-  // enables. The burst cannot be chosen before it is linked to its ID.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      load_r <= '0;
-    end else begin
-      for (int e = 0; e < BURSTS; e++) load_r[e] <= ar_hs && (alloc_idx == BURST_W'(e));
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    load_addr_r      <= i_araddr[PAGE_W-1:0];
-    load_addr_next_r <= ar_addr_next;
-    load_len_r       <= i_arlen;
-    load_slot_r      <= ptr_nxt;
-    load_slot_next_r <= ar_slot_next;
-    load_mode_r      <= ar_mode;
-  end
-
-  // Each entry keeps the beat after its next one as well, so the slot a
-  // step ahead comes from flops and not through an address adder.
-  assign load_addr_after = beat_next(load_addr_next_r, load_mode_r);
-  assign load_slot_after = load_slot_next_r +
-                           RING_W'(load_addr_after[PAGE_W-1:6] != load_addr_next_r[PAGE_W-1:6]);
-
-  always_ff @(posedge i_clk) begin
-    for (int e = 0; e < BURSTS; e++) begin
-      if (load_r[e]) begin
-        addr_r[e]       <= load_addr_r;
-        addr_next_r[e]  <= load_addr_next_r;
-        addr_after_r[e] <= load_addr_after;
-        beats_r[e]      <= load_len_r;
-        slot_r[e]       <= load_slot_r;
-        next_slot_r[e]  <= load_slot_next_r;
-        slot_after_r[e] <= load_slot_after;
-        next_half_r[e]  <= load_addr_next_r[5];
-      end else if (advance_r[e]) begin
-        addr_r[e]       <= addr_next_r[e];
-        addr_next_r[e]  <= addr_after_r[e];
-        addr_after_r[e] <= addr_later[e];
-        beats_r[e]      <= beats_r[e] - LEN_W'(1);
-        slot_r[e]       <= next_slot_r[e];
-        next_slot_r[e]  <= slot_after_r[e];
-        slot_after_r[e] <= slot_later[e];
-        next_half_r[e]  <= addr_after_r[e][5];
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int e = 0; e < BURSTS; e++) begin
-      if (load_r[e]) begin
-        mode_r[e] <= load_mode_r;
-      end
-    end
-  end
 
   // ===========================================================================
   // Output pipeline
@@ -894,54 +724,12 @@ module bdz_host_read
         pipe_valid_r |-> !(i_rbeat_valid[l] && (arrive_beat[l] == pipe_beat_r)));
   end
 
-  // the kept next beat agrees with a walk from the current address
-  for (genvar e = 0; e < BURSTS; e++) begin : g_ahead_check
-    a_next_beat_ahead :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (valid[e] && !load_r[e]) |-> (addr_next_r[e] == beat_next(
-        addr_r[e], mode_r[e]
-    )) && (next_half_r[e] == addr_next_r[e][5]) &&
-        (next_slot_r[e] ==
-         slot_r[e] + RING_W'(addr_next_r[e][PAGE_W-1:6] != addr_r[e][PAGE_W-1:6])));
-
-    a_after_beat_ahead :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (valid[e] && !load_r[e]) |-> (addr_after_r[e] == beat_next(
-        addr_next_r[e], mode_r[e]
-    )) && (slot_after_r[e] ==
-           next_slot_r[e] + RING_W'(addr_after_r[e][PAGE_W-1:6] != addr_next_r[e][PAGE_W-1:6])));
-  end
-
-  // the kept flag agrees with the ring pointer
-  for (genvar e = 0; e < BURSTS; e++) begin : g_unalloc_check
-    a_unalloc_exact :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        unalloc_r[e] == (split_valid_r && (split_entry_r == BURST_W'(e)) &&
-                         ((load_r[e] ? load_slot_r : slot_now[e]) == ptr_r)));
-
-    a_load_idle :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        load_r[e] |-> (valid[e] && !head[e] && !ready_r[e] && !advance_r[e] && !sel_onehot[e]));
-  end
-
-  // a burst steps late only if it is still open or has just retired
-  for (genvar e = 0; e < BURSTS; e++) begin : g_beat_check
-    a_beat_now_kept :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (valid[e] && !load_r[e]) |-> (beat_now_r[e] == {slot_now[e][RSLOT_W-1:0], half_now[e]}));
-  end
-
-  a_advance_open :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (advance_r & ~valid & ~$past(sel_onehot & last)) == '0);
-
-  a_retire_pass_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ((retire_pass_r & ~(valid & head)) == '0) && ((retire_pass_r & (sel_onehot | ready_r)) == '0));
-
   a_retire_at_most_two :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      $onehot0(retire_ready) && $onehot0(retire_pass_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      retire_ready
+  ) && $onehot0(
+      retire_pass_r
+  ));
 
   a_lanes_distinct :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -12,6 +12,7 @@ rtl/bdz_skid.sv
 rtl/bdz_rr_arb.sv
 rtl/bdz_ffs.sv
 rtl/bdz_host_order.sv
+rtl/bdz_host_read_table.sv
 rtl/bdz_host_read.sv
 rtl/bdz_host_write.sv
 rtl/bdz_host_port.sv

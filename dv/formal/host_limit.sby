@@ -13,8 +13,8 @@ prove: smtbmc yices
 stream_bmc76: abc bmc3
 
 [script]
-prove: read_slang -D SYNTHESIS -D FORMAL bdz_pkg.sv bdz_ram_1p.sv bdz_ram_1r1w_open.sv bdz_fifo.sv bdz_rr_arb.sv bdz_ffs.sv bdz_skid.sv bdz_host_pkg.sv bdz_host_order.sv bdz_host_read.sv bdz_host_write.sv bdz_host_port.sv bdz_host_limit_formal.sv --top bdz_host_limit_formal
-stream_bmc76: read_slang -D SYNTHESIS -D FORMAL -G STREAM=1 bdz_pkg.sv bdz_ram_1p.sv bdz_ram_1r1w_open.sv bdz_fifo.sv bdz_rr_arb.sv bdz_ffs.sv bdz_skid.sv bdz_host_pkg.sv bdz_host_order.sv bdz_host_read.sv bdz_host_write.sv bdz_host_port.sv bdz_host_limit_formal.sv --top bdz_host_limit_formal
+prove: read_slang -D SYNTHESIS -D FORMAL bdz_pkg.sv bdz_ram_1p.sv bdz_ram_1r1w_open.sv bdz_fifo.sv bdz_rr_arb.sv bdz_ffs.sv bdz_skid.sv bdz_host_pkg.sv bdz_host_order.sv bdz_host_read_table.sv bdz_host_read.sv bdz_host_write.sv bdz_host_port.sv bdz_host_limit_formal.sv --top bdz_host_limit_formal
+stream_bmc76: read_slang -D SYNTHESIS -D FORMAL -G STREAM=1 bdz_pkg.sv bdz_ram_1p.sv bdz_ram_1r1w_open.sv bdz_fifo.sv bdz_rr_arb.sv bdz_ffs.sv bdz_skid.sv bdz_host_pkg.sv bdz_host_order.sv bdz_host_read_table.sv bdz_host_read.sv bdz_host_write.sv bdz_host_port.sv bdz_host_limit_formal.sv --top bdz_host_limit_formal
 prep -top bdz_host_limit_formal
 
 [files]
@@ -26,6 +26,7 @@ prep -top bdz_host_limit_formal
 ../../rtl/bdz_skid.sv
 ../../rtl/bdz_host_pkg.sv
 ../../rtl/bdz_host_order.sv
+../../rtl/bdz_host_read_table.sv
 ../../rtl/bdz_host_read.sv
 ../../rtl/bdz_host_write.sv
 ../../rtl/bdz_host_port.sv

@@ -17,9 +17,9 @@ write_bmc10: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_bmc8: read_slang -D SYNTHESIS -D FORMAL -G WRITES=0 bdz_pkg.sv bdz_ram_1p.sv bdz_ram_1r1w_open.sv bdz_fifo.sv bdz_rr_arb.sv bdz_ffs.sv bdz_skid.sv bdz_host_pkg.sv bdz_host_order.sv bdz_host_read.sv bdz_host_write.sv bdz_host_port.sv bdz_host_port_formal.sv --top bdz_host_port_formal
-write_bmc10: read_slang -D SYNTHESIS -D FORMAL -G READS=0 bdz_pkg.sv bdz_ram_1p.sv bdz_ram_1r1w_open.sv bdz_fifo.sv bdz_rr_arb.sv bdz_ffs.sv bdz_skid.sv bdz_host_pkg.sv bdz_host_order.sv bdz_host_read.sv bdz_host_write.sv bdz_host_port.sv bdz_host_port_formal.sv --top bdz_host_port_formal
-cover: read_slang -D SYNTHESIS -D FORMAL bdz_pkg.sv bdz_ram_1p.sv bdz_ram_1r1w_open.sv bdz_fifo.sv bdz_rr_arb.sv bdz_ffs.sv bdz_skid.sv bdz_host_pkg.sv bdz_host_order.sv bdz_host_read.sv bdz_host_write.sv bdz_host_port.sv bdz_host_port_formal.sv --top bdz_host_port_formal
+read_bmc8: read_slang -D SYNTHESIS -D FORMAL -G WRITES=0 bdz_pkg.sv bdz_ram_1p.sv bdz_ram_1r1w_open.sv bdz_fifo.sv bdz_rr_arb.sv bdz_ffs.sv bdz_skid.sv bdz_host_pkg.sv bdz_host_order.sv bdz_host_read_table.sv bdz_host_read.sv bdz_host_write.sv bdz_host_port.sv bdz_host_port_formal.sv --top bdz_host_port_formal
+write_bmc10: read_slang -D SYNTHESIS -D FORMAL -G READS=0 bdz_pkg.sv bdz_ram_1p.sv bdz_ram_1r1w_open.sv bdz_fifo.sv bdz_rr_arb.sv bdz_ffs.sv bdz_skid.sv bdz_host_pkg.sv bdz_host_order.sv bdz_host_read_table.sv bdz_host_read.sv bdz_host_write.sv bdz_host_port.sv bdz_host_port_formal.sv --top bdz_host_port_formal
+cover: read_slang -D SYNTHESIS -D FORMAL bdz_pkg.sv bdz_ram_1p.sv bdz_ram_1r1w_open.sv bdz_fifo.sv bdz_rr_arb.sv bdz_ffs.sv bdz_skid.sv bdz_host_pkg.sv bdz_host_order.sv bdz_host_read_table.sv bdz_host_read.sv bdz_host_write.sv bdz_host_port.sv bdz_host_port_formal.sv --top bdz_host_port_formal
 prep -top bdz_host_port_formal
 
 [files]
@@ -31,6 +31,7 @@ prep -top bdz_host_port_formal
 ../../rtl/bdz_skid.sv
 ../../rtl/bdz_host_pkg.sv
 ../../rtl/bdz_host_order.sv
+../../rtl/bdz_host_read_table.sv
 ../../rtl/bdz_host_read.sv
 ../../rtl/bdz_host_write.sv
 ../../rtl/bdz_host_port.sv
