@@ -1509,7 +1509,7 @@ channel c at 0x200 + 0x40 x c, and slice registers for slice s at
 ============  ==================  ======  ============  ===============================
 Offset        Name                Access  Reset         Description
 ============  ==================  ======  ============  ===============================
-0x000         ID                  RO      0x4244_5A01   block identity and revision
+0x000         ID                  RO      0x4244_5A10   block identity and release
 0x004         CONFIG              RO      see 13.4      build parameters
 0x010         CACHE_CTRL          RW      0x0000_0413   allocation and prefetch
 0x018         WAY_MASK0           RW      0xFFFF_FFFF   way masks, partitions 0 to 7
@@ -1550,13 +1550,15 @@ Offset        Name                Access  Reset         Description
 -----------------------
 
 The two read-only registers at the start of the map identify the block and
-its build.
+its build. The release is given as a major and a minor number, and this
+specification describes release 1.0.
 
 ========  ==========  ======  ========  ===================================
 Register  Bits        Field   Reset     Description
 ========  ==========  ======  ========  ===================================
 ID        31:8        ident   0x42445A  the letters BDZ in ASCII
-ID        7:0         rev     0x01      revision of this specification
+ID        7:4         major   0x1       major release number
+ID        3:0         minor   0x0       minor release number
 CONFIG    4:0         set_w   SET_W     log2(NUM_SETS) of the build
 ========  ==========  ======  ========  ===================================
 

@@ -69,7 +69,11 @@ module bdz_regs
   localparam int NUM_SL_CNT = 10;
   localparam int IRQ_W = 7;
 
-  localparam logic [31:0] ID_VALUE = 32'h4244_5A01;
+  // identity: the letters BDZ, then release 1.0
+  localparam logic [23:0] ID_IDENT = 24'h42_445A;
+  localparam logic [3:0] RELEASE_MAJOR = 4'd1;
+  localparam logic [3:0] RELEASE_MINOR = 4'd0;
+  localparam logic [31:0] ID_VALUE = {ID_IDENT, RELEASE_MAJOR, RELEASE_MINOR};
 
   localparam logic [APB_ADDR_W-1:0] ADDR_ID = 12'h000;
   localparam logic [APB_ADDR_W-1:0] ADDR_CONFIG = 12'h004;

@@ -93,11 +93,15 @@
  * Fields
  * ============================================================================ */
 
-#define BDZ_ID_REV_SHIFT                0u
-#define BDZ_ID_REV_MASK                 0x000000FFu
+#define BDZ_ID_MINOR_SHIFT              0u
+#define BDZ_ID_MINOR_MASK               0x0000000Fu
+#define BDZ_ID_MAJOR_SHIFT              4u
+#define BDZ_ID_MAJOR_MASK               0x000000F0u
 #define BDZ_ID_IDENT_SHIFT              8u
 #define BDZ_ID_IDENT_MASK               0xFFFFFF00u
 #define BDZ_ID_IDENT                    0x42445Au
+#define BDZ_ID_MAJOR                    1u
+#define BDZ_ID_MINOR                    0u
 
 #define BDZ_CONFIG_SET_W_SHIFT          0u
 #define BDZ_CONFIG_SET_W_MASK           0x0000001Fu
@@ -195,7 +199,7 @@
  * Reset values
  * ============================================================================ */
 
-#define BDZ_ID_RESET                    0x42445A01u
+#define BDZ_ID_RESET                    0x42445A10u
 #define BDZ_CACHE_CTRL_RESET            0x00000413u
 #define BDZ_WAY_MASK_RESET              0xFFFFFFFFu
 #define BDZ_SCHED_CTRL_RESET            0x00200100u

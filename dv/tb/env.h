@@ -105,7 +105,7 @@ constexpr uint16_t SL_FAR_PF       = 0x1C;
 constexpr uint16_t SL_FAR_WR       = 0x20;
 constexpr uint16_t SL_PF_DROP      = 0x24;
 
-constexpr uint32_t ID_VALUE        = 0x42445A01;
+constexpr uint32_t ID_VALUE        = 0x42445A10;
 constexpr uint32_t MAINT_BUSY      = 1u << 0;
 constexpr uint32_t MAINT_DONE      = 1u << 1;
 constexpr uint32_t MAINT_INIT      = 1u << 2;

@@ -165,7 +165,7 @@ module tb_regs;
 
   // rw_mask holds the bits that read back what was written
   function automatic void build_table();
-    table_regs.push_back('{12'h000, 32'h4244_5A01, 32'h0});
+    table_regs.push_back('{12'h000, 32'h4244_5A10, 32'h0});
     table_regs.push_back('{12'h004, 32'(SET_W), 32'h0});
     table_regs.push_back('{12'h010, 32'h0000_0413, 32'h0000_0F13});
     table_regs.push_back('{12'h018, 32'hFFFF_FFFF, 32'hFFFF_FFFF});
@@ -517,13 +517,13 @@ module tb_regs;
     wr(12'h0C4, 32'hFFFF_FFFF);
     wr(12'h0C8, 32'hFFFF_FFFF);
     wr(12'h0CC, 32'hFFFF_FFFF);
-    expect_reg(12'h000, 32'h4244_5A01, "ID after write");
+    expect_reg(12'h000, 32'h4244_5A10, "ID after write");
     expect_reg(12'h004, 32'(SET_W), "CONFIG after write");
     rd(12'h0C8, data);
     check(data == 0, "ERR_LOG_ADDR_LO after write");
 
     // bits 1:0 of the address are ignored
-    expect_reg(12'h003, 32'h4244_5A01, "ID at offset 3");
+    expect_reg(12'h003, 32'h4244_5A10, "ID at offset 3");
     expect_reg(12'h112, 32'd8, "T_RL at offset 0x112");
   endtask
 
