@@ -265,17 +265,8 @@ module bdz_regs
   logic         [       IRQ_W-1:0]                       irq_enable_r;
 
   // error injection
-  logic                                                  tag_arm_r;
-  logic                                                  tag_slice_r;
-  logic                                                  tag_double_r;
-  logic         [  NUM_SLICES-1:0]                       tag_level_r;
-  logic                                                  tag_guard_r;
-  logic                                                  near_arm_r;
-  logic         [      CHAN_W-1:0]                       near_chan_r;
-  logic                                                  near_double_r;
-  logic         [NUM_CHANNELS-1:0]                       near_pulse_r;
-  logic         [      CHAN_W-1:0]                       near_armed_chan_r;
-  logic                                                  near_guard_r;
+  logic         [            31:0]                       tag_inj_image;
+  logic         [            31:0]                       near_inj_image;
 
   // error log
   logic                                                  log_valid;
@@ -401,9 +392,8 @@ module bdz_regs
       ADDR_MAINT_END_HI: setting_image = {31'd0, maint_end_r[SB_W-1]};
       ADDR_WAY_PWR_CMD: setting_image = {29'd0, way_cmd_r};
       ADDR_IRQ_ENABLE: setting_image = {25'd0, irq_enable_r};
-      ADDR_ERR_INJ_TAG: setting_image = {23'd0, tag_double_r, 3'd0, tag_slice_r, 3'd0, tag_arm_r};
-      ADDR_ERR_INJ_NEAR:
-      setting_image = {23'd0, near_double_r, 2'd0, near_chan_r, 3'd0, near_arm_r};
+      ADDR_ERR_INJ_TAG: setting_image = tag_inj_image;
+      ADDR_ERR_INJ_NEAR: setting_image = near_inj_image;
       default: if (sel_timing) setting_image = timing_image(timing_r, timing_idx);
     endcase
   end
@@ -631,71 +621,35 @@ module bdz_regs
   // Error injection
   // ===========================================================================
 
-  logic tag_write;
-  logic tag_applied;
-  logic tag_arm_nxt;
-  logic near_fire;
-  logic near_applied;
+  logic                    near_write;
+  logic                    near_fire;
+  logic [NUM_CHANNELS-1:0] chan_wr;
 
-  assign tag_write = write && (addr == ADDR_ERR_INJ_TAG);
-  assign near_fire = write && (addr == ADDR_ERR_INJ_NEAR) && pstrb_r[0] && pwdata_r[0];
+  assign near_write = write && (addr == ADDR_ERR_INJ_NEAR);
+  assign near_fire  = near_write && pstrb_r[0] && pwdata_r[0];
 
-  // Every write drops the slices' arm level for one cycle, so a slice holds
-  // at most the injection of the last write. A write reported in the cycle
-  // after the write was corrupted under the older setting.
-  assign tag_applied = i_tag_inj_done[tag_slice_r] && !tag_guard_r;
-  assign tag_arm_nxt = tag_write ? merged[0] : (tag_arm_r && !tag_applied);
-
-  // The channel takes a pulse for the next WR it decides after the pulse
-  // cycle and reports that WR one cycle later, so WR events in the pulse
-  // cycle and the one after it belong to earlier commands.
-  assign near_applied = near_arm_r && !(|near_pulse_r) && !near_guard_r
-      && i_chan_event[near_armed_chan_r].wr;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      tag_arm_r         <= 1'b0;
-      tag_slice_r       <= 1'b0;
-      tag_double_r      <= 1'b0;
-      tag_level_r       <= '0;
-      tag_guard_r       <= 1'b0;
-      near_arm_r        <= 1'b0;
-      near_chan_r       <= '0;
-      near_double_r     <= 1'b0;
-      near_pulse_r      <= '0;
-      near_armed_chan_r <= '0;
-      near_guard_r      <= 1'b0;
-    end else begin
-      tag_level_r <= (!tag_write && tag_arm_nxt) ? (NUM_SLICES'(1) << tag_slice_r) : '0;
-      tag_guard_r <= tag_write;
-      near_pulse_r <= near_fire ? (NUM_CHANNELS'(1) << merged[5:4]) : '0;
-      near_guard_r <= |near_pulse_r;
-
-      // arm drops when the armed slice writes the corrupted entry
-      tag_arm_r <= tag_arm_nxt;
-      if (tag_write) begin
-        tag_slice_r  <= merged[4];
-        tag_double_r <= merged[8];
-      end
-
-      if (write && (addr == ADDR_ERR_INJ_NEAR)) begin
-        near_arm_r    <= merged[0];
-        near_chan_r   <= merged[5:4];
-        near_double_r <= merged[8];
-      end else if (near_applied) begin
-        near_arm_r <= 1'b0;
-      end
-
-      if (near_fire) begin
-        near_armed_chan_r <= merged[5:4];
-      end
-    end
+  always_comb begin
+    for (int c = 0; c < NUM_CHANNELS; c++) chan_wr[c] = i_chan_event[c].wr;
   end
 
-  assign o_tag_inj_valid   = tag_level_r;
-  assign o_tag_inj_double  = tag_double_r;
-  assign o_data_inj_valid  = near_pulse_r;
-  assign o_data_inj_double = near_double_r;
+  bdz_regs_inject u_inject (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_tag_write      (write && (addr == ADDR_ERR_INJ_TAG)),
+      .i_near_write     (near_write),
+      .i_near_fire      (near_fire),
+      .i_arm            (merged[0]),
+      .i_target         (merged[5:4]),
+      .i_double         (merged[8]),
+      .o_tag_image      (tag_inj_image),
+      .o_near_image     (near_inj_image),
+      .o_tag_inj_valid  (o_tag_inj_valid),
+      .o_tag_inj_double (o_tag_inj_double),
+      .i_tag_inj_done   (i_tag_inj_done),
+      .o_data_inj_valid (o_data_inj_valid),
+      .o_data_inj_double(o_data_inj_double),
+      .i_chan_wr        (chan_wr)
+  );
 
   // ===========================================================================
   // Error events and log
@@ -773,93 +727,29 @@ module bdz_regs
   // Counters
   // ===========================================================================
 
-  logic                            clear_any;
-  chan_event_t  [NUM_CHANNELS-1:0] chan_event_r;
-  slice_event_t [  NUM_SLICES-1:0] slice_event_r;
+  logic clear_any;
 
   assign clear_any = write_late_r && any_strobe;
 
-  // Events are counted a cycle after they occur, so the counters' adders
-  // start from flops.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      chan_event_r  <= '0;
-      slice_event_r <= '0;
-    end else begin
-      chan_event_r  <= i_chan_event;
-      slice_event_r <= i_slice_event;
-    end
-  end
-
-  for (genvar k = 0; k < NUM_ERR_CNT; k++) begin : g_err_cnt
-    bdz_regs_counter #(
-        .INC_W(ERR_INC_W)
-    ) u_count (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_clear(clear_any && sel_err_cnt && (err_cnt_idx == 3'(k))),
-        .i_inc  (err_inc[k]),
-        .o_count(err_count[k])
-    );
-  end
-
-  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_ch
-    logic [NUM_CH_CNT-1:0] ch_inc;
-
-    assign ch_inc = {
-      chan_event_r[c].sr,
-      chan_event_r[c].pd,
-      chan_event_r[c].idle_up,
-      chan_event_r[c].postpone,
-      chan_event_r[c].refpb,
-      chan_event_r[c].refab,
-      chan_event_r[c].wr,
-      chan_event_r[c].rd,
-      chan_event_r[c].act
-    };
-
-    for (genvar k = 0; k < NUM_CH_CNT; k++) begin : g_cnt
-      bdz_regs_counter #(
-          .INC_W(1)
-      ) u_count (
-          .i_clk  (i_clk),
-          .i_rst_n(i_rst_n),
-          .i_clear(clear_any && sel_ch_cnt && (ch_idx == CHAN_W'(c)) && (ch_cnt_idx == 4'(k))),
-          .i_inc  (ch_inc[k]),
-          .o_count(ch_count[c][k])
-      );
-    end
-  end
-
-  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_sl
-    logic [NUM_SL_CNT-1:0][1:0] sl_inc;
-
-    // open-row hits are counted where the column command is issued
-    assign sl_inc = {
-      {1'b0, slice_event_r[s].pf_throttled},
-      {1'b0, slice_event_r[s].far_wr},
-      {1'b0, slice_event_r[s].far_rd_prefetch},
-      {1'b0, slice_event_r[s].far_rd_demand},
-      {1'b0, slice_event_r[s].evict},
-      {1'b0, slice_event_r[s].alloc},
-      {1'b0, slice_event_r[s].miss},
-      2'(chan_event_r[2*s].row_hit) + 2'(chan_event_r[2*s+1].row_hit),
-      {1'b0, slice_event_r[s].hit},
-      {1'b0, slice_event_r[s].lookup}
-    };
-
-    for (genvar k = 0; k < NUM_SL_CNT; k++) begin : g_cnt
-      bdz_regs_counter #(
-          .INC_W(2)
-      ) u_count (
-          .i_clk  (i_clk),
-          .i_rst_n(i_rst_n),
-          .i_clear(clear_any && sel_sl_cnt && (sl_idx == 2'(s)) && (sl_cnt_idx == 4'(k))),
-          .i_inc  (sl_inc[k]),
-          .o_count(sl_count[s][k])
-      );
-    end
-  end
+  bdz_regs_counter_bank #(
+      .NUM_ERR_CNT(NUM_ERR_CNT),
+      .ERR_INC_W  (ERR_INC_W),
+      .NUM_CH_CNT (NUM_CH_CNT),
+      .NUM_SL_CNT (NUM_SL_CNT)
+  ) u_counters (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_addr       (addr[7:2]),
+      .i_clear_err  (clear_any && sel_err_cnt),
+      .i_clear_ch   (clear_any && sel_ch_cnt),
+      .i_clear_sl   (clear_any && sel_sl_cnt),
+      .i_err_inc    (err_inc),
+      .i_chan_event (i_chan_event),
+      .i_slice_event(i_slice_event),
+      .o_err_count  (err_count),
+      .o_ch_count   (ch_count),
+      .o_sl_count   (sl_count)
+  );
 
   // ===========================================================================
   // Assertions
@@ -890,11 +780,7 @@ module bdz_regs
       o_way_cmd_valid |-> o_way_target inside {4'b0001, 4'b0011, 4'b1111});
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_maint_done |-> !o_maint_cmd_valid);
 
-  // injection pulses and log state
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_tag_inj_valid));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_tag_inj_valid != '0) |-> tag_arm_r && o_tag_inj_valid[tag_slice_r]);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_data_inj_valid));
+  // interrupt known
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_irq));
 `endif
 

@@ -48,6 +48,8 @@ rtl/bdz_chan_rdata.sv
 rtl/bdz_chan_sched.sv
 rtl/bdz_regs_counter.sv
 rtl/bdz_regs_errlog.sv
+rtl/bdz_regs_counter_bank.sv
+rtl/bdz_regs_inject.sv
 rtl/bdz_regs.sv
 rtl/bdz_maint_pwr.sv
 rtl/bdz_top.sv
