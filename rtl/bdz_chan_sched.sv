@@ -146,7 +146,7 @@ module bdz_chan_sched
   chan_decoded_t                              decoded;
   logic                                       col_take;
   logic                                       opp_take;
-  chan_power_e                                power_r;
+  chan_power_e                                power;
 
   logic                                       accept_write;
   logic          [WBUF_SLOT_W-1:0]            alloc_slot;
@@ -169,7 +169,6 @@ module bdz_chan_sched
   chan_issue_t                                late_issue_r;
   logic          [  CH_RTAG_W-1:0]            late_rtag_r;
   logic          [      ROW_W-1:0]            issue_act_row;
-  logic                                       late_act;
   logic                                       late_rd;
   dram_cmd_e                                  refresh_cmd;
   logic          [     BANK_W-1:0]            refresh_bank;
@@ -288,7 +287,7 @@ module bdz_chan_sched
       .i_t_refi         (cfg_r.tm.t_refi),
       .i_ref_postpone   (cfg_r.ref_postpone),
       .i_init_done      (init_done_r),
-      .i_self_refresh   (power_r == PWR_SR),
+      .i_self_refresh   (power == PWR_SR),
       .i_issue_cmd      (refresh_cmd),
       .i_issue_bank     (refresh_bank),
       .i_opp_take       (opp_take),
@@ -410,7 +409,7 @@ module bdz_chan_sched
   // straight to the pin register, and a request to a closed bank sends its
   // ACT the same way and is queued as usual. The choice below stays NOP in
   // such a cycle, since the window holds only when it has nothing to send.
-  assign bypass_window = queue_empty && !late_r && init_done_r && (power_r == PWR_UP) && nop_ok &&
+  assign bypass_window = queue_empty && !late_r && init_done_r && (power == PWR_UP) && nop_ok &&
       !force_pre_valid && !force_ref_valid && !opp_ref_valid && !opp_pre_valid &&
       !idle_close_found;
 
@@ -449,201 +448,63 @@ module bdz_chan_sched
     end
   end
 
+  assign late_rd = late_r && (late_issue_r.cmd == CMD_RD);
+
   // ===========================================================================
   // Command choice
   // ===========================================================================
 
-  // Each command is picked as a flag of its own, in this order of priority:
-  // column command, forced PRE, forced REFPB, ACT, PRE on conflict, then the
-  // idle-time commands. The flags are exclusive, so the pins, timers, queue and
-  // refresh counters each take only the commands they need, with the banks
-  // one-hot, and no decode follows the pick.
-  logic awake;
-  logic act_go;
-  logic row_quiet;
-  logic quiet_prea;
-  logic quiet_sre;
-  logic quiet_refab;
-  logic quiet_opp_ref;
-  logic quiet_opp_pre;
-  logic quiet_idle_pre;
-  logic quiet_pde;
-  logic pick_col;
-  logic pick_force_pre;
-  logic pick_force_ref;
-  logic pick_act;
-  logic pick_pre;
-  logic pick_prea;
-  logic pick_sre;
-  logic pick_refab;
-  logic pick_opp_ref;
-  logic pick_opp_pre;
-  logic pick_idle_pre;
-  logic pick_pde;
-  logic pick_pdx;
-  logic pick_srx;
-
-  assign awake  = init_done_r && (power_r != PWR_PD) && (power_r != PWR_SR) && nop_ok && !late_r;
-  assign act_go = act_valid && act_ok;
-
-  // idle-time commands, from flops and timers only
-  always_comb begin
-    quiet_prea     = 1'b0;
-    quiet_sre      = 1'b0;
-    quiet_refab    = 1'b0;
-    quiet_opp_ref  = 1'b0;
-    quiet_opp_pre  = 1'b0;
-    quiet_idle_pre = 1'b0;
-    quiet_pde      = 1'b0;
-    if (sr_want && !all_closed) begin
-      quiet_prea = all_pre_ok && !hold_any;
-    end else if (sr_want) begin
-      quiet_sre = (bank_act_ok == '1) && refpb_ok && !hold_any;
-    end else if (!activity && all_closed && refab_ok && !hold_any) begin
-      quiet_refab = (bank_act_ok == '1) && refpb_ok;
-    end else if (opp_ref_valid && (activity || held_open || all_closed)) begin
-      // An idle channel lets its rows close and then refreshes every bank
-      // at once. Per-bank refresh serves a held row, and banks that owe more
-      // than the rest, which REFAB would take below zero.
-      quiet_opp_ref = 1'b1;
-    end else if (opp_pre_valid) begin
-      quiet_opp_pre = 1'b1;
-    end else if (idle_close_found) begin
-      quiet_idle_pre = 1'b1;
-    end else begin
-      quiet_pde = pd_want && refpb_ok;
-    end
-  end
-
-  assign row_quiet = !col_valid && !force_pre_valid && !force_ref_valid && !act_go && !pre_valid;
-
-  assign pick_col = awake && col_valid;
-  assign pick_force_pre = awake && !col_valid && force_pre_valid;
-  assign pick_force_ref = awake && !col_valid && !force_pre_valid && force_ref_valid;
-  assign pick_act = awake && !col_valid && !force_pre_valid && !force_ref_valid && act_go;
-  assign pick_pre       = awake && !col_valid && !force_pre_valid && !force_ref_valid && !act_go &&
-      pre_valid;
-  assign pick_prea = awake && row_quiet && quiet_prea;
-  assign pick_sre = awake && row_quiet && quiet_sre;
-  assign pick_refab = awake && row_quiet && quiet_refab;
-  assign pick_opp_ref = awake && row_quiet && quiet_opp_ref;
-  assign pick_opp_pre = awake && row_quiet && quiet_opp_pre;
-  assign pick_idle_pre = awake && row_quiet && quiet_idle_pre;
-  assign pick_pde = awake && row_quiet && quiet_pde;
-  assign pick_pdx       = init_done_r && (power_r == PWR_PD) && cke_ok &&
-      (activity || refresh_forced || sr_want);
-  assign pick_srx = init_done_r && (power_r == PWR_SR) && cke_ok && (activity || hold_any_r);
-
-  assign late_act = late_r && (late_issue_r.cmd == CMD_ACT);
-  assign late_rd = late_r && (late_issue_r.cmd == CMD_RD);
-
-  assign col_take = pick_col;
-  assign opp_take = pick_opp_ref;
-
-  // command for the pins
-  always_comb begin
-    issue = late_r ? late_issue_r : '{cmd: CMD_NOP, default: '0};
-    if (pick_col) begin
-      issue.cmd  = col_write ? CMD_WR : CMD_RD;
-      issue.bank = col_entry.bank;
-      issue.col  = col_entry.col;
-    end else if (pick_force_pre) begin
-      issue.cmd  = CMD_PRE;
-      issue.bank = force_pre_bank;
-    end else if (pick_force_ref) begin
-      issue.cmd  = CMD_REFPB;
-      issue.bank = force_ref_bank;
-    end else if (pick_act) begin
-      issue.cmd  = CMD_ACT;
-      issue.bank = act_bank;
-      issue.row  = act_row;
-    end else if (pick_pre) begin
-      issue.cmd  = CMD_PRE;
-      issue.bank = pre_bank;
-    end else if (pick_prea) begin
-      issue.cmd = CMD_PREA;
-    end else if (pick_sre) begin
-      issue.cmd = CMD_SRE;
-    end else if (pick_refab) begin
-      issue.cmd = CMD_REFAB;
-    end else if (pick_opp_ref) begin
-      issue.cmd  = CMD_REFPB;
-      issue.bank = opp_ref_bank;
-    end else if (pick_opp_pre) begin
-      issue.cmd  = CMD_PRE;
-      issue.bank = opp_pre_bank;
-    end else if (pick_idle_pre) begin
-      issue.cmd  = CMD_PRE;
-      issue.bank = idle_close_bank;
-    end else if (pick_pde) begin
-      issue.cmd = CMD_PDE;
-    end else if (pick_pdx) begin
-      issue.cmd = CMD_PDX;
-    end else if (pick_srx) begin
-      issue.cmd = CMD_SRX;
-    end
-  end
-
-  // the same command for the timers and the queue
-  always_comb begin
-    decoded.act = pick_act ? act_banks : '0;
-    if (late_act) begin
-      decoded.act = NUM_BANKS'(1) << late_issue_r.bank;
-    end
-    decoded.rd = (pick_col && !col_write) ? col_banks : '0;
-    if (late_rd) begin
-      decoded.rd = NUM_BANKS'(1) << late_issue_r.bank;
-    end
-    decoded.wr = (pick_col && col_write) ? col_banks : '0;
-    decoded.pre = (pick_force_pre ? (NUM_BANKS'(1) << force_pre_bank) : '0) |
-        (pick_pre ? (NUM_BANKS'(1) << pre_bank) : '0) |
-        (pick_opp_pre ? (NUM_BANKS'(1) << opp_pre_bank) : '0) |
-        (pick_idle_pre ? (NUM_BANKS'(1) << idle_close_bank) : '0) | (pick_prea ? '1 : '0);
-    decoded.refpb = (pick_force_ref ? (NUM_BANKS'(1) << force_ref_bank) : '0) |
-        (pick_opp_ref ? (NUM_BANKS'(1) << opp_ref_bank) : '0);
-    decoded.any_act = pick_act || late_act;
-    decoded.any_rd = (pick_col && !col_write) || late_rd;
-    decoded.any_wr = pick_col && col_write;
-    decoded.any_refpb = pick_force_ref || pick_opp_ref;
-    decoded.prea = pick_prea;
-    decoded.refab = pick_refab;
-    decoded.pdx = pick_pdx;
-    decoded.srx = pick_srx;
-    decoded.power_entry = pick_pde || pick_sre;
-  end
-
-  assign issue_act_row = late_r ? late_issue_r.row : act_row;
-
-  // the refresh counters see only refresh commands and SRX
-  always_comb begin
-    refresh_cmd  = CMD_NOP;
-    refresh_bank = pick_force_ref ? force_ref_bank : opp_ref_bank;
-    if (pick_refab) begin
-      refresh_cmd = CMD_REFAB;
-    end else if (pick_force_ref || pick_opp_ref) begin
-      refresh_cmd = CMD_REFPB;
-    end else if (pick_srx) begin
-      refresh_cmd = CMD_SRX;
-    end
-  end
-
-  // ===========================================================================
-  // Power state
-  // ===========================================================================
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      power_r <= PWR_UP;
-    end else begin
-      if (pick_pde) begin
-        power_r <= PWR_PD;
-      end else if (pick_sre) begin
-        power_r <= PWR_SR;
-      end else if (pick_pdx || pick_srx) begin
-        power_r <= PWR_UP;
-      end
-    end
-  end
+  bdz_chan_choice u_choice (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_init_done       (init_done_r),
+      .i_bank_act_ok     (bank_act_ok),
+      .i_all_pre_ok      (all_pre_ok),
+      .i_act_ok          (act_ok),
+      .i_nop_ok          (nop_ok),
+      .i_refpb_ok        (refpb_ok),
+      .i_cke_ok          (cke_ok),
+      .i_col_valid       (col_valid),
+      .i_col_write       (col_write),
+      .i_col_bank        (col_entry.bank),
+      .i_col_col         (col_entry.col),
+      .i_col_banks       (col_banks),
+      .i_act_valid       (act_valid),
+      .i_act_banks       (act_banks),
+      .i_act_bank        (act_bank),
+      .i_act_row         (act_row),
+      .i_pre_valid       (pre_valid),
+      .i_pre_bank        (pre_bank),
+      .i_force_pre_valid (force_pre_valid),
+      .i_force_pre_bank  (force_pre_bank),
+      .i_force_ref_valid (force_ref_valid),
+      .i_force_ref_bank  (force_ref_bank),
+      .i_opp_ref_valid   (opp_ref_valid),
+      .i_opp_ref_bank    (opp_ref_bank),
+      .i_opp_pre_valid   (opp_pre_valid),
+      .i_opp_pre_bank    (opp_pre_bank),
+      .i_refab_ok        (refab_ok),
+      .i_refresh_forced  (refresh_forced),
+      .i_activity        (activity),
+      .i_sr_want         (sr_want),
+      .i_pd_want         (pd_want),
+      .i_all_closed      (all_closed),
+      .i_held_open       (held_open),
+      .i_hold_any        (hold_any),
+      .i_hold_late       (hold_any_r),
+      .i_idle_close_found(idle_close_found),
+      .i_idle_close_bank (idle_close_bank),
+      .i_late            (late_r),
+      .i_late_issue      (late_issue_r),
+      .o_issue           (issue),
+      .o_decoded         (decoded),
+      .o_issue_row       (issue_act_row),
+      .o_refresh_cmd     (refresh_cmd),
+      .o_refresh_bank    (refresh_bank),
+      .o_col_take        (col_take),
+      .o_opp_take        (opp_take),
+      .o_power           (power)
+  );
 
   // ===========================================================================
   // Command pins and events
@@ -689,9 +550,9 @@ module bdz_chan_sched
       event_r.refab    <= decoded.refab;
       event_r.refpb    <= decoded.any_refpb;
       event_r.postpone <= postpone;
-      event_r.idle_up  <= init_done_r && (power_r == PWR_UP) && !activity && !late_r;
-      event_r.pd       <= (power_r == PWR_PD);
-      event_r.sr       <= (power_r == PWR_SR);
+      event_r.idle_up  <= init_done_r && (power == PWR_UP) && !activity && !late_r;
+      event_r.pd       <= (power == PWR_PD);
+      event_r.sr       <= (power == PWR_SR);
       event_r.row_hit  <= (col_take && col_entry.opened) || (late_r && (issue.cmd == CMD_RD));
     end
   end
@@ -752,11 +613,11 @@ module bdz_chan_sched
 
   a_power_down_exit_only :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (power_r == PWR_PD) |-> (issue.cmd inside {CMD_NOP, CMD_PDX}));
+      (power == PWR_PD) |-> (issue.cmd inside {CMD_NOP, CMD_PDX}));
 
   a_self_refresh_exit_only :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (power_r == PWR_SR) |-> (issue.cmd inside {CMD_NOP, CMD_SRX}));
+      (power == PWR_SR) |-> (issue.cmd inside {CMD_NOP, CMD_SRX}));
 
   a_pde_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -806,52 +667,8 @@ module bdz_chan_sched
 
   a_rdata_idle_powered_down :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (power_r != PWR_UP) |-> (!dram_rvalid && !o_rsp_valid && !rsp_pending && !read_busy &&
+      (power != PWR_UP) |-> (!dram_rvalid && !o_rsp_valid && !rsp_pending && !read_busy &&
                                (issue.cmd != CMD_RD)));
-
-  a_one_pick :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {
-        pick_col,
-        pick_force_pre,
-        pick_force_ref,
-        pick_act,
-        pick_pre,
-        pick_prea,
-        pick_sre,
-        pick_refab,
-        pick_opp_ref,
-        pick_opp_pre,
-        pick_idle_pre,
-        pick_pde,
-        pick_pdx,
-        pick_srx,
-        late_r
-      }
-  ));
-
-  a_decoded_matches_issue :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (decoded.any_act == (issue.cmd == CMD_ACT)) && (decoded.any_rd == (issue.cmd == CMD_RD)) &&
-      (decoded.any_wr == (issue.cmd == CMD_WR)) && (decoded.any_refpb == (issue.cmd == CMD_REFPB)) &&
-      (decoded.prea == (issue.cmd == CMD_PREA)) && (decoded.refab == (issue.cmd == CMD_REFAB)) &&
-      (decoded.pdx == (issue.cmd == CMD_PDX)) && (decoded.srx == (issue.cmd == CMD_SRX)) &&
-      (decoded.power_entry == (issue.cmd inside {CMD_PDE, CMD_SRE})) &&
-      (decoded.act == ((issue.cmd == CMD_ACT) ? (NUM_BANKS'(1) << issue.bank) : '0)) &&
-      (decoded.rd == ((issue.cmd == CMD_RD) ? (NUM_BANKS'(1) << issue.bank) : '0)) &&
-      (decoded.wr == ((issue.cmd == CMD_WR) ? (NUM_BANKS'(1) << issue.bank) : '0)) &&
-      (decoded.refpb == ((issue.cmd == CMD_REFPB) ? (NUM_BANKS'(1) << issue.bank) : '0)) &&
-      (decoded.pre == ((issue.cmd == CMD_PREA) ? '1 :
-                       (issue.cmd == CMD_PRE) ? (NUM_BANKS'(1) << issue.bank) : '0)));
-
-  a_refresh_view :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (refresh_cmd == ((issue.cmd inside {CMD_REFAB, CMD_REFPB, CMD_SRX}) ? issue.cmd : CMD_NOP)) &&
-      ((refresh_cmd != CMD_REFPB) || (refresh_bank == issue.bank)));
-
-  a_act_row_view :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (issue.cmd == CMD_ACT) |-> (issue_act_row == issue.row));
 
   a_col_write_is_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) col_valid |-> (col_write == col_entry.write));

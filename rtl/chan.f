@@ -9,4 +9,5 @@ rtl/bdz_chan_timing.sv
 rtl/bdz_chan_refresh.sv
 rtl/bdz_chan_wdata.sv
 rtl/bdz_chan_rdata.sv
+rtl/bdz_chan_choice.sv
 rtl/bdz_chan_sched.sv

@@ -45,6 +45,7 @@ rtl/bdz_chan_timing.sv
 rtl/bdz_chan_refresh.sv
 rtl/bdz_chan_wdata.sv
 rtl/bdz_chan_rdata.sv
+rtl/bdz_chan_choice.sv
 rtl/bdz_chan_sched.sv
 rtl/bdz_regs_counter.sv
 rtl/bdz_regs_errlog.sv

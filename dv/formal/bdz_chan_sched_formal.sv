@@ -297,7 +297,7 @@ module bdz_chan_sched_formal
   always_comb begin
     if (past_valid && i_rst_n) begin
       // no power-down or self-refresh in the proof
-      assert (u_dut.power_r == PWR_UP);
+      assert (u_dut.power == PWR_UP);
 
       // at most one new entry per cycle
       assert ((entry_new & (entry_new - 1'b1)) == '0);

@@ -28,11 +28,11 @@ cover: smtbmc bitwuzla
 cover_waits: smtbmc bitwuzla
 
 [script]
-spec_q1_bmc74: read_slang -D SYNTHESIS -D FORMAL -G QUEUE_SLOTS=1 -G WITNESS=1 -G T_REFI=1000 bdz_pkg.sv bdz_chan_pkg.sv bdz_ram_1r1w_open.sv bdz_fifo.sv bdz_chan_queue.sv bdz_chan_timing.sv bdz_chan_refresh.sv bdz_chan_wdata.sv bdz_chan_rdata.sv bdz_chan_sched.sv bdz_chan_sched_formal.sv --top bdz_chan_sched_formal
-unforced_q1_bmc17: read_slang -D SYNTHESIS -D FORMAL -G QUEUE_SLOTS=1 -G NOT_FORCED=1 -G BOUND=8 bdz_pkg.sv bdz_chan_pkg.sv bdz_ram_1r1w_open.sv bdz_fifo.sv bdz_chan_queue.sv bdz_chan_timing.sv bdz_chan_refresh.sv bdz_chan_wdata.sv bdz_chan_rdata.sv bdz_chan_sched.sv bdz_chan_sched_formal.sv --top bdz_chan_sched_formal
-unforced_q2_bmc22: read_slang -D SYNTHESIS -D FORMAL -G QUEUE_SLOTS=2 -G NOT_FORCED=1 -G BOUND=14 bdz_pkg.sv bdz_chan_pkg.sv bdz_ram_1r1w_open.sv bdz_fifo.sv bdz_chan_queue.sv bdz_chan_timing.sv bdz_chan_refresh.sv bdz_chan_wdata.sv bdz_chan_rdata.sv bdz_chan_sched.sv bdz_chan_sched_formal.sv --top bdz_chan_sched_formal
-cover: read_slang -D SYNTHESIS -D FORMAL -G QUEUE_SLOTS=2 bdz_pkg.sv bdz_chan_pkg.sv bdz_ram_1r1w_open.sv bdz_fifo.sv bdz_chan_queue.sv bdz_chan_timing.sv bdz_chan_refresh.sv bdz_chan_wdata.sv bdz_chan_rdata.sv bdz_chan_sched.sv bdz_chan_sched_formal.sv --top bdz_chan_sched_formal
-cover_waits: read_slang -D SYNTHESIS -D FORMAL -G QUEUE_SLOTS=2 -G WAIT_CORNERS=1 bdz_pkg.sv bdz_chan_pkg.sv bdz_ram_1r1w_open.sv bdz_fifo.sv bdz_chan_queue.sv bdz_chan_timing.sv bdz_chan_refresh.sv bdz_chan_wdata.sv bdz_chan_rdata.sv bdz_chan_sched.sv bdz_chan_sched_formal.sv --top bdz_chan_sched_formal
+spec_q1_bmc74: read_slang -D SYNTHESIS -D FORMAL -G QUEUE_SLOTS=1 -G WITNESS=1 -G T_REFI=1000 bdz_pkg.sv bdz_chan_pkg.sv bdz_ram_1r1w_open.sv bdz_fifo.sv bdz_chan_queue.sv bdz_chan_timing.sv bdz_chan_refresh.sv bdz_chan_wdata.sv bdz_chan_rdata.sv bdz_chan_choice.sv bdz_chan_sched.sv bdz_chan_sched_formal.sv --top bdz_chan_sched_formal
+unforced_q1_bmc17: read_slang -D SYNTHESIS -D FORMAL -G QUEUE_SLOTS=1 -G NOT_FORCED=1 -G BOUND=8 bdz_pkg.sv bdz_chan_pkg.sv bdz_ram_1r1w_open.sv bdz_fifo.sv bdz_chan_queue.sv bdz_chan_timing.sv bdz_chan_refresh.sv bdz_chan_wdata.sv bdz_chan_rdata.sv bdz_chan_choice.sv bdz_chan_sched.sv bdz_chan_sched_formal.sv --top bdz_chan_sched_formal
+unforced_q2_bmc22: read_slang -D SYNTHESIS -D FORMAL -G QUEUE_SLOTS=2 -G NOT_FORCED=1 -G BOUND=14 bdz_pkg.sv bdz_chan_pkg.sv bdz_ram_1r1w_open.sv bdz_fifo.sv bdz_chan_queue.sv bdz_chan_timing.sv bdz_chan_refresh.sv bdz_chan_wdata.sv bdz_chan_rdata.sv bdz_chan_choice.sv bdz_chan_sched.sv bdz_chan_sched_formal.sv --top bdz_chan_sched_formal
+cover: read_slang -D SYNTHESIS -D FORMAL -G QUEUE_SLOTS=2 bdz_pkg.sv bdz_chan_pkg.sv bdz_ram_1r1w_open.sv bdz_fifo.sv bdz_chan_queue.sv bdz_chan_timing.sv bdz_chan_refresh.sv bdz_chan_wdata.sv bdz_chan_rdata.sv bdz_chan_choice.sv bdz_chan_sched.sv bdz_chan_sched_formal.sv --top bdz_chan_sched_formal
+cover_waits: read_slang -D SYNTHESIS -D FORMAL -G QUEUE_SLOTS=2 -G WAIT_CORNERS=1 bdz_pkg.sv bdz_chan_pkg.sv bdz_ram_1r1w_open.sv bdz_fifo.sv bdz_chan_queue.sv bdz_chan_timing.sv bdz_chan_refresh.sv bdz_chan_wdata.sv bdz_chan_rdata.sv bdz_chan_choice.sv bdz_chan_sched.sv bdz_chan_sched_formal.sv --top bdz_chan_sched_formal
 prep -top bdz_chan_sched_formal
 
 [files]
@@ -44,6 +44,7 @@ prep -top bdz_chan_sched_formal
 ../../rtl/bdz_chan_refresh.sv
 ../../rtl/bdz_chan_wdata.sv
 ../../rtl/bdz_chan_rdata.sv
+../../rtl/bdz_chan_choice.sv
 ../../rtl/bdz_chan_sched.sv
 bdz_chan_sched_formal.sv
 
