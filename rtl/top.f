@@ -12,6 +12,7 @@ rtl/bdz_skid.sv
 rtl/bdz_rr_arb.sv
 rtl/bdz_ffs.sv
 rtl/bdz_host_order.sv
+rtl/bdz_host_read_table.sv
 rtl/bdz_host_read.sv
 rtl/bdz_host_write.sv
 rtl/bdz_host_port.sv
@@ -44,9 +45,12 @@ rtl/bdz_chan_timing.sv
 rtl/bdz_chan_refresh.sv
 rtl/bdz_chan_wdata.sv
 rtl/bdz_chan_rdata.sv
+rtl/bdz_chan_choice.sv
 rtl/bdz_chan_sched.sv
 rtl/bdz_regs_counter.sv
 rtl/bdz_regs_errlog.sv
+rtl/bdz_regs_counter_bank.sv
+rtl/bdz_regs_inject.sv
 rtl/bdz_regs.sv
 rtl/bdz_maint_pwr.sv
 rtl/bdz_top.sv
