@@ -269,22 +269,28 @@ maintenance turn         one slot in eight cycles, taken only with the retry
                          maintenance owes one
 =======================  ======================================================
 
-The maintenance turn falls due every eight cycles on a count of cycles. A
-turn that meets a closed S0, a replay or a retry stays pending until a cycle
-in which S0 is open and takes neither, and router admission is closed while a
-turn is pending. A late turn does not move the next one, so turns keep one in
-eight cycles while fewer than two are pending. Up to two turns are held pending, and a cycle that serves
-maintenance serves one of them. While two turns are pending and neither is
-served, the count stops, so a turn never falls due that could not be held.
-Two pending turns mean that the older one has waited eight counted cycles, so
-the count stops only behind a run of replays, retries or closed cycles. While
-maintenance requests a lookup, router admission is closed in every cycle that
-stops the count, and maintenance cannot be served in it, so the stop gives no
-slot to new host requests at the expense of maintenance. Under host traffic,
-maintenance takes at most ceil(n / 8) + 2 slots in any n consecutive cycles.
+The maintenance turn falls due every eight cycles on a count of cycles, and
+only while maintenance requests a lookup. A turn that meets a closed S0, a
+replay or a retry is kept until a cycle in which S0 is open and takes
+neither. While maintenance requests a lookup, router admission is closed for
+a kept turn, so the router cannot take the slot that the turn waits for. A
+late turn does not move the next one, so turns keep one in eight cycles
+while fewer than two are kept. Up to two turns are kept, and a cycle that
+serves maintenance serves one of them. While two turns are kept and neither
+is served, the count stops, so a turn never falls due that could not be
+kept. Two kept turns mean that the older one has waited eight counted
+cycles, so the count stops only behind a run of replays, retries or closed
+cycles. While maintenance requests a lookup, router admission is closed in
+every cycle that stops the count, and maintenance cannot be served in it, so
+the stop gives no slot to new host requests at the expense of maintenance.
+Under host traffic, maintenance takes at most ceil(n / 8) + 2 turns in any n
+consecutive cycles. A maintenance lookup that is parked is re-issued from
+the retry queue like any other, outside its turns.
 
 The update buffer counts the entries taken by tag writes of maintenance
-lookups (clean, invalidate or way initialization). While the count is not
+lookups (clean, invalidate or way initialization). A maintenance write that
+merges into an entry already held, whichever lookup took it, adds nothing to
+the count. While the count is not
 zero and the buffer holds an entry, a maintenance turn is left empty and the
 head drains in it. The count drops by one only when that drain removes the
 head from the buffer. A write that merges into the head in the same cycle
@@ -296,18 +302,26 @@ seven that T_SLOT assumes (specification, section 10.2). The count is held
 at or below the number of buffer entries, so entries that drained in idle
 cycles are not owed again. Both rules lower the count only in a cycle in
 which an entry leaves the buffer. Under host traffic, maintenance and its
-drains therefore take only its turns, and a walk whose every lookup writes a
-tag issues one lookup in sixteen slots while no write merges into a draining
-head.
+drains therefore take only its turns, and a walk whose every lookup takes an
+entry of its own issues one lookup in sixteen slots while no write merges
+into a draining head.
 
 Maintenance also takes every S0 slot that nothing else takes, and such a slot
 stands for the turn of its eight-cycle period, so no turn falls due in that
-period. Router admission is closed a cycle ahead of a turn from the
-maintenance request of that cycle, so in the first turn of a command the
-router can take the slot and the turn is pending for one cycle. Pending turns
-are kept in cycles in which maintenance requests no lookup. A turn is left
-empty for an owed drain only when the head can drain, which it can from the
-second cycle after it was written.
+period. A turn is left empty for an owed drain only when the head can drain,
+which it can from the second cycle after it was written.
+
+Router admission is closed a cycle ahead of a turn, from the maintenance
+request of that cycle. A kept turn therefore closes admission only while
+maintenance requests a lookup. In a cycle without a request (while a range
+walk is in the other slice, or after a command has issued its last lookup)
+no turn falls due, and kept turns stay kept without closing admission. They are not dropped when a command ends. When maintenance next
+requests a lookup, in the same command or a later one, the router can still
+take the slot in the first cycle of the request. Admission is closed from
+the second cycle until the kept turns are served, and they are served by the
+first lookups or owed drains of that request. Turns that fall due while S0
+is closed for tag init are kept in the same way and served in the first open
+cycles after it.
 
 2.4 Miss tracker
 ----------------
@@ -394,7 +408,11 @@ writable, which happens once the victim's dirty sectors are in the eviction
 buffer. Each waiting row write keeps its own registered copy of that flag,
 cleared on arrival and refreshed from the tracker every cycle, so its pick
 comes one cycle after the tracker's report and no tracker flag reaches the
-write buffer's read address in the same cycle.
+write buffer's read address in the same cycle. The S3 that sends the row write
+also writes the flag of the allocated entry, clear while a victim is still to
+be read out, at the end of that cycle, so the first value that the copy takes,
+in the cycle after the write arrives, is already that of the new allocation and
+never that of the entry's previous owner.
 
 Requests of one channel that name the same bank, row and column reach the
 scheduler in the order in which the slice produced them, and the scheduler
