@@ -907,19 +907,30 @@ kept and served in the next slot that none of them takes. While maintenance
 has a lookup to issue, a kept turn closes the slice to new host requests from
 the second cycle of the offer on. Up to two turns are kept. While two are
 kept and neither can be served, the eight-cycle count stops, so every turn
-that falls due is served. Maintenance therefore takes at most
-ceil(n / 8) + 2 slots in any n consecutive cycles while host requests wait.
+that falls due is served. No turn falls due while maintenance has no lookup
+to issue, and a kept turn then leaves the slice open. Kept turns are not
+dropped when a command ends, and the first lookups of the next command serve
+them. Maintenance therefore takes at most ceil(n / 8) + 2 turns in any n
+consecutive cycles while host requests wait. A maintenance lookup that is
+short of a tracker entry, a wait node or an eviction credit is parked and
+re-issued like a host lookup (section 10.2), outside its turns.
 
-Every tag entry that a maintenance lookup changes must also be written to the
-tag RAM, and maintenance pays for one such write with a turn left without a
-lookup, in which the oldest entry of the tag update buffer is written. The
-write counts as paid only if that entry leaves the buffer. When a host lookup
-changes the same entry in that cycle, the entry stays, and a later turn is
-left empty again. Writes in other cycles are not counted as paid. While host
+Each entry of the tag update buffer that a maintenance lookup opens must later
+be written to the tag RAM, and maintenance pays for that write with a turn
+left without a lookup, in which the oldest entry of the buffer is written. A
+maintenance lookup whose change merges into an entry already open, whether a
+host lookup or an earlier maintenance lookup opened it, owes no write. A
+write counts as paid only if the oldest entry leaves the buffer. When a host
+lookup changes that entry in the same cycle, the entry stays, and a later
+turn is left empty again. Writes in other cycles are not counted as paid,
+but the number of writes owed never exceeds the number of entries held, so an
+entry written in a cycle that no lookup wanted is not owed again. While host
 requests wait, maintenance and the tag RAM writes that it owes therefore take
-only its turns. A walk whose every lookup changes a tag entry then issues one
-lookup in 16 cycles, as long as no replay, retry or stall holds a turn back
-and no host lookup changes an entry as it is written.
+only its turns. A walk in which every lookup opens an entry of its own then
+issues one lookup in 16 cycles, as long as no replay, retry or stall holds a
+turn back and no host lookup changes the oldest entry as it is written. Where
+maintenance changes merge into open entries, the walk issues more lookups in
+its turns, up to one in eight cycles.
 
 8.5 Way power
 -------------
@@ -1081,9 +1092,9 @@ T_RO      ceil(32 x M / F_W) x (L_far + 8) + T_CH + 64                      1775
 T_FR      T_RO + ceil((Q_F + 1) / F_R) x (L_far + 2)                        18157
 T_FW      T_FR + ceil((Q_F + E) / F_W) x (L_far + 8) + 12                   18793
 T_OWN     T_RO + T_FW                                                       36546
-T_SLOT    ceil(16 x (W_S + R_Q + 4) / 7)                                    448
+T_SLOT    ceil(8 x (2 x (W_S + R_Q + 4) + 3 x R_Q + M + 19) / 7)            763
 T_REL     4 + 2 x T_OWN + T_FR + T_CH                                       95630
-T_ADM     Q_PQ x T_SLOT + T_REL                                             97422
+T_ADM     Q_PQ x T_SLOT + T_REL                                             98682
 ========  ================================================================  =========
 
 The terms are derived as follows.
@@ -1122,9 +1133,28 @@ The terms are derived as follows.
 - T_OWN bounds a wait for the owner of a superblock. The longest owner is a
   victim, which is released when its write-backs are acknowledged.
 - T_SLOT bounds the wait for a lookup slot at the head of a port queue. Up to
-  W_S replays, R_Q retries and the heads of the other ports go first.
-  Maintenance takes one slot in eight, and a drain of the tag update buffer
-  may take one slot per lookup.
+  R_Q retries, W_S replays and four requests from the router (the one already
+  taken from the port queues and the heads of the other three ports) go
+  first, each waiting request and parked lookup counted once. Every lookup
+  costs its slot and at most one cycle in which the slot is closed for the
+  tag update buffer or the filter update queue: a drain of the buffer entry
+  that it opens, a drain kept by its merge into the oldest entry, or the
+  write of its filter update. The drain forced when the oldest entry has
+  waited 63 cycles is one of these. Retries are re-issued one at a time, and
+  a retry is known to pass only in S3, so retries come four cycles apart and
+  each adds three cycles, in which neither new requests nor maintenance are
+  served. A replay run holds the slot for one replay per cycle, one run for
+  each of at most M tracker entries, and the cycle after a run is closed to
+  new requests. The request's own slot, the entries and filter updates held
+  or in flight when it reaches the head (at most 15 cycles), and the two kept
+  maintenance turns with rounding add 19. Besides those two, maintenance and
+  its owed drains take at most one cycle in eight of the wait (section 8.4),
+  so under lookups that each need a drain, host lookups get seven slots in 16
+  cycles. T_SLOT does not count a retry re-issued while it waits for a
+  resource, a maintenance lookup parked during the wait, a replay cancelled
+  behind another and replayed again, a fix-up lookup after a far-memory
+  error, or the second cycle of a bypass that also writes back a corrected
+  tag entry.
 - T_REL bounds the release of an admitted write. The longest case is a
   partial write of an absent sector that waits for two owners, a far fetch and
   its WR.
@@ -1143,9 +1173,9 @@ within T_S cycles of entering its port queue, with T_S as given below.
 =========  ==============================================================  =========
 Term       Formula                                                         Default
 =========  ==============================================================  =========
-T_0        T_ADM + 4 + 2 x T_OWN + T_FR + 2 x T_CH + t_rl + 12             197449
-T_H        T_ADM + T_REL                                                   193052
-T_S        T_0 + h x T_H                                                   3286281
+T_0        T_ADM + 4 + 2 x T_OWN + T_FR + 2 x T_CH + t_rl + 12             198709
+T_H        T_ADM + T_REL                                                   194312
+T_S        T_0 + h x T_H                                                   3307701
 =========  ==============================================================  =========
 
 The default of T_S is for h = 16. T_0 covers admission, the lookup pipeline,
@@ -1161,9 +1191,9 @@ that completes its last sector.
 
 With the default registers, L_far = 200 and ready counterparts, the bounds
 are as follows. A one-sector read on an otherwise idle port completes within
-3,286,537 cycles, and within 197,705 cycles when no write to its sector is
-ahead of it. A full port (K + n = 4096 sectors) has a bound of 105,169,184
-cycles for its last burst. A write burst gets its B within 3,259,382 cycles
+3,307,957 cycles, and within 198,965 cycles when no write to its sector is
+ahead of it. A full port (K + n = 4096 sectors) has a bound of 105,854,624
+cycles for its last burst. A write burst gets its B within 3,280,802 cycles
 of its last W beat.
 
 10.4 Joint bound
@@ -1194,9 +1224,9 @@ D_R        ceil((Q_F + 1) / F_R) x (L_far + 2)                              404
 T_OWN*     T_CH + D_W + 12                                                  18325
 T_FR*      D_W + T_CH + D_R                                                 18717
 T_REL*     4 + 2 x T_OWN* + T_FR* + T_CH                                    59748
-T_ADM*     Q_PQ x T_SLOT + T_REL*                                           61540
-T_0*       T_ADM* + 4 + 2 x T_OWN* + T_FR* + 2 x T_CH + t_rl + 12           125685
-T_H*       T_ADM* + T_REL*                                                  121288
+T_ADM*     Q_PQ x T_SLOT + T_REL*                                           62800
+T_0*       T_ADM* + 4 + 2 x T_OWN* + T_FR* + 2 x T_CH + t_rl + 12           126945
+T_H*       T_ADM* + T_REL*                                                  122548
 =========  ===============================================================  =========
 
 T_OWN* is an owner released when its write-backs are acknowledged: its
@@ -1219,9 +1249,9 @@ K and n as in section 10.3 the bounds are:
   cycles of the W beat that completes its last sector.
 
 With the default registers, L_far = 200 and ready counterparts, a one-sector
-read with no write ahead completes within 125,941 cycles and one with 16
-writes ahead within 2,066,549 cycles. A write burst with no write ahead gets
-its B within 98,226 cycles of its last W beat.
+read with no write ahead completes within 127,201 cycles and one with 16
+writes ahead within 2,087,969 cycles. A write burst with no write ahead gets
+its B within 99,486 cycles of its last W beat.
 
 A request to one DRAM bank behind a stream of row hits from other ports is
 bounded by T_CH once it has reached its channel. The request waits at most

@@ -911,7 +911,7 @@ void Env::compute_bounds(int64_t l_far) {
   const int64_t d_r    = ceil_div(q_f + 1, f_r) * (l_far + 2);
   const int64_t t_own  = t_ch + d_w + 12;
   const int64_t t_fr   = d_w + t_ch + d_r;
-  const int64_t t_slot = ceil_div(16 * (w_s + r_q + 4), 7);
+  const int64_t t_slot = ceil_div(8 * (2 * (w_s + r_q + 4) + 3 * r_q + m + 19), 7);
   const int64_t t_rel  = 4 + 2 * t_own + t_fr + t_ch;
   const int64_t t_adm  = q_pq * t_slot + t_rel;
   bound_.t_0   = t_adm + 4 + 2 * t_own + t_fr + 2 * t_ch + t.t_rl + 12;
