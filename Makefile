@@ -7,6 +7,8 @@ SEED    ?= 1
 ONLY    ?=
 ROWS    ?=
 JOBS    ?= $(shell nproc)
+SEEDS   ?= 1-25
+REGRESS ?= (^|_)rand(_|$$)
 
 include tools/tools.mk
 include tools/synth.mk
@@ -26,7 +28,7 @@ PYTHON       ?= python3
 
 export SIM_SV SIM_SV_FLAGS SIM_CXX SIM_CXX_FLAGS BUILD SEED JOBS
 
-.PHONY: all lint test elab model mutants model-faults formal coverage clean $(addprefix lint-,$(BUILDS))
+.PHONY: all lint test regress elab model mutants model-faults formal coverage clean $(addprefix lint-,$(BUILDS))
 
 all: lint test elab
 
@@ -46,6 +48,11 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 
 test:
 	$(PYTHON) dv/run_tests.py --build $(BUILD)/test --seed $(SEED) --jobs $(JOBS) --only "$(ONLY)"
+
+# Every random test of the list on each seed of SEEDS (outside CI)
+regress:
+	$(PYTHON) dv/run_tests.py --build $(BUILD)/regress --seeds $(SEEDS) --jobs $(JOBS) \
+	    --only "$(REGRESS)"
 
 # =============================================================================
 # Elaboration by synthesis

@@ -5,7 +5,9 @@
 """Runs every test named in dv/tests.list and prints one line per test.
 
 A test listed under "Known issues" in the README may fail without failing the
-run; every other failure, a build error or a time-out fails it.
+run; every other failure, a build error or a time-out fails it. With --seeds,
+each selected test runs once per seed, and every seed that does not pass fails
+the run, known issue or not.
 """
 
 import argparse
@@ -177,6 +179,7 @@ def build_harness(name, spec, build):
 
 def run_test(test, harness_ok, build, seed, plusargs=()):
     log = os.path.join(build, test["name"] + ".log")
+    seed = test.get("seed", seed)
     kind, args = test["kind"], test["args"]
     if kind == "sv":
         flist, top = args[0], args[1]
@@ -335,6 +338,63 @@ def schedule(builds, tests, needs, build_one, run_one, expected, jobs):
 
 
 # =============================================================================
+# Runs over a range of seeds
+# =============================================================================
+
+def parse_seeds(text):
+    seeds = []
+    for part in text.split(","):
+        first, _, last = part.partition("-")
+        seeds += range(int(first), int(last or first) + 1)
+    return seeds
+
+
+def seed_runs(tests, seeds):
+    """One run per seed of each distinct test. Lines that differ only in their
+    seed and name are one test, named after its first line."""
+    runs, seen = [], set()
+    for test in tests:
+        if test["kind"] == "cmd":
+            sys.exit(f"{test['name']}: a cmd line takes no seed")
+        args = [a for a in test["args"] if not a.startswith("+seed=")]
+        key = (test["kind"], tuple(a for a in args if not a.startswith("+name=")))
+        if key in seen:
+            continue
+        seen.add(key)
+        for seed in seeds:
+            # The simulator's own seed sets the initial state, the plusarg the traffic
+            extra = [f"+seed={seed}"] if test["kind"] == "sv" else []
+            runs.append(dict(test, name=f"{test['name']}.seed{seed}", args=args + extra,
+                             base=test["name"], seed=seed))
+    return runs
+
+
+def seed_table(tests, results, path):
+    """Writes and prints the seeds run and passed per test. Returns the count of
+    runs that did not pass."""
+    rows, failed = {}, 0
+    for test, (_, status, _, cpu) in zip(tests, results):
+        row = rows.setdefault(test["base"], dict(run=0, passed=0, failed=[], cpu=[]))
+        row["run"] += 1
+        row["cpu"].append(cpu)
+        if status == "pass":
+            row["passed"] += 1
+        else:
+            row["failed"].append(f"{test['seed']}({status})")
+            failed += 1
+    lines = [f"{'Test':32s} {'Seeds':>5s} {'Passed':>6s} {'CPU s mean':>10s} {'CPU s max':>9s}"
+             "  Failed seeds"]
+    for name, row in rows.items():
+        mean = sum(row["cpu"]) / len(row["cpu"])
+        lines.append(f"{name:32s} {row['run']:5d} {row['passed']:6d} {mean:10.1f} "
+                     f"{max(row['cpu']):9.1f}  {' '.join(row['failed']) or '-'}")
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+    print("\n".join(lines))
+    return failed
+
+
+# =============================================================================
 # Main
 # =============================================================================
 
@@ -347,6 +407,8 @@ def main():
     parser.add_argument("--only", default="", help="regular expression on test names")
     parser.add_argument("--plusarg", action="append", default=[],
                         help="extra argument of every C++ harness run")
+    parser.add_argument("--seeds", default="",
+                        help="seeds to run each selected test on, such as 1-25 or 4,9")
     options = parser.parse_args()
 
     for name in ("SIM_SV", "SIM_CXX", "SIM_CXX_FLAGS"):
@@ -358,11 +420,13 @@ def main():
     harnesses, tests = read_manifest(options.manifest)
     if options.only:
         tests = [t for t in tests if re.search(options.only, t["name"])]
+    if options.seeds:
+        tests = seed_runs(tests, parse_seeds(options.seeds))
     needed = {t["args"][0] for t in tests if t["kind"] == "run"}
     waived = known_issues()
 
     use_compiler_cache(build)
-    whole = not options.only and not options.plusarg and \
+    whole = not options.only and not options.plusarg and not options.seeds and \
         os.path.abspath(options.manifest) == os.path.join(ROOT, "dv", "tests.list")
     digest = tree_digest() if whole else None
     harness_ok, results = schedule(
@@ -377,6 +441,18 @@ def main():
     # Only a whole run of unchanged files stands for the design
     if whole and tree_digest() == digest:
         save_results(build, digest, options.seed, results)
+
+    if options.seeds:
+        for name, status, seconds, cpu in results:
+            note = "" if status == "pass" else "see " + os.path.relpath(
+                os.path.join(build, name + ".log"), ROOT)
+            print(f"{status.upper():8s} {name:40s} {seconds:7.1f} s {cpu:7.1f} s CPU  {note}")
+        failed = seed_table(tests, results, os.path.join(build, "seeds.txt"))
+        total = sum(cpu for _, cpu in BUILD_TIMES.values()) + sum(r[3] for r in results)
+        print(f"processor time: {total:.0f} s")
+        print(f"{len(results) - failed} runs passed, {failed} failed")
+        builds_ok = all(harness_ok.values())
+        return 0 if failed == 0 and builds_ok and results else 1
 
     passed = failed = known = 0
     for name, status, seconds, cpu in results:
