@@ -1,4 +1,4 @@
-#!/bin/sh
+#!/bin/bash
 # =============================================================================
 # run_models.sh : check the Murphi protocol models with rumur
 # =============================================================================
@@ -7,7 +7,10 @@ set -u
 
 out=${1:?usage: run_models.sh OUTPUT_DIR}
 here=$(cd "$(dirname "$0")" && pwd)
+
+# Limits in processor seconds of the checker, and in wall seconds for a hang
 limit=300
+hang=3600
 
 for tool in rumur cc timeout; do
   if ! command -v "$tool" >/dev/null 2>&1; then
@@ -21,9 +24,10 @@ status=0
 for model in bdz_msg bdz_pipe; do
   log="$out/$model.log"
 
-  # Translate and build
-  if ! rumur --deadlock-detection stuck --pack-state off --symmetry-reduction heuristic \
-      --output "$out/$model.c" "$here/$model.m"; then
+  # Translate and build. One thread, so that the processor time of the
+  # search is the time of the search alone.
+  if ! rumur --threads 1 --deadlock-detection stuck --pack-state off \
+      --symmetry-reduction heuristic --output "$out/$model.c" "$here/$model.m"; then
     echo "$model: FAIL (rumur)"
     status=1
     continue
@@ -34,23 +38,30 @@ for model in bdz_msg bdz_pipe; do
     continue
   fi
 
-  # Check
+  # Check. The shell's processor limit ends the checker with SIGXCPU.
   start=$(date +%s)
-  timeout "$limit" "$out/$model" >"$log" 2>&1
+  TIMEFORMAT='%U %S'
+  { time (ulimit -t "$limit" && exec timeout "$hang" "$out/$model" >"$log" 2>&1); } \
+    2>"$out/$model.cpu"
   rc=$?
   seconds=$(($(date +%s) - start))
+  cpu=$(awk '{ printf "%.0f", $1 + $2 }' "$out/$model.cpu")
   explored=$(grep -E '^[[:space:]]*[0-9]+ states, [0-9]+ rules fired' "$log" | tail -n 1 |
     sed -E 's/^[[:space:]]*([0-9]+) states, ([0-9]+) rules fired.*/\1 states, \2 rules/')
 
   # Pass only on a completed search with no error
   if [ "$rc" -eq 124 ]; then
-    echo "$model: FAIL (over ${limit} s, see $log)"
+    echo "$model: FAIL (over ${hang} s of wall time, see $log)"
+    status=1
+  elif [ "$rc" -gt 128 ]; then
+    echo "$model: FAIL (signal $((rc - 128)) after ${cpu} s of processor time, limit ${limit} s," \
+      "see $log)"
     status=1
   elif [ "$rc" -ne 0 ] || ! grep -q 'No error found' "$log" || [ -z "$explored" ]; then
     echo "$model: FAIL (exit $rc, see $log)"
     status=1
   else
-    echo "$model: pass, $explored, ${seconds} s"
+    echo "$model: pass, $explored, ${cpu} s of processor time, ${seconds} s"
   fi
 done
 
