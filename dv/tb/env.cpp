@@ -1308,10 +1308,9 @@ bool Env::wait_idle(int64_t limit) {
 // Every enabled way of every set against the model: no superblock twice, the
 // model's residency, present and dirty sectors, and no write-back still owed
 bool Env::compare_tags(const char* when, bool cleaned) {
-  // A synthesized netlist keeps its tag RAMs inside macros that the probe
-  // does not bind to, so the compare is skipped and says so.
-  if (options_.netlist) {
-    std::printf("[%8lld] tag compare %s skipped: the netlist has no tag RAM wrapper to probe\n",
+  // A netlist whose tag RAMs no probe binds to skips the compare and says so
+  if (options_.netlist && probe_.attached() == 0) {
+    std::printf("[%8lld] tag compare %s skipped: no tag RAM of the netlist is probed\n",
                 static_cast<long long>(cycle_), when);
     return true;
   }

@@ -137,7 +137,7 @@ struct Options {
   int64_t     limit        = 4000000; // cycles of the whole run
   bool        verbose      = false;
   bool        trace_dram   = false;
-  bool        netlist      = false;   // no tag RAM hierarchy to probe
+  bool        netlist      = false;   // tag compare may find no probed RAM
   bool        stop_on_fail = false;
 };
 
