@@ -34,14 +34,19 @@ define synth_run
 	$(PYTHON) tools/synth_report.py $(4)/synth.log $(SYN_PERIOD) $(4)/summary.txt
 endef
 
-.PHONY: synth pnr pnr-slice pnr-chan synth-slice synth-chan equiv-slice equiv-chan \
-        gls gls-reset gls-smoke
+.PHONY: synth synth-small pnr pnr-slice pnr-chan synth-slice synth-chan equiv-slice equiv-chan \
+        gls gls-reset gls-smoke gls-rand
 
 # =============================================================================
 # Full design
 # =============================================================================
 synth:
 	$(call synth_run,bdz_top,rtl/top.f,NUM_SETS=16384,$(SYN_BUILD)/top)
+
+# The size of the top_small harness for a random test on gates. Its tag RAMs
+# are flops, so the RAM wrapper keeps its ports for the tag probe.
+synth-small:
+	$(call synth_run,bdz_top,rtl/top.f,NUM_SETS=32,$(SYN_BUILD)/top_small,keep=bdz_ram_1p)
 
 # =============================================================================
 # Layout blocks
@@ -91,17 +96,31 @@ equiv-slice equiv-chan: equiv-%:
 # =============================================================================
 GLS_BUILD    ?= $(BUILD)/gls
 GLS_NETLIST  ?= $(SYN_BUILD)/top/bdz_top.v
+GLS_SMALL_NETLIST ?= $(SYN_BUILD)/top_small/bdz_top.v
+GLS_RAND_TEST     ?= rand_small_mixed
 GLS_CELLS     = $(sort $(wildcard $(ASAP7_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)) \
                 $(ASAP7_DIR)/verilog/stdcell/empty.v
 GLS_MACROS    = $(addprefix dv/macros/,$(addsuffix .sv,$(SYN_MACROS)))
 GLS_HARNESS   = $(wildcard dv/tb/*.cpp) dv/models/ref_model.cpp dv/models/dram_model.cpp
+GLS_PROBES    = dv/tb/tag_probe.sv dv/tb/tag_probe_macro.sv
 
-gls: gls-reset gls-smoke
+# Every step runs, so one call shows every failure
+gls:
+	@status=0; \
+	for step in gls-reset gls-smoke gls-rand; do \
+	    $(MAKE) --no-print-directory $$step || status=1; \
+	done; \
+	exit $$status
 
 gls-reset gls-smoke: $(GLS_NETLIST)
 
+gls-rand: $(GLS_SMALL_NETLIST)
+
 $(GLS_NETLIST):
 	@echo "$@ is missing: run make synth first"; exit 1
+
+$(GLS_SMALL_NETLIST):
+	@echo "$@ is missing: run make synth-small first"; exit 1
 
 # From X, with timing checks off, through reset and the cycles after it
 gls-reset:
@@ -112,15 +131,30 @@ gls-reset:
 	@grep -q "TEST PASSED" $(GLS_BUILD)/reset_x.log || { tail -30 $(GLS_BUILD)/reset_x.log; exit 1; }
 	@grep "TEST PASSED" $(GLS_BUILD)/reset_x.log
 
-# The top-level harness on the full-size netlist
-gls-smoke:
+# gls_test(netlist, harness folder, test, further sources): the top-level
+# harness on a netlist, with the tag probe bound to its tag macros or wrappers
+define gls_test
 	@mkdir -p $(GLS_BUILD)
-	$(SIM_CXX) $(SIM_CXX_FLAGS) --top-module bdz_top --Mdir $(GLS_BUILD)/harness -o sim \
+	$(SIM_CXX) $(SIM_CXX_FLAGS) --build-jobs $(JOBS) --top-module bdz_top --Mdir $(GLS_BUILD)/$(2) -o sim \
 	    -CFLAGS -I$(CURDIR)/dv --x-initial unique --x-assign unique \
-	    $(GLS_CELLS) $(GLS_MACROS) $(GLS_NETLIST) $(GLS_HARNESS) \
-	    > $(GLS_BUILD)/build.log 2>&1 || { tail -30 $(GLS_BUILD)/build.log; exit 1; }
-	$(GLS_BUILD)/harness/sim +seed=$(SEED) +netlist +test=smoke_write_read > $(GLS_BUILD)/smoke_write_read.log 2>&1 \
-	    || { tail -30 $(GLS_BUILD)/smoke_write_read.log; exit 1; }
-	@grep -q -E "\b0 failed\b|TEST PASSED" $(GLS_BUILD)/smoke_write_read.log \
-	    || { tail -30 $(GLS_BUILD)/smoke_write_read.log; exit 1; }
-	@tail -3 $(GLS_BUILD)/smoke_write_read.log
+	    $(GLS_CELLS) $(GLS_MACROS) $(1) $(GLS_PROBES) $(4) $(GLS_HARNESS) \
+	    > $(GLS_BUILD)/build_$(2).log 2>&1 || { tail -30 $(GLS_BUILD)/build_$(2).log; exit 1; }
+	$(GLS_BUILD)/$(2)/sim +seed=$(SEED) +netlist +test=$(3) > $(GLS_BUILD)/$(3).log 2>&1 \
+	    || { tail -30 $(GLS_BUILD)/$(3).log; exit 1; }
+	@grep -q -E "\b0 failed\b|TEST PASSED" $(GLS_BUILD)/$(3).log \
+	    || { tail -30 $(GLS_BUILD)/$(3).log; exit 1; }
+	@grep "skipped" $(GLS_BUILD)/$(3).log || true
+	@tail -3 $(GLS_BUILD)/$(3).log
+endef
+
+# The full-size netlist, whose tag RAMs are macros
+gls-smoke:
+	$(call gls_test,$(GLS_NETLIST),harness,smoke_write_read)
+
+# The reduced netlist keeps its RAM wrappers as modules, and the binds of the
+# probe are written from it
+gls-rand:
+	@mkdir -p $(GLS_BUILD)
+	awk -f syn/gls/ram_binds.awk $(GLS_SMALL_NETLIST) > $(GLS_BUILD)/ram_binds.sv
+	@test -s $(GLS_BUILD)/ram_binds.sv || { echo "no RAM wrapper in $(GLS_SMALL_NETLIST)"; exit 1; }
+	$(call gls_test,$(GLS_SMALL_NETLIST),harness_small,$(GLS_RAND_TEST),$(GLS_BUILD)/ram_binds.sv)

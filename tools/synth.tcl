@@ -14,6 +14,7 @@ array set opt {
   reset    {}
   paths    10
   stages   {}
+  keep     {}
 }
 foreach word $argv {
   set cut [string first = $word]
@@ -78,6 +79,9 @@ foreach assignment $opt(params) {
   lappend read_args -parameter $assignment
 }
 read_rtl {*}$read_args $files
+if {[llength $opt(keep)] > 0} {
+  set_keep_hierarchy -ports $opt(keep)
+}
 link_design $opt(top)
 read_sdc $opt(sdc)
 
