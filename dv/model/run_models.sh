@@ -38,14 +38,18 @@ for model in bdz_msg bdz_pipe; do
     continue
   fi
 
-  # Check. The shell's processor limit ends the checker with SIGXCPU.
+  # Check. The shell's processor limit kills the checker, and the shell's
+  # count of its children's time gives the time used, killed or not.
   start=$(date +%s)
-  TIMEFORMAT='%U %S'
-  { time (ulimit -t "$limit" && exec timeout "$hang" "$out/$model" >"$log" 2>&1); } \
-    2>"$out/$model.cpu"
+  times >"$out/$model.times"
+  (ulimit -t "$limit" && exec timeout "$hang" "$out/$model") >"$log" 2>&1
   rc=$?
+  times >>"$out/$model.times"
   seconds=$(($(date +%s) - start))
-  cpu=$(awk '{ printf "%.0f", $1 + $2 }' "$out/$model.cpu")
+  cpu=$(awk 'NR % 2 == 0 {
+      split($1, user, /[ms]/); split($2, kernel, /[ms]/)
+      used = user[1] * 60 + user[2] + kernel[1] * 60 + kernel[2] - used
+    } END { printf "%.0f", used }' "$out/$model.times")
   explored=$(grep -E '^[[:space:]]*[0-9]+ states, [0-9]+ rules fired' "$log" | tail -n 1 |
     sed -E 's/^[[:space:]]*([0-9]+) states, ([0-9]+) rules fired.*/\1 states, \2 rules/')
 
@@ -54,8 +58,8 @@ for model in bdz_msg bdz_pipe; do
     echo "$model: FAIL (over ${hang} s of wall time, see $log)"
     status=1
   elif [ "$rc" -gt 128 ]; then
-    echo "$model: FAIL (signal $((rc - 128)) after ${cpu} s of processor time, limit ${limit} s," \
-      "see $log)"
+    echo "$model: FAIL (signal $((rc - 128)) after ${cpu} s of processor time, over the limit of" \
+      "${limit} s, see $log)"
     status=1
   elif [ "$rc" -ne 0 ] || ! grep -q 'No error found' "$log" || [ -z "$explored" ]; then
     echo "$model: FAIL (exit $rc, see $log)"
