@@ -58,8 +58,8 @@ for model in bdz_msg bdz_pipe; do
     echo "$model: FAIL (over ${hang} s of wall time, see $log)"
     status=1
   elif [ "$rc" -gt 128 ]; then
-    echo "$model: FAIL (signal $((rc - 128)) after ${cpu} s of processor time, over the limit of" \
-      "${limit} s, see $log)"
+    echo "$model: FAIL (signal $((rc - 128)) at the limit of ${limit} s of processor time," \
+      "${cpu} s counted, see $log)"
     status=1
   elif [ "$rc" -ne 0 ] || ! grep -q 'No error found' "$log" || [ -z "$explored" ]; then
     echo "$model: FAIL (exit $rc, see $log)"
