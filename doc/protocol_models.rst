@@ -351,28 +351,31 @@ clocks for ever, so its progress is checked as liveness.
 ==========
 
 The results below come from ``make model``, which runs
-``dv/model/run_models.sh build/model``. Each model is translated by Rumur,
-compiled with ``cc -O2 -mcx16`` and checked with eight threads under a limit
-of five minutes. The script fails a model that reports an error, does not
-finish its search or runs past the limit.
+``dv/model/run_models.sh build/model``. Each model is translated by Rumur
+for one thread, compiled with ``cc -O2 -mcx16`` and checked under a limit of
+five minutes of processor time, so that other jobs on the machine stretch a
+check without ending it. The script fails a model that reports an error,
+does not finish its search, passes the limit or runs for an hour.
 
-========  ==========  ===========  ==========  ===============================
-Model     States      Rules fired  Check time  Result
-========  ==========  ===========  ==========  ===============================
-bdz_msg   11,594,571  48,948,821   713 s       no error, past the limit
-bdz_pipe  814,179     2,128,318    59 s        no error, liveness proved
-========  ==========  ===========  ==========  ===============================
+The figures of one run of make model are given below, with those of the
+message model's search run to its end once without the limit.
 
-The check times are from a machine shared with other jobs. Over several runs
-of an earlier release they ranged from 81 s to 148 s for the message model,
-which this release does not change. In this release make model ran three
-times while the machine carried a load average of 20 to 36 on eight cores.
-Each time the message model reached the limit about halfway through its
-search (5.8 to 6.2 million states), so make model failed, and the pipeline
-model passed in 51 s to 59 s. The message model's binary from the last run,
-started again without the limit, finished in the 713 s of the table. It has
-not been cut down. Translation and compilation add one to two minutes per
-model.
+========  ==========  ===========  ==============  ===============================
+Model     States      Rules fired  Processor time  Result
+========  ==========  ===========  ==============  ===============================
+bdz_msg   11,594,571  48,948,821   557 s           no error without the limit. In
+                                                   make model it reached the limit
+                                                   after 6,180,000 states
+bdz_pipe  814,179     2,128,318    48 s            no error, liveness proved
+========  ==========  ===========  ==============  ===============================
+
+Both runs were made on one thread while the machine carried a load average
+of 10 to 30 on eight cores. The message model, which this release does not
+change, needs almost twice the limit, so make model fails on it wherever it
+runs. It was checked before with eight threads under a limit of five
+minutes of wall time, which it met in 81 s to 148 s in an earlier release and
+missed under load in this one (713 s without the limit). It has not been cut
+down. Translation and compilation add one to two minutes per model.
 
 Without the symmetry of superblocks, the pipeline model with the walk and
 four operations had 4,702,983 states and took 454 s in one run on the same

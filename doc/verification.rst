@@ -281,7 +281,7 @@ every test ends with a whole-cache clean and the comparison of far memory.
 Each random test runs on seeds 1, 2 and 3, as rows named with the suffixes
 _s2 and _s3 (for example rand_small_mixed_s2), with random back-pressure on
 the host R and B channels and the far AR, AW and W channels, and random far
-latency.
+latency. make regress runs them on more seeds (section 11.1).
 
 =====================  ===========  =========================================================
 Test                   Harness      Covers
@@ -936,6 +936,8 @@ Plusarg         Effect
 +verbose        one line per completed burst
 +trace_dram     one line per DRAM command
 +stop_on_fail   end the run, failed, at its first failed check (make mutants)
++netlist        the design is a synthesized netlist. The tag compare is
+                printed as skipped when no tag RAM of the netlist is probed
 ==============  ===========================================================
 
 4. Cover points
@@ -2050,3 +2052,92 @@ reached the wall-clock limit of 600 s before their own wait limits, which is
 no kill. The two tests, and the P5 test, now end as soon as a wait limit is
 passed, so that the drain at the end of the test no longer adds its own
 limit. None of these four tests was given a new data check.
+
+11. Runs outside CI
+===================
+
+11.1 Seed regression
+--------------------
+
+make regress runs every random test of dv/tests.list on seeds 1 to 25. The
+tests are chosen by a regular expression on their names (REGRESS, by
+default the names that hold the word rand), and lines that differ only in
+their seed, such as rand_small_mixed and rand_small_mixed_s2, count as one
+test. SEEDS sets the seeds, as a range or a list (SEEDS=4-9 or SEEDS=3,17).
+Every run keeps the processor-time limit of its line in dv/tests.list. A
+seed that fails, reaches its limit or whose testbench does not build fails
+the target, whether or not the test is a known issue. The seeds run and
+passed per test, with the processor time of a seed, are printed at the end
+and written to build/regress/seeds.txt.
+
+The tests that make regress runs are listed below, with the processor
+seconds of one seed.
+
+===========================  ==========  ======  ======
+Test                         Testbench   Seed 1  Seed 2
+===========================  ==========  ======  ======
+rand_small_mixed             top_small   62.0    72.0
+rand_small_mixed_twin        top_twin    75.7    81.1
+rand_bursts                  top_small   42.4    41.0
+rand_features                top_small   80.1    120.4
+chan_rand_default            chan        1.1     1.5
+chan_rand_timings            chan        2.4     2.5
+chan_rand_timings_twin       chan_twin   2.8     2.8
+host_rand                    tb_host     5.9     4.3
+host_rand_twin               tb_host     5.1     6.2
+mt_rand                      tb_mt       8.9     13.2
+mt_rand_twin                 tb_mt       10.9    11.2
+===========================  ==========  ======  ======
+
+The times are those of seeds 1 and 2 (make regress SEEDS=1-2 JOBS=1) on a
+machine shared with other jobs, where all 22 runs passed. One seed of every
+test takes about 330 processor seconds, so seeds 1 to 25 take about 8,200
+processor seconds besides the builds. Seeds 3 to 25 were not run.
+
+11.2 Gate-level simulation
+--------------------------
+
+make gls runs the synthesized netlists with the kit's cell models, without
+timing, and with the simulation models of the RAM macros in dv/macros. The
+steps are listed below.
+
+==============  =================  ==========================================================
+Step            Netlist            Run
+==============  =================  ==========================================================
+gls-reset       full size          syn/gls/tb_reset_x.sv: from X through reset, every
+                (make synth)       control output known in the cycles after it
+gls-smoke       full size          smoke_write_read on the top-level harness
+gls-rand        NUM_SETS 32        rand_small_mixed with seed 1 on the top-level harness,
+                (make synth-small) chosen by GLS_RAND_TEST and SEED
+==============  =================  ==========================================================
+
+The harness runs with +netlist and keeps every check of the RTL run,
+including the tag probe and the tag compare at the end of the test. At full
+size each tag RAM is eight banks of three 2048x39 macros. dv/tb/tag_probe_macro.sv
+binds a write monitor to every such macro, and the macros under a slice and
+a way form one tag RAM whose entry is put together from the three columns of
+its bank. At NUM_SETS 32 a tag RAM holds 3,200 bits and is built from
+flip-flops, so no macro holds tags. The reduced synthesis therefore keeps the
+one-port RAM wrapper as a module with its ports, and syn/gls/ram_binds.awk
+writes the binds of the probe of section 1.4 for each of its variants in the
+netlist. A run whose netlist has no probed tag RAM prints its tag compare as
+skipped.
+
+make gls was run once on the netlist of make synth of this release and on
+that of make synth-small, and every step passed. The results are given
+below.
+
+==========  ============================  ==============  ==========================
+Step        Result                        Checks passed   Tag writes seen by probe
+==========  ============================  ==============  ==========================
+gls-reset   controls known after reset    not counted     none, no harness
+gls-smoke   passed, both tag compares     316,863         131,075
+gls-rand    passed, both tag compares     338,894         10,564
+==========  ============================  ==============  ==========================
+
+The gate-level rand_small_mixed printed the same figures as the RTL run of
+seed 1, with 254 valid tag entries, all resident in the model, at both
+compares. The three steps took 888 processor seconds, with the two harnesses
+built from a warm compiler cache. The netlist of make synth-small has
+1,201,308 cells (239,726 registers) and a worst setup slack of -137.8 ps
+before layout, which a run without timing does not use.
