@@ -28,7 +28,8 @@ PYTHON       ?= python3
 
 export SIM_SV SIM_SV_FLAGS SIM_CXX SIM_CXX_FLAGS BUILD SEED JOBS
 
-.PHONY: all lint test regress elab model mutants model-faults formal coverage clean $(addprefix lint-,$(BUILDS))
+.PHONY: all lint test regress elab model mutants model-faults formal coverage clean \
+        $(addprefix lint-,$(BUILDS))
 
 all: lint test elab
 

@@ -56,7 +56,8 @@ class MacroTags {
     const int col   = index_after(path, "g_col[");
     if (slice < 0 || way < 0 || bank < 0 || col < 0 || col >= 4) return -1;
     size_t ram = 0;
-    while (ram < rams_.size() && (rams_[ram].slice != unsigned(slice) || rams_[ram].way != unsigned(way)))
+    while (ram < rams_.size() &&
+           (rams_[ram].slice != unsigned(slice) || rams_[ram].way != unsigned(way)))
       ++ram;
     if (ram == rams_.size()) rams_.push_back(MacroRam{unsigned(slice), unsigned(way)});
     rams_[ram].banks = std::max(rams_[ram].banks, unsigned(bank) + 1);
