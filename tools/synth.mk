@@ -135,8 +135,8 @@ gls-reset:
 # harness on a netlist, with the tag probe bound to its tag macros or wrappers
 define gls_test
 	@mkdir -p $(GLS_BUILD)
-	$(SIM_CXX) $(SIM_CXX_FLAGS) --build-jobs $(JOBS) --top-module bdz_top --Mdir $(GLS_BUILD)/$(2) -o sim \
-	    -CFLAGS -I$(CURDIR)/dv --x-initial unique --x-assign unique \
+	$(SIM_CXX) $(SIM_CXX_FLAGS) --build-jobs $(JOBS) --top-module bdz_top \
+	    --Mdir $(GLS_BUILD)/$(2) -o sim -CFLAGS -I$(CURDIR)/dv --x-initial unique --x-assign unique \
 	    $(GLS_CELLS) $(GLS_MACROS) $(1) $(GLS_PROBES) $(4) $(GLS_HARNESS) \
 	    > $(GLS_BUILD)/build_$(2).log 2>&1 || { tail -30 $(GLS_BUILD)/build_$(2).log; exit 1; }
 	$(GLS_BUILD)/$(2)/sim +seed=$(SEED) +netlist +test=$(3) > $(GLS_BUILD)/$(3).log 2>&1 \
