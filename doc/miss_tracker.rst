@@ -490,10 +490,10 @@ in the current cycle and that ``i_alloc`` and ``i_victim`` do not take in it.
 Two are named whenever at least two such entries exist, and one when one
 exists. The outcome stage takes the new owner from index 0 and its victim
 from index 1, or the victim from index 0 when the owner is re-armed, and the
-effects stage allocates them in the next cycle. The tracker keeps four free
-entries in flops (the pair offered in the previous cycle and two spares), and
-the pair of a cycle is the first two of them that the allocations of that
-cycle do not name.
+effects stage allocates them in the next cycle (rule 1 of section 11). The
+tracker keeps four free entries in flops (the pair offered in the previous
+cycle and two spares), and the pair of a cycle is the first two of them that
+the allocations of that cycle do not name.
 
 ``o_node_ok`` is high when a node is free that the join of the same cycle
 does not take. A pop of the same cycle is not counted. A lookup that lacks an
@@ -593,10 +593,13 @@ following.
 The tag pipeline and the data side must keep the rules below. Rules 1 to 7,
 15 and 17 are asserted in the tracker.
 
-1. ``i_alloc`` with rearm = 0 and ``i_victim`` name free entries, and not
-   the same entry in one cycle. The tracker offers exact pairs only when
-   these are entries that ``o_free_id`` named in the previous cycle.
-2. ``i_alloc`` with rearm = 1 names a valid, done entry.
+1. ``i_alloc`` with rearm = 0 names the entry that ``o_free_id[0]`` named in
+   the previous cycle. ``i_victim`` comes only with ``i_alloc`` and names the
+   entry of ``o_free_id[1]``, or of ``o_free_id[0]`` when ``i_alloc`` has
+   rearm = 1. The tracker writes the entries through registered one-hot
+   vectors of these offers, not through a decode of the ids.
+2. ``i_alloc`` with rearm = 1 names a valid, done entry, which is
+   ``i_q_entry`` of a query with i_q_replay high two cycles before.
 3. ``i_join`` is driven only when ``o_node_ok`` was high in the previous
    cycle, and names a valid entry (section 10). The tracker asserts that a
    node is free.

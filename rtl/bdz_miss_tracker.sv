@@ -135,6 +135,8 @@ module bdz_miss_tracker
   // Effects-stage writes
   // ===========================================================================
 
+  logic     [        1:0][  ENTRIES-1:0] offered_vec;
+  logic     [ENTRIES-1:0]                rearm_vec_r;
   logic     [ENTRIES-1:0]                alloc_vec;
   logic     [ENTRIES-1:0]                victim_vec;
   logic     [ENTRIES-1:0]                write_vec;
@@ -145,8 +147,12 @@ module bdz_miss_tracker
   logic     [ENTRIES-1:0]                join_vec;
   logic     [ENTRIES-1:0]                pop_vec;
 
-  assign alloc_vec  = i_alloc_valid ? (ENTRIES'(1) << i_alloc.id) : '0;
-  assign victim_vec = i_victim_valid ? (ENTRIES'(1) << i_victim.id) : '0;
+  // A new owner takes the first entry of the pair offered last cycle and its
+  // victim the second, or the first when the owner is re-armed. The entries
+  // are chosen among registered one-hot vectors, because a decode of the
+  // registered ids is too slow ahead of the answer.
+  assign alloc_vec  = i_alloc_valid ? (i_alloc.rearm ? rearm_vec_r : offered_vec[0]) : '0;
+  assign victim_vec = i_victim_valid ? (i_alloc.rearm ? offered_vec[0] : offered_vec[1]) : '0;
   assign write_vec  = alloc_vec | victim_vec;
   assign merge_vec  = i_merge_valid ? (ENTRIES'(1) << i_merge_id) : '0;
   assign fix_vec    = i_fix_done_valid ? (ENTRIES'(1) << i_fix_done_id) : '0;
@@ -178,10 +184,13 @@ module bdz_miss_tracker
       .i_node_free   (node_free_r),
       .i_alloc_valid (i_alloc_valid),
       .i_alloc_id    (i_alloc.id),
+      .i_alloc_vec   (alloc_vec),
       .i_victim_valid(i_victim_valid),
       .i_victim_id   (i_victim.id),
+      .i_victim_vec  (victim_vec),
       .o_free_ok     (o_free_ok),
       .o_free_id     (o_free_id),
+      .o_offered_vec (offered_vec),
       .o_admit_ok    (o_admit_ok)
   );
 
@@ -314,6 +323,11 @@ module bdz_miss_tracker
     s2_id_r     <= onehot_index(q_vec);
     s2_ways_r   <= q_ways;
     s2_sel_id_r <= i_q_replay ? i_q_entry : onehot_index(q_vec);
+  end
+
+  // entry of the replay in S3, which a re-arm names
+  always_ff @(posedge i_clk) begin
+    rearm_vec_r <= s2_sel_r;
   end
 
   // This cycle's allocations may take over the answer, and an entry they
@@ -600,45 +614,49 @@ module bdz_miss_tracker
       end
       if (i_fix_done_valid) fixup_r[i_fix_done_id] <= 1'b0;
       row_ok_r <= row_ok_nxt;
-      if (i_victim_valid) begin
-        valid_r[i_victim.id]   <= 1'b1;
-        done_r[i_victim.id]    <= 1'b0;
-        fixup_r[i_victim.id]   <= 1'b0;
-        row_ok_r[i_victim.id]  <= i_victim.row_ok;
-        wb_wait_r[i_victim.id] <= i_victim.wb_wait;
-        pending_r[i_victim.id] <= '0;
-        err_r[i_victim.id]     <= '0;
-      end
-      if (i_alloc_valid) begin
-        valid_r[i_alloc.id]   <= 1'b1;
-        done_r[i_alloc.id]    <= 1'b0;
-        fixup_r[i_alloc.id]   <= 1'b0;
-        row_ok_r[i_alloc.id]  <= i_alloc.row_ok;
-        wb_wait_r[i_alloc.id] <= i_alloc.wb_wait;
-        pending_r[i_alloc.id] <= i_alloc.pending;
-        err_r[i_alloc.id]     <= '0;
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (victim_vec[e]) begin
+          valid_r[e]   <= 1'b1;
+          done_r[e]    <= 1'b0;
+          fixup_r[e]   <= 1'b0;
+          row_ok_r[e]  <= i_victim.row_ok;
+          wb_wait_r[e] <= i_victim.wb_wait;
+          pending_r[e] <= '0;
+          err_r[e]     <= '0;
+        end
+        if (alloc_vec[e]) begin
+          valid_r[e]   <= 1'b1;
+          done_r[e]    <= 1'b0;
+          fixup_r[e]   <= 1'b0;
+          row_ok_r[e]  <= i_alloc.row_ok;
+          wb_wait_r[e] <= i_alloc.wb_wait;
+          pending_r[e] <= i_alloc.pending;
+          err_r[e]     <= '0;
+        end
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_victim_valid) begin
-      kind_r[i_victim.id]    <= i_victim.kind;
-      sb_r[i_victim.id]      <= i_victim.sb;
-      set_r[i_victim.id]     <= i_victim.set;
-      way_r[i_victim.id]     <= i_victim.way;
-      has_way_r[i_victim.id] <= i_victim.has_way;
-      ch_r[i_victim.id]      <= i_victim.ch;
-      bank_r[i_victim.id]    <= i_victim.bank;
-    end
-    if (i_alloc_valid) begin
-      kind_r[i_alloc.id]    <= i_alloc.kind;
-      sb_r[i_alloc.id]      <= i_alloc.sb;
-      set_r[i_alloc.id]     <= i_alloc.set;
-      way_r[i_alloc.id]     <= i_alloc.way;
-      has_way_r[i_alloc.id] <= i_alloc.has_way;
-      ch_r[i_alloc.id]      <= i_alloc.ch;
-      bank_r[i_alloc.id]    <= i_alloc.bank;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (victim_vec[e]) begin
+        kind_r[e]    <= i_victim.kind;
+        sb_r[e]      <= i_victim.sb;
+        set_r[e]     <= i_victim.set;
+        way_r[e]     <= i_victim.way;
+        has_way_r[e] <= i_victim.has_way;
+        ch_r[e]      <= i_victim.ch;
+        bank_r[e]    <= i_victim.bank;
+      end
+      if (alloc_vec[e]) begin
+        kind_r[e]    <= i_alloc.kind;
+        sb_r[e]      <= i_alloc.sb;
+        set_r[e]     <= i_alloc.set;
+        way_r[e]     <= i_alloc.way;
+        has_way_r[e] <= i_alloc.has_way;
+        ch_r[e]      <= i_alloc.ch;
+        bank_r[e]    <= i_alloc.bank;
+      end
     end
   end
 
@@ -899,6 +917,14 @@ module bdz_miss_tracker
 
   a_pop_nonempty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop_valid |-> (count_r[i_pop_id] != '0));
+
+  a_alloc_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_alloc_valid |-> (alloc_vec == (ENTRIES'(1) << i_alloc.id)));
+
+  a_victim_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_victim_valid |-> (victim_vec == (ENTRIES'(1) << i_victim.id)));
 
   a_alloc_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -18,14 +18,17 @@ module bdz_mt_free
     input logic [  NODES-1:0] i_node_free,
 
     // entries taken at the coming edge
-    input logic            i_alloc_valid,
-    input logic [MT_W-1:0] i_alloc_id,
-    input logic            i_victim_valid,
-    input logic [MT_W-1:0] i_victim_id,
+    input logic               i_alloc_valid,
+    input logic [   MT_W-1:0] i_alloc_id,
+    input logic [ENTRIES-1:0] i_alloc_vec,
+    input logic               i_victim_valid,
+    input logic [   MT_W-1:0] i_victim_id,
+    input logic [ENTRIES-1:0] i_victim_vec,
 
-    output logic [1:0]           o_free_ok,
-    output logic [1:0][MT_W-1:0] o_free_id,
-    output logic                 o_admit_ok
+    output logic [1:0]              o_free_ok,
+    output logic [1:0][   MT_W-1:0] o_free_id,
+    output logic [1:0][ENTRIES-1:0] o_offered_vec,
+    output logic                    o_admit_ok
 );
 
   localparam int ENTRY_COUNT_W = $clog2(ENTRIES + 1);
@@ -77,6 +80,9 @@ module bdz_mt_free
   assign o_free_ok = pair_ok;
   assign o_free_id = pair_id;
 
+  // The pair offered last cycle, which this cycle's allocations take
+  assign o_offered_vec = held_vec_r[1:0];
+
   // Spares for the next cycle: the spares left out of the pair, then the
   // lowest and the highest free entry that is not held. The picks see no
   // allocation compare, which only selects among their results.
@@ -94,11 +100,9 @@ module bdz_mt_free
   always_comb begin
     held_all = '0;
     for (int i = 0; i < HELD; i++) held_all = held_all | held_vec_r[i];
-    taken_vec = '0;
-    if (i_alloc_valid) taken_vec = taken_vec | (ENTRIES'(1) << i_alloc_id);
-    if (i_victim_valid) taken_vec = taken_vec | (ENTRIES'(1) << i_victim_id);
   end
 
+  assign taken_vec = i_alloc_vec | i_victim_vec;
   assign cand = (i_free | i_release) & ~taken_vec & ~held_all;
 
   bdz_mt_pick #(

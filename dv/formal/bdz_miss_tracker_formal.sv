@@ -347,6 +347,19 @@ module bdz_miss_tracker_formal
   end
 
   // ===========================================================================
+  // Allocated entries
+  // ===========================================================================
+
+  // The tracker writes the allocated entries through one-hot vectors that it
+  // keeps in registers. This harness never re-arms an entry.
+  always_comb begin
+    if (past_valid && i_rst_n) begin
+      assert (!alloc_valid_r || (u_dut.alloc_vec == (ENTRIES'(1) << alloc_r.id)));
+      assert (!victim_valid_r || (u_dut.victim_vec == (ENTRIES'(1) << victim_r.id)));
+    end
+  end
+
+  // ===========================================================================
   // Reachability
   // ===========================================================================
 
