@@ -207,20 +207,21 @@ module bdz_datapath
   // Row writes
   // ===========================================================================
 
-  logic   [ ROWWR_DEPTH-1:0] rw_valid_r;
-  rowwr_t [ ROWWR_DEPTH-1:0] rw_r;
-  logic   [ ROWWR_DEPTH-1:0] rw_ready;
-  logic                      rw_free_valid;
-  logic   [ ROWWR_IDX_W-1:0] rw_free_idx;
-  logic   [ ROWWR_DEPTH-1:0] rw_free_onehot;
-  logic                      rw_pick_valid;
-  logic   [ ROWWR_IDX_W-1:0] rw_pick_idx;
-  logic   [ ROWWR_DEPTH-1:0] rw_pick_onehot;
-  logic   [CH_PER_SLICE-1:0] ch_rowwr_take;
-  logic                      rw_take;
-  chq_order_t [CH_PER_SLICE-1:0] ch_order;
-  order_gate_t [ROWWR_DEPTH-1:0] rw_gate_r;
-  logic   [ ROWWR_DEPTH-1:0] rw_clear;
+  logic        [ ROWWR_DEPTH-1:0] rw_valid_r;
+  rowwr_t      [ ROWWR_DEPTH-1:0] rw_r;
+  logic        [ ROWWR_DEPTH-1:0] rw_row_ok_r;
+  logic        [ ROWWR_DEPTH-1:0] rw_ready;
+  logic                           rw_free_valid;
+  logic        [ ROWWR_IDX_W-1:0] rw_free_idx;
+  logic        [ ROWWR_DEPTH-1:0] rw_free_onehot;
+  logic                           rw_pick_valid;
+  logic        [ ROWWR_IDX_W-1:0] rw_pick_idx;
+  logic        [ ROWWR_DEPTH-1:0] rw_pick_onehot;
+  logic        [CH_PER_SLICE-1:0] ch_rowwr_take;
+  logic                           rw_take;
+  chq_order_t  [CH_PER_SLICE-1:0] ch_order;
+  order_gate_t [ ROWWR_DEPTH-1:0] rw_gate_r;
+  logic        [ ROWWR_DEPTH-1:0] rw_clear;
 
   // A row write waits for every command that its channel queue held, or
   // took, in the cycle the write arrived, merge writes included. This keeps
@@ -228,7 +229,20 @@ module bdz_datapath
   always_comb begin
     for (int e = 0; e < ROWWR_DEPTH; e++) begin
       rw_clear[e] = rw_gate_r[e] == '0;
-      rw_ready[e] = rw_valid_r[e] && i_row_ready[rw_r[e].mt_entry] && rw_clear[e];
+      rw_ready[e] = rw_valid_r[e] && rw_row_ok_r[e] && rw_clear[e];
+    end
+  end
+
+  // The tracker writes the flag of a new entry in the cycle its row write
+  // arrives, so the flag read then may belong to the entry's previous owner.
+  // An arriving write therefore starts with its copy clear.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rw_row_ok_r <= '0;
+    end else begin
+      for (int e = 0; e < ROWWR_DEPTH; e++) begin
+        rw_row_ok_r[e] <= !(i_rowwr_valid && rw_free_onehot[e]) && i_row_ready[rw_r[e].mt_entry];
+      end
     end
   end
 
@@ -237,7 +251,7 @@ module bdz_datapath
       rw_gate_r <= '0;
     end else begin
       for (int e = 0; e < ROWWR_DEPTH; e++) begin
-        chq_order_t order;
+        chq_order_t  order;
         order_gate_t gate;
         if (i_rowwr_valid && rw_free_onehot[e]) begin
           order = ch_order[i_rowwr.near.ch];
@@ -619,6 +633,29 @@ module bdz_datapath
 
   a_rowwr_one_take :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(ch_rowwr_take));
+
+  // a kept row-ready flag never runs ahead of the tracker's
+  logic [ROWWR_DEPTH-1:0] rw_tracker_ok;
+
+  always_comb begin
+    for (int e = 0; e < ROWWR_DEPTH; e++) begin
+      rw_tracker_ok[e] = i_row_ready[rw_r[e].mt_entry];
+    end
+  end
+
+  for (genvar e = 0; e < ROWWR_DEPTH; e++) begin : g_rowwr_check
+    a_rowwr_row_ok_kept :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (rw_valid_r[e] && rw_row_ok_r[e]) |-> $past(
+        rw_tracker_ok[e]
+    ));
+
+    // the copy lags by a cycle, which is safe only while the flag never falls
+    a_rowwr_row_ok_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) ($past(
+        rw_valid_r[e] && rw_tracker_ok[e]
+    ) && rw_valid_r[e]) |-> rw_tracker_ok[e]);
+  end
 
   a_evb_one_channel :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(&ch_evb_valid));
