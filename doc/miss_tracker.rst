@@ -88,15 +88,17 @@ depends on the state of cycle t only.
 1.3 Structure
 -------------
 
-The tracker is built from the modules below. The entry table, the wait lists
-and the ownership answer stay in the top module, so every invariant of
-section 10 can be read there.
+The tracker is built from the modules below. The entry table and the
+ownership answer stay in the top module, and the wait lists, which the answer
+reads as stored, are a module of their own.
 
 =================  ==========================================================
 Module             Contents
 =================  ==========================================================
-bdz_miss_tracker   entry table, wait lists and wait store, ownership answer,
-                   row control, maintenance completion
+bdz_miss_tracker   entry table, ownership answer, row control, maintenance
+                   completion
+bdz_mt_wait        wait lists and wait store, free nodes, parked maintenance
+                   count
 bdz_mt_free        free-entry pair and spares, admission flag
 bdz_mt_replay      replay engine and its round-robin pick
 bdz_mt_pick        lowest set bit of a vector by a prefix-OR tree

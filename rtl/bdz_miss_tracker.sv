@@ -84,10 +84,6 @@ module bdz_miss_tracker
     output logic                                   o_maint_busy
 );
 
-  localparam int COUNT_W = NODE_W + 1;
-  localparam int STORE_ADDR_W = (NODES > 1) ? $clog2(NODES) : 1;
-  localparam int STORE_W = $bits(wait_word_t);
-
   function automatic logic [MT_W-1:0] onehot_index(input logic [ENTRIES-1:0] vec);
     logic [MT_W-1:0] index;
     index = '0;
@@ -117,13 +113,15 @@ module bdz_miss_tracker
   logic     [ENTRIES-1:0][   BANK_W-1:0] bank_r;
 
   // wait lists
-  logic     [ENTRIES-1:0][   NODE_W-1:0] head_r;
-  logic     [ENTRIES-1:0][   NODE_W-1:0] tail_r;
-  logic     [ENTRIES-1:0][   NODE_W-1:0] head_next_r;
-  logic     [ENTRIES-1:0][  COUNT_W-1:0] count_r;
-  logic     [  NODES-1:0][   NODE_W-1:0] next_r;
-  logic     [  NODES-1:0]                node_free_r;
   logic     [ENTRIES-1:0]                listed;
+  logic     [ENTRIES-1:0]                single;
+  logic     [ENTRIES-1:0][   NODE_W-1:0] head;
+  logic     [ENTRIES-1:0][   NODE_W-1:0] head_next;
+  logic     [ENTRIES-1:0][   NODE_W-1:0] tail;
+  logic     [  NODES-1:0][   NODE_W-1:0] link;
+  logic     [  NODES-1:0]                node_free;
+  logic     [ NODE_W-1:0]                join_node;
+  logic                                  maint_waiting;
 
   logic     [ENTRIES-1:0]                free_now;
   logic     [ENTRIES-1:0][  SECTORS-1:0] pending_nxt;
@@ -142,8 +140,6 @@ module bdz_miss_tracker
   logic     [ENTRIES-1:0]                write_vec;
   logic     [ENTRIES-1:0]                merge_vec;
   logic     [ENTRIES-1:0]                fix_vec;
-  logic     [ENTRIES-1:0]                join_dec;
-  logic     [ENTRIES-1:0]                pop_dec;
   logic     [ENTRIES-1:0]                join_vec;
   logic     [ENTRIES-1:0]                pop_vec;
 
@@ -156,20 +152,12 @@ module bdz_miss_tracker
   assign write_vec  = alloc_vec | victim_vec;
   assign merge_vec  = i_merge_valid ? (ENTRIES'(1) << i_merge_id) : '0;
   assign fix_vec    = i_fix_done_valid ? (ENTRIES'(1) << i_fix_done_id) : '0;
-  assign join_dec   = ENTRIES'(1) << i_join_id;
-  assign pop_dec    = ENTRIES'(1) << i_pop_id;
-  assign join_vec   = i_join_valid ? join_dec : '0;
-  assign pop_vec    = i_pop_valid ? pop_dec : '0;
 
   // ===========================================================================
-  // Free entries and nodes
+  // Free entries
   // ===========================================================================
 
-  logic [     ENTRIES-1:0] free_vec;
-  logic                    node_any_r;
-  logic [      NODE_W-1:0] node_id_r;
-  logic [STORE_ADDR_W-1:0] node_pick;
-  logic [       NODES-1:0] node_onehot_r;
+  logic [ENTRIES-1:0] free_vec;
 
   assign free_vec = ~valid_r;
 
@@ -181,7 +169,7 @@ module bdz_miss_tracker
       .i_rst_n       (i_rst_n),
       .i_free        (free_vec),
       .i_release     (free_now),
-      .i_node_free   (node_free_r),
+      .i_node_free   (node_free),
       .i_alloc_valid (i_alloc_valid),
       .i_alloc_id    (i_alloc.id),
       .i_alloc_vec   (alloc_vec),
@@ -193,56 +181,6 @@ module bdz_miss_tracker
       .o_offered_vec (offered_vec),
       .o_admit_ok    (o_admit_ok)
   );
-
-  // The join of this cycle takes the lowest free node. It is picked a cycle
-  // ahead from the next free set and registered, because the outcome stage
-  // reads it as the new head of a list that the join starts.
-  logic [NODES-1:0] node_free_nxt;
-  logic             node_any_nxt;
-  logic [NODES-1:0] node_onehot_nxt;
-
-  bdz_mt_pick #(
-      .N(NODES)
-  ) u_node_free (
-      .i_vec   (node_free_nxt),
-      .o_valid (node_any_nxt),
-      .o_idx   (node_pick),
-      .o_onehot(node_onehot_nxt)
-  );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      node_any_r    <= 1'b1;
-      node_onehot_r <= NODES'(1);
-      node_id_r     <= '0;
-    end else begin
-      node_any_r    <= node_any_nxt;
-      node_onehot_r <= node_onehot_nxt;
-      node_id_r     <= NODE_W'(node_pick);
-    end
-  end
-
-  assign node_free_nxt = (node_free_r & ~(i_join_valid ? node_onehot_r : '0))
-      | (i_pop_valid ? (NODES'(1) << i_pop_node) : '0);
-
-  // The free nodes are also counted, so the check of S2 reads flops only
-  localparam int NODE_COUNT_W = $clog2(NODES + 1);
-
-  logic [NODE_COUNT_W-1:0] node_count_r;
-  logic                    node_one;
-  logic                    node_two;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      node_count_r <= NODE_COUNT_W'(NODES);
-    end else begin
-      node_count_r <= node_count_r - NODE_COUNT_W'(i_join_valid) + NODE_COUNT_W'(i_pop_valid);
-    end
-  end
-
-  assign node_one  = node_count_r != '0;
-  assign node_two  = node_count_r > NODE_COUNT_W'(1);
-  assign o_node_ok = i_join_valid ? node_two : node_one;
 
   // ===========================================================================
   // Ownership compare
@@ -379,7 +317,7 @@ module bdz_miss_tracker
       entry_state[e].err        = err_r[e];
       entry_state[e].fixup      = fixup_r[e];
       entry_state[e].list_empty = !listed[e];
-      entry_state[e].head       = head_r[e];
+      entry_state[e].head       = head[e];
     end
   end
 
@@ -426,22 +364,17 @@ module bdz_miss_tracker
   localparam int CAND_ALLOC = 1;
   localparam int CAND_VICTIM = 2;
 
-  mt_state_t                            sel_fwd;
-  logic                                 sel_patch;
-  logic      [   MT_W-1:0]              sel_id;
-  logic      [ENTRIES-1:0]              single;
-  logic      [  CANDS-1:0][ENTRIES-1:0] cand_vec;
-  logic      [  CANDS-1:0][   MT_W-1:0] cand_id;
-  mt_state_t [  CANDS-1:0]              cand_written;
-  mt_state_t [  CANDS-1:0]              cand_fwd;
-  logic      [  CANDS-1:0]              cand_listed;
-  logic      [  CANDS-1:0]              cand_single;
-  logic      [  CANDS-1:0][ NODE_W-1:0] cand_head;
-  logic      [  CANDS-1:0][ NODE_W-1:0] cand_head_next;
-
-  always_comb begin
-    for (int e = 0; e < ENTRIES; e++) single[e] = count_r[e] == COUNT_W'(1);
-  end
+  mt_state_t                          sel_fwd;
+  logic                               sel_patch;
+  logic      [ MT_W-1:0]              sel_id;
+  logic      [CANDS-1:0][ENTRIES-1:0] cand_vec;
+  logic      [CANDS-1:0][   MT_W-1:0] cand_id;
+  mt_state_t [CANDS-1:0]              cand_written;
+  mt_state_t [CANDS-1:0]              cand_fwd;
+  logic      [CANDS-1:0]              cand_listed;
+  logic      [CANDS-1:0]              cand_single;
+  logic      [CANDS-1:0][ NODE_W-1:0] cand_head;
+  logic      [CANDS-1:0][ NODE_W-1:0] cand_head_next;
 
   assign cand_vec = {victim_vec, alloc_vec, s2_sel_r};
   assign cand_id  = {i_victim.id, i_alloc.id, s2_sel_id_r};
@@ -458,7 +391,7 @@ module bdz_miss_tracker
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
         .i_sel  (cand_vec[c]),
-        .i_data (head_r),
+        .i_data (head),
         .o_data (cand_head[c])
     );
 
@@ -469,7 +402,7 @@ module bdz_miss_tracker
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
         .i_sel  (cand_vec[c]),
-        .i_data (head_next_r),
+        .i_data (head_next),
         .o_data (cand_head_next[c])
     );
   end
@@ -505,7 +438,7 @@ module bdz_miss_tracker
       end
       joined = i_join_valid && (i_join_id == cand_id[c]);
       popped = i_pop_valid && (i_pop_id == cand_id[c]);
-      if (joined && cand_written[c].list_empty) cand_fwd[c].head = node_id_r;
+      if (joined && cand_written[c].list_empty) cand_fwd[c].head = join_node;
       if (joined) cand_fwd[c].list_empty = 1'b0;
       if (popped) begin
         cand_fwd[c].head       = cand_head_next[c];
@@ -680,111 +613,39 @@ module bdz_miss_tracker
   // Wait lists
   // ===========================================================================
 
-  logic                                  ram_re;
-  logic       [ NODE_W-1:0]              ram_raddr;
-  wait_word_t                            ram_rdata;
-  logic       [STORE_W-1:0]              ram_rdata_bits;
-  logic       [ NODE_W-1:0]              join_node;
-  logic       [       15:0]              maint_wait_r;
-  logic       [       15:0]              maint_wait_step;
-  logic       [       15:0]              maint_wait_up;
-  logic       [       15:0]              maint_wait_down;
-  logic                                  join_listed;
-  logic       [ NODE_W-1:0]              join_tail;
-  logic       [ENTRIES-1:0][COUNT_W-1:0] count_up;
-  logic       [ENTRIES-1:0][COUNT_W-1:0] count_down;
+  logic                    ram_re;
+  logic       [NODE_W-1:0] ram_raddr;
+  wait_word_t              ram_rdata;
 
-  assign join_listed = (join_dec & listed) != '0;
-
-  bdz_onehot_mux #(
-      .N(ENTRIES),
-      .W(NODE_W)
-  ) u_join_tail_mux (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_sel  (join_dec),
-      .i_data (tail_r),
-      .o_data (join_tail)
+  bdz_mt_wait #(
+      .ENTRIES(ENTRIES),
+      .NODES  (NODES)
+  ) u_wait (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_join_valid   (i_join_valid),
+      .i_join_id      (i_join_id),
+      .i_join_word    (i_join_word),
+      .i_pop_valid    (i_pop_valid),
+      .i_pop_id       (i_pop_id),
+      .i_pop_node     (i_pop_node),
+      .i_pop_maint    (i_pop_maint),
+      .o_join_vec     (join_vec),
+      .o_pop_vec      (pop_vec),
+      .o_listed       (listed),
+      .o_single       (single),
+      .o_head         (head),
+      .o_head_next    (head_next),
+      .o_tail         (tail),
+      .o_link         (link),
+      .o_node_free    (node_free),
+      .o_join_node    (join_node),
+      .o_node_ok      (o_node_ok),
+      .i_read         (ram_re),
+      .i_read_node    (ram_raddr),
+      .o_read_word    (ram_rdata),
+      .o_maint_waiting(maint_waiting)
   );
-
-  assign join_node = node_id_r;
-
-  // parked maintenance lookups
-  assign maint_wait_step = 16'(i_join_valid && i_join_word.is_maint)
-          - 16'(i_pop_valid && i_pop_maint);
-  assign maint_wait_up = maint_wait_r + 16'd1;
-  assign maint_wait_down = maint_wait_r - 16'd1;
-
-  bdz_ram_1r1w #(
-      .DEPTH(NODES),
-      .WIDTH(STORE_W)
-  ) u_store (
-      .i_clk  (i_clk),
-      .i_re   (ram_re),
-      .i_raddr(STORE_ADDR_W'(ram_raddr)),
-      .o_rdata(ram_rdata_bits),
-      .i_we   (i_join_valid),
-      .i_waddr(STORE_ADDR_W'(join_node)),
-      .i_wdata(i_join_word)
-  );
-
-  assign ram_rdata = wait_word_t'(ram_rdata_bits);
-
-  // list lengths
-  always_comb begin
-    for (int e = 0; e < ENTRIES; e++) begin
-      count_up[e]   = count_r[e] + COUNT_W'(1);
-      count_down[e] = count_r[e] - COUNT_W'(1);
-      listed[e]     = count_r[e] != '0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      count_r      <= '0;
-      node_free_r  <= '1;
-      maint_wait_r <= '0;
-    end else begin
-      for (int e = 0; e < ENTRIES; e++) begin
-        if (join_vec[e]) count_r[e] <= count_up[e];
-        if (pop_vec[e]) count_r[e] <= count_down[e];
-      end
-      node_free_r <= node_free_nxt;
-      if (maint_wait_step == 16'd1) maint_wait_r <= maint_wait_up;
-      else if (maint_wait_step == '1) maint_wait_r <= maint_wait_down;
-    end
-  end
-
-  // The successor of each head is kept beside it for lists of two or more,
-  // so the head after a pop reaches the outcome stage without a read of
-  // the links at the popped node. A pop that empties the list leaves both
-  // unused.
-  logic [NODE_W-1:0] pop_head_next;
-  logic [NODE_W-1:0] pop_third;
-
-  bdz_onehot_mux #(
-      .N(ENTRIES),
-      .W(NODE_W)
-  ) u_pop_next_mux (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_sel  (pop_dec),
-      .i_data (head_next_r),
-      .o_data (pop_head_next)
-  );
-
-  assign pop_third = next_r[pop_head_next];
-
-  always_ff @(posedge i_clk) begin
-    for (int e = 0; e < ENTRIES; e++) begin
-      if (join_vec[e]) tail_r[e] <= join_node;
-      if (join_vec[e] && !listed[e]) head_r[e] <= join_node;
-      if (join_vec[e] && single[e]) head_next_r[e] <= join_node;
-      if (pop_vec[e]) head_r[e] <= pop_head_next;
-      if (pop_vec[e]) head_next_r[e] <= pop_third;
-    end
-    if (i_join_valid && join_listed) next_r[join_tail] <= join_node;
-  end
 
   // ===========================================================================
   // Replay engine
@@ -808,9 +669,9 @@ module bdz_miss_tracker
       .i_live         (valid_r & done_r),
       .i_fixup        (fixup_r),
       .i_listed       (listed),
-      .i_head         (head_r),
-      .i_tail         (tail_r),
-      .i_next         (next_r),
+      .i_head         (head),
+      .i_tail         (tail),
+      .i_next         (link),
       .i_sb           (sb_r),
       .i_set          (set_r),
       .i_way          (way_r),
@@ -852,7 +713,7 @@ module bdz_miss_tracker
     end
   end
 
-  assign o_maint_busy = (maint_wait_r != '0) || (|clean_open) || (|(marked_r & victim_open));
+  assign o_maint_busy = maint_waiting || (|clean_open) || (|(marked_r & victim_open));
 
   // ===========================================================================
   // Assertions
@@ -871,52 +732,11 @@ module bdz_miss_tracker
     return 1'b1;
   endfunction
 
-  function automatic int listed_nodes(input logic [ENTRIES-1:0][COUNT_W-1:0] count);
-    int n;
-    n = 0;
-    for (int e = 0; e < ENTRIES; e++) n += int'(count[e]);
-    return n;
-  endfunction
-
-  function automatic logic head_next_ok(
-      input logic [ENTRIES-1:0][COUNT_W-1:0] count, input logic [ENTRIES-1:0][NODE_W-1:0] head,
-      input logic [ENTRIES-1:0][NODE_W-1:0] head_next, input logic [NODES-1:0][NODE_W-1:0] next);
-    for (int e = 0; e < ENTRIES; e++) begin
-      if ((count[e] > COUNT_W'(1)) && (head_next[e] != next[head[e]])) return 1'b0;
-    end
-    return 1'b1;
-  endfunction
-
   a_one_owner_per_sb :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sb_unique(valid_r, sb_r));
 
-  int listed_total;
-  int free_total;
-
-  always_comb begin
-    listed_total = listed_nodes(count_r);
-    free_total   = $countones(node_free_r);
-  end
-
-  a_wait_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) listed_total + free_total == NODES);
-
-  a_node_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(node_count_r) == free_total);
-
-  a_node_pick :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (node_onehot_r == (node_free_r & (~node_free_r + NODES'(1))))
-      && (node_any_r == (node_free_r != '0)) && (!node_any_r || (node_onehot_r == (NODES'(1) << node_id_r))));
-
-  a_join_has_node :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_join_valid |-> node_any_r);
-
   a_join_valid_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_join_valid |-> valid_r[i_join_id]);
-
-  a_pop_nonempty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop_valid |-> (count_r[i_pop_id] != '0));
 
   a_alloc_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -968,9 +788,6 @@ module bdz_miss_tracker
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (valid_r & done_r & has_way_r & ~row_ok_r) == '0);
 
-  a_emit_listed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ram_re |-> !node_free_r[ram_raddr]);
-
   a_marked_victims :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (marked_r & ~valid_r) == '0);
 
@@ -1016,11 +833,6 @@ module bdz_miss_tracker
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_own_hit |-> (own_vec == (ENTRIES'(1) << o_own_id)));
 
-  a_head_next :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_next_ok(
-      count_r, head_r, head_next_r, next_r
-  ));
-
   a_patch_flags :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (!i_alloc_valid || ((i_alloc_q_sb == (i_alloc.sb == s2_sb_r))
@@ -1030,14 +842,6 @@ module bdz_miss_tracker
            ((i_victim_q_sb == (i_victim.sb == s2_sb_r)) && (i_victim_q_set == set_hit(
       i_victim.has_way, i_victim.set, s2_set_r
   )))));
-
-  a_pop_head :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_pop_valid |-> (i_pop_node == head_r[i_pop_id]));
-
-  a_join_pop_apart :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_join_valid && i_pop_valid) |-> (i_join_id != i_pop_id));
 
   a_merge_active :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

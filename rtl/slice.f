@@ -19,6 +19,7 @@ rtl/bdz_onehot_mux.sv
 rtl/bdz_mt_pick.sv
 rtl/bdz_mt_free.sv
 rtl/bdz_mt_replay.sv
+rtl/bdz_mt_wait.sv
 rtl/bdz_miss_tracker.sv
 rtl/bdz_alloc_filter.sv
 rtl/bdz_prefetcher.sv

@@ -48,7 +48,7 @@ foreach col {0 1 2 3 4 5 6 7 8} {
 place_row $top 0 [expr {$top_edge - 28.0}]
 set tracker {}
 foreach col {0 1 2} {
-  lappend tracker [ram_name u_ctrl.u_tracker.u_store $col 128x64]
+  lappend tracker [ram_name u_ctrl.u_tracker.u_wait.u_store $col 128x64]
 }
 place_row $tracker 9 [expr {$top_edge - 33.6}]
 

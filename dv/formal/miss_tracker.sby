@@ -13,7 +13,7 @@ bmc9: smtbmc yices
 cover: smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL bdz_pkg.sv bdz_tag_pkg.sv bdz_ram_1p.sv bdz_ram_1r1w.sv bdz_fifo.sv bdz_rr_arb.sv bdz_ffs.sv bdz_mt_pick.sv bdz_onehot_mux.sv bdz_mt_free.sv bdz_mt_replay.sv bdz_miss_tracker.sv bdz_miss_tracker_props.sv bdz_miss_tracker_formal.sv --top bdz_miss_tracker_formal
+read_slang -D SYNTHESIS -D FORMAL bdz_pkg.sv bdz_tag_pkg.sv bdz_ram_1p.sv bdz_ram_1r1w.sv bdz_fifo.sv bdz_rr_arb.sv bdz_ffs.sv bdz_mt_pick.sv bdz_onehot_mux.sv bdz_mt_free.sv bdz_mt_replay.sv bdz_mt_wait.sv bdz_miss_tracker.sv bdz_miss_tracker_props.sv bdz_miss_tracker_formal.sv --top bdz_miss_tracker_formal
 prep -top bdz_miss_tracker_formal
 
 [files]
@@ -28,6 +28,7 @@ prep -top bdz_miss_tracker_formal
 ../../rtl/bdz_onehot_mux.sv
 ../../rtl/bdz_mt_free.sv
 ../../rtl/bdz_mt_replay.sv
+../../rtl/bdz_mt_wait.sv
 ../../rtl/bdz_miss_tracker.sv
 bdz_miss_tracker_props.sv
 bdz_miss_tracker_formal.sv
