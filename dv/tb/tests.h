@@ -22,5 +22,6 @@ const std::vector<TestEntry>& mutant_tests();
 const std::vector<TestEntry>& model_tests();
 const std::vector<TestEntry>& tag_pipe_tests();
 const std::vector<TestEntry>& dr27_tests();
+const std::vector<TestEntry>& dr32_tests();
 
 }  // namespace bdz
