@@ -462,6 +462,48 @@ dr27_turn_pending_replays         the stream of dr27_clean_share_head_merge, and
                                   within 16 cycles per lookup, plus r - 8 cycles per run
                                   of r replays, one cycle per drain of a host entry, one
                                   more run and 32 cycles. Half the runs must have replayed
+dr27_turn_pending_full_s0         the runs of dr27_turn_pending_replays in two sets of the
+                                  even channel of each slice, with their waiters on the
+                                  ports of their own slice, and the dirty write stream
+                                  without the banks of those fills. Between its first RAM
+                                  write and its k-th after that, the walk must not fall
+                                  more than two turns plus one per host RAM write behind
+                                  one turn in eight cycles unless the count stopped, and
+                                  at least once it must (a turn pending past eight
+                                  cycles). Its 2 k turns must reach the turns due in its
+                                  n cycles less r - 7 per run of r replays, one per host
+                                  RAM write and 32 cycles, less two kept turns
+dr32_walk_end_replays             six range clean-invalidates of 48 superblocks (odd
+                                  trials with dirty sectors) while replay runs of 24
+                                  waiters every 48 cycles come from ports 2 and 3. In the
+                                  cycle after o_irq rises, ports 0 and 1 present a read
+                                  hit, a write hit and a bypass read in the odd channels.
+                                  Each must complete within 10 + t_rl + t_rcd (plus L_far
+                                  for the bypass) plus the replays still to come, 32 cycles
+                                  of turns and drains and T_REF, and half the walks must
+                                  end with a replay run under way
+dr32_first_access_after_init      three resets, each with a bypass read and a full write
+                                  into a new superblock presented from the first cycle,
+                                  so both handshakes fall in the first ready cycle after
+                                  the tag initialization. Each must complete within its
+                                  unloaded bound of dr32_walk_end_replays plus 32 cycles
+dr34_clean_merge_host_entries     the write stream of dr27_maint_share_drains over way 0
+                                  with far latency 8, and a range clean of the same
+                                  superblocks. A clean RAM write that clears the new dirty
+                                  bit of a host write done before it, never seen in RAM,
+                                  carried a host entry. Over the walk, maintenance (its
+                                  lookups and the drains of the entries it opened) must
+                                  take at most ceil(n / 8) + 2 slots, the host at least
+                                  7/16 of the cycles in lookups less four and the rest of
+                                  the slots with its drains, and one merge must be seen.
+                                  Prints the open writes, B latency and far writes
+clean_dirty_read_share            ports 0 to 3 read sector 1 of clean superblocks in ways
+                                  1 to 3 while a range clean walks way-0 superblocks with
+                                  four dirty sectors each. The reads need no hazard entry,
+                                  owner or far request, so they must keep the smaller of
+                                  n - ceil(n / 8) - 2 lookups and their rate without the
+                                  clean less four per walk lookup. Prints RD and ACT per
+                                  cycle of the slice's channels
 dr19_tag_ue_write_release         double-bit tag injection, a write whose lookup finds it
                                   (BRESP SLVERR, dirty data of the way lost), then a write
                                   and reads of the sector, which must complete. Checks
