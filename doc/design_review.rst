@@ -242,6 +242,29 @@ DR-31  An idle channel with a held bank    target      A hold blocks self-refres
        waited tXS and an activate. The                 entered (architecture 2.6,          self-refresh while a bank was held,
        design did enter it.                            specification 11.6).                and the fill's WR came 177 and 184
                                                                                            cycles late)
+DR-32  Kept maintenance turns were said    hang        Kept turns close admission only     dr32_walk_end_replays,
+       to close router admission with no               while maintenance requests a        dr32_first_access_after_init: pass
+       condition, and turns are kept                   lookup, which the design already    (accesses in the first cycle after a
+       while maintenance requests no                   did (a_maint_turn_nxt).             clean ends under replay runs, and
+       lookup. Two turns kept at the end               Architecture 2.3.5 now says so.     after tag initialization, accepted
+       of a walk or during tag                                                             within 2 cycles)
+       initialization would then close
+       the router for good.
+DR-33  T_SLOT (448) assumed one host slot  bound       T_SLOT is derived again from the    none reaches the case: no test fills
+       in each pair of cycles ahead.                   design's retry, replay, drain and   the wait store and the retry queue
+       Retries issue four cycles apart,                turn rates and is now 763           behind one head (README known
+       replay runs hold S0, and two kept               (specification 10.2). The           issues). The watchdog of every
+       turns add slots, so a head behind               testbench's bounds use the new      top-level test uses the new T_SLOT
+       W_S + R_Q + 3 write-hit lookups                 formula.
+       waits 450 cycles or more.
+DR-34  The specification said that every   minor       Specification 8.4 now states the    dr34_clean_merge_host_entries: fails
+       tag entry a maintenance lookup                  design's rule: only entries that a  (README known issues). The merge
+       changes is paid for by an empty                 maintenance lookup opens are owed,  case is reached once per slice, and
+       turn. The design counts only                    and merges make the walk faster,    the host share is lost to parked
+       update-buffer entries that                      up to one lookup in eight.          clean lookups
+       maintenance opens, so a clean that
+       merges into a host entry gets two
+       lookups in 16 slots.
 =====  ==================================  ==========  ==================================  ====================================
 
 2. Budgets rechecked
