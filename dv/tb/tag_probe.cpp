@@ -1,5 +1,5 @@
 // =============================================================================
-// tag_probe.cpp : tag RAM contents seen through the RAM write ports
+// tag_probe.cpp : tag writes at the update buffer and the RAMs
 // =============================================================================
 
 #include "tb/tag_probe.h"
@@ -46,6 +46,14 @@ uint32_t bits_at(const uint32_t words[4], unsigned low, unsigned count) {
 }
 
 }  // namespace
+
+// The effects stage carries the entry without check bits and the tag at its
+// widest, which the stored tag must not exceed
+TagEntry TagProbe::decode_effect(const uint32_t words[4]) {
+  TagEntry entry = decode(words, MAX_TAG);
+  entry.check    = 0;
+  return entry;
+}
 
 TagEntry TagProbe::decode(const uint32_t words[4], unsigned tag_bits) {
   TagEntry entry;
@@ -140,6 +148,32 @@ void TagProbe::write(int handle, uint32_t addr, const uint32_t words[4]) {
   pending_.push_back(TagWrite{ram.slice, ram.way, addr, ram.entries[addr]});
 }
 
+// =============================================================================
+// Effects-stage writes
+// =============================================================================
+
+int TagProbe::attach_effects(const std::string& path) {
+  const int slice = index_after(path, "g_slice[");
+  if (slice < 0 || slice >= int(SLICES)) return -1;
+  effect_slices_ |= 1u << slice;
+  return slice;
+}
+
+void TagProbe::effect(int handle, uint32_t set, unsigned way, const uint32_t words[4], bool init,
+                      bool maint) {
+  if (handle < 0 || handle >= int(SLICES) || way >= WAYS) return;
+  TagWrite write{unsigned(handle), way, set, decode_effect(words)};
+  write.init  = init;
+  write.maint = maint;
+  effects_.push_back(write);
+}
+
+std::vector<TagWrite> TagProbe::take_effects() {
+  std::vector<TagWrite> writes;
+  writes.swap(effects_);
+  return writes;
+}
+
 std::vector<TagWrite> TagProbe::take() {
   std::vector<TagWrite> writes;
   writes.swap(pending_);
@@ -169,6 +203,7 @@ void TagProbe::forget() {
   for (Ram& ram : rams_)
     for (TagEntry& entry : ram.entries) entry = TagEntry();
   pending_.clear();
+  effects_.clear();
 }
 
 }  // namespace bdz
@@ -186,4 +221,16 @@ extern "C" void bdz_probe_write(int handle, int addr, unsigned word0, unsigned w
   if (!bdz::TagProbe::active) return;
   const uint32_t words[4] = {word0, word1, word2, word3};
   bdz::TagProbe::active->write(handle, uint32_t(addr), words);
+}
+
+extern "C" int bdz_probe_attach_effects(const char* path) {
+  return bdz::TagProbe::active ? bdz::TagProbe::active->attach_effects(path) : -1;
+}
+
+extern "C" void bdz_probe_effect(int handle, int set, int way, unsigned word0, unsigned word1,
+                                 unsigned word2, unsigned word3, int init, int maint) {
+  if (!bdz::TagProbe::active) return;
+  const uint32_t words[4] = {word0, word1, word2, word3};
+  bdz::TagProbe::active->effect(handle, uint32_t(set), unsigned(way), words, init != 0,
+                                maint != 0);
 }

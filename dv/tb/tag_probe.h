@@ -1,5 +1,5 @@
 // =============================================================================
-// tag_probe.h : tag RAM contents seen through the RAM write ports
+// tag_probe.h : tag writes at the update buffer and the RAMs
 // =============================================================================
 
 #pragma once
@@ -28,11 +28,15 @@ struct TagEntry {
 // Outcome of the SECDED check of a stored entry
 enum class TagCheck { CLEAN, CORRECTED, UNCORRECTABLE };
 
+// A write from the effects stage (S3) into the update buffer, or a drain of
+// the buffer into a way RAM. Only effects-stage writes carry init and maint.
 struct TagWrite {
   unsigned slice;
   unsigned way;
   uint32_t set;
   TagEntry entry;
+  bool     init  = false;
+  bool     maint = false;
 };
 
 // =============================================================================
@@ -51,6 +55,13 @@ class TagProbe {
   int attach(const std::string& path, int depth, int width);
   void write(int handle, uint32_t addr, const uint32_t words[4]);
 
+  // Effects-stage writes, one monitor per slice
+  int attach_effects(const std::string& path);
+  void effect(int handle, uint32_t set, unsigned way, const uint32_t words[4], bool init,
+              bool maint);
+  std::vector<TagWrite> take_effects();
+  bool effects_complete() const { return effect_slices_ == (1u << SLICES) - 1; }
+
   std::vector<TagWrite> take();
   const TagEntry& entry(unsigned slice, unsigned way, uint32_t set) const;
   unsigned attached() const { return static_cast<unsigned>(rams_.size()); }
@@ -59,6 +70,7 @@ class TagProbe {
   void forget();
 
   static TagEntry decode(const uint32_t words[4], unsigned tag_bits);
+  static TagEntry decode_effect(const uint32_t words[4]);
   static uint8_t check_bits(const TagEntry& entry, unsigned tag_bits);
   static TagCheck correct(TagEntry& entry, unsigned tag_bits);
   unsigned tag_bits() const { return rams_.empty() ? 0 : rams_[0].tag_bits; }
@@ -73,6 +85,8 @@ class TagProbe {
 
   std::vector<Ram>      rams_;
   std::vector<TagWrite> pending_;
+  std::vector<TagWrite> effects_;
+  unsigned              effect_slices_ = 0;
   TagEntry              unknown_;
 };
 

@@ -1,5 +1,5 @@
 // =============================================================================
-// tag_probe.sv : write monitor bound to every one-port RAM wrapper
+// tag_probe.sv : tag write monitors for the testbench
 // =============================================================================
 
 module bdz_ram_probe #(
@@ -58,4 +58,63 @@ bind bdz_ram_1p bdz_ram_probe #(
     .i_we   (i_we),
     .i_addr (i_addr),
     .i_wdata(i_wdata)
+);
+
+// =============================================================================
+// Effects-stage writes into the tag update buffer
+// =============================================================================
+
+module bdz_tag_write_probe
+  import bdz_pkg::*;
+  import bdz_tag_pkg::*;
+(
+    input logic                 i_clk,
+    input logic                 i_rst_n,
+    input logic                 i_wr_valid,
+    input logic [SET_W_MAX-1:0] i_wr_set,
+    input logic [    WAY_W-1:0] i_wr_way,
+    input tag_entry_t           i_wr_entry,
+    input logic                 i_wr_init,
+    input logic                 i_wr_maint
+);
+
+  import "DPI-C" function int bdz_probe_attach_effects(input string path);
+
+  import "DPI-C" function void bdz_probe_effect(
+    input int          handle,
+    input int          set,
+    input int          way,
+    input int unsigned word0,
+    input int unsigned word1,
+    input int unsigned word2,
+    input int unsigned word3,
+    input int          init,
+    input int          maint
+  );
+
+  int           handle;
+  logic [127:0] padded;
+
+  initial handle = bdz_probe_attach_effects($sformatf("%m"));
+
+  assign padded = 128'(i_wr_entry);
+
+  always @(posedge i_clk) begin
+    if (handle >= 0 && i_rst_n && i_wr_valid) begin
+      bdz_probe_effect(handle, int'(i_wr_set), int'(i_wr_way), padded[31:0], padded[63:32],
+                       padded[95:64], padded[127:96], int'(i_wr_init), int'(i_wr_maint));
+    end
+  end
+
+endmodule
+
+bind bdz_tag_ubuf bdz_tag_write_probe u_write_probe (
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .i_wr_valid(i_wr_valid),
+    .i_wr_set  (i_wr_set),
+    .i_wr_way  (i_wr_way),
+    .i_wr_entry(i_wr_entry),
+    .i_wr_init (i_wr_init),
+    .i_wr_maint(i_wr_maint)
 );
