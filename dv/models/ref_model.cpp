@@ -266,8 +266,6 @@ void RefModel::for_each_sector(
 
 namespace {
 
-constexpr int64_t QUIET_CYCLES = 64;
-
 const char* sector_list(uint32_t mask, char* text, size_t size) {
   size_t used = 0;
   text[0] = 0;
@@ -277,20 +275,32 @@ const char* sector_list(uint32_t mask, char* text, size_t size) {
   return text;
 }
 
+const char* const EXEMPTION_NAMES[] = {"late_request", "victim_owned", "ways_changed",
+                                       "poison_unplaced"};
+
 }  // namespace
+
+const char* exemption_name(Exemption kind) { return EXEMPTION_NAMES[unsigned(kind)]; }
 
 SuperblockState& RefModel::state(uint64_t sb) {
   auto found = superblocks_.find(sb);
   if (found != superblocks_.end()) return found->second;
   SuperblockState& fresh = superblocks_[sb];
   fresh.far_fail.fill(std::numeric_limits<int64_t>::min());
-  fresh.last_event.fill(std::numeric_limits<int64_t>::min() / 2);
+  fresh.cleaned_at.fill(std::numeric_limits<int64_t>::min());
   return fresh;
 }
 
 const SuperblockState* RefModel::superblock(uint64_t sb) const {
   auto found = superblocks_.find(sb);
   return found == superblocks_.end() ? nullptr : &found->second;
+}
+
+uint32_t SuperblockState::owed_mask() const {
+  uint32_t mask = 0;
+  for (unsigned sector = 0; sector < 32; ++sector)
+    if (owed[sector]) mask |= 1u << sector;
+  return mask;
 }
 
 // Requests done more than PREFETCH_SLACK cycles ago can no longer explain a
@@ -307,11 +317,12 @@ std::vector<SuperblockRequest>& RefModel::requests(uint64_t sb, int64_t now) {
 
 // Sectors of open requests of one kind whose address handshake came before
 // the given cycle
-uint32_t RefModel::open_sectors(uint64_t sb, bool writes, int64_t before, int64_t now) {
+uint32_t RefModel::open_sectors(uint64_t sb, bool writes, int64_t before, int64_t now,
+                                bool partial) {
   uint32_t sectors = 0;
   for (const SuperblockRequest& request : requests(sb, now))
     if (request.write == writes && request.done_cycle == CYCLE_NEVER && request.addr_cycle < before)
-      sectors |= request.sectors;
+      sectors |= partial ? request.partial : request.sectors;
   return sectors;
 }
 
@@ -326,110 +337,182 @@ bool RefModel::allocate(uint64_t sb, unsigned slice, uint32_t set, unsigned way,
          << " set " << set << " way " << way << " while it holds slice " << sbs.slice << " set "
          << sbs.set << " way " << sbs.way;
     good = false;
-  } else if (sbs.writeback) {
+  } else if (sbs.owed_mask()) {
     text << "superblock 0x" << std::hex << sb << std::dec << " allocated again with dirty sectors "
-         << sector_list(sbs.writeback, list, sizeof list) << " of its eviction at cycle "
+         << sector_list(sbs.owed_mask(), list, sizeof list) << " of its eviction at cycle "
          << sbs.left << " not yet written back";
     good = false;
   }
   if (!good && why) *why = text.str();
 
-  sbs.resident        = true;
-  sbs.slice           = slice;
-  sbs.set             = set;
-  sbs.way             = way;
-  sbs.since           = cycle;
-  sbs.present         = 0;
-  sbs.dirty           = 0;
-  sbs.writeback       = 0;
-  sbs.maybe_writeback = 0;
-  sbs.settled         = 0;
-
-  // Requests in flight, or done so recently that their tag update may still
-  // be on its way, may have made the allocation or may wait on it
-  uint32_t writing = 0, recent = sbs.far_open;
-  for (const SuperblockRequest& request : requests(sb, cycle)) {
-    const bool live = request.done_cycle == CYCLE_NEVER || request.done_cycle + QUIET_CYCLES > cycle;
-    if (live && request.write) writing |= request.sectors;
-  }
-  for (unsigned sector = 0; sector < 32; ++sector)
-    if (sbs.last_event[sector] + QUIET_CYCLES > cycle) recent |= 1u << sector;
-  sbs.maybe_present = writing | recent;
-  sbs.maybe_dirty   = writing;
+  sbs.resident  = true;
+  sbs.slice     = slice;
+  sbs.set       = set;
+  sbs.way       = way;
+  sbs.since     = cycle;
+  sbs.present   = 0;
+  sbs.dirty     = 0;
+  sbs.installed = 0;
+  sbs.claimed   = 0;
+  sbs.fill_reads.fill(0);
   return good;
 }
 
-// A dirty sector with a request or far event in the last QUIET_CYCLES may owe
-// nothing, because the tag write of the lookup that evicted the superblock can
-// reach the RAM after the B of a write whose final lookup came later and
-// missed
+// The dirty sectors of the entry as the effects stage last wrote it are owed
+// to far memory once each, unless an uncorrectable tag error dropped them
 void RefModel::depart(uint64_t sb, int64_t cycle, bool dropped) {
   SuperblockState& sbs = state(sb);
   if (!sbs.resident) return;
-  uint32_t recent = 0;
-  for (unsigned sector = 0; sector < 32; ++sector)
-    if (sbs.last_event[sector] + QUIET_CYCLES > cycle) recent |= 1u << sector;
-  sbs.resident        = false;
-  sbs.left            = cycle;
-  sbs.claimed         = 0;
-  sbs.writeback       = dropped ? 0 : sbs.dirty & ~recent;
-  sbs.maybe_writeback = dropped ? 0 : (sbs.maybe_dirty | sbs.dirty) & ~sbs.writeback;
-  sbs.present = sbs.dirty = sbs.maybe_present = sbs.maybe_dirty = sbs.settled = 0;
+  sbs.resident = false;
+  sbs.left     = cycle;
+  sbs.released = cycle;
+  if (!dropped)
+    for (unsigned sector = 0; sector < 32; ++sector)
+      if ((sbs.dirty >> sector) & 1) ++sbs.owed[sector];
+  sbs.present = sbs.dirty = sbs.installed = sbs.claimed = 0;
+}
+
+// An effects-stage write of a resident superblock's entry, in lookup order.
+// A new dirty bit needs a host write open to its sector. A new present bit is
+// a claim that a fill, prefetch or the fetch of a partial write must meet,
+// unless a write of the whole sector sets it dirty. A present bit may be dropped only before its sector was
+// installed (a failed fill or a dropped prefetch), and a dirty bit is cleared
+// only by a clean, which then owes the sector's write-back, or with its
+// present bit.
+bool RefModel::tag_update(uint64_t sb, uint32_t present, uint32_t dirty, bool maint,
+                          int64_t cycle, std::string* why) {
+  SuperblockState& sbs = state(sb);
+  if (!sbs.resident) return true;
+  const uint32_t writing     = open_sectors(sb, true, CYCLE_NEVER, cycle);
+  const uint32_t merging     = open_sectors(sb, true, CYCLE_NEVER, cycle, true);
+  const uint32_t set_present = present & ~sbs.present;
+  const uint32_t set_dirty   = dirty & ~sbs.dirty;
+  const uint32_t dropped     = sbs.present & ~present;
+  const uint32_t cleared     = sbs.dirty & ~dirty;
+
+  char list[128];
+  std::ostringstream text;
+  bool good = true;
+  auto fault = [&](const char* what, uint32_t sectors) {
+    text << (good ? "" : "; ") << "superblock 0x" << std::hex << sb << std::dec << " in slice "
+         << sbs.slice << " set " << sbs.set << " way " << sbs.way << ": tag " << what << " "
+         << sector_list(sectors, list, sizeof list);
+    good = false;
+  };
+  if (set_dirty & ~writing) fault("marks dirty, with no host write open, sectors", set_dirty & ~writing);
+  if (dirty & ~present) fault("marks dirty but not present sectors", dirty & ~present);
+  if (maint && (set_present | set_dirty)) fault("of a maintenance lookup marks sectors", set_present | set_dirty);
+  if (dropped & sbs.installed) fault("drops installed sectors", dropped & sbs.installed);
+  if (!maint && (cleared & ~dropped)) fault("clears without a clean the dirty sectors", cleared & ~dropped);
+  if (!good && why) *why = text.str();
+
+  for (unsigned sector = 0; sector < 32; ++sector) {
+    const uint32_t bit = 1u << sector;
+    if (set_present & bit) {
+      sbs.present_since[sector] = cycle;
+      if (!(set_dirty & ~merging & bit)) {
+        sbs.claimed |= bit;
+        sbs.claimed_at[sector] = cycle;
+      }
+    }
+    if (maint && (cleared & ~dropped & bit)) {
+      ++sbs.owed[sector];
+      sbs.cleaned_at[sector] = cycle;
+    }
+  }
+  sbs.claimed &= ~dropped;
+  sbs.installed &= ~dropped;
+  sbs.present = present;
+  sbs.dirty   = dirty;
+  return good;
 }
 
 void RefModel::request_open(uint64_t key, uint64_t sb, uint32_t sectors, bool write,
-                            int64_t cycle) {
-  requests(sb, cycle).push_back(SuperblockRequest{key, write, sectors, cycle, CYCLE_NEVER});
-  SuperblockState& sbs = state(sb);
-  for (unsigned sector = 0; sector < 32; ++sector)
-    if ((sectors >> sector) & 1) sbs.last_event[sector] = cycle;
-  if (write) sbs.claimed &= ~sectors;
-  if (write && sbs.resident) {
-    sbs.maybe_present |= sectors & ~sbs.present;
-    sbs.maybe_dirty |= sectors & ~sbs.dirty;
-  }
+                            int64_t cycle, uint32_t partial) {
+  requests(sb, cycle).push_back(
+      SuperblockRequest{key, write, sectors, partial, cycle, CYCLE_NEVER});
 }
 
 // A write that completes OKAY into a superblock resident since before its AW
-// handshake hit, so its sectors are present and dirty. A sector written back
-// by a clean while the write was open is dirty if the write-back carried an
-// older version than the write's, because the write then waited for the
-// clean and replayed (section 8.1). Any other outcome is left open until the
-// tag probe settles it.
-void RefModel::request_done(uint64_t key, uint64_t sb, uint32_t sectors, bool write, bool okay,
-                            int64_t addr_cycle, int64_t cycle, const uint64_t* versions) {
-  for (SuperblockRequest& request : requests(sb, cycle))
-    if (request.key == key && request.done_cycle == CYCLE_NEVER) request.done_cycle = cycle;
+// handshake hit, so the effects stage has marked its sectors present and
+// dirty. They are installed unless the fetch of a partial write is still to
+// come, which a write of the whole sector makes moot. A clean of the sector after the AW may have written the write's
+// data back already, and then the write-back must carry the write's version
+// or a later one, which is checked when both are known.
+bool RefModel::request_done(uint64_t key, uint64_t sb, uint32_t sectors, bool write, bool okay,
+                            int64_t addr_cycle, int64_t cycle, const uint64_t* versions,
+                            std::string* why) {
+  uint32_t whole = 0;
+  for (SuperblockRequest& request : requests(sb, cycle)) {
+    if (request.key != key || request.done_cycle != CYCLE_NEVER) continue;
+    request.done_cycle = cycle;
+    whole |= request.sectors & ~request.partial;
+  }
   SuperblockState& sbs = state(sb);
-  for (unsigned sector = 0; sector < 32; ++sector)
-    if ((sectors >> sector) & 1) sbs.last_event[sector] = cycle;
-  if (!write || !sbs.resident) return;
+  if (!write || !okay || !sbs.resident) return true;
+
+  // A write that met the superblock before its allocation may have gone
+  // around, while a fill held the sector present. It installed its sector
+  // only where the tag shows it dirty.
+  uint32_t absent = 0, clean = 0;
+  bool good = true;
   for (unsigned sector = 0; sector < 32; ++sector) {
     const uint32_t bit = 1u << sector;
-    if (!(sectors & bit)) continue;
-    const bool hit = okay && sbs.since < addr_cycle && sbs.far_fail[sector] < addr_cycle;
-    if (!hit) {
-      sbs.maybe_present |= bit & ~sbs.present;
-      sbs.maybe_dirty |= bit & ~sbs.dirty;
+    if (!(sectors & bit) || sbs.far_fail[sector] >= addr_cycle) continue;
+    const uint32_t fetched = ~sbs.claimed | whole;
+    if (sbs.since >= addr_cycle) {
+      if (sbs.dirty & fetched & bit) install(sbs, sector);
       continue;
     }
-    if (!(sbs.present & bit)) sbs.present_since[sector] = cycle;
-    sbs.present |= bit;
-    sbs.maybe_present &= ~bit;
-    sbs.settled &= ~bit;
-    if (sbs.written_back[sector] >= addr_cycle) {
-      const uint64_t sector_addr = (sb << 11) | (uint64_t(sector) << 6);
-      const bool after = versions && versions[sector] &&
-                         applied_before_writeback(sector_addr, versions[sector]) == 0;
-      if (!after) {
-        sbs.maybe_dirty |= bit & ~sbs.dirty;
-        continue;
-      }
-      ++rewritten_after_clean_;
+    if (sbs.present & fetched & bit) install(sbs, sector);
+    if (!(sbs.present & bit)) {
+      absent |= bit;
+      continue;
     }
-    sbs.dirty |= bit;
-    sbs.maybe_dirty &= ~bit;
+    if (sbs.dirty & bit) continue;
+    if (sbs.cleaned_at[sector] <= addr_cycle) {
+      clean |= bit;
+      continue;
+    }
+    const uint64_t version = versions ? versions[sector] : 0;
+    if (!version) continue;
+    if (sbs.written_back[sector] >= sbs.cleaned_at[sector]) {
+      std::string text;
+      good = carried(sb, sector, version, &text) && good;
+      if (!text.empty() && why) *why += text;
+    } else {
+      sbs.clean_version[sector] = std::max(sbs.clean_version[sector], version);
+    }
   }
+  if ((absent | clean) && why) {
+    char list[128];
+    std::ostringstream text;
+    text << "superblock 0x" << std::hex << sb << std::dec << " in slice " << sbs.slice << " set "
+         << sbs.set << " way " << sbs.way << ", resident since cycle " << sbs.since
+         << ": a write with AW at cycle " << addr_cycle << " completed OKAY, and the tag shows";
+    if (absent) text << " sectors " << sector_list(absent, list, sizeof list) << " absent";
+    if (clean)
+      text << (absent ? " and" : "") << " sectors " << sector_list(clean, list, sizeof list)
+           << " clean with no clean since the AW";
+    *why += text.str();
+  }
+  return good && !absent && !clean;
+}
+
+// The write-back of a clean that cleared a sector after a write's AW must
+// carry that write's version or a later one, since the write completed with
+// the sector clean. Data equal to such a version is taken as carrying it.
+bool RefModel::carried(uint64_t sb, unsigned sector, uint64_t version, std::string* why) {
+  const uint64_t sector_addr = (sb << 11) | (uint64_t(sector) << 6);
+  if (applied_before_writeback(sector_addr, version) != 0) return true;
+  if (why) {
+    std::ostringstream text;
+    text << "sector 0x" << std::hex << sector_addr << std::dec << " was cleaned at cycle "
+         << state(sb).cleaned_at[sector] << " with an older version than write version "
+         << version << ", which completed OKAY and left the sector clean in the tag";
+    *why = text.str();
+  }
+  return false;
 }
 
 // 1 if the last far write of the sector carried this version or a later
@@ -449,66 +532,72 @@ int RefModel::applied_before_writeback(uint64_t sector_addr, uint64_t version) c
   return 0;
 }
 
-// A far read of a present sector needs a request to the superblock that was
-// looked up before the sector became present: a bypass, a fill or the
-// prefetch of a fill that met the sector absent.
+// A far read of a resident superblock meets a claim (a fill or prefetch that
+// the effects stage marked present), or else it is a bypass of a request
+// looked up before the sector became present, or before the allocation for
+// an absent sector. So a hit never reads far memory.
 bool RefModel::far_read_issued(uint64_t sector_addr, int64_t cycle, std::string* why) {
   const uint64_t sb = superblock_of(sector_addr);
   const unsigned sector = sector_index_of(sector_addr);
+  const uint32_t bit = 1u << sector;
   SuperblockState& sbs = state(sb);
-  sbs.far_open |= 1u << sector;
-  sbs.claimed &= ~(1u << sector);
+  sbs.far_open |= bit;
   ++sbs.far_reads[sector];
-  sbs.last_event[sector] = cycle;
   if (!sbs.resident) return true;
-  if (!(sbs.present & (1u << sector))) {
-    sbs.maybe_present |= 1u << sector;
+  if (sbs.claimed & bit) {
+    sbs.claimed &= ~bit;
+    ++sbs.fill_reads[sector];
     return true;
   }
-  for (const SuperblockRequest& request : requests(sb, cycle))
-    if (request.addr_cycle <= sbs.present_since[sector]) return true;
+
+  const bool present = sbs.present & bit;
+  const int64_t before = present ? sbs.present_since[sector] : sbs.since;
+  bool late = false;
+  for (const SuperblockRequest& request : requests(sb, cycle)) {
+    if (request.addr_cycle > before || !(request.sectors & bit)) continue;
+    if (request.done_cycle == CYCLE_NEVER) return true;
+    late = true;
+  }
+  if (late) {
+    excuse(Exemption::LATE_REQUEST);
+    return true;
+  }
   if (why) {
     std::ostringstream text;
-    text << "far read of sector 0x" << std::hex << sector_addr << std::dec
-         << ", present since cycle " << sbs.present_since[sector] << " in slice " << sbs.slice
-         << " set " << sbs.set << " way " << sbs.way
-         << ", and no request to the superblock is older";
+    text << "far read of sector 0x" << std::hex << sector_addr << std::dec << ", "
+         << (present ? "present" : "absent, resident") << " since cycle " << before
+         << " in slice " << sbs.slice << " set " << sbs.set << " way " << sbs.way
+         << ", with no fill or prefetch that marked it present and no older request to it";
     *why = text.str();
   }
   return false;
 }
 
-// A good far read installs its sector unless a read that may have bypassed
-// the cache, because it met the superblock before this allocation, is open
-void RefModel::far_read_done(uint64_t sector_addr, bool okay, int64_t ar_cycle, int64_t cycle) {
+// A good fill read installs its sector. A failed one leaves it to be dropped
+// from the tag by the owner's fix-up (E7).
+void RefModel::far_read_done(uint64_t sector_addr, bool okay, int64_t, int64_t cycle) {
   const uint64_t sb = superblock_of(sector_addr);
   const unsigned sector = sector_index_of(sector_addr);
   const uint32_t bit = 1u << sector;
   SuperblockState& sbs = state(sb);
   if (sbs.far_reads[sector] && --sbs.far_reads[sector] == 0) sbs.far_open &= ~bit;
-  sbs.last_event[sector] = cycle;
+  if (!sbs.resident) sbs.released = std::max(sbs.released, cycle);
   if (!okay) sbs.far_fail[sector] = cycle;
   if (!sbs.resident) return;
-  // A partial write whose fetch fails goes around instead (E7), even after
-  // its B, so the sector is no longer certain
   if (!okay) {
-    sbs.maybe_present |= bit;
-    sbs.maybe_dirty |= sbs.dirty & bit;
-    sbs.present &= ~bit;
-    sbs.dirty &= ~bit;
-    sbs.settled &= ~bit;
+    sbs.installed &= ~bit;
     return;
   }
-  const bool bypass = (open_sectors(sb, false, sbs.since, cycle) & bit) || ar_cycle < sbs.since;
-  if (bypass || (sbs.present & bit)) {
-    sbs.maybe_present |= bit & ~sbs.present;
-    return;
-  }
-  sbs.present |= bit;
-  sbs.maybe_present &= ~bit;
-  sbs.settled &= ~bit;
-  sbs.present_since[sector] = cycle;
+  if (!sbs.fill_reads[sector]) return;
+  --sbs.fill_reads[sector];
+  if (!(sbs.present & bit) || (sbs.installed & bit)) return;
+  install(sbs, sector);
   ++installs_;
+}
+
+void RefModel::install(SuperblockState& sbs, unsigned sector) {
+  sbs.installed |= 1u << sector;
+  sbs.claimed &= ~(1u << sector);
 }
 
 uint64_t RefModel::last_far_aw(uint64_t sector_addr) {
@@ -516,33 +605,24 @@ uint64_t RefModel::last_far_aw(uint64_t sector_addr) {
   return line.last_far >= line.base ? line.at(line.last_far).aw_cycle : CYCLE_NEVER;
 }
 
-// A far write of a resident superblock is a clean write-back of a dirty
-// sector, a write-around decided before the allocation, or a partial write
-// whose fetch failed. Of a departed one it is a write-back owed by the
-// eviction, or else a write-around.
+// A far write pays a write-back owed by an eviction or a clean. Otherwise it
+// is a write-around, which for a resident superblock must have been decided
+// before the allocation or follow a failed fetch (E7).
 bool RefModel::far_write_sector(uint64_t sector_addr, int64_t cycle, std::string* why) {
   const uint64_t sb = superblock_of(sector_addr);
   const unsigned sector = sector_index_of(sector_addr);
-  const uint32_t bit = 1u << sector;
   SuperblockState& sbs = state(sb);
-  sbs.last_event[sector] = cycle;
-  if (!sbs.resident) {
-    if ((sbs.writeback | sbs.maybe_writeback) & bit) {
-      sbs.writeback &= ~bit;
-      sbs.maybe_writeback &= ~bit;
-      ++writebacks_;
-    } else {
-      ++write_arounds_;
-    }
-    return true;
-  }
-
-  const bool rewriting = open_sectors(sb, true, CYCLE_NEVER, cycle) & bit;
-  if ((sbs.dirty | sbs.maybe_dirty) & bit) {
+  if (sbs.owed[sector]) {
+    --sbs.owed[sector];
     sbs.written_back[sector] = cycle;
-    sbs.dirty &= ~bit;
-    sbs.maybe_dirty = rewriting ? (sbs.maybe_dirty | bit) : (sbs.maybe_dirty & ~bit);
-    ++clean_writebacks_;
+    sbs.released = std::max(sbs.released, cycle);
+    ++(sbs.resident ? clean_writebacks_ : writebacks_);
+    const uint64_t version = sbs.clean_version[sector];
+    sbs.clean_version[sector] = 0;
+    return !version || carried(sb, sector, version, why);
+  }
+  if (!sbs.resident) {
+    ++write_arounds_;
     return true;
   }
   const int64_t version_aw = static_cast<int64_t>(last_far_aw(sector_addr));
@@ -554,7 +634,7 @@ bool RefModel::far_write_sector(uint64_t sector_addr, int64_t cycle, std::string
     std::ostringstream text;
     text << "far write of sector 0x" << std::hex << sector_addr << std::dec
          << ", which is resident in slice " << sbs.slice << " set " << sbs.set << " way "
-         << sbs.way << " since cycle " << sbs.since << " and not dirty";
+         << sbs.way << " since cycle " << sbs.since << " with no write-back owed";
     *why = text.str();
   }
   return false;
@@ -562,42 +642,16 @@ bool RefModel::far_write_sector(uint64_t sector_addr, int64_t cycle, std::string
 
 bool RefModel::owed_writebacks(uint64_t sb, std::string* why) const {
   const SuperblockState* sbs = superblock(sb);
-  if (!sbs || !sbs->writeback) return false;
+  if (!sbs || !sbs->owed_mask()) return false;
   if (why) {
     char list[128];
     std::ostringstream text;
-    text << "superblock 0x" << std::hex << sb << std::dec << " left the cache at cycle "
-         << sbs->left << " and dirty sectors " << sector_list(sbs->writeback, list, sizeof list)
-         << " never reached far memory";
+    text << "superblock 0x" << std::hex << sb << std::dec << " owes write-backs of sectors "
+         << sector_list(sbs->owed_mask(), list, sizeof list)
+         << " that never reached far memory (left the cache at cycle " << sbs->left << ")";
     *why = text.str();
   }
   return true;
-}
-
-// Quiet sectors take the outcome that the tag entry shows, where the model
-// allows either
-uint32_t RefModel::quiet_sectors(uint64_t sb, int64_t cycle) {
-  SuperblockState& sbs = state(sb);
-  uint32_t busy = sbs.far_open;
-  for (const SuperblockRequest& request : requests(sb, cycle))
-    if (request.done_cycle == CYCLE_NEVER) busy |= request.sectors;
-  for (unsigned sector = 0; sector < 32; ++sector)
-    if (sbs.last_event[sector] + QUIET_CYCLES > cycle) busy |= 1u << sector;
-  return ~busy;
-}
-
-// A tag may mark a sector present before its fill is sent to far memory, so
-// an unexplained present bit is held as a claim that a far read or a host
-// write must meet
-void RefModel::claim_present(uint64_t sb, uint32_t sectors, int64_t cycle) {
-  SuperblockState& sbs = state(sb);
-  for (unsigned sector = 0; sector < 32; ++sector) {
-    const uint32_t bit = 1u << sector;
-    if (!(sectors & bit) || (sbs.claimed & bit)) continue;
-    sbs.claimed |= bit;
-    sbs.claimed_at[sector] = cycle;
-  }
-  sbs.maybe_present |= sectors & ~sbs.present;
 }
 
 void RefModel::withdraw_claims(uint64_t sb, uint32_t sectors) { state(sb).claimed &= ~sectors; }
@@ -605,46 +659,13 @@ void RefModel::withdraw_claims(uint64_t sb, uint32_t sectors) { state(sb).claime
 std::vector<std::pair<uint64_t, uint32_t>> RefModel::stale_claims(int64_t before) {
   std::vector<std::pair<uint64_t, uint32_t>> stale;
   for (auto& [sb, sbs] : superblocks_) {
-    if (!sbs.claimed) continue;
+    if (!sbs.claimed || !sbs.resident) continue;
     uint32_t old = 0;
     for (unsigned sector = 0; sector < 32; ++sector)
       if (((sbs.claimed >> sector) & 1) && sbs.claimed_at[sector] < before) old |= 1u << sector;
     if (old) stale.emplace_back(sb, old);
   }
   return stale;
-}
-
-// A clean shows its sectors clean in its own tag write, ahead of their
-// write-back, so a sector whose dirty bit that write clears stays open
-uint32_t RefModel::settle(uint64_t sb, uint32_t present, uint32_t dirty, int64_t cycle,
-                          uint32_t cleaned) {
-  SuperblockState& sbs = state(sb);
-  if (!sbs.resident) return 0;
-  const uint32_t quiet = quiet_sectors(sb, cycle) & ~sbs.claimed;
-  const uint32_t open_present = sbs.maybe_present & quiet;
-  const uint32_t open_dirty = sbs.maybe_dirty & quiet & ~cleaned;
-  for (unsigned sector = 0; sector < 32; ++sector)
-    if ((open_present & present & ~sbs.present) & (1u << sector)) sbs.present_since[sector] = cycle;
-  sbs.settled |= open_present & present & ~sbs.present;
-  sbs.present |= open_present & present;
-  sbs.dirty |= open_dirty & dirty;
-  sbs.maybe_present &= ~open_present;
-  sbs.maybe_dirty &= ~open_dirty;
-  return open_present | open_dirty;
-}
-
-// A fill marks its sectors present at its lookup, and a prefetch dropped
-// after that lookup (a write to its sector in the hazard table) is cleared by
-// the owner's fix-up, which can come long after the sector went quiet. A
-// present bit that only the tag ever showed may therefore be withdrawn.
-uint32_t RefModel::withdraw_settled(uint64_t sb, uint32_t present) {
-  SuperblockState& sbs = state(sb);
-  const uint32_t dropped = sbs.settled & ~present;
-  sbs.present &= ~dropped;
-  sbs.maybe_dirty |= sbs.dirty & dropped;
-  sbs.dirty &= ~dropped;
-  sbs.settled &= ~dropped;
-  return dropped;
 }
 
 }  // namespace bdz

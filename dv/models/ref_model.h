@@ -24,38 +24,54 @@ constexpr int64_t CYCLE_NEVER = std::numeric_limits<int64_t>::max();
 // Superblock state
 // =============================================================================
 
-// Present and dirty sectors of one superblock. A bit in maybe_present or
-// maybe_dirty is allowed but not required, because a request that met the
-// superblock while its residency changed may have hit, missed or gone around.
+// Present and dirty sectors of one superblock as the effects stage of the tag
+// pipeline writes them, in lookup order. The ports check them: a claimed
+// sector was marked present with no fill seen yet, and an installed one had
+// its fill or a host write complete.
 struct SuperblockState {
-  bool     resident        = false;
-  unsigned slice           = 0;
-  uint32_t set             = 0;
-  unsigned way             = 0;
-  int64_t  since           = 0;
-  uint32_t present         = 0;
-  uint32_t dirty           = 0;
-  uint32_t maybe_present   = 0;
-  uint32_t maybe_dirty     = 0;
-  uint32_t writeback       = 0;
-  uint32_t maybe_writeback = 0;
-  int64_t  left            = 0;
-  uint32_t far_open        = 0;
-  uint32_t claimed         = 0;
-  uint32_t settled         = 0;  // present bits taken from the tag alone
+  bool     resident  = false;
+  unsigned slice     = 0;
+  uint32_t set       = 0;
+  unsigned way       = 0;
+  int64_t  since     = 0;
+  int64_t  left      = 0;
+  int64_t  released  = 0;  // last write-back or far read since it left
+  uint32_t present   = 0;
+  uint32_t dirty     = 0;
+  uint32_t installed = 0;
+  uint32_t claimed   = 0;
+  uint32_t far_open  = 0;
+  std::array<uint8_t, 32>  owed{};
   std::array<int64_t, 32>  claimed_at{};
-  std::array<uint16_t, 32> far_reads{};
   std::array<int64_t, 32>  present_since{};
-  std::array<int64_t, 32>  far_fail{};
-  std::array<int64_t, 32>  last_event{};
+  std::array<int64_t, 32>  cleaned_at{};
   std::array<int64_t, 32>  written_back{};
+  std::array<int64_t, 32>  far_fail{};
+  std::array<uint64_t, 32> clean_version{};
+  std::array<uint16_t, 32> far_reads{};
+  std::array<uint16_t, 32> fill_reads{};
+
+  uint32_t owed_mask() const;
 };
+
+// Cases that the testbench cannot decide from the ports and the tag writes,
+// and lets pass. Each use is counted.
+enum class Exemption : unsigned {
+  LATE_REQUEST,
+  VICTIM_OWNED,
+  WAYS_CHANGED,
+  POISON_UNPLACED,
+  COUNT
+};
+
+const char* exemption_name(Exemption kind);
 
 // A host burst's view of one superblock, for the far-read rules
 struct SuperblockRequest {
   uint64_t key;
   bool     write;
   uint32_t sectors;
+  uint32_t partial;
   int64_t  addr_cycle;
   int64_t  done_cycle;
 };
@@ -111,27 +127,26 @@ class RefModel {
     requests_.clear();
   }
 
-  // Residency: allocation and departure come from the tag probe, the rest
-  // from the host and far ports. Each returns false with a reason on a rule
-  // broken.
+  // Residency: allocations, departures and sector bits come from the
+  // effects-stage tag writes, and the host and far ports check them. Each
+  // returns false with a reason on a rule broken.
   bool allocate(uint64_t sb, unsigned slice, uint32_t set, unsigned way, int64_t cycle,
                 std::string* why);
   void depart(uint64_t sb, int64_t cycle, bool dropped);
-  void request_open(uint64_t key, uint64_t sb, uint32_t sectors, bool write, int64_t cycle);
-  void request_done(uint64_t key, uint64_t sb, uint32_t sectors, bool write, bool okay,
-                    int64_t addr_cycle, int64_t cycle, const uint64_t* versions = nullptr);
+  bool tag_update(uint64_t sb, uint32_t present, uint32_t dirty, bool maint, int64_t cycle,
+                  std::string* why);
+  void request_open(uint64_t key, uint64_t sb, uint32_t sectors, bool write, int64_t cycle,
+                    uint32_t partial = 0);
+  bool request_done(uint64_t key, uint64_t sb, uint32_t sectors, bool write, bool okay,
+                    int64_t addr_cycle, int64_t cycle, const uint64_t* versions,
+                    std::string* why);
   int applied_before_writeback(uint64_t sector_addr, uint64_t version) const;
   bool far_read_issued(uint64_t sector_addr, int64_t cycle, std::string* why);
   void far_read_done(uint64_t sector_addr, bool okay, int64_t ar_cycle, int64_t cycle);
   bool far_write_sector(uint64_t sector_addr, int64_t cycle, std::string* why);
   bool owed_writebacks(uint64_t sb, std::string* why) const;
-  uint32_t quiet_sectors(uint64_t sb, int64_t cycle);
-  void claim_present(uint64_t sb, uint32_t sectors, int64_t cycle);
   std::vector<std::pair<uint64_t, uint32_t>> stale_claims(int64_t before);
   void withdraw_claims(uint64_t sb, uint32_t sectors);
-  uint32_t settle(uint64_t sb, uint32_t present, uint32_t dirty, int64_t cycle,
-                  uint32_t cleaned = 0);
-  uint32_t withdraw_settled(uint64_t sb, uint32_t present);
   const SuperblockState* superblock(uint64_t sb) const;
   const std::map<uint64_t, SuperblockState>& superblocks() const { return superblocks_; }
   uint64_t last_far_aw(uint64_t sector_addr);
@@ -140,7 +155,10 @@ class RefModel {
   uint64_t clean_writebacks() const { return clean_writebacks_; }
   uint64_t write_arounds() const { return write_arounds_; }
   uint64_t installs() const { return installs_; }
-  uint64_t rewritten_after_clean() const { return rewritten_after_clean_; }
+
+  // Exemptions used since construction, kept across resets
+  void excuse(Exemption kind) { ++excused_[unsigned(kind)]; }
+  uint64_t excused(Exemption kind) const { return excused_[unsigned(kind)]; }
 
  private:
   // unknown marks the bytes of poisoned words, whose value is undefined
@@ -167,7 +185,10 @@ class RefModel {
 
   SuperblockState& state(uint64_t sb);
   std::vector<SuperblockRequest>& requests(uint64_t sb, int64_t now);
-  uint32_t open_sectors(uint64_t sb, bool writes, int64_t before, int64_t now);
+  bool carried(uint64_t sb, unsigned sector, uint64_t version, std::string* why);
+  static void install(SuperblockState& sbs, unsigned sector);
+  uint32_t open_sectors(uint64_t sb, bool writes, int64_t before, int64_t now,
+                        bool partial = false);
 
   ImageReader                            reader_;
   std::unordered_map<uint64_t, Chain>    chains_;
@@ -177,7 +198,7 @@ class RefModel {
   uint64_t                               clean_writebacks_ = 0;
   uint64_t                               write_arounds_    = 0;
   uint64_t                               installs_         = 0;
-  uint64_t                               rewritten_after_clean_ = 0;
+  std::array<uint64_t, unsigned(Exemption::COUNT)> excused_{};
   int64_t                                oldest_open_read_ = CYCLE_NEVER;
   uint64_t                               host_writes_      = 0;
   uint64_t                               far_writes_       = 0;

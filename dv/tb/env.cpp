@@ -59,14 +59,8 @@ Env::Env(const Options& options, VerilatedContext* context)
     };
     fars_[port]->on_read_accept = [this, port](uint64_t sector) {
       std::string why;
-      if (ref_.far_read_issued(sector, cycle_, &why)) {
-        checker_.check(true, "far %u: far read", port);
-        return;
-      }
-      char text[64];
-      std::snprintf(text, sizeof text, "far %u at cycle %lld: ", port,
-                    static_cast<long long>(cycle_));
-      held_reads_.push_back({superblock_of(sector), cycle_, text + why});
+      checker_.check(ref_.far_read_issued(sector, cycle_, &why), "far %u: %s", port,
+                     why.c_str());
     };
     fars_[port]->on_read_done = [this](uint64_t sector, int64_t ar_cycle, bool okay) {
       ref_.far_read_done(sector, okay, ar_cycle, cycle_);
@@ -267,6 +261,7 @@ void Env::step(unsigned cycles) {
     context_->time(cycle_);
     if (in_reset_) {
       probe_.take();
+      probe_.take_effects();
     } else {
       take_tag_writes();
     }
@@ -310,16 +305,6 @@ uint8_t near_check_bits(uint64_t word) {
   return check;
 }
 
-// A stored word that reads back uncorrectable: its syndrome is neither zero
-// nor the column of one data or check bit
-bool near_uncorrectable(uint64_t word, uint8_t check) {
-  const uint8_t syndrome = check ^ near_check_bits(word);
-  if (syndrome == 0 || __builtin_popcount(syndrome) == 1) return false;
-  for (unsigned bit = 0; bit < 64; ++bit)
-    if (syndrome == near_check_bits(1ull << bit)) return false;
-  return true;
-}
-
 // Data flip of an injection and poison of a written word, from its syndrome.
 // Bit 0 has the column 0x07 and bits 0 and 1 together 0x0C (section 7.1).
 bool split_syndrome(uint8_t syndrome, unsigned* flip, bool* poisoned) {
@@ -339,6 +324,16 @@ bool split_syndrome(uint8_t syndrome, unsigned* flip, bool* poisoned) {
 }
 
 }  // namespace
+
+// A stored word that reads back uncorrectable: its syndrome is neither zero
+// nor the column of one data or check bit
+bool near_word_uncorrectable(uint64_t word, uint8_t check) {
+  const uint8_t syndrome = check ^ near_check_bits(word);
+  if (syndrome == 0 || __builtin_popcount(syndrome) == 1) return false;
+  for (unsigned bit = 0; bit < 64; ++bit)
+    if (syndrome == near_check_bits(1ull << bit)) return false;
+  return true;
+}
 
 // WR commands of a channel in issue order, each with the near injection that
 // it must take, or may take in the cycle after PREADY. Section 13.8 gives no
@@ -473,12 +468,10 @@ void Env::reset(unsigned cycles) {
   apb_.reset();
   ref_.reset();
   locks_.clear();
-  held_reads_.clear();
   dram_reads_ = {};
   step(cycles);
   probe_.forget();
   slots_.clear();
-  victim_checks_.clear();
   inject_pending_ = {};
   inject_from_    = 0;
   inject_double_  = false;
@@ -714,10 +707,13 @@ void Env::prime_hosts() {
 // Sectors of a burst by superblock, for the residency model. A write sector
 // with no strobe set completes without a lookup.
 void Env::track_requests(const AxiTxn& txn, bool done) {
-  std::map<uint64_t, uint32_t> touched;
+  std::map<uint64_t, uint32_t> touched, partial;
   if (txn.write) {
-    for (const SectorPiece& piece : sector_pieces(txn))
-      if (piece.mask) touched[superblock_of(piece.sector)] |= 1u << sector_index_of(piece.sector);
+    for (const SectorPiece& piece : sector_pieces(txn)) {
+      const uint32_t bit = 1u << sector_index_of(piece.sector);
+      if (piece.mask) touched[superblock_of(piece.sector)] |= bit;
+      if (piece.mask && piece.mask != ~0ull) partial[superblock_of(piece.sector)] |= bit;
+    }
   } else {
     for (uint64_t sector : sectors_of(txn))
       touched[superblock_of(sector)] |= 1u << sector_index_of(sector);
@@ -731,10 +727,12 @@ void Env::track_requests(const AxiTxn& txn, bool done) {
   }
   for (const auto& [sb, sectors] : touched) {
     if (done) {
-      ref_.request_done(key, sb, sectors, txn.write, okay, txn.addr_cycle, cycle_,
-                        versions[sb].data());
+      std::string why;
+      checker_.check(ref_.request_done(key, sb, sectors, txn.write, okay, txn.addr_cycle, cycle_,
+                                       versions[sb].data(), &why),
+                     "host %u: %s", txn.port, why.c_str());
     } else {
-      ref_.request_open(key, sb, sectors, txn.write, cycle_);
+      ref_.request_open(key, sb, sectors, txn.write, cycle_, partial[sb]);
     }
   }
 }
@@ -1008,439 +1006,6 @@ void Env::check_watchdog() {
 }
 
 // =============================================================================
-// Tag backdoor
-// =============================================================================
-
-namespace {
-
-uint64_t slot_key(unsigned slice, unsigned way, uint32_t set) {
-  return (uint64_t(slice) << 40) | (uint64_t(way) << 32) | set;
-}
-
-// Set and way of a bank and row of a channel, the inverse of section 4.4
-bool set_of_row(unsigned channel, unsigned bank, unsigned row, unsigned set_w, uint32_t* set,
-                unsigned* way) {
-  const unsigned row_bits = set_w - 5;
-  if ((row >> row_bits) > 3) return false;
-  *way = row >> row_bits;
-  const uint32_t high = row & ((1u << row_bits) - 1);
-  unsigned fold = 0;
-  for (unsigned bit = 5; bit < set_w; ++bit) fold ^= ((high >> (bit - 5)) & 1) << ((bit - 5) % 4);
-  const uint32_t value = (high << 5) | ((((bank - 4 * *way) & 15) ^ fold) << 1);
-  unsigned low = channel & 1;
-  for (unsigned bit = 1; bit < set_w; bit += 2) low ^= (value >> bit) & 1;
-  *set = value | low;
-  return true;
-}
-
-std::string sector_names(uint32_t mask) {
-  std::string text;
-  for (unsigned sector = 0; sector < 32; ++sector)
-    if ((mask >> sector) & 1) text += (text.empty() ? "" : " ") + std::to_string(sector);
-  return text;
-}
-
-}  // namespace
-
-// Rebuilds the superblock of a tag entry (section 4.5)
-uint64_t Env::superblock_at(unsigned slice, uint32_t set, uint32_t tag) const {
-  const unsigned width = set_w_;
-  const uint32_t low   = (1u << width) - 1;
-  uint64_t sb = (uint64_t(tag) << (width + 1)) | (uint64_t((set ^ tag) & low) << 1);
-  sb |= (slice ^ parity64(sb)) & 1;
-  return sb;
-}
-
-// E5: a word is written poisoned only if it read back uncorrectable, which
-// the DRAM model still shows before the write, and the model holds it
-// poisoned in a version that may be in flight. A sector that no tag entry
-// names yet is judged by the DRAM alone, and counted.
-bool Env::poison_allowed(unsigned channel, unsigned bank, unsigned row, unsigned col,
-                         unsigned beat, unsigned word) {
-  if (bank >= DRAM_BANKS || row >= DRAM_ROWS || col >= DRAM_COLUMNS) return false;
-  uint64_t data[DRAM_WORDS];
-  uint8_t  check[DRAM_WORDS];
-  drams_[channel].peek(bank, row, col, beat, data, check);
-  if (!near_uncorrectable(data[word], check[word])) return false;
-  uint32_t set = 0;
-  unsigned way = 0;
-  if (!set_of_row(channel, bank, row, set_w_, &set, &way)) return false;
-  auto found = slots_.find(slot_key(channel / 2, way, set));
-  if (found == slots_.end() || !found->second.known || !found->second.valid) {
-    ++poison_unplaced_;
-    return true;
-  }
-  const uint64_t sector = (found->second.sb << 11) | (uint64_t(col) << 6);
-  return ref_.may_be_poisoned(sector, DRAM_WORDS * beat + word, cycle_);
-}
-
-// Every tag RAM write moves the model's residency: a new tag is an
-// allocation, and the superblock it replaces departs with its dirty sectors
-// owed to far memory. The write that took an armed tag injection is the one
-// whose entry does not decode clean. Its tag bit 0, and bit 1 for a double
-// flip, is restored before the write is checked, and if a double flip is
-// later invalidated nothing is owed.
-void Env::take_tag_writes() {
-  // an injection armed and due must be taken by the slice's next tag write
-  std::array<unsigned, 2> due{}, counted{};
-  for (unsigned slice = 0; slice < 2; ++slice)
-    due[slice] = cycle_ >= inject_from_ ? inject_pending_[slice] : 0;
-
-  for (TagWrite& write : probe_.take()) {
-    ++tag_writes_;
-    TagSlot& slot = slots_[slot_key(write.slice, write.way, write.set)];
-    const unsigned flipped = take_injection(write);
-    const TagEntry& entry = write.entry;
-
-    // Writes of an invalid entry into a way not known valid include the
-    // initialization after reset and after a way grow, which section 13.8
-    // leaves out, so they neither take nor pass on the injection
-    if (entry.valid || (slot.known && slot.valid)) ++counted[write.slice];
-
-    uint64_t sb = 0;
-    if (entry.valid) {
-      sb = superblock_at(write.slice, write.set, entry.tag);
-      checker_.check(entry.tag >> (32 - set_w_) == 0,
-                     "slice %u set %u way %u: stored tag 0x%x is wider than %u bits", write.slice,
-                     write.set, write.way, entry.tag, 32 - set_w_);
-    }
-    bool same = slot.known && slot.valid && entry.valid && slot.sb == sb;
-
-    // An invalidation and a new allocation of the same superblock to the same
-    // way can merge in the update buffer, so the RAM never shows the
-    // departure. A write of the same superblock that drops installed sectors
-    // is taken as that pair.
-    if (same) {
-      ref_.withdraw_settled(sb, entry.present);
-      const SuperblockState& model = *ref_.superblock(sb);
-      if (model.present & ~entry.present & ref_.quiet_sectors(sb, cycle_)) {
-        same = false;
-        ++hidden_departures_;
-      }
-    }
-    if (slot.known && slot.valid && !same) {
-      ref_.depart(slot.sb, cycle_, slot.corrupt == 3);
-      const uint64_t left = slot.sb;
-      held_reads_.erase(std::remove_if(held_reads_.begin(), held_reads_.end(),
-                                       [left](const HeldRead& held) { return held.sb == left; }),
-                        held_reads_.end());
-      if (!entry.valid) slot.emptied = cycle_;
-    }
-    const uint32_t cleaned = same ? slot.dirty & ~entry.dirty : 0;
-    if (entry.valid && !same) {
-      ++allocations_;
-      check_victim(write, sb);
-      std::string why;
-      const bool good = ref_.allocate(sb, write.slice, write.set, write.way, cycle_, &why);
-      checker_.check(good, "tag probe: %s", why.c_str());
-    }
-
-    // sectors that have been quiet for a while must agree with the model
-    if (entry.valid) {
-      const SuperblockState& model = *ref_.superblock(sb);
-      const uint32_t quiet = ref_.quiet_sectors(sb, cycle_);
-      const uint32_t extra_present = entry.present & ~(model.present | model.maybe_present) & quiet;
-      const uint32_t extra_dirty   = entry.dirty & ~(model.dirty | model.maybe_dirty) & quiet;
-      const uint32_t lost_present  = model.present & ~entry.present & quiet;
-      const char* where = "superblock 0x%llx in slice %u set %u way %u: tag marks %s sectors %s";
-      const unsigned long long name = static_cast<unsigned long long>(sb);
-      ref_.claim_present(sb, extra_present, cycle_);
-      checker_.check(!extra_dirty, where, name, write.slice, write.set, write.way, "dirty",
-                     (sector_names(extra_dirty) + " with no host write").c_str());
-      checker_.check(!lost_present, where, name, write.slice, write.set, write.way, "absent",
-                     (sector_names(lost_present) + " that were installed").c_str());
-      settled_ +=
-          __builtin_popcount(ref_.settle(sb, entry.present, entry.dirty, cycle_, cleaned));
-    }
-
-    slot.known   = true;
-    slot.valid   = entry.valid;
-    slot.sb      = sb;
-    slot.changed = cycle_;
-    slot.corrupt = flipped;
-    slot.dirty   = entry.dirty;
-  }
-
-  for (unsigned slice = 0; slice < 2; ++slice) {
-    if (!due[slice] || !counted[slice] || inject_pending_[slice] != due[slice]) continue;
-    checker_.check(false, "slice %u: %u tag entries written with a %s tag injection armed, and "
-                   "none took it (section 13.8)", slice, counted[slice],
-                   due[slice] == 3 ? "double" : "single");
-    inject_pending_[slice] = 0;
-  }
-
-  // a present bit that no far read or host write explained in time
-  if (cycle_ % 256 == 0) check_claims(cycle_ - CLAIM_LIMIT);
-
-  // a far read of a present sector whose superblock stayed
-  check_held_reads(cycle_ - DEPART_SETTLE);
-
-  // a lower way that stayed invalid should have been chosen
-  for (size_t index = 0; index < victim_checks_.size();) {
-    VictimCheck& pending = victim_checks_[index];
-    if (pending.due > cycle_) {
-      ++index;
-      continue;
-    }
-    const TagSlot& slot = slots_[slot_key(pending.slice, pending.way, pending.set)];
-    checker_.check(slot.valid || slot.changed > pending.due - 2 * VICTIM_SETTLE, "%s",
-                   pending.text.c_str());
-    victim_checks_.erase(victim_checks_.begin() + index);
-  }
-}
-
-// Flip width of the injection that a tag write took, 0 for a clean entry.
-// Section 13.8 names the flipped bits, so the entry is restored exactly.
-unsigned Env::take_injection(TagWrite& write) {
-  const TagEntry stored = write.entry;
-  const TagCheck outcome = TagProbe::correct(write.entry, probe_.tag_bits());
-  if (outcome == TagCheck::CLEAN) return 0;
-
-  unsigned flipped = 1;
-  if (outcome == TagCheck::UNCORRECTABLE) {
-    flipped = 3;
-    write.entry.tag ^= 3;
-  }
-  const bool restored = TagProbe::check_bits(write.entry, probe_.tag_bits()) == write.entry.check &&
-                        write.entry.tag == (stored.tag ^ flipped) &&
-                        write.entry.valid == stored.valid &&
-                        write.entry.present == stored.present && write.entry.dirty == stored.dirty;
-  const bool armed = cycle_ >= inject_from_ && inject_pending_[write.slice] == flipped;
-  injections_taken_ += restored && armed;
-  checker_.check(restored && armed,
-                 "slice %u set %u way %u: tag entry written with a %s error (tag 0x%x, check "
-                 "0x%02x), %s",
-                 write.slice, write.set, write.way, flipped == 1 ? "single-bit" : "multi-bit",
-                 stored.tag, stored.check,
-                 !restored ? "not the flip of tag bit 0 (and 1) that an injection makes"
-                           : "and no such injection armed in the slice");
-  inject_pending_[write.slice] = 0;
-  return flipped;
-}
-
-// A far read of a sector held present is taken as a bypass behind an
-// invalidation still in the update buffer only if the superblock leaves in
-// time
-void Env::check_held_reads(int64_t before) {
-  for (size_t index = 0; index < held_reads_.size();) {
-    if (held_reads_[index].cycle >= before) {
-      ++index;
-      continue;
-    }
-    checker_.check(false, "%s, and the superblock did not leave within %lld cycles",
-                   held_reads_[index].text.c_str(), static_cast<long long>(DEPART_SETTLE));
-    held_reads_.erase(held_reads_.begin() + index);
-  }
-}
-
-// A claim is met when the tag no longer marks the sector present either
-void Env::check_claims(int64_t before) {
-  for (const auto& [sb, sectors] : ref_.stale_claims(before)) {
-    const SuperblockState& model = *ref_.superblock(sb);
-    const TagEntry& entry = probe_.entry(model.slice, model.way, model.set);
-    const bool shown = model.resident && entry.valid &&
-                       superblock_at(model.slice, model.set, entry.tag) == sb;
-    const uint32_t unmet = shown ? sectors & entry.present : 0;
-    checker_.check(!unmet,
-                   "superblock 0x%llx in slice %u set %u way %u: tag marks sectors %s present, "
-                   "and no fill, prefetch or write of them followed within %lld cycles",
-                   static_cast<unsigned long long>(sb), model.slice, model.set, model.way,
-                   sector_names(unmet).c_str(), static_cast<long long>(CLAIM_LIMIT));
-    ref_.withdraw_claims(sb, sectors);
-  }
-}
-
-// Victim rules of section 5.3 that the tag writes show: the way is enabled
-// and allowed by some partition, and no lower way that every partition allows
-// stays invalid. Pseudo-LRU order among valid ways is not checked.
-void Env::check_victim(const TagWrite& write, uint64_t sb) {
-  uint32_t any = 0, every = 0xF;
-  for (unsigned part = 0; part < 16; ++part) {
-    const uint32_t mask = (way_masks_[part / 8] >> (4 * (part % 8))) & 0xF;
-    any |= mask;
-    every &= mask;
-  }
-  const bool settled = cycle_ > ways_changed_ + VICTIM_SETTLE;
-  if (settled)
-    checker_.check(write.way < alloc_ways_,
-                   "superblock 0x%llx allocated in way %u of slice %u set %u with %u ways enabled",
-                   static_cast<unsigned long long>(sb), write.way, write.slice, write.set,
-                   alloc_ways_);
-  checker_.check((any >> write.way) & 1,
-                 "superblock 0x%llx allocated in way %u, which no partition's way mask allows",
-                 static_cast<unsigned long long>(sb), write.way);
-  if (!settled) return;
-  for (unsigned lower = 0; lower < write.way && lower < alloc_ways_; ++lower) {
-    if (!((every >> lower) & 1)) continue;
-    auto found = slots_.find(slot_key(write.slice, lower, write.set));
-    if (found == slots_.end() || !found->second.known || found->second.valid ||
-        found->second.changed + VICTIM_SETTLE > cycle_ ||
-        found->second.emptied + OWNED_AFTER_EMPTY > cycle_)
-      continue;
-    const SuperblockState* before = ref_.superblock(found->second.sb);
-    if (before && (before->writeback | before->maybe_writeback)) continue;
-    char text[256];
-    std::snprintf(text, sizeof text,
-                  "superblock 0x%llx allocated in way %u of slice %u set %u at cycle %lld while "
-                  "way %u was invalid",
-                  static_cast<unsigned long long>(sb), write.way, write.slice, write.set,
-                  static_cast<long long>(cycle_), lower);
-    victim_checks_.push_back(
-        VictimCheck{write.slice, lower, write.set, cycle_ + VICTIM_SETTLE, text});
-    break;
-  }
-}
-
-// Host ports and far ports quiet, then time for the tag update buffer
-bool Env::wait_idle(int64_t limit) {
-  if (!drain(limit)) return false;
-  const bool quiet = run_until(
-      [this] {
-        for (auto& far : fars_)
-          if (!far->idle()) return false;
-        return true;
-      },
-      limit, "the far ports to go idle");
-  step(IDLE_SETTLE);
-  return quiet;
-}
-
-// Every enabled way of every set against the model: no superblock twice, the
-// model's residency, present and dirty sectors, and no write-back still owed
-bool Env::compare_tags(const char* when, bool cleaned) {
-  // A synthesized netlist keeps its tag RAMs inside macros that the probe
-  // does not bind to, so the compare is skipped and says so.
-  if (options_.netlist) {
-    std::printf("[%8lld] tag compare %s skipped: the netlist has no tag RAM wrapper to probe\n",
-                static_cast<long long>(cycle_), when);
-    return true;
-  }
-  if (!checker_.check(probe_.complete() && probe_.depth() == num_sets(),
-                      "tag probe attached %u RAMs of depth %u, expected %u of depth %u",
-                      probe_.attached(), probe_.depth(), TagProbe::SLICES * TagProbe::WAYS,
-                      num_sets()))
-    return false;
-  const unsigned ways = apb_read(reg::WAY_PWR_STATUS) & 7;
-  checker_.check(ways == 1 || ways == 2 || ways == 4, "WAY_PWR_STATUS.ways reads %u", ways);
-
-  std::map<uint64_t, std::string> seen;
-  uint64_t valid = 0, settled = 0, wrong = 0, corrected = 0;
-  char place_text[96];
-  for (unsigned slice = 0; slice < TagProbe::SLICES; ++slice) {
-    for (unsigned way = 0; way < ways && way < TagProbe::WAYS; ++way) {
-      for (uint32_t set = 0; set < num_sets(); ++set) {
-        TagEntry entry = probe_.entry(slice, way, set);
-        std::snprintf(place_text, sizeof place_text, "slice %u set %u way %u", slice, set, way);
-        if (!checker_.check(entry.written, "%s: tag entry %s not written since reset", when,
-                            place_text)) {
-          ++wrong;
-          continue;
-        }
-
-        // stored entry through SECDED (section 7.1)
-        auto slot = slots_.find(slot_key(slice, way, set));
-        const unsigned injected = slot != slots_.end() ? slot->second.corrupt : 0;
-        const TagCheck outcome = TagProbe::correct(entry, probe_.tag_bits());
-        if (outcome == TagCheck::UNCORRECTABLE) {
-          if (injected == 3) {
-            if (slot->second.valid) seen.emplace(slot->second.sb, place_text);
-            checker_.note("%s: %s holds an injected double-bit tag error, not compared", when,
-                          place_text);
-          } else {
-            checker_.check(false, "%s: %s holds an uncorrectable tag entry that no injection "
-                           "explains", when, place_text);
-            ++wrong;
-          }
-          continue;
-        }
-        if (outcome == TagCheck::CORRECTED) {
-          ++corrected;
-          checker_.note("%s: %s holds a single-bit tag error, compared as corrected", when,
-                        place_text);
-          if (!checker_.check(injected == 1, "%s: %s holds a single-bit tag error that no "
-                              "injection explains", when, place_text)) {
-            ++wrong;
-            continue;
-          }
-        }
-        if (!entry.valid) continue;
-        const uint64_t sb = superblock_at(slice, set, entry.tag);
-        ++valid;
-        auto twice = seen.emplace(sb, place_text);
-        bool good = checker_.check(twice.second, "%s: superblock 0x%llx in two tag entries, %s and %s",
-                                   when, static_cast<unsigned long long>(sb),
-                                   twice.first->second.c_str(), place_text);
-        good = checker_.check(!(entry.dirty & ~entry.present),
-                              "%s: %s dirty sectors %s not present", when, place_text,
-                              sector_names(entry.dirty & ~entry.present).c_str()) &&
-               good;
-        const SuperblockState* model = ref_.superblock(sb);
-        if (!model || !model->resident || model->slice != slice || model->set != set ||
-            model->way != way) {
-          checker_.check(false, "%s: %s holds superblock 0x%llx, which the model does not place there",
-                         when, place_text, static_cast<unsigned long long>(sb));
-          ++wrong;
-          continue;
-        }
-        settled += __builtin_popcount(ref_.settle(sb, entry.present, entry.dirty, cycle_));
-        good = checker_.check(entry.present == model->present,
-                              "%s: %s superblock 0x%llx present sectors 0x%08x, model 0x%08x", when,
-                              place_text, static_cast<unsigned long long>(sb), entry.present,
-                              model->present) &&
-               good;
-        good = checker_.check(entry.dirty == model->dirty,
-                              "%s: %s superblock 0x%llx dirty sectors 0x%08x, model 0x%08x", when,
-                              place_text, static_cast<unsigned long long>(sb), entry.dirty,
-                              model->dirty) &&
-               good;
-        if (cleaned)
-          good = checker_.check(entry.dirty == 0, "%s: %s superblock 0x%llx still dirty (0x%08x)",
-                                when, place_text, static_cast<unsigned long long>(sb),
-                                entry.dirty) &&
-                 good;
-        wrong += !good;
-      }
-    }
-  }
-
-  check_claims(CYCLE_NEVER);
-
-  // the model holds nothing that the tags lost, and owes no write-back
-  uint64_t resident = 0;
-  for (const auto& [sb, model] : ref_.superblocks()) {
-    std::string why;
-    if (ref_.owed_writebacks(sb, &why)) {
-      checker_.check(false, "%s: %s", when, why.c_str());
-      ++wrong;
-    }
-    if (!model.resident) continue;
-    ++resident;
-    if (!seen.count(sb)) {
-      checker_.check(false, "%s: the model holds superblock 0x%llx in slice %u set %u way %u, the "
-                     "tags do not",
-                     when, static_cast<unsigned long long>(sb), model.slice, model.set, model.way);
-      ++wrong;
-    }
-  }
-  checker_.note("tag compare %s: %u ways, %llu valid entries, %llu corrected, %llu resident in "
-                "the model, %llu entries wrong, %llu sectors settled now and %llu during the "
-                "run, %llu tag writes, %llu allocations (%llu seen only as dropped sectors), "
-                "%llu write-backs, %llu clean write-backs, %llu write-arounds, %llu installs",
-                when, ways, static_cast<unsigned long long>(valid),
-                static_cast<unsigned long long>(corrected),
-                static_cast<unsigned long long>(resident), static_cast<unsigned long long>(wrong),
-                static_cast<unsigned long long>(settled), static_cast<unsigned long long>(settled_),
-                static_cast<unsigned long long>(tag_writes_),
-                static_cast<unsigned long long>(allocations_),
-                static_cast<unsigned long long>(hidden_departures_),
-                static_cast<unsigned long long>(ref_.writebacks()),
-                static_cast<unsigned long long>(ref_.clean_writebacks()),
-                static_cast<unsigned long long>(ref_.write_arounds()),
-                static_cast<unsigned long long>(ref_.installs()));
-  return wrong == 0;
-}
-
-// =============================================================================
 // End of test
 // =============================================================================
 
@@ -1547,7 +1112,6 @@ bool Env::clean_and_compare() {
 
 int Env::finish() {
   check_drams();
-  check_held_reads(cycle_ + 1);
   for (unsigned c = 0; c < CHANNELS; ++c) {
     const DramStats& stats = drams_[c].stats();
     checker_.check(stats.uninitialized_reads == 0,
@@ -1572,13 +1136,12 @@ int Env::finish() {
                   stats.peak_writes);
   }
   checker_.note("injections taken: %llu tag, %llu near. Poisoned DRAM words written: %llu, of "
-                "which %llu in a way that no tag entry named. Sectors rewritten after a clean "
-                "read them: %llu",
+                "which %llu in a way that no tag entry named",
                 static_cast<unsigned long long>(injections_taken_),
                 static_cast<unsigned long long>(near_taken_),
                 static_cast<unsigned long long>(poison_words_),
-                static_cast<unsigned long long>(poison_unplaced_),
-                static_cast<unsigned long long>(ref_.rewritten_after_clean()));
+                static_cast<unsigned long long>(poison_unplaced_));
+  check_exemptions();
   refresh_bounds();
   checker_.note("completion: longest burst %lld cycles from its address handshake, bound of a "
                 "one-sector read with no write ahead %lld (section 10.4)",

@@ -30,24 +30,26 @@ constexpr unsigned HOST_PORTS      = 4;
 constexpr unsigned FAR_PORTS       = 2;
 constexpr unsigned CHANNELS        = 4;
 
-// cycles allowed for a tag update to reach the RAM
+// cycles for way settings to reach allocation, for the ports to settle
+// before a tag compare, and for a claimed sector to be fetched
 constexpr int64_t VICTIM_SETTLE   = 64;
 constexpr int64_t IDLE_SETTLE     = 256;
 constexpr int64_t CLAIM_LIMIT     = 8192;
 
-// A departure reaches the tag RAM through the update buffer up to about 72
-// cycles after its lookup, so a lookup behind it can miss and read far
-// memory before the probe sees the superblock leave
-constexpr int64_t DEPART_SETTLE   = 72;
+// Longest wait of a tag write in the update buffer (architecture 2.3.4)
+constexpr int64_t DRAIN_LIMIT     = 72;
 
-// A way emptied by a departure may stay owned until the write-backs of the
-// superblock that left it are acknowledged, so it is not held to the
-// lowest-invalid-way rule for this long
-constexpr int64_t OWNED_AFTER_EMPTY = 4096;
+// The specification gives no delay from the acknowledgement of a victim's
+// last write-back to the release of its way, so a lower invalid way is let
+// pass for this long after it
+constexpr int64_t RELEASE_WINDOW  = 64;
 
 // C_ACT and T_REF of specification section 10.2
 int64_t c_act_cycles(const DramTiming& t);
 int64_t t_ref_cycles(const DramTiming& t);
+
+// A near word that reads back uncorrectable under the code of section 7.1
+bool near_word_uncorrectable(uint64_t word, uint8_t check);
 
 // =============================================================================
 // Register offsets
@@ -229,7 +231,9 @@ class Env {
                       unsigned word);
   void check_watchdog();
   void check_running_outputs();
-  unsigned take_injection(TagWrite& write);
+  unsigned take_injection(TagWrite& write, bool init);
+  void take_drain(TagWrite& write, std::array<unsigned, 2>& counted);
+  void take_effect(const TagWrite& write);
   void compute_bounds(int64_t l_far);
   void refresh_bounds();
   unsigned writes_ahead(const AxiTxn& txn) const;
@@ -245,7 +249,7 @@ class Env {
   void take_tag_writes();
   void check_victim(const TagWrite& write, uint64_t sb);
   void check_claims(int64_t before);
-  void check_held_reads(int64_t before);
+  void check_exemptions();
   void snoop_register(uint16_t addr, uint32_t data, uint8_t strb);
 
   Options            options_;
@@ -276,34 +280,22 @@ class Env {
   std::map<uint64_t, Lock> locks_;
   std::set<uint64_t>       reported_;
 
-  // tag entries as last written since reset, by slice, way and set
+  // tag entries as the effects stage last wrote them since reset, by slice,
+  // way and set, with the state of the RAM word behind them
   struct TagSlot {
-    bool     known   = false;
-    bool     valid   = false;
-    uint64_t sb      = 0;
-    int64_t  changed = 0;
-    int64_t  emptied = -OWNED_AFTER_EMPTY;
-    unsigned corrupt = 0;
-    uint32_t dirty   = 0;
-  };
-  struct VictimCheck {
-    unsigned    slice;
-    unsigned    way;
-    uint32_t    set;
-    int64_t     due;
-    std::string text;
+    bool     known              = false;
+    bool     valid              = false;
+    bool     init               = false;
+    uint64_t sb                 = 0;
+    TagEntry entry;
+    uint64_t left               = ~0ull;  // superblock that emptied it
+    int64_t  undrained          = CYCLE_NEVER;
+    unsigned corrupt            = 0;
+    int64_t  uncorrectable_from = CYCLE_NEVER;
   };
   TagProbe                     probe_;
   std::map<uint64_t, TagSlot>  slots_;
-  std::vector<VictimCheck>     victim_checks_;
-
-  // far reads of sectors held present, waiting for their superblock to leave
-  struct HeldRead {
-    uint64_t    sb;
-    int64_t     cycle;
-    std::string text;
-  };
-  std::vector<HeldRead>        held_reads_;
+  int64_t                      longest_drain_ = 0;
   std::array<unsigned, 2>      inject_pending_{};
   int64_t                      inject_from_    = 0;
   bool                         inject_double_  = false;
@@ -341,8 +333,6 @@ class Env {
   int64_t                      ways_changed_   = 0;
   uint64_t                     tag_writes_     = 0;
   uint64_t                     allocations_    = 0;
-  uint64_t                     hidden_departures_ = 0;
-  uint64_t                     settled_        = 0;
 
   bool     in_reset_          = true;
   bool     powered_           = false;

@@ -1,0 +1,499 @@
+// =============================================================================
+// env_tags.cpp : tag writes, residency and the tag backdoor
+// =============================================================================
+
+#include <algorithm>
+#include <map>
+#include <regex>
+
+#include "tb/env.h"
+
+namespace bdz {
+
+namespace {
+
+uint64_t slot_key(unsigned slice, unsigned way, uint32_t set) {
+  return (uint64_t(slice) << 40) | (uint64_t(way) << 32) | set;
+}
+
+// Set and way of a bank and row of a channel, the inverse of section 4.4
+bool set_of_row(unsigned channel, unsigned bank, unsigned row, unsigned set_w, uint32_t* set,
+                unsigned* way) {
+  const unsigned row_bits = set_w - 5;
+  if ((row >> row_bits) > 3) return false;
+  *way = row >> row_bits;
+  const uint32_t high = row & ((1u << row_bits) - 1);
+  unsigned fold = 0;
+  for (unsigned bit = 5; bit < set_w; ++bit) fold ^= ((high >> (bit - 5)) & 1) << ((bit - 5) % 4);
+  const uint32_t value = (high << 5) | ((((bank - 4 * *way) & 15) ^ fold) << 1);
+  unsigned low = channel & 1;
+  for (unsigned bit = 1; bit < set_w; bit += 2) low ^= (value >> bit) & 1;
+  *set = value | low;
+  return true;
+}
+
+std::string sector_names(uint32_t mask) {
+  std::string text;
+  for (unsigned sector = 0; sector < 32; ++sector)
+    if ((mask >> sector) & 1) text += (text.empty() ? "" : " ") + std::to_string(sector);
+  return text;
+}
+
+std::string entry_text(const TagEntry& entry) {
+  char text[96];
+  std::snprintf(text, sizeof text, "valid %u tag 0x%x present 0x%08x dirty 0x%08x",
+                unsigned(entry.valid), entry.tag, entry.present, entry.dirty);
+  return text;
+}
+
+// The stored tag is as wide as the set count leaves it
+bool same_entry(const TagEntry& left, const TagEntry& right, unsigned tag_bits) {
+  const uint32_t mask = tag_bits >= 32 ? ~0u : (1u << tag_bits) - 1;
+  return left.valid == right.valid && left.present == right.present &&
+         left.dirty == right.dirty && (left.tag & mask) == (right.tag & mask);
+}
+
+}  // namespace
+
+// Rebuilds the superblock of a tag entry (section 4.5)
+uint64_t Env::superblock_at(unsigned slice, uint32_t set, uint32_t tag) const {
+  const unsigned width = set_w_;
+  const uint32_t low   = (1u << width) - 1;
+  uint64_t sb = (uint64_t(tag) << (width + 1)) | (uint64_t((set ^ tag) & low) << 1);
+  sb |= (slice ^ parity64(sb)) & 1;
+  return sb;
+}
+
+// E5: a word is written poisoned only if it read back uncorrectable, which
+// the DRAM model still shows before the write, and the model holds it
+// poisoned in a version that may be in flight. A sector that no tag entry
+// names is judged by the DRAM alone, and counted as an exemption.
+bool Env::poison_allowed(unsigned channel, unsigned bank, unsigned row, unsigned col,
+                         unsigned beat, unsigned word) {
+  if (bank >= DRAM_BANKS || row >= DRAM_ROWS || col >= DRAM_COLUMNS) return false;
+  uint64_t data[DRAM_WORDS];
+  uint8_t  check[DRAM_WORDS];
+  drams_[channel].peek(bank, row, col, beat, data, check);
+  if (!near_word_uncorrectable(data[word], check[word])) return false;
+  uint32_t set = 0;
+  unsigned way = 0;
+  if (!set_of_row(channel, bank, row, set_w_, &set, &way)) return false;
+  auto found = slots_.find(slot_key(channel / 2, way, set));
+  if (found == slots_.end() || !found->second.known || !found->second.valid) {
+    ++poison_unplaced_;
+    ref_.excuse(Exemption::POISON_UNPLACED);
+    return true;
+  }
+  const uint64_t sector = (found->second.sb << 11) | (uint64_t(col) << 6);
+  return ref_.may_be_poisoned(sector, DRAM_WORDS * beat + word, cycle_);
+}
+
+// =============================================================================
+// Tag writes
+// =============================================================================
+
+// The effects stage writes the tag entries in lookup order, and the model
+// takes residency and sector bits from those writes. The drains of the
+// update buffer must then carry the newest of them into the RAMs. A drain
+// loads its entry in the cycle before it writes, so the drains of a cycle are
+// taken ahead of the effects-stage writes of the same cycle.
+void Env::take_tag_writes() {
+  // an injection armed and due must be taken by the slice's next tag write
+  std::array<unsigned, 2> due{}, counted{};
+  for (unsigned slice = 0; slice < 2; ++slice)
+    due[slice] = cycle_ >= inject_from_ ? inject_pending_[slice] : 0;
+
+  for (TagWrite& write : probe_.take()) take_drain(write, counted);
+  for (TagWrite& write : probe_.take_effects()) take_effect(write);
+
+  for (unsigned slice = 0; slice < 2; ++slice) {
+    if (!due[slice] || !counted[slice] || inject_pending_[slice] != due[slice]) continue;
+    checker_.check(false, "slice %u: %u tag entries written with a %s tag injection armed, and "
+                   "none took it (section 13.8)", slice, counted[slice],
+                   due[slice] == 3 ? "double" : "single");
+    inject_pending_[slice] = 0;
+  }
+
+  // a present bit that no far read or host write explained in time
+  if (cycle_ % 256 == 0) check_claims(cycle_ - CLAIM_LIMIT);
+}
+
+// A drain carries the newest effects-stage entry of its set and way, or the
+// cleared entry of the initialization when there is none since reset. The
+// initialization after reset and the writes of a grow take no injection.
+void Env::take_drain(TagWrite& write, std::array<unsigned, 2>& counted) {
+  TagSlot& slot = slots_[slot_key(write.slice, write.way, write.set)];
+  const bool init = !slot.known || slot.init;
+  const unsigned flipped = take_injection(write, init);
+  if (!init) ++counted[write.slice];
+
+  if (slot.known)
+    checker_.check(same_entry(write.entry, slot.entry, probe_.tag_bits()),
+                   "slice %u set %u way %u: update buffer drained %s into the RAM, and the "
+                   "newest entry the effects stage wrote there is %s",
+                   write.slice, write.set, write.way, entry_text(write.entry).c_str(),
+                   entry_text(slot.entry).c_str());
+  else
+    checker_.check(!write.entry.valid && !write.entry.present && !write.entry.dirty,
+                   "slice %u set %u way %u: %s written into the RAM with no effects-stage write "
+                   "since reset, where only the cleared entry of the initialization can be",
+                   write.slice, write.set, write.way, entry_text(write.entry).c_str());
+
+  // every write reaches its RAM within the buffer's bound (architecture 2.3.4)
+  if (slot.undrained != CYCLE_NEVER) {
+    const int64_t waited = cycle_ - slot.undrained;
+    longest_drain_ = std::max(longest_drain_, waited);
+    checker_.check(waited <= DRAIN_LIMIT,
+                   "slice %u set %u way %u: tag write of cycle %lld reached the RAM after %lld "
+                   "cycles, over %lld", write.slice, write.set, write.way,
+                   static_cast<long long>(slot.undrained), static_cast<long long>(waited),
+                   static_cast<long long>(DRAIN_LIMIT));
+    slot.undrained = CYCLE_NEVER;
+  }
+
+  // Lookups whose arbitration stage comes after the drain read the stored
+  // word, and their writes are seen from the third cycle after it
+  slot.corrupt            = flipped;
+  slot.uncorrectable_from = flipped == 3 ? cycle_ + 3 : CYCLE_NEVER;
+}
+
+// Every effects-stage write moves the model's residency: a new tag is an
+// allocation, and the superblock it replaces departs with its dirty sectors
+// owed to far memory. After an injected double flip, the first write by a
+// lookup that read the stored word invalidates it, and nothing is owed (E2).
+void Env::take_effect(const TagWrite& write) {
+  ++tag_writes_;
+  TagSlot& slot = slots_[slot_key(write.slice, write.way, write.set)];
+  const TagEntry& entry = write.entry;
+
+  uint64_t sb = 0;
+  if (entry.valid) {
+    sb = superblock_at(write.slice, write.set, entry.tag);
+    checker_.check(entry.tag >> (32 - set_w_) == 0,
+                   "slice %u set %u way %u: tag 0x%x is wider than %u bits", write.slice,
+                   write.set, write.way, entry.tag, 32 - set_w_);
+  }
+
+  bool dropped = false;
+  if (slot.uncorrectable_from != CYCLE_NEVER && cycle_ >= slot.uncorrectable_from) {
+    checker_.check(!entry.valid, "slice %u set %u way %u: a lookup that read the injected "
+                   "uncorrectable entry wrote %s instead of invalidating it (E2)", write.slice,
+                   write.set, write.way, entry_text(entry).c_str());
+    dropped = true;
+  }
+  slot.uncorrectable_from = CYCLE_NEVER;
+
+  const bool same = slot.known && slot.valid && entry.valid && slot.sb == sb;
+  if (slot.known && slot.valid && !same) {
+    ref_.depart(slot.sb, cycle_, dropped);
+    if (!entry.valid) slot.left = slot.sb;
+  }
+  if (entry.valid && !same) {
+    ++allocations_;
+    check_victim(write, sb);
+    std::string why;
+    const bool good = ref_.allocate(sb, write.slice, write.set, write.way, cycle_, &why);
+    checker_.check(good, "tag write: %s", why.c_str());
+  }
+  if (entry.valid) {
+    std::string why;
+    const bool good = ref_.tag_update(sb, entry.present, entry.dirty, write.maint, cycle_, &why);
+    checker_.check(good, "tag write: %s", why.c_str());
+  }
+
+  slot.known = true;
+  slot.valid = entry.valid;
+  slot.sb    = sb;
+  slot.entry = entry;
+  slot.init  = write.init;
+  if (slot.undrained == CYCLE_NEVER) slot.undrained = cycle_;
+}
+
+// Flip width of the injection that a drain took, 0 for a clean entry.
+// Section 13.8 names the flipped bits, so the entry is restored exactly.
+unsigned Env::take_injection(TagWrite& write, bool init) {
+  const TagEntry stored = write.entry;
+  const TagCheck outcome = TagProbe::correct(write.entry, probe_.tag_bits());
+  if (outcome == TagCheck::CLEAN) return 0;
+
+  unsigned flipped = 1;
+  if (outcome == TagCheck::UNCORRECTABLE) {
+    flipped = 3;
+    write.entry.tag ^= 3;
+  }
+  const bool restored = TagProbe::check_bits(write.entry, probe_.tag_bits()) == write.entry.check &&
+                        write.entry.tag == (stored.tag ^ flipped) &&
+                        write.entry.valid == stored.valid &&
+                        write.entry.present == stored.present && write.entry.dirty == stored.dirty;
+  const bool armed = !init && cycle_ >= inject_from_ && inject_pending_[write.slice] == flipped;
+  injections_taken_ += restored && armed;
+  checker_.check(restored && armed,
+                 "slice %u set %u way %u: tag entry written with a %s error (tag 0x%x, check "
+                 "0x%02x), %s",
+                 write.slice, write.set, write.way, flipped == 1 ? "single-bit" : "multi-bit",
+                 stored.tag, stored.check,
+                 !restored ? "not the flip of tag bit 0 (and 1) that an injection makes"
+                 : init    ? "by an initialization write, which takes no injection"
+                           : "and no such injection armed in the slice");
+  if (!init) inject_pending_[write.slice] = 0;
+  return flipped;
+}
+
+// A claim is met by a far read or a host write of the sector, or withdrawn
+// when the effects stage drops the present bit
+void Env::check_claims(int64_t before) {
+  for (const auto& [sb, sectors] : ref_.stale_claims(before)) {
+    const SuperblockState& model = *ref_.superblock(sb);
+    checker_.check(false,
+                   "superblock 0x%llx in slice %u set %u way %u: tag marks sectors %s present, "
+                   "and no fill, prefetch or write of them followed within %lld cycles",
+                   static_cast<unsigned long long>(sb), model.slice, model.set, model.way,
+                   sector_names(sectors).c_str(), static_cast<long long>(CLAIM_LIMIT));
+    ref_.withdraw_claims(sb, sectors);
+  }
+}
+
+// Victim rules of section 5.3 in lookup order: the way is enabled and
+// allowed by some partition, and no lower way that every partition allows is
+// invalid. A way emptied by a departure may still be owned by the superblock
+// that left it, and way settings take a few cycles, so those cases are
+// counted and let pass. Pseudo-LRU order among valid ways is not checked.
+void Env::check_victim(const TagWrite& write, uint64_t sb) {
+  uint32_t any = 0, every = 0xF;
+  for (unsigned part = 0; part < 16; ++part) {
+    const uint32_t mask = (way_masks_[part / 8] >> (4 * (part % 8))) & 0xF;
+    any |= mask;
+    every &= mask;
+  }
+  const bool settled = cycle_ > ways_changed_ + VICTIM_SETTLE;
+  if (write.way >= alloc_ways_) {
+    if (settled)
+      checker_.check(false,
+                     "superblock 0x%llx allocated in way %u of slice %u set %u with %u ways "
+                     "enabled",
+                     static_cast<unsigned long long>(sb), write.way, write.slice, write.set,
+                     alloc_ways_);
+    else
+      ref_.excuse(Exemption::WAYS_CHANGED);
+  }
+  checker_.check((any >> write.way) & 1,
+                 "superblock 0x%llx allocated in way %u, which no partition's way mask allows",
+                 static_cast<unsigned long long>(sb), write.way);
+  for (unsigned lower = 0; lower < write.way && lower < alloc_ways_; ++lower) {
+    if (!((every >> lower) & 1)) continue;
+    auto found = slots_.find(slot_key(write.slice, lower, write.set));
+    if (found != slots_.end() && found->second.known && found->second.valid) continue;
+    if (!settled) {
+      ref_.excuse(Exemption::WAYS_CHANGED);
+      break;
+    }
+    // The superblock that left the way is owned until far memory has
+    // acknowledged its write-backs, and its fills finish after an
+    // uncorrectable tag error (E2)
+    const SuperblockState* left =
+        found != slots_.end() && found->second.known ? ref_.superblock(found->second.left) : nullptr;
+    if (left && !left->resident && (left->owed_mask() || left->far_open)) continue;
+    if (left && !left->resident && left->released + RELEASE_WINDOW > cycle_) {
+      ref_.excuse(Exemption::VICTIM_OWNED);
+      break;
+    }
+    checker_.check(false,
+                   "superblock 0x%llx allocated in way %u of slice %u set %u while way %u was "
+                   "invalid", static_cast<unsigned long long>(sb), write.way, write.slice,
+                   write.set, lower);
+    break;
+  }
+}
+
+// =============================================================================
+// Tag backdoor
+// =============================================================================
+
+// Host ports and far ports quiet, then time for the tag update buffer
+bool Env::wait_idle(int64_t limit) {
+  if (!drain(limit)) return false;
+  const bool quiet = run_until(
+      [this] {
+        for (auto& far : fars_)
+          if (!far->idle()) return false;
+        return true;
+      },
+      limit, "the far ports to go idle");
+  step(IDLE_SETTLE);
+  return quiet;
+}
+
+// Every enabled way of every set against the model: no superblock twice, the
+// RAM holds the newest effects-stage entry, the model's residency, present
+// and dirty sectors, and no write-back still owed
+bool Env::compare_tags(const char* when, bool cleaned) {
+  // A synthesized netlist keeps its tag RAMs inside macros that the probe
+  // does not bind to, so the compare is skipped and says so.
+  if (options_.netlist) {
+    std::printf("[%8lld] tag compare %s skipped: the netlist has no tag RAM wrapper to probe\n",
+                static_cast<long long>(cycle_), when);
+    return true;
+  }
+  if (!checker_.check(probe_.complete() && probe_.depth() == num_sets() &&
+                          probe_.effects_complete(),
+                      "tag probe attached %u RAMs of depth %u and %s, expected %u of depth %u "
+                      "and both slices' update buffers",
+                      probe_.attached(), probe_.depth(),
+                      probe_.effects_complete() ? "both update buffers" : "not both update buffers",
+                      TagProbe::SLICES * TagProbe::WAYS, num_sets()))
+    return false;
+  const unsigned ways = apb_read(reg::WAY_PWR_STATUS) & 7;
+  checker_.check(ways == 1 || ways == 2 || ways == 4, "WAY_PWR_STATUS.ways reads %u", ways);
+
+  std::map<uint64_t, std::string> seen;
+  uint64_t valid = 0, wrong = 0, corrected = 0;
+  char place_text[96];
+  for (unsigned slice = 0; slice < TagProbe::SLICES; ++slice) {
+    for (unsigned way = 0; way < ways && way < TagProbe::WAYS; ++way) {
+      for (uint32_t set = 0; set < num_sets(); ++set) {
+        TagEntry entry = probe_.entry(slice, way, set);
+        std::snprintf(place_text, sizeof place_text, "slice %u set %u way %u", slice, set, way);
+        if (!checker_.check(entry.written, "%s: tag entry %s not written since reset", when,
+                            place_text)) {
+          ++wrong;
+          continue;
+        }
+
+        // stored entry through SECDED (section 7.1)
+        auto slot = slots_.find(slot_key(slice, way, set));
+        const unsigned injected = slot != slots_.end() ? slot->second.corrupt : 0;
+        const TagCheck outcome = TagProbe::correct(entry, probe_.tag_bits());
+        if (outcome == TagCheck::UNCORRECTABLE) {
+          if (injected == 3) {
+            if (slot->second.valid) seen.emplace(slot->second.sb, place_text);
+            checker_.note("%s: %s holds an injected double-bit tag error, not compared", when,
+                          place_text);
+          } else {
+            checker_.check(false, "%s: %s holds an uncorrectable tag entry that no injection "
+                           "explains", when, place_text);
+            ++wrong;
+          }
+          continue;
+        }
+        if (outcome == TagCheck::CORRECTED) {
+          ++corrected;
+          checker_.note("%s: %s holds a single-bit tag error, compared as corrected", when,
+                        place_text);
+          if (!checker_.check(injected == 1, "%s: %s holds a single-bit tag error that no "
+                              "injection explains", when, place_text)) {
+            ++wrong;
+            continue;
+          }
+        }
+
+        // the update buffer has drained
+        const bool known = slot != slots_.end() && slot->second.known;
+        const TagEntry expected = known ? slot->second.entry : TagEntry();
+        if (!checker_.check(known ? same_entry(entry, expected, probe_.tag_bits())
+                                  : !entry.valid && !entry.present && !entry.dirty,
+                            "%s: %s holds %s, and the newest effects-stage write is %s", when,
+                            place_text, entry_text(entry).c_str(),
+                            entry_text(expected).c_str())) {
+          ++wrong;
+          continue;
+        }
+        if (!entry.valid) continue;
+        const uint64_t sb = superblock_at(slice, set, entry.tag);
+        ++valid;
+        auto twice = seen.emplace(sb, place_text);
+        bool good = checker_.check(twice.second, "%s: superblock 0x%llx in two tag entries, %s and %s",
+                                   when, static_cast<unsigned long long>(sb),
+                                   twice.first->second.c_str(), place_text);
+        good = checker_.check(!(entry.dirty & ~entry.present),
+                              "%s: %s dirty sectors %s not present", when, place_text,
+                              sector_names(entry.dirty & ~entry.present).c_str()) &&
+               good;
+        const SuperblockState* model = ref_.superblock(sb);
+        if (!model || !model->resident || model->slice != slice || model->set != set ||
+            model->way != way) {
+          checker_.check(false, "%s: %s holds superblock 0x%llx, which the model does not place there",
+                         when, place_text, static_cast<unsigned long long>(sb));
+          ++wrong;
+          continue;
+        }
+        good = checker_.check(entry.present == model->present && entry.dirty == model->dirty,
+                              "%s: %s superblock 0x%llx present 0x%08x dirty 0x%08x, model "
+                              "0x%08x and 0x%08x", when, place_text,
+                              static_cast<unsigned long long>(sb), entry.present, entry.dirty,
+                              model->present, model->dirty) &&
+               good;
+        good = checker_.check(entry.present == model->installed,
+                              "%s: %s superblock 0x%llx present sectors %s were never filled or "
+                              "written", when, place_text, static_cast<unsigned long long>(sb),
+                              sector_names(entry.present & ~model->installed).c_str()) &&
+               good;
+        if (cleaned)
+          good = checker_.check(entry.dirty == 0, "%s: %s superblock 0x%llx still dirty (0x%08x)",
+                                when, place_text, static_cast<unsigned long long>(sb),
+                                entry.dirty) &&
+                 good;
+        wrong += !good;
+      }
+    }
+  }
+
+  check_claims(CYCLE_NEVER);
+
+  // the model holds nothing that the tags lost, and owes no write-back
+  uint64_t resident = 0;
+  for (const auto& [sb, model] : ref_.superblocks()) {
+    std::string why;
+    if (ref_.owed_writebacks(sb, &why)) {
+      checker_.check(false, "%s: %s", when, why.c_str());
+      ++wrong;
+    }
+    if (!model.resident) continue;
+    ++resident;
+    if (!seen.count(sb)) {
+      checker_.check(false, "%s: the model holds superblock 0x%llx in slice %u set %u way %u, the "
+                     "tags do not",
+                     when, static_cast<unsigned long long>(sb), model.slice, model.set, model.way);
+      ++wrong;
+    }
+  }
+  checker_.note("tag compare %s: %u ways, %llu valid entries, %llu corrected, %llu resident in "
+                "the model, %llu entries wrong, %llu tag writes, %llu allocations, longest "
+                "drain %lld cycles, %llu write-backs, %llu clean write-backs, %llu "
+                "write-arounds, %llu installs",
+                when, ways, static_cast<unsigned long long>(valid),
+                static_cast<unsigned long long>(corrected),
+                static_cast<unsigned long long>(resident), static_cast<unsigned long long>(wrong),
+                static_cast<unsigned long long>(tag_writes_),
+                static_cast<unsigned long long>(allocations_),
+                static_cast<long long>(longest_drain_),
+                static_cast<unsigned long long>(ref_.writebacks()),
+                static_cast<unsigned long long>(ref_.clean_writebacks()),
+                static_cast<unsigned long long>(ref_.write_arounds()),
+                static_cast<unsigned long long>(ref_.installs()));
+  return wrong == 0;
+}
+
+// =============================================================================
+// Exemption count
+// =============================================================================
+
+// The directed eviction, clean and way-shrink tests must end with none
+void Env::check_exemptions() {
+  static const std::regex free_of_exemptions("evict|victim|clean|shrink|shutdown|maint|walk|"
+                                             "^dr01_|^dr07_");
+  const bool required = std::regex_search(options_.test, free_of_exemptions);
+  std::string text;
+  uint64_t total = 0;
+  for (unsigned kind = 0; kind < unsigned(Exemption::COUNT); ++kind) {
+    const uint64_t count = ref_.excused(Exemption(kind));
+    total += count;
+    text += (kind ? ", " : "") + std::string(exemption_name(Exemption(kind))) + " " +
+            std::to_string(count);
+  }
+  checker_.note("exemptions used: %s", text.c_str());
+  if (required)
+    checker_.check(total == 0, "%llu exemptions used in a directed eviction, clean or way "
+                   "power test, which must need none", static_cast<unsigned long long>(total));
+}
+
+}  // namespace bdz
