@@ -99,75 +99,106 @@ the far-write check.
 --------------------
 
 The model also keeps, per superblock, whether it is resident, where (slice,
-set and way), and its present and dirty sectors. Allocations and departures
-are taken from a probe of the tag RAMs (1.4), and the rules they must obey
-are checked against the specification. Everything else follows the ports,
-as listed below.
+set and way), and its present and dirty sectors. These follow the tag writes
+of the effects stage (S3), which the tag probe reports in lookup order (1.4),
+and the host and far ports check every one of them against the
+specification. The table below lists the events and their effect.
 
 ======================  =================================================================
-Event                   Effect on the model
+Event                   Effect on the model and check
 ======================  =================================================================
-Tag write, new tag      the superblock is resident with no sector present (L7). The one it
-                        replaces departs, and its dirty sectors are owed to far memory
-Tag write, same tag     taken as a departure and a new allocation when it drops a
-with installed sectors  sector that has been quiet for 64 cycles, because an
-dropped                 invalidation and a new allocation of one superblock to one way
-                        can merge in the tag update buffer and never reach the RAM
-Tag write, valid low    the superblock departs with its dirty sectors owed, or with
-                        nothing owed after an injected uncorrectable tag error (E2).
-                        A dirty sector with an event in the last 64 cycles may owe
-                        nothing, because the write that made it dirty may have missed
-                        after the eviction's lookup
-Host write B, OKAY      sectors present and dirty, when the superblock was resident
-                        before the AW handshake. A sector cleaned while the write was
-                        open stays dirty if the write-back carried an older version,
-                        because the write then waited for the clean and replayed
-                        (section 8.1). It is possibly dirty if the write-back carried
-                        the write's version or a later one, or matches one of them
-Far read, last beat     sector present, unless it failed (E7) or a read that met the
-                        superblock before its allocation is still open
-Far write               dirty sector of a resident superblock cleaned, or an owed
-                        write-back paid, or a write-around
+Tag write, new tag      the superblock is resident (L7). The one it replaces departs, and
+                        every sector that its last tag write showed dirty owes one
+                        write-back
+Tag write, valid low    the superblock departs with its dirty sectors owed. Nothing is
+                        owed when the write is the first one, from the third cycle after
+                        the drain that stored an injected double flip, by a lookup that
+                        read that word (E2)
+Tag write, same tag     a new dirty bit needs an open host write of the sector. A new
+                        present bit is a claim that a far read must meet, unless a write
+                        of all 64 bytes of the sector sets it dirty. A present bit may be
+                        dropped only before its sector is installed. A dirty bit is
+                        cleared only by a maintenance lookup, which owes one write-back,
+                        or together with its present bit (E7). A maintenance lookup sets
+                        no bit
+Host write B, OKAY      when the superblock was resident before the AW handshake and no
+                        far read of the sector failed since, the sector must be present,
+                        and dirty unless a clean cleared it after the AW. Then the
+                        clean's write-back must carry the write's version or a later one,
+                        or equal data. The sector is installed unless its fetch is still
+                        to come
+Far read, AR            it meets a claim. Otherwise an open request to the sector must
+                        have had its address handshake before the sector became present,
+                        or before the allocation for an absent sector, so a hit never
+                        reads far memory
+Far read, last beat     a good read that met a claim installs its sector. A failed one
+                        leaves it to be dropped by the owner (E7)
+Far write               it pays one owed write-back. Otherwise it is a write-around, which
+                        for a resident superblock must carry a version whose AW came
+                        before the allocation, or follow a failed fetch (E7)
 ======================  =================================================================
 
-A request that met a superblock while its residency changed may have hit,
-missed or gone around, and the ports cannot tell which. Its sectors are then
-marked as possibly present or dirty, and once a sector has had no request,
-far read or far write for 64 cycles, the model takes the value that the tag
-shows, provided it lies between the certain and the possible sets. A tag
-write that clears a dirty bit of the same superblock is made by a clean ahead
-of its write-back, so it leaves that sector possibly dirty. Each log prints
-how many sectors were settled this way. A tag may mark a sector present
-before its fill reaches far memory, so a present bit that the model cannot
-explain must be met by a far read or host write of the sector within 8,192
-cycles, or be withdrawn from the tag. A present bit that the model took from
-the tag alone may also be withdrawn later without a departure, because a
-prefetch dropped after its lookup marked the sector (section 5.4 of the
-specification) is cleared only by the fix-up of its owner, which can come
-long after the sector went quiet.
+A claim must be met within 8,192 cycles or be withdrawn by a tag write. When
+the ports are idle, every present sector is installed, no claim is left and
+no write-back is owed.
 
 1.4 Tag probe
 -------------
 
-dv/tb/tag_probe.sv binds a write monitor to every instance of the one-port RAM
-wrapper. The monitors of the 100-bit wrappers in each slice and way report
-every write to the testbench, which keeps a copy of every tag entry since
-reset and decodes it with the layout of the tag package. No RTL file is
-changed. Every entry is decoded with the SECDED code of the tag entry given
-in section 7.1 of the specification. The entry written by the write that
-took an injection is the one that does not decode clean. It must differ from
-a good entry in tag bit 0 alone, or in tag bits 0 and 1 for a double flip
+dv/tb/tag_probe.sv binds two monitors. One is bound to the tag update buffer
+of each slice and reports every write that the effects stage makes into it
+(section 2.3.4 of the architecture), with its set, way and entry and whether
+it comes from a maintenance lookup or initializes a way of a grow. The other
+is bound to every instance of the one-port RAM wrapper, and those of the
+100-bit wrappers in each slice and way report every write, which is a drain
+of the update buffer or the initialization after reset. No RTL file is
+changed. The C++ side takes the writes by slice, set and way and does not
+depend on where the monitors are bound.
+
+A drain is taken ahead of the effects-stage writes of its cycle, because it
+loads its entry in the cycle before. It must carry the newest entry that the
+effects stage wrote to its set and way, or an invalid entry with no sector
+bits where there was none since reset, and it must come within 72 cycles of
+the oldest write that it carries. When the ports are idle every RAM entry
+must equal the newest effects-stage entry.
+
+Every RAM entry is decoded with the SECDED code of the tag entry given in
+section 7.1 of the specification. The entry written by the write that took
+an injection is the one that does not decode clean. It must differ from a
+good entry in tag bit 0 alone, or in tag bits 0 and 1 for a double flip
 (section 13.8), an injection of that width must be armed in its slice, and
 the entry is restored before it is checked. The ERR_INJ_TAG setting is
 followed as section 13.8 gives it: every write replaces it in both slices, no
 entry written in the cycle after PREADY may be corrupted, and from the cycle
 after that an armed injection must be taken by the next tag write of its
-slice. A write of an invalid entry into a way that the probe does not hold
-valid is left out of that rule, because it cannot be told apart from the
-initialization after reset or after a way grow. A superblock invalidated from
-an entry with a double flip owes no write-back (E2). A way emptied by a
-departure is left out of the lowest-invalid-way rule for 4,096 cycles,
-because it may still be owned.
+slice. The initialization after reset (a drain with no effects-stage write
+since reset) and the writes of a grow (flagged by the effects stage) take no
+injection and must not be corrupted.
+
+1.5 Exemptions
+--------------
+
+The cases below cannot be decided from the ports and the tag writes. The
+testbench lets each one pass, counts it, and prints the count per kind at the
+end of every top-level test. A directed eviction, clean or way power test
+(a name that contains evict, victim, clean, shrink, shutdown, maint or walk,
+and dr01 and dr07) fails if any count is above zero.
+
+===============  =============================================  ===============================
+Kind             Case let pass                                  Reason
+===============  =============================================  ===============================
+late_request     a far read of a present sector whose only      the tag writes do not name the
+                 request looked up before the sector became     request that a far read serves
+                 present completed within 4,096 cycles before
+victim_owned     an allocation above a lower invalid way        the specification gives no delay
+                 within 64 cycles after the superblock that     from that acknowledgement to the
+                 left it had its last write-back acknowledged   way's release (section 5.3)
+ways_changed     the way rules of an allocation within 64       the specification gives no cycle
+                 cycles after a way mask or way power change    from which new way settings
+                                                                apply to allocations
+poison_unplaced  a poisoned DRAM word in a way that holds no    no version of a superblock can
+                 valid entry, judged by the DRAM model alone    be named for it
+===============  =============================================  ===============================
 
 2. Checks
 =========
@@ -222,31 +253,32 @@ Maintenance            the clean is accepted, completes with done and maint_done
 Completion bound       every burst completes within the joint bound of section 10.4 for
                        its own writes ahead, plus the cycles in which the testbench held
                        a ready low. A failure names the ID, address and age
-Far reads              a far read of a sector that the model holds present needs a host
-                       request to its superblock that was looked up before the sector
-                       became present (a bypass, a fill or its prefetch), open or done
-                       within 4,096 cycles. So a hit never reads far memory. Otherwise
-                       the superblock must leave the tag RAM within 72 cycles of the
-                       far read, because a read behind an invalidation still held in
-                       the tag update buffer misses and bypasses
-Write-backs            a far write of a resident superblock's sector must clean a dirty
-                       sector, or be a write-around decided before the allocation, or
-                       follow a failed fetch (E7). After a departure every dirty sector
-                       is written once, and none is owed when the superblock is allocated
-                       again or at the end of the test
+Far reads              a far read of a resident superblock meets a claim of the tag, or
+                       serves an open request to the sector that met it before the
+                       sector became present (1.3). So a hit never reads far memory
+Write-backs            a far write pays a write-back owed by an eviction or a clean, or is
+                       a write-around (1.3). Every sector that the tag shows dirty when
+                       its superblock leaves, or that a clean's tag write clears, is
+                       written once, and none is owed when the superblock is allocated
+                       again or when the ports are idle
 Allocation             a superblock is never allocated while resident, lands in an
                        enabled way that some partition allows, and not above a lower way
-                       that every partition allows and that stays invalid for 64 cycles
-Tag entries            a tag write of a superblock whose sectors have been quiet for 64
-                       cycles marks no sector dirty without a host write, and drops no
-                       installed sector
+                       that every partition allows and that is invalid and not owned
+                       (section 5.3) at the allocating tag write
+Tag entries            every effects-stage tag write follows the rules of 1.3, and every
+                       drain carries the newest effects-stage entry within 72 cycles
+                       (1.4)
 Tag backdoor           once the ports are idle, before and after the final clean, every
-                       enabled way of every set was written since reset, no superblock
-                       has two entries, dirty sectors are present, and residency, present
-                       and dirty sectors equal the model. Each entry is compared after
-                       SECDED correction, a corrected entry is counted and must hold the
-                       single flip of an injection, and an uncorrectable one must hold a
-                       double flip. After the clean no sector is dirty
+                       enabled way of every set was written since reset and equals the
+                       newest effects-stage entry, no superblock has two entries, dirty
+                       sectors are present, every present sector is installed, and
+                       residency, present and dirty sectors equal the model. Each entry
+                       is compared after SECDED correction, a corrected entry is counted
+                       and must hold the single flip of an injection, and an
+                       uncorrectable one must hold a double flip. After the clean no
+                       sector is dirty
+Exemptions             the count of each kind of 1.5 is printed, and it must be zero in
+                       the directed eviction, clean and way power tests
 Progress               a run in which no host response arrives for 100,000 cycles while
                        requests are open is stopped as a hang
 =====================  ======================================================================
