@@ -1206,6 +1206,70 @@ bounded by T_CH once it has reached its channel. The request waits at most
 age_cap cycles and is then served oldest first. The default of T_CH (4,377
 cycles) includes Q_CH conflicting commands and P + 1 forced refreshes.
 
+10.5 Channel requests and read hits
+-----------------------------------
+
+T_CH applies to every channel request, as seen at the request interface of
+its channel scheduler (architecture, section 3), which carries the direction,
+bank, row and column of each request. A probe of that interface may rely on
+the rules below and on nothing else.
+
+- A request enters its channel queue at the clock edge at which the
+  scheduler's request valid and ready are both high. Any earlier wait in the
+  slice's output queue to the scheduler is not seen there, and T_HIT below
+  covers it for read hits.
+- The column command of a request is the RD (read) or WR (write) on
+  o_dram_cmd of its channel with its bank and column, while the row of the
+  last ACT to that bank is its row.
+- Requests with the same direction, bank, row and column get their column
+  commands in the order in which they entered (section 11.8). The oldest
+  waiting request therefore owns each such command, and every RD and WR is
+  the column command of exactly one request.
+- A column command comes within T_CH of its request's entry. Each read beat
+  that the slice refuses after the entry (beat valid with ready low) may add
+  one cycle, as the host's RREADY does in section 10.1, and so may each read
+  beat still owed to the slice at the entry. A request that enters before
+  the DRAM initialization ends (section 11.7) may wait t_init + 2 cycles
+  more. Where the registers change while a request waits, the larger T_CH
+  applies.
+
+A read burst that waits on no owner or far transfer has a much smaller
+bound than that of section 10.4. The conditions below must hold from the AR
+handshake of the burst to its last R beat.
+
+- Every sector of the burst is present, in a superblock that was resident
+  before the AR handshake and stays resident.
+- No host write to a slice that the burst reads, and no write of its own
+  port, is outstanding.
+- Each slice that the burst reads has no far transfer, maintenance command
+  or way power command outstanding, and none of its requests waits for a far
+  transfer.
+- Every earlier read of the port that is open at the AR handshake either
+  meets the same conditions or completes after the burst.
+
+The burst then returns its last R beat within
+ceil((K + n) / RB) x (T_HIT + 2 x RB) cycles of its AR handshake, with K and
+n as in section 10.3 and T_HIT as given below. Each cycle in which the host
+holds i_host_rready low may add one cycle (section 10.1).
+
+=========  ==============================================================  =========
+Term       Formula                                                         Default
+=========  ==============================================================  =========
+T_HIT      Q_PQ x T_SLOT + 3 x T_CH + t_rl + 20                            14951
+=========  ==============================================================  =========
+
+T_HIT covers the Q_PQ lookup slots of the port queue, a hazard on a write to
+one of the sectors whose B came before the AR handshake and whose WR is
+still queued, the wait for a channel credit, which returns within T_CH + 4
+cycles of being taken, the lookup, the read's own T_CH, the DRAM read latency
+and the return path. With no far transfer and no host write in the slice, its
+far request queue, miss tracker and wait store do not fill (C24 and C25 of
+section 6.2), so no retry or replay holds the read back. A read hit in a
+slice with far traffic can wait for any of these, and for earlier reads of
+its port that miss, so only the bound of section 10.4 applies to it. With the
+default registers a burst with K + n at most 128 returns within 15,207
+cycles.
+
 11. Stacked-DRAM channel interface
 ==================================
 
