@@ -45,7 +45,9 @@ Env::Env(const Options& options, VerilatedContext* context)
       checker_(&cycle_),
       random_(options.seed * 0x9E3779B97F4A7C15ull + 1),
       ref_([this](uint64_t sector) { return image_.read(sector); }),
-      apb_(checker_) {
+      apb_(checker_),
+      chan_probe_(checker_, cycle_),
+      hit_bound_(checker_, cycle_, ref_) {
   for (unsigned port = 0; port < HOST_PORTS; ++port) {
     hosts_[port] = std::make_unique<HostPort>(port, checker_, cycle_, random_());
     hosts_[port]->on_address  = [this](AxiTxn& txn) { address_done(txn); };
@@ -73,12 +75,27 @@ Env::Env(const Options& options, VerilatedContext* context)
     };
   }
   TagProbe::active = &probe_;
+  ChannelProbe::active = &chan_probe_;
+  chan_probe_.bound = [this] {
+    refresh_bounds();
+    return bound_.t_ch;
+  };
+  hit_bound_.terms = [this] {
+    refresh_bounds();
+    return HitTerms{bound_.t_hit, bound_.t_ch};
+  };
+  hit_bound_.tag_present = [this](uint64_t sb, const SuperblockState& state) -> uint32_t {
+    const TagEntry& entry = probe_.entry(state.slice, state.way, state.set);
+    return entry.valid && superblock_at(state.slice, state.set, entry.tag) == sb ? entry.present
+                                                                                 : 0;
+  };
   dut_->i_clk   = 0;
   dut_->i_rst_n = 0;
 }
 
 Env::~Env() {
   if (TagProbe::active == &probe_) TagProbe::active = nullptr;
+  if (ChannelProbe::active == &chan_probe_) ChannelProbe::active = nullptr;
   dut_->final();
   delete dut_;
 }
@@ -258,6 +275,11 @@ void Env::step(unsigned cycles) {
         check_write_code(c, pins);
         dram_reads_[c] = drams_[c].edge(pins);
       }
+      std::array<bool, FAR_PORTS> far_busy{};
+      for (unsigned m = 0; m < FAR_PORTS; ++m)
+        far_busy[m] = far_sense_[m].arvalid || far_sense_[m].awvalid || far_sense_[m].wvalid ||
+                      !fars_[m]->idle();
+      hit_bound_.sample(far_busy, apb_.drive(), apb_sense_);
       apb_.edge(apb_sense_);
     }
 
@@ -477,6 +499,8 @@ void Env::reset(unsigned cycles) {
   dram_reads_ = {};
   step(cycles);
   probe_.forget();
+  chan_probe_.forget(cycle_);
+  hit_bound_.forget();
   slots_.clear();
   victim_checks_.clear();
   inject_pending_ = {};
@@ -742,6 +766,7 @@ void Env::track_requests(const AxiTxn& txn, bool done) {
 // The write's sectors become new versions at its AW handshake
 void Env::address_done(AxiTxn& txn) {
   txn.stall_base = stall_cycles_[txn.port] + far_stall_cycles_;
+  hit_bound_.opened(txn, sectors_of(txn));
   track_requests(txn, false);
   note_bound_start(txn);
   if (!txn.write) {
@@ -787,6 +812,7 @@ void Env::txn_done(AxiTxn& txn) {
                   static_cast<long long>(txn.done_cycle - txn.addr_cycle));
   track_requests(txn, true);
   check_bound(txn);
+  hit_bound_.closed(txn, stall_cycles_[txn.port] + far_stall_cycles_ - txn.stall_base);
 
   if (txn.write) {
     if (!expect_errors && !txn.may_fail)
@@ -892,31 +918,48 @@ int64_t t_ref_cycles(const DramTiming& t) {
   return std::max<int64_t>(t.t_rfcab, 2 * 16 + c_act_cycles(t) + rcd + t.t_rfcpb + t.t_rrd);
 }
 
+// The specification gives no T_CH where t_refi is not above T_REF, and the
+// refresh share of such timings is taken as one cycle
+int64_t t_ch_cycles(const DramTiming& t, int64_t age_cap, int64_t ref_postpone) {
+  const int64_t q_ch     = 64;
+  const int64_t postpone = std::min<int64_t>(ref_postpone, 8);
+  const int64_t c_cmd    = c_act_cycles(t) + std::max<int64_t>(t.t_rtw, t.t_wl + 2 + t.t_wtr);
+  const int64_t t_ref    = t_ref_cycles(t);
+  const int64_t usable   = std::max<int64_t>(1, int64_t(t.t_refi) - t_ref);
+  return ((age_cap + q_ch * c_cmd + t.t_cke + t.t_xs) * t.t_refi + usable - 1) / usable +
+         (postpone + 1) * t_ref;
+}
+
+int64_t t_slot_cycles() {
+  const int64_t w_s = 128, r_q = 64;
+  return (16 * (w_s + r_q + 4) + 6) / 7;
+}
+
+int64_t t_hit_cycles(const DramTiming& t, int64_t t_ch) {
+  const int64_t q_pq = 4;
+  return q_pq * t_slot_cycles() + 3 * t_ch + t.t_rl + 20;
+}
+
 // Completion bound of section 10.4 for the registers written so far, with
 // L_far the far model's longest latency plus 128 cycles of R queueing
 void Env::compute_bounds(int64_t l_far) {
   const DramTiming& t = timing_regs_;
-  const int64_t q_pq = 4, w_s = 128, r_q = 64, m = 64, q_ch = 64, q_f = 64, f_r = 64, f_w = 32,
-                e = 32;
-  const int64_t postpone = std::min<int64_t>(ref_postpone_, 8);
+  const int64_t q_pq = 4, m = 64, q_f = 64, f_r = 64, f_w = 32, e = 32;
   auto ceil_div = [](int64_t a, int64_t b) { return (a + b - 1) / b; };
 
-  const int64_t c_act = c_act_cycles(t);
-  const int64_t c_cmd = c_act + std::max<int64_t>(t.t_rtw, t.t_wl + 2 + t.t_wtr);
-  const int64_t t_ref = t_ref_cycles(t);
-  const int64_t t_ch  = ceil_div((age_cap_ + q_ch * c_cmd + t.t_cke + t.t_xs) * t.t_refi,
-                                 std::max<int64_t>(1, int64_t(t.t_refi) - t_ref)) +
-                       (postpone + 1) * t_ref;
+  const int64_t t_ch   = t_ch_cycles(t, age_cap_, ref_postpone_);
   const int64_t d_w    = ceil_div(32 * m + q_f + e, f_w) * (l_far + 8);
   const int64_t d_r    = ceil_div(q_f + 1, f_r) * (l_far + 2);
   const int64_t t_own  = t_ch + d_w + 12;
   const int64_t t_fr   = d_w + t_ch + d_r;
-  const int64_t t_slot = ceil_div(16 * (w_s + r_q + 4), 7);
+  const int64_t t_slot = t_slot_cycles();
   const int64_t t_rel  = 4 + 2 * t_own + t_fr + t_ch;
   const int64_t t_adm  = q_pq * t_slot + t_rel;
   bound_.t_0   = t_adm + 4 + 2 * t_own + t_fr + 2 * t_ch + t.t_rl + 12;
   bound_.t_h   = t_adm + t_rel;
   bound_.write = t_adm + 4 + 2 * t_own + 32;
+  bound_.t_ch  = t_ch;
+  bound_.t_hit = t_hit_cycles(t, t_ch);
 }
 
 // Writes to the burst's sectors that may be admitted ahead of it: those open
@@ -965,6 +1008,8 @@ int64_t Env::txn_bound(const AxiTxn& txn) const {
 // at all for the watchdog's cycles is stopped as a hang.
 void Env::check_watchdog() {
   refresh_bounds();
+  chan_probe_.sweep();
+  hit_bound_.settle(false);
   int64_t oldest_read = cycle_;
   bool open = false;
   for (unsigned port = 0; port < HOST_PORTS; ++port) {
@@ -1583,6 +1628,8 @@ int Env::finish() {
   checker_.note("completion: longest burst %lld cycles from its address handshake, bound of a "
                 "one-sector read with no write ahead %lld (section 10.4)",
                 static_cast<long long>(max_age_), static_cast<long long>(bound_.t_0 + 256));
+  chan_probe_.report(options_.netlist);
+  hit_bound_.report();
   checker_.check(checker_.passed() > 0, "the test made no checks");
   std::printf("%s: %llu passed, %llu failed\n", options_.test.c_str(),
               static_cast<unsigned long long>(checker_.passed()),

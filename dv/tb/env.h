@@ -18,8 +18,10 @@
 #include "models/placement.h"
 #include "models/ref_model.h"
 #include "tb/apb_driver.h"
+#include "tb/chan_probe.h"
 #include "tb/checker.h"
 #include "tb/far_memory.h"
+#include "tb/hit_bound.h"
 #include "tb/host_port.h"
 #include "tb/tag_probe.h"
 #include "verilated.h"
@@ -45,9 +47,12 @@ constexpr int64_t DEPART_SETTLE   = 72;
 // lowest-invalid-way rule for this long
 constexpr int64_t OWNED_AFTER_EMPTY = 4096;
 
-// C_ACT and T_REF of specification section 10.2
+// C_ACT, T_REF, T_CH and T_SLOT of specification section 10.2, T_HIT of 10.5
 int64_t c_act_cycles(const DramTiming& t);
 int64_t t_ref_cycles(const DramTiming& t);
+int64_t t_ch_cycles(const DramTiming& t, int64_t age_cap, int64_t ref_postpone);
+int64_t t_slot_cycles();
+int64_t t_hit_cycles(const DramTiming& t, int64_t t_ch);
 
 // =============================================================================
 // Register offsets
@@ -360,6 +365,8 @@ class Env {
     int64_t t_0   = 0;
     int64_t t_h   = 0;
     int64_t write = 0;
+    int64_t t_ch  = 0;
+    int64_t t_hit = 0;
   };
   BoundTerms  bound_;
   bool        bounds_stale_ = true;
@@ -371,6 +378,10 @@ class Env {
   std::map<uint64_t, uint64_t> aw_count_;
   std::array<int64_t, HOST_PORTS> stall_cycles_{};
   std::array<int64_t, CHANNELS>   last_refresh_{-1000000, -1000000, -1000000, -1000000};
+
+  // channel requests against T_CH, and read hits on a quiet slice
+  ChannelProbe chan_probe_;
+  HitBound     hit_bound_;
 };
 
 // =============================================================================
