@@ -169,6 +169,48 @@ an entry with a double flip owes no write-back (E2). A way emptied by a
 departure is left out of the lowest-invalid-way rule for 4,096 cycles,
 because it may still be owned.
 
+1.5 Channel probe and read hits
+-------------------------------
+
+dv/tb/chan_probe.sv binds a monitor to each channel scheduler. It reports the
+requests taken at the scheduler's request interface, the read beats it offers
+to the slice and the commands it issues, and the testbench matches each RD
+and WR to its request by the rules of section 10.5 of the specification. No
+RTL file is changed. A command that matches no queued request fails, and so
+does a request that waits past its limit, whether it is served later or
+not. A request's wait in the slice's output queue ahead of the scheduler is
+not measured, because the probe sees only the scheduler's ports. The
+synthesized netlist has no scheduler to bind to, so make gls-smoke prints
+that the T_CH check is skipped (not run with this check).
+
+The read-hit bound of section 10.5 is checked on reads that the testbench
+can classify with certainty. At the AR handshake every sector must be
+present in the reference model, with no far read of it open, in a superblock
+resident since an earlier cycle. A sector that the model holds only as
+possibly present counts when it has been quiet for 64 cycles and its tag
+entry shows it present, which is the model's own rule for settling it
+(1.3). The read is judged 256 cycles after its last beat, so that a
+departure through the tag update buffer is seen first. Its superblocks must
+then still be resident from the same allocation, it must have returned OKAY,
+and no host write may have been open on its slices or its port while it was.
+Its slices must have seen no far AR, AW or W VALID, no far transfer open and
+no maintenance or way power command running from T_CH + 64 cycles before
+the AR handshake until it is judged. That lead stands for the rule that no
+request of the slice waits for a far transfer, which the ports do not show,
+because far work left queued behind a victim read-out or a fill write is
+released within T_CH. A command counts as running from its write until a
+read of MAINT_STATUS or WAY_PWR_STATUS shows it idle. Every earlier read of
+the port that completed before the read must have been checked too. Each log
+gives the number of present reads left out for each of these reasons.
+
+A read hit in a slice with far traffic is not held to the bound. It can wait
+for far request queue places, tracker entries and wait-store entries that
+misses of other superblocks hold until their far transfers end (C24 and C25
+of the specification), and behind earlier reads of its port that miss,
+because the port may return bursts of different IDs in AR order. The random
+tests keep far traffic running, so their read hits are held only to the
+joint bound of section 10.4.
+
 2. Checks
 =========
 
@@ -249,7 +291,29 @@ Tag backdoor           once the ports are idle, before and after the final clean
                        double flip. After the clean no sector is dirty
 Progress               a run in which no host response arrives for 100,000 cycles while
                        requests are open is stopped as a hang
+Channel requests       every request taken by a channel scheduler gets its RD or WR within
+                       T_CH (section 10.5 of the specification, 1.5), and every RD and WR
+                       has a request
+Read hits              every read classified by 1.5 returns its last beat within the bound
+                       of section 10.5, plus the cycles in which the testbench held a
+                       ready low
 =====================  ======================================================================
+
+Each log of a top-level test ends with a line that gives the number of
+channel requests checked and the largest wait as a fraction of T_CH, and one
+that gives the number of read hits checked out of the reads present at their
+AR handshake and the largest latency as a fraction of its bound. make test
+writes them to the test's log in the build folder (build/test/NAME.log).
+
+make test with seed 1 was run on the 85 top_small tests and on
+lat_open_row_hit, lat_closed_bank_hit and stream_resident_4port, and all
+passed both checks. The largest channel wait was 446 cycles, 0.102 of T_CH
+(rand_small_mixed), and no other test passed 0.1. Read hits were checked in
+14 of these tests, up to 17,219 in refresh_row_hit_stream, and the largest
+took 325 cycles, 0.021 of its bound (age_cap_bank_conflict). The random tests check no read hit, because
+their far traffic never stops. Each check was shown to fail on a copy of the
+testbench with its bound divided by 100 (refresh_row_hit_stream). The
+other top_full tests and the top_twin tests were not run with these checks.
 
 The completion bound is computed from the formulas of section 10.4 with the
 registers that the test has written and with L_far equal to the far model's
