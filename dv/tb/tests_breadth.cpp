@@ -1133,14 +1133,9 @@ int dr13_plru_order(Env& env) {
 // Age cap
 // =============================================================================
 
-// Bound T_CH of section 10.2 at the default registers
+// Bound T_CH of section 10.2 at the default postponement
 int64_t channel_bound(const DramTiming& t, int64_t age_cap) {
-  const int64_t q_ch = 64, postpone = 8;
-  const int64_t c_cmd = std::max<int64_t>(t.t_rc, t.t_rcd + t.t_wl + 2 + t.t_wr + t.t_rp) +
-                        std::max<int64_t>(t.t_rtw, t.t_wl + 2 + t.t_wtr);
-  const int64_t busy = (age_cap + q_ch * c_cmd + t.t_cke + t.t_xs) * t.t_refi;
-  const int64_t free = t.t_refi - t.t_rfcab;
-  return (busy + free - 1) / free + (postpone + 1) * t.t_rfcab;
+  return t_ch_cycles(t, age_cap, 8);
 }
 
 // Ports 0 to 2 keep one bank busy with row hits to H, and port 3 reads C,
@@ -1193,8 +1188,7 @@ int age_cap_bank_conflict(Env& env) {
       }
     };
     env.step(500);
-    const int64_t slot  = (16 * (128 + 64 + 4) + 6) / 7;
-    const int64_t bound = 4 * slot + channel_bound(timing, age_cap) + timing.t_rl + 16;
+    const int64_t bound = 4 * t_slot_cycles() + channel_bound(timing, age_cap) + timing.t_rl + 16;
     const int64_t channel_only = age_cap + timing.t_ras + timing.t_rtp + timing.t_rp +
                                  timing.t_rcd + 22;
     int64_t worst = 0, total = 0;
