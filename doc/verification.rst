@@ -216,11 +216,8 @@ that the T_CH check is skipped (not run with this check).
 
 The read-hit bound of section 10.5 is checked on reads that the testbench
 can classify with certainty. At the AR handshake every sector must be
-present in the reference model, with no far read of it open, in a superblock
-resident since an earlier cycle. A sector that the model holds only as
-possibly present counts when it has been quiet for 64 cycles and its tag
-entry shows it present, which is the model's own rule for settling it
-(1.3). The read is judged 256 cycles after its last beat, so that a
+present and installed in the reference model since an earlier cycle, with no
+far read of it open, in a superblock resident since an earlier cycle. The read is judged 256 cycles after its last beat, so that a
 departure through the tag update buffer is seen first. Its superblocks must
 then still be resident from the same allocation, it must have returned OKAY,
 and no host write may have been open on its slices or its port while it was.

@@ -78,11 +78,6 @@ Env::Env(const Options& options, VerilatedContext* context)
     refresh_bounds();
     return HitTerms{bound_.t_hit, bound_.t_ch};
   };
-  hit_bound_.tag_present = [this](uint64_t sb, const SuperblockState& state) -> uint32_t {
-    const TagEntry& entry = probe_.entry(state.slice, state.way, state.set);
-    return entry.valid && superblock_at(state.slice, state.set, entry.tag) == sb ? entry.present
-                                                                                 : 0;
-  };
   dut_->i_clk   = 0;
   dut_->i_rst_n = 0;
 }

@@ -49,13 +49,9 @@ void HitBound::opened(const AxiTxn& txn, const std::set<uint64_t>& sectors) {
     const SuperblockState* state = ref_.superblock(sb);
     bool present = state && state->resident && state->since < txn.addr_cycle &&
                    !(state->far_open & bit);
-    if (present && !(state->present & bit)) {
-      const bool quiet = (state->maybe_present & bit) && !(state->claimed & bit) &&
-                         state->last_event[index] + SECTOR_QUIET <= txn.addr_cycle;
-      present = quiet && tag_present && (tag_present(sb, *state) & bit);
-    } else if (present) {
-      present = state->present_since[index] < txn.addr_cycle;
-    }
+    if (present)
+      present = (state->present & state->installed & bit) &&
+                state->present_since[index] < txn.addr_cycle;
     read.present = read.present && present;
     if (present) superblocks[sb] = state->since;
   }

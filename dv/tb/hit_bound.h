@@ -37,20 +37,14 @@ class HitBound {
   // traffic or maintenance, so that no request still waits for a far transfer
   static constexpr int64_t QUIET_MARGIN = 64;
 
-  // The reference model settles a possibly present sector from its tag once
-  // the sector has been quiet this long
-  static constexpr int64_t SECTOR_QUIET = 64;
-
   // RB of specification section 10.1
   static constexpr int64_t RETURN_BUFFER = 128;
 
   HitBound(Checker& checker, const int64_t& cycle, const RefModel& ref)
       : checker_(checker), cycle_(cycle), ref_(ref) {}
 
-  // T_HIT and T_CH of the registers in force, and the present bits of the
-  // tag entry that holds a resident superblock
+  // T_HIT and T_CH of the registers in force
   std::function<HitTerms()> terms;
-  std::function<uint32_t(uint64_t sb, const SuperblockState& state)> tag_present;
 
   void opened(const AxiTxn& txn, const std::set<uint64_t>& sectors);
   void closed(const AxiTxn& txn, int64_t stalls);
