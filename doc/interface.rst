@@ -505,6 +505,21 @@ less any way whose superblock is owned by the miss tracker. A superblock is
 owned while it is being allocated or filled, during a read-merge-write, while
 it is a victim being written back, and while a maintenance walk cleans it.
 
+A clean-invalidate of a superblock with dirty sectors leaves its way invalid
+and owned until far memory has acknowledged all of its write-backs. Let b be
+the cycle of the B handshake of the last of them. When no request waits for
+the superblock, an allocation whose lookup enters the tag pipeline in cycle
+b + 3 or later sees the way as allowed. The acknowledgements of a slice's
+victims and cleaned superblocks are passed on one per cycle, so each other
+victim or cleaned superblock of the slice whose ownership ends from cycle b
+on can delay this by one cycle. Requests and maintenance lookups that met the
+superblock while it was owned wait and are looked up again first (C14), and
+the way stays owned until the last of them has been. The first of them that
+allocates the superblock again therefore takes another way. A
+clean-invalidate of a superblock with no dirty sector leaves its way allowed
+at once. A way invalidated by an uncorrectable tag error stays owned while
+the fill or merge that owned it finishes (E2).
+
 The victim is the lowest-numbered invalid allowed way. If all allowed ways
 are valid, the pseudo-LRU state chooses among them. Each set has three bits.
 b0 selects a pair (0 for ways 0 and 1, 1 for ways 2 and 3), b1 selects within
