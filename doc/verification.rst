@@ -190,15 +190,26 @@ Kind             Case let pass                                  Reason
 late_request     a far read of a present sector whose only      the tag writes do not name the
                  request looked up before the sector became     request that a far read serves
                  present completed within 4,096 cycles before
-victim_owned     an allocation above a lower invalid way        the specification gives no delay
-                 within 64 cycles after the superblock that     from that acknowledgement to the
-                 left it had its last write-back acknowledged   way's release (section 5.3)
 ways_changed     the way rules of an allocation within 64       the specification gives no cycle
                  cycles after a way mask or way power change    from which new way settings
                                                                 apply to allocations
 poison_unplaced  a poisoned DRAM word in a way that holds no    no version of a superblock can
                  valid entry, judged by the DRAM model alone    be named for it
+ue_owner         an allocation above a lower way that an        the fill or merge that owned
+                 uncorrectable tag error invalidated, once      the way finishes in DRAM, and
+                 the superblock that left it has no far read    no port shows when (E2)
+                 open
 ===============  =============================================  ===============================
+
+An allocation above a lower way that a clean-invalidate emptied is decided
+by the rule of section 5.3. The testbench takes the B handshake of the last
+write-back as the cycle after the far model raised BVALID, because BREADY is
+high, and the arbitration stage of the allocating lookup as four cycles
+before its effects-stage write is seen. It adds one cycle to the delay for
+each other superblock of the slice that left its way with its last
+write-back acknowledged, or with none owed, in that window, and treats the
+way as still owned while a host burst to the superblock that left it, with
+its address handshake before the end of that delay, is open.
 
 2. Checks
 =========

@@ -275,8 +275,8 @@ const char* sector_list(uint32_t mask, char* text, size_t size) {
   return text;
 }
 
-const char* const EXEMPTION_NAMES[] = {"late_request", "victim_owned", "ways_changed",
-                                       "poison_unplaced"};
+const char* const EXEMPTION_NAMES[] = {"late_request", "ways_changed", "poison_unplaced",
+                                       "ue_owner"};
 
 }  // namespace
 

@@ -58,9 +58,9 @@ struct SuperblockState {
 // and lets pass. Each use is counted.
 enum class Exemption : unsigned {
   LATE_REQUEST,
-  VICTIM_OWNED,
   WAYS_CHANGED,
   POISON_UNPLACED,
+  UE_OWNER,
   COUNT
 };
 

@@ -39,10 +39,10 @@ constexpr int64_t CLAIM_LIMIT     = 8192;
 // Longest wait of a tag write in the update buffer (architecture 2.3.4)
 constexpr int64_t DRAIN_LIMIT     = 72;
 
-// The specification gives no delay from the acknowledgement of a victim's
-// last write-back to the release of its way, so a lower invalid way is let
-// pass for this long after it
-constexpr int64_t RELEASE_WINDOW  = 64;
+// Cycles from the B handshake of a cleaned superblock's last write-back to
+// the first arbitration stage that sees its way allowed (specification
+// section 5.3)
+constexpr int64_t RELEASE_DELAY   = 3;
 
 // C_ACT and T_REF of specification section 10.2
 int64_t c_act_cycles(const DramTiming& t);
@@ -248,6 +248,8 @@ class Env {
   void track_requests(const AxiTxn& txn, bool done);
   void take_tag_writes();
   void check_victim(const TagWrite& write, uint64_t sb);
+  bool still_owned(const TagWrite& write, uint64_t left_sb, const SuperblockState& left);
+  static int64_t last_writeback(const SuperblockState& state);
   void check_claims(int64_t before);
   void check_exemptions();
   void snoop_register(uint16_t addr, uint32_t data, uint8_t strb);
@@ -289,6 +291,7 @@ class Env {
     uint64_t sb                 = 0;
     TagEntry entry;
     uint64_t left               = ~0ull;  // superblock that emptied it
+    bool     left_dropped       = false;  // emptied by an uncorrectable error
     int64_t  undrained          = CYCLE_NEVER;
     unsigned corrupt            = 0;
     int64_t  uncorrectable_from = CYCLE_NEVER;

@@ -186,7 +186,10 @@ void Env::take_effect(const TagWrite& write) {
   const bool same = slot.known && slot.valid && entry.valid && slot.sb == sb;
   if (slot.known && slot.valid && !same) {
     ref_.depart(slot.sb, cycle_, dropped);
-    if (!entry.valid) slot.left = slot.sb;
+    if (!entry.valid) {
+      slot.left         = slot.sb;
+      slot.left_dropped = dropped;
+    }
   }
   if (entry.valid && !same) {
     ++allocations_;
@@ -255,9 +258,8 @@ void Env::check_claims(int64_t before) {
 
 // Victim rules of section 5.3 in lookup order: the way is enabled and
 // allowed by some partition, and no lower way that every partition allows is
-// invalid. A way emptied by a departure may still be owned by the superblock
-// that left it, and way settings take a few cycles, so those cases are
-// counted and let pass. Pseudo-LRU order among valid ways is not checked.
+// invalid. Way settings take a few cycles, so that case is counted and let
+// pass. Pseudo-LRU order among valid ways is not checked.
 void Env::check_victim(const TagWrite& write, uint64_t sb) {
   uint32_t any = 0, every = 0xF;
   for (unsigned part = 0; part < 16; ++part) {
@@ -287,22 +289,79 @@ void Env::check_victim(const TagWrite& write, uint64_t sb) {
       ref_.excuse(Exemption::WAYS_CHANGED);
       break;
     }
-    // The superblock that left the way is owned until far memory has
-    // acknowledged its write-backs, and its fills finish after an
-    // uncorrectable tag error (E2)
-    const SuperblockState* left =
-        found != slots_.end() && found->second.known ? ref_.superblock(found->second.left) : nullptr;
-    if (left && !left->resident && (left->owed_mask() || left->far_open)) continue;
-    if (left && !left->resident && left->released + RELEASE_WINDOW > cycle_) {
-      ref_.excuse(Exemption::VICTIM_OWNED);
-      break;
+    const TagSlot* slot = found != slots_.end() && found->second.known ? &found->second : nullptr;
+    const SuperblockState* left = slot ? ref_.superblock(slot->left) : nullptr;
+    if (left && !left->resident) {
+      // Owned until far memory has acknowledged the write-backs
+      if (left->owed_mask() || left->far_open) continue;
+
+      // A fill or merge that owned the way finishes after an uncorrectable
+      // tag error (E2), and no port shows when
+      if (slot->left_dropped) {
+        ref_.excuse(Exemption::UE_OWNER);
+        break;
+      }
+      if (still_owned(write, slot->left, *left)) continue;
     }
-    checker_.check(false,
-                   "superblock 0x%llx allocated in way %u of slice %u set %u while way %u was "
-                   "invalid", static_cast<unsigned long long>(sb), write.way, write.slice,
-                   write.set, lower);
+    if (left && !left->resident && last_writeback(*left) > left->left)
+      checker_.check(false,
+                     "superblock 0x%llx allocated in way %u of slice %u set %u while way %u was "
+                     "invalid, and superblock 0x%llx left it at cycle %lld with its last "
+                     "write-back acknowledged at cycle %lld", static_cast<unsigned long long>(sb),
+                     write.way, write.slice, write.set, lower,
+                     static_cast<unsigned long long>(slot->left),
+                     static_cast<long long>(left->left),
+                     static_cast<long long>(last_writeback(*left) + 1));
+    else
+      checker_.check(false,
+                     "superblock 0x%llx allocated in way %u of slice %u set %u while way %u was "
+                     "invalid", static_cast<unsigned long long>(sb), write.way, write.slice,
+                     write.set, lower);
     break;
   }
+}
+
+// Cycle in which the far model raised BVALID for the last write-back of a
+// superblock's latest departure, or the departure itself when it owed none
+int64_t Env::last_writeback(const SuperblockState& state) {
+  int64_t last = state.left;
+  for (unsigned sector = 0; sector < 32; ++sector)
+    last = std::max(last, state.written_back[sector]);
+  return last;
+}
+
+// Ownership of a way that a superblock left by a clean-invalidate (section
+// 5.3). BREADY is held high, so the B handshake comes in the cycle after
+// the far model raises BVALID. A lookup's effects-stage write is seen four
+// cycles after its arbitration stage.
+bool Env::still_owned(const TagWrite& write, uint64_t left_sb, const SuperblockState& left) {
+  const int64_t last = last_writeback(left);
+  if (last == left.left) return false;
+  const int64_t handshake   = last + 1;
+  const int64_t arbitration = cycle_ - 4;
+
+  // Each other victim or cleaned superblock of the slice whose ownership
+  // ends meanwhile may hold the release for a cycle
+  int64_t allowed_from = handshake + RELEASE_DELAY;
+  for (const auto& [other_sb, other] : ref_.superblocks()) {
+    if (other_sb == left_sb || other.resident || other.slice != write.slice) continue;
+    const int64_t end = last_writeback(other);
+    if (end >= handshake - 1 && end < arbitration) ++allowed_from;
+  }
+  if (arbitration < allowed_from) return true;
+
+  // Requests that waited for the superblock are looked up again first, and
+  // the way stays owned until the last of them has been
+  bool waiting = false;
+  for (const auto& host : hosts_)
+    host->for_each_open([&](const AxiTxn& txn) {
+      const uint64_t span  = uint64_t(txn.beats()) << txn.size;
+      const uint64_t first = txn.burst == BURST_WRAP ? txn.addr & ~(span - 1) : txn.addr;
+      if (txn.addr_cycle < allowed_from && superblock_of(first) <= left_sb &&
+          left_sb <= superblock_of(first + span - 1))
+        waiting = true;
+    });
+  return waiting;
 }
 
 // =============================================================================
