@@ -1587,8 +1587,9 @@ the task name carries it. A bounded proof shows only that no property fails
 within that many cycles of reset. Every proof file has a cover task that
 reaches its corners, so a proof that holds only because the harness blocks
 the case is caught. The host port limit proof has a bounded stream task in
-its place, which asserts that both limits are reached. make formal fails on any task that does not pass, times
-out after 600 s or cannot run. Only a task named in the known issues of the
+its place, which asserts that both limits are reached. make formal fails on any task that does not pass, uses
+more than 600 s of processor time in one process, runs for an hour or cannot
+run. Only a task named in the known issues of the
 README may fail without failing the run, and it must still run to a result.
 The following table lists the results of make formal.
 

@@ -69,9 +69,8 @@ def known_issues():
                 continue
             if section and re.match(r"^[0-9]+\.\s", line):
                 break
-            match = re.match(r"^\s*[-*]\s+``([A-Za-z0-9_]+)``", line)
-            if section and match:
-                names.add(match.group(1))
+            if section:
+                names.update(re.findall(r"``([A-Za-z0-9_]+)``", line))
     return names
 
 

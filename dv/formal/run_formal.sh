@@ -40,8 +40,12 @@ done <"$list" | sort -s -k1,1nr | cut -d' ' -f2- >"$order"
 known=$(awk '
   tolower($0) ~ /known issues$/ { section = 1; next }
   section && /^[0-9]+\.[ \t]/ { exit }
-  section && match($0, /^[ \t]*[-*][ \t]+``[A-Za-z0-9_]+``/) {
-    name = substr($0, RSTART, RLENGTH); sub(/^[^`]*``/, "", name); sub(/``$/, "", name); print name
+  section {
+    line = $0
+    while (match(line, /``[A-Za-z0-9_]+``/)) {
+      print substr(line, RSTART + 2, RLENGTH - 4)
+      line = substr(line, RSTART + RLENGTH)
+    }
   }
 ' "$root/README.rst")
 
@@ -56,7 +60,10 @@ run_task() {
   # file share a status database that a task starting with -f may delete
   # under one already running.
   rm -rf "$out/${name}_$task"
-  timeout 600 sby -f -j 1 -d "$out/${name}_$task" "$sby_file" "$task" >"$out/${name}_$task.log" 2>&1
+  # 600 s of processor time per process, so a loaded machine stretches a
+  # task without ending it, and an hour of wall time against a hang
+  (ulimit -t 600; timeout 3600 sby -f -j 1 -d "$out/${name}_$task" "$sby_file" "$task") \
+    >"$out/${name}_$task.log" 2>&1
   echo "$((SECONDS - start))" >"$out/${name}_$task.time"
 }
 export -f run_task
