@@ -137,8 +137,6 @@ module bdz_tag_pipe
   localparam int PLRU_DEPTH = NUM_SETS / PLRU_PACK;
   localparam int PLRU_ADDR_W = $clog2(PLRU_DEPTH);
   localparam int PLRU_WORD_W = PLRU_PACK * PLRU_W;
-  localparam int MAINT_PEND_MAX = 2;
-  localparam int MAINT_PEND_W = $clog2(MAINT_PEND_MAX + 1);
 
   // tag_of leaves the bits above TAG_W clear
   function automatic logic [TAG_W_MAX-1:0] tag_bits(input logic [SB_W-1:0] sb);
@@ -275,126 +273,38 @@ module bdz_tag_pipe
   // S0 arbitration and RAM read
   // ===========================================================================
 
-  logic                    ready_r;
-  logic                    take_router;
-  logic                    take_replay;
-  logic                    take_retry;
-  logic                    take_maint;
-  logic                    maint_slot;
-  logic [             2:0] maint_phase_r;
-  logic                    maint_used_r;
-  logic [MAINT_PEND_W-1:0] maint_pend_r;
-  logic [MAINT_PEND_W-1:0] maint_pend_nxt;
-  logic                    maint_count_run;
-  logic                    maint_due_now;
-  logic                    maint_due;
-  logic                    maint_served;
-  logic                    maint_turn_ahead;
-  logic                    maint_turn_nxt;
-  logic                    s0_open;
-  logic [   SET_W_MAX-1:0] router_set;
-  logic [   SET_W_MAX-1:0] replay_set;
-  logic [   SET_W_MAX-1:0] retry_set;
-  logic [   SET_W_MAX-1:0] maint_set;
-
-  assign o_req_ready = ready_r;
-  assign s0_open = o_init_done && !init_busy && !ub_stall && !i_touch_stall;
-
-  // Maintenance turns fall due on a count of MAINT_SHARE cycles. A turn that
-  // meets a closed S0, a replay or a retry stays pending. A slot that
-  // maintenance took in the period without a pending turn stands for that
-  // period's turn. The count stops while MAINT_PEND_MAX turns are pending and
-  // none is served, so no turn falls due that could not be held.
-  assign maint_due_now = i_maint_valid && (maint_phase_r == 3'(MAINT_SHARE - 1)) && !maint_used_r;
-  assign maint_count_run = (maint_pend_r != MAINT_PEND_W'(MAINT_PEND_MAX)) || maint_slot;
-  assign maint_due = maint_due_now && maint_count_run;
-  assign maint_turn_ahead = i_maint_valid && (maint_phase_r == 3'(MAINT_SHARE - 2))
-      && !maint_used_r;
-
-  // A maintenance slot with a drain owed for an earlier maintenance write
-  // is left empty, so the drain takes no slot from host lookups.
-  always_comb begin
-    take_router = s0_open && ready_r && i_req_valid;
-    take_replay = s0_open && !take_router && i_rp_valid;
-    take_retry = s0_open && !take_router && !take_replay && retry_head_valid;
-    maint_slot  = s0_open && !take_router && !take_replay && !take_retry && i_maint_valid
-        && retry_empty;
-    maint_drain = maint_slot && ub_maint_drain;
-    take_maint = maint_slot && !ub_maint_drain;
-    maint_served = maint_slot && ((maint_pend_r != '0) || maint_due);
-    maint_pend_nxt = maint_pend_r + MAINT_PEND_W'(maint_due) - MAINT_PEND_W'(maint_served);
-  end
-
-  // The turn of the next cycle is formed for both outcomes of the slot, so
-  // the late slot only selects one on its way to the admission flop.
-  always_comb begin
-    if (maint_slot) begin
-      maint_turn_nxt = (maint_pend_r > MAINT_PEND_W'(1))
-          || ((maint_pend_r != '0) && (maint_due_now || maint_turn_ahead));
-    end else begin
-      maint_turn_nxt = ((maint_pend_r != '0) && i_maint_valid) || maint_due_now || maint_turn_ahead;
-    end
-  end
-
-  assign o_rp_take     = take_replay;
-  assign retry_issue   = take_retry;
-  assign o_maint_ready = take_maint;
-  assign s0_valid      = take_router || take_replay || take_retry || take_maint;
-
-  always_comb begin
-    s0 = '0;
-    if (take_router) begin
-      s0.kind = LK_REQ;
-      s0.req  = i_req;
-      s0.sb   = sb_of(i_req.req.saddr);
-    end else if (take_replay) begin
-      s0 = i_rp;
-    end else if (take_retry) begin
-      s0 = retry_head;
-    end else begin
-      s0.kind   = LK_MAINT;
-      s0.maint  = i_maint;
-      s0.sb     = i_maint.sb;
-      s0.set    = i_maint.set;
-      s0.way    = i_maint.way;
-      s0.by_way = !i_maint.by_sb;
-    end
-    s0.set = s0_set;
-  end
-
-  // The set of each source is formed before the choice, so only an AND-OR of
-  // one-hot selects lies between the arbitration and the RAM address.
-  always_comb begin
-    router_set = set_of(sb_of(i_req.req.saddr), SET_W);
-    replay_set = i_rp.by_way ? i_rp.set : set_of(i_rp.sb, SET_W);
-    retry_set = retry_head.by_way ? retry_head.set : set_of(retry_head.sb, SET_W);
-    maint_set = i_maint.by_sb ? set_of(i_maint.sb, SET_W) : i_maint.set;
-    s0_set     = ({SET_W_MAX{take_router}} & router_set) | ({SET_W_MAX{take_replay}} & replay_set)
-        | ({SET_W_MAX{take_retry}} & retry_set)
-        | ({SET_W_MAX{!take_router && !take_replay && !take_retry}} & maint_set);
-  end
-
-  // Router admission comes from a flop. Replays, retries, a maintenance turn
-  // and buffer stalls all close it one cycle ahead. A turn closes admission
-  // for the one slot that maintenance uses.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ready_r       <= 1'b0;
-      maint_phase_r <= '0;
-      maint_used_r  <= 1'b0;
-      maint_pend_r  <= '0;
-    end else begin
-      ready_r <= o_init_done && !init_busy && !ub_stall_nxt && !i_touch_stall_nxt && !i_rp_valid
-          && retry_empty_nxt
-          && !maint_turn_nxt && i_admit_ok;
-      maint_pend_r <= maint_pend_nxt;
-      if (maint_count_run) begin
-        maint_phase_r <= (maint_phase_r == 3'(MAINT_SHARE - 1)) ? '0 : maint_phase_r + 3'd1;
-        if (maint_phase_r == 3'(MAINT_SHARE - 1)) maint_used_r <= 1'b0;
-        else if (maint_slot && (maint_pend_r == '0)) maint_used_r <= 1'b1;
-      end
-    end
-  end
+  bdz_tag_arb #(
+      .NUM_SETS(NUM_SETS)
+  ) u_arb (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_req_valid       (i_req_valid),
+      .o_req_ready       (o_req_ready),
+      .i_req             (i_req),
+      .i_admit_ok        (i_admit_ok),
+      .i_rp_valid        (i_rp_valid),
+      .i_rp              (i_rp),
+      .o_rp_take         (o_rp_take),
+      .i_retry_head_valid(retry_head_valid),
+      .i_retry_head      (retry_head),
+      .i_retry_empty     (retry_empty),
+      .i_retry_empty_nxt (retry_empty_nxt),
+      .o_retry_issue     (retry_issue),
+      .i_maint_valid     (i_maint_valid),
+      .o_maint_ready     (o_maint_ready),
+      .i_maint           (i_maint),
+      .i_maint_owed      (ub_maint_drain),
+      .o_maint_drain     (maint_drain),
+      .i_init_done       (o_init_done),
+      .i_init_busy       (init_busy),
+      .i_ub_stall        (ub_stall),
+      .i_ub_stall_nxt    (ub_stall_nxt),
+      .i_touch_stall     (i_touch_stall),
+      .i_touch_stall_nxt (i_touch_stall_nxt),
+      .o_valid           (s0_valid),
+      .o_lk              (s0),
+      .o_set             (s0_set)
+  );
 
   // pseudo-LRU array, written by the effects stage or cleared during tag init
   logic [PLRU_WORD_W-1:0] plru_rdata;
@@ -421,19 +331,6 @@ module bdz_tag_pipe
 
   assign o_touch_rd_valid = s0_valid && (s0.kind == LK_REQ);
   assign o_touch_rd_sb    = s0.sb;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      s1_valid_r <= 1'b0;
-    end else begin
-      s1_valid_r <= s0_valid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    s1_r    <= s0;
-    s1_en_r <= i_way_lookup_en;
-  end
 
   // ===========================================================================
   // S1 compare
@@ -490,44 +387,9 @@ module bdz_tag_pipe
   assign o_pf_q_saddr = s1_r.req.req.saddr;
 
   // ===========================================================================
-  // S2 registers and forwarding
+  // Stage registers and S2 forwarding
   // ===========================================================================
 
-  tag_entry_t [   NUM_WAYS-1:0] s2_way_r;
-  logic       [   NUM_WAYS-1:0] s2_ce_r;
-  logic       [   NUM_WAYS-1:0] s2_ue_r;
-  logic       [   NUM_WAYS-1:0] s2_hit_r;
-  logic       [   NUM_WAYS-1:0] s2_sec_present_r;
-  logic       [PLRU_WORD_W-1:0] s2_plru_r;
-  logic                         touch_last_valid_r;
-  logic       [       SB_W-1:0] touch_last_sb_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      s2_valid_r         <= 1'b0;
-      touch_last_valid_r <= 1'b0;
-    end else begin
-      s2_valid_r         <= s1_valid_r;
-      touch_last_valid_r <= e_touch_valid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    s2_r     <= s1_r;
-    s2_en_r  <= s1_en_r;
-    s2_way_r <= s1_view;
-    s2_ce_r  <= s1_ce & s1_en_r;
-    s2_ue_r  <= s1_ue & s1_en_r;
-    s2_hit_r <= s1_hit;
-    for (int w = 0; w < NUM_WAYS; w++) begin
-      s2_sec_present_r[w] <= s1_view[w].present[sector_of(s1_r.req.req.saddr)];
-    end
-    s2_plru_r       <= s1_plru;
-    touch_last_sb_r <= e_touch_sb;
-  end
-
-  // The effects stage holds the lookup one ahead. Its tag write replaces one
-  // way of the view, and the hit of that way is compared again on it.
   tag_entry_t [   NUM_WAYS-1:0] view;
   logic       [   NUM_WAYS-1:0] ce;
   logic       [   NUM_WAYS-1:0] ue;
@@ -535,71 +397,60 @@ module bdz_tag_pipe
   logic       [PLRU_WORD_W-1:0] plru_word;
   logic       [     PLRU_W-1:0] plru_bits;
   logic       [  TAG_W_MAX-1:0] s2_tag;
-  logic                         s2_tw_set;
+  logic                         touched;
+  logic                         early_hit;
+  chq_t                         early_chq;
+  logic                         retry_match_all;
 
-  assign s2_tag = tag_bits(s2_r.sb);
-  // The set and tag compares of the effects stage's write against this
-  // lookup were made a cycle earlier, in the writing lookup's S2.
-  logic s2_tw_tag;
+  bdz_tag_stage #(
+      .NUM_SETS(NUM_SETS)
+  ) u_stage (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_s0_valid   (s0_valid),
+      .i_s0         (s0),
+      .i_way_en     (i_way_lookup_en),
+      .o_s1_valid   (s1_valid_r),
+      .o_s1         (s1_r),
+      .o_s1_en      (s1_en_r),
+      .i_s1_view    (s1_view),
+      .i_s1_ce      (s1_ce),
+      .i_s1_ue      (s1_ue),
+      .i_s1_hit     (s1_hit),
+      .i_s1_plru    (s1_plru),
+      .o_s2_valid   (s2_valid_r),
+      .o_s2         (s2_r),
+      .o_s2_en      (s2_en_r),
+      .i_tw_valid   (e_tw_valid),
+      .i_tw_set     (e_tw_set),
+      .i_tw_way     (e_tw_way),
+      .i_tw_entry   (e_tw_entry),
+      .i_tw_own     (e_tw_own),
+      .i_tw_own_s2  (e_tw_own_s2),
+      .i_tw_way_s2  (e_tw_way_s2),
+      .i_same_set_s2(e_same_set_s2),
+      .i_plru_we    (e_plru_we),
+      .i_plru_addr  (e_plru_addr),
+      .i_plru_data  (e_plru_data),
+      .i_touch_valid(e_touch_valid),
+      .i_touch_sb   (e_touch_sb),
+      .i_touched    (i_touched),
+      .i_retry_match(retry_match_all),
+      .i_own_hit    (i_own_hit),
+      .o_view       (view),
+      .o_ce         (ce),
+      .o_ue         (ue),
+      .o_hit        (hit_vec),
+      .o_plru_word  (plru_word),
+      .o_plru_bits  (plru_bits),
+      .o_tag        (s2_tag),
+      .o_touched    (touched),
+      .o_early_hit  (early_hit),
+      .o_early_chq  (early_chq)
+  );
 
-  assign s2_tw_set = e_tw_valid && e_same_set_s2;
-  assign s2_tw_tag = e_tw_own ? e_tw_own_s2 : e_tw_way_s2[e_tw_way];
-
-  always_comb begin
-    view    = s2_way_r;
-    ce      = s2_ce_r;
-    ue      = s2_ue_r;
-    hit_vec = s2_hit_r;
-    // a way with a single error is compared again on its corrected entry
-    for (int w = 0; w < NUM_WAYS; w++) begin
-      if (s2_ce_r[w]) hit_vec[w] = s2_en_r[w] && s2_way_r[w].valid && (s2_way_r[w].tag == s2_tag);
-    end
-    if (s2_tw_set) begin
-      view[e_tw_way]    = e_tw_entry;
-      ce[e_tw_way]      = 1'b0;
-      ue[e_tw_way]      = 1'b0;
-      hit_vec[e_tw_way] = s2_en_r[e_tw_way] && e_tw_entry.valid && s2_tw_tag;
-    end
-    plru_word = s2_plru_r;
-    if (e_plru_we && (e_plru_addr == plru_addr(s2_r.set))) plru_word = e_plru_data;
-    plru_bits = plru_word[PLRU_W*s2_r.set[3:0]+:PLRU_W];
-  end
-
-  // Retry match, filter answer and resources with the effects stage's share
-  logic retry_match_all;
-  logic touched;
-
+  // retry match with the lookup that the effects stage parks
   assign retry_match_all = retry_match || (e_retry_push && !e_lk.by_way && (e_lk.sb == s2_r.sb));
-  assign touched = i_touched || (e_touch_valid && (e_touch_sb == s2_r.sb))
-      || (touch_last_valid_r && (touch_last_sb_r == s2_r.sb));
-
-
-  // Read hit of an unowned superblock, decided beside the outcome on short
-  // paths. It is exactly the outcome's read hit for such a lookup, and its
-  // channel command may leave from S2.
-  logic [NUM_WAYS-1:0] sec_present;
-  logic [   WAY_W-1:0] early_way;
-  logic                early_hit;
-  chq_t                early_chq;
-
-  always_comb begin
-    sec_present = s2_sec_present_r;
-    if (s2_tw_set) sec_present[e_tw_way] = e_tw_entry.present[sector_of(s2_r.req.req.saddr)];
-    early_way = '0;
-    for (int w = NUM_WAYS - 1; w >= 0; w--) begin
-      if (hit_vec[w]) early_way = WAY_W'(w);
-    end
-    early_hit = s2_valid_r && (s2_r.kind == LK_REQ) && !s2_r.req.req.write && !s2_r.from_replay
-        && !i_own_hit && (s2_r.from_retry || !retry_match_all) && (ue == '0)
-        && ((hit_vec & sec_present) != '0);
-    early_chq = '0;
-    early_chq.near = near_of(s2_r.set, early_way, sector_of(s2_r.req.req.saddr), SET_W);
-    early_chq.wslot = s2_r.req.wslot;
-    early_chq.port = s2_r.req.port;
-    early_chq.rslot = s2_r.req.req.rslot;
-    early_chq.dest = DEST_HOST;
-    early_chq.saddr = s2_r.req.req.saddr;
-  end
 
   // ===========================================================================
   // S2 outcome
@@ -935,88 +786,8 @@ module bdz_tag_pipe
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
-  function automatic logic tags_unique(input tag_entry_t [NUM_WAYS-1:0] v,
-                                       input logic [NUM_WAYS-1:0] en);
-    for (int i = 0; i < NUM_WAYS; i++) begin
-      for (int j = i + 1; j < NUM_WAYS; j++) begin
-        if (en[i] && en[j] && v[i].valid && v[j].valid && (v[i].tag == v[j].tag)) return 1'b0;
-      end
-    end
-    return 1'b1;
-  endfunction
-
-  function automatic logic [NUM_WAYS-1:0] direct_hits(input tag_entry_t [NUM_WAYS-1:0] v,
-                                                      input logic [NUM_WAYS-1:0] en,
-                                                      input logic [TAG_W_MAX-1:0] tag);
-    logic [NUM_WAYS-1:0] hits;
-    for (int w = 0; w < NUM_WAYS; w++) hits[w] = en[w] && v[w].valid && (v[w].tag == tag);
-    return hits;
-  endfunction
-
-  a_tags_unique :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) s2_valid_r |-> tags_unique(
-      view, s2_en_r & ~ce & ~ue
-  ));
-
-  // the raw compare agrees with the corrected view on every way without error
-  a_hit_raw :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      s2_valid_r |-> ((hit_vec & ~ce & ~ue) == (direct_hits(
-      view, s2_en_r, s2_tag
-  ) & ~ce & ~ue)));
-
-  a_one_source :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {take_router, take_replay, take_retry, take_maint}
-  ));
-
-  a_maint_drain_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) maint_drain |-> !s0_valid);
-
-  // A pending turn keeps the router out and is served in the first free
-  // slot. Turns kept while maintenance offered nothing close admission from
-  // the second cycle of the next offer.
-  logic maint_offered_r;
-
-  always_ff @(posedge i_clk) maint_offered_r <= i_rst_n && i_maint_valid;
-
-  a_maint_pend_closed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (maint_pend_r != '0) && maint_offered_r |-> !take_router);
-
-  a_maint_pend_served :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (maint_pend_r != '0) && maint_offered_r && i_maint_valid && s0_open && !i_rp_valid
-      && retry_empty |-> maint_slot);
-
-  // pending turns stay within their bound, and every turn that falls due is kept
-  a_maint_pend_max :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(maint_pend_r) <= MAINT_PEND_MAX);
-
-  a_maint_turn_kept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      int'(maint_pend_r) + int'(maint_due) - int'(maint_served) <= MAINT_PEND_MAX);
-
-  // a stopped count costs maintenance no slot that the router takes
-  a_maint_turn_nxt :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      maint_turn_nxt == (i_maint_valid && ((maint_pend_nxt != '0)
-      || (maint_turn_ahead && !(maint_slot && (maint_pend_r == '0))))));
-
-  a_maint_count_stop :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !maint_count_run && i_maint_valid && maint_offered_r |-> !take_router && !maint_slot);
-
-  a_ready_no_stall :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req_ready |-> s0_open);
-
   a_early_is_read_hit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) early_hit |-> rd_hit);
-
-  a_tw_forward :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      s2_valid_r && e_tw_valid |-> (s2_tw_set == (e_tw_set == s2_r.set))
-      && (!e_tw_entry.valid || (s2_tw_tag == (e_tw_entry.tag == s2_tag))));
 
   // the compare flags agree with the tracker's own compare of this cycle
   a_alloc_s2 :

@@ -14,6 +14,8 @@ rtl/bdz_tag_retry.sv
 rtl/bdz_tag_compare.sv
 rtl/bdz_tag_action.sv
 rtl/bdz_tag_effect.sv
+rtl/bdz_tag_arb.sv
+rtl/bdz_tag_stage.sv
 rtl/bdz_tag_pipe.sv
 rtl/bdz_onehot_mux.sv
 rtl/bdz_mt_pick.sv

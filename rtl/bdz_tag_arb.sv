@@ -1,0 +1,238 @@
+// =============================================================================
+// bdz_tag_arb.sv : S0 arbitration and maintenance turns
+// =============================================================================
+
+module bdz_tag_arb
+  import bdz_pkg::*;
+  import bdz_tag_pkg::*;
+#(
+    parameter  int NUM_SETS = 16384,
+    localparam int SET_W    = $clog2(NUM_SETS)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // router admission
+    input  logic  i_req_valid,
+    output logic  o_req_ready,
+    input  lreq_t i_req,
+    input  logic  i_admit_ok,
+
+    // replays and retries
+    input  logic    i_rp_valid,
+    input  lookup_t i_rp,
+    output logic    o_rp_take,
+    input  logic    i_retry_head_valid,
+    input  lookup_t i_retry_head,
+    input  logic    i_retry_empty,
+    input  logic    i_retry_empty_nxt,
+    output logic    o_retry_issue,
+
+    // maintenance, with a turn left empty for an owed drain
+    input  logic       i_maint_valid,
+    output logic       o_maint_ready,
+    input  maint_req_t i_maint,
+    input  logic       i_maint_owed,
+    output logic       o_maint_drain,
+
+    // stalls
+    input logic i_init_done,
+    input logic i_init_busy,
+    input logic i_ub_stall,
+    input logic i_ub_stall_nxt,
+    input logic i_touch_stall,
+    input logic i_touch_stall_nxt,
+
+    // chosen lookup and its set, for the RAM read
+    output logic                    o_valid,
+    output lookup_t                 o_lk,
+    output logic    [SET_W_MAX-1:0] o_set
+);
+
+  localparam int MAINT_PEND_MAX = 2;
+  localparam int MAINT_PEND_W = $clog2(MAINT_PEND_MAX + 1);
+
+  logic                    ready_r;
+  logic                    take_router;
+  logic                    take_replay;
+  logic                    take_retry;
+  logic                    take_maint;
+  logic                    maint_slot;
+  logic [             2:0] maint_phase_r;
+  logic                    maint_used_r;
+  logic [MAINT_PEND_W-1:0] maint_pend_r;
+  logic [MAINT_PEND_W-1:0] maint_pend_nxt;
+  logic                    maint_count_run;
+  logic                    maint_due_now;
+  logic                    maint_due;
+  logic                    maint_served;
+  logic                    maint_turn_ahead;
+  logic                    maint_turn_nxt;
+  logic                    s0_open;
+  logic [   SET_W_MAX-1:0] router_set;
+  logic [   SET_W_MAX-1:0] replay_set;
+  logic [   SET_W_MAX-1:0] retry_set;
+  logic [   SET_W_MAX-1:0] maint_set;
+
+  assign o_req_ready = ready_r;
+  assign s0_open = i_init_done && !i_init_busy && !i_ub_stall && !i_touch_stall;
+
+  // ===========================================================================
+  // Maintenance turns
+  // ===========================================================================
+
+  // Maintenance turns fall due on a count of MAINT_SHARE cycles. A turn that
+  // meets a closed S0, a replay or a retry stays pending. A slot that
+  // maintenance took in the period without a pending turn stands for that
+  // period's turn. The count stops while MAINT_PEND_MAX turns are pending and
+  // none is served, so no turn falls due that could not be held.
+  assign maint_due_now = i_maint_valid && (maint_phase_r == 3'(MAINT_SHARE - 1)) && !maint_used_r;
+  assign maint_count_run = (maint_pend_r != MAINT_PEND_W'(MAINT_PEND_MAX)) || maint_slot;
+  assign maint_due = maint_due_now && maint_count_run;
+  assign maint_turn_ahead = i_maint_valid && (maint_phase_r == 3'(MAINT_SHARE - 2))
+      && !maint_used_r;
+
+  // ===========================================================================
+  // Source choice
+  // ===========================================================================
+
+  // A maintenance slot with a drain owed for an earlier maintenance write
+  // is left empty, so the drain takes no slot from host lookups.
+  always_comb begin
+    take_router = s0_open && ready_r && i_req_valid;
+    take_replay = s0_open && !take_router && i_rp_valid;
+    take_retry = s0_open && !take_router && !take_replay && i_retry_head_valid;
+    maint_slot  = s0_open && !take_router && !take_replay && !take_retry && i_maint_valid
+        && i_retry_empty;
+    o_maint_drain = maint_slot && i_maint_owed;
+    take_maint = maint_slot && !i_maint_owed;
+    maint_served = maint_slot && ((maint_pend_r != '0) || maint_due);
+    maint_pend_nxt = maint_pend_r + MAINT_PEND_W'(maint_due) - MAINT_PEND_W'(maint_served);
+  end
+
+  // The turn of the next cycle is formed for both outcomes of the slot, so
+  // the late slot only selects one on its way to the admission flop.
+  always_comb begin
+    if (maint_slot) begin
+      maint_turn_nxt = (maint_pend_r > MAINT_PEND_W'(1))
+          || ((maint_pend_r != '0) && (maint_due_now || maint_turn_ahead));
+    end else begin
+      maint_turn_nxt = ((maint_pend_r != '0) && i_maint_valid) || maint_due_now || maint_turn_ahead;
+    end
+  end
+
+  assign o_rp_take     = take_replay;
+  assign o_retry_issue = take_retry;
+  assign o_maint_ready = take_maint;
+  assign o_valid       = take_router || take_replay || take_retry || take_maint;
+
+  always_comb begin
+    o_lk = '0;
+    if (take_router) begin
+      o_lk.kind = LK_REQ;
+      o_lk.req  = i_req;
+      o_lk.sb   = sb_of(i_req.req.saddr);
+    end else if (take_replay) begin
+      o_lk = i_rp;
+    end else if (take_retry) begin
+      o_lk = i_retry_head;
+    end else begin
+      o_lk.kind   = LK_MAINT;
+      o_lk.maint  = i_maint;
+      o_lk.sb     = i_maint.sb;
+      o_lk.set    = i_maint.set;
+      o_lk.way    = i_maint.way;
+      o_lk.by_way = !i_maint.by_sb;
+    end
+    o_lk.set = o_set;
+  end
+
+  // The set of each source is formed before the choice, so only an AND-OR of
+  // one-hot selects lies between the arbitration and the RAM address.
+  always_comb begin
+    router_set = set_of(sb_of(i_req.req.saddr), SET_W);
+    replay_set = i_rp.by_way ? i_rp.set : set_of(i_rp.sb, SET_W);
+    retry_set = i_retry_head.by_way ? i_retry_head.set : set_of(i_retry_head.sb, SET_W);
+    maint_set = i_maint.by_sb ? set_of(i_maint.sb, SET_W) : i_maint.set;
+    o_set      = ({SET_W_MAX{take_router}} & router_set) | ({SET_W_MAX{take_replay}} & replay_set)
+        | ({SET_W_MAX{take_retry}} & retry_set)
+        | ({SET_W_MAX{!take_router && !take_replay && !take_retry}} & maint_set);
+  end
+
+  // ===========================================================================
+  // Router admission and turn registers
+  // ===========================================================================
+
+  // Router admission comes from a flop. Replays, retries, a maintenance turn
+  // and buffer stalls all close it one cycle ahead. A turn closes admission
+  // for the one slot that maintenance uses.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ready_r       <= 1'b0;
+      maint_phase_r <= '0;
+      maint_used_r  <= 1'b0;
+      maint_pend_r  <= '0;
+    end else begin
+      ready_r <= i_init_done && !i_init_busy && !i_ub_stall_nxt && !i_touch_stall_nxt && !i_rp_valid
+          && i_retry_empty_nxt
+          && !maint_turn_nxt && i_admit_ok;
+      maint_pend_r <= maint_pend_nxt;
+      if (maint_count_run) begin
+        maint_phase_r <= (maint_phase_r == 3'(MAINT_SHARE - 1)) ? '0 : maint_phase_r + 3'd1;
+        if (maint_phase_r == 3'(MAINT_SHARE - 1)) maint_used_r <= 1'b0;
+        else if (maint_slot && (maint_pend_r == '0)) maint_used_r <= 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+  a_one_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {take_router, take_replay, take_retry, take_maint}
+  ));
+
+  a_maint_drain_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_maint_drain |-> !o_valid);
+
+  // A pending turn keeps the router out and is served in the first free
+  // slot. Turns kept while maintenance offered nothing close admission from
+  // the second cycle of the next offer.
+  logic maint_offered_r;
+
+  always_ff @(posedge i_clk) maint_offered_r <= i_rst_n && i_maint_valid;
+
+  a_maint_pend_closed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (maint_pend_r != '0) && maint_offered_r |-> !take_router);
+
+  a_maint_pend_served :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (maint_pend_r != '0) && maint_offered_r && i_maint_valid && s0_open && !i_rp_valid
+      && i_retry_empty |-> maint_slot);
+
+  // pending turns stay within their bound, and every turn that falls due is kept
+  a_maint_pend_max :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(maint_pend_r) <= MAINT_PEND_MAX);
+
+  a_maint_turn_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      int'(maint_pend_r) + int'(maint_due) - int'(maint_served) <= MAINT_PEND_MAX);
+
+  a_maint_turn_nxt :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      maint_turn_nxt == (i_maint_valid && ((maint_pend_nxt != '0)
+      || (maint_turn_ahead && !(maint_slot && (maint_pend_r == '0))))));
+
+  // a stopped count costs maintenance no slot that the router takes
+  a_maint_count_stop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !maint_count_run && i_maint_valid && maint_offered_r |-> !take_router && !maint_slot);
+
+  a_ready_no_stall :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req_ready |-> s0_open);
+`endif
+
+endmodule
