@@ -42,14 +42,16 @@ Unit                      Instances  Files
 Host port                 4          ``bdz_host_port.sv`` and ``bdz_host_*.sv``
 Router                    1          ``bdz_router.sv`` and ``bdz_router_*.sv``
 Slice                     2          ``bdz_slice.sv``
-Slice control             2          ``bdz_slice_ctrl.sv``, ``bdz_tag_pipe.sv``,
-                                     ``bdz_miss_tracker.sv``, ``bdz_alloc_filter.sv``,
+Slice control             2          ``bdz_slice_ctrl.sv``, ``bdz_tag_pipe.sv`` and
+                                     ``bdz_tag_*.sv``, ``bdz_miss_tracker.sv`` and
+                                     ``bdz_mt_*.sv``, ``bdz_alloc_filter.sv``,
                                      ``bdz_prefetcher.sv``
 Slice data                2          ``bdz_slice_data.sv``, ``bdz_datapath.sv``,
-                                     ``bdz_evict_engine.sv``, ``bdz_far_mgr.sv``
+                                     ``bdz_dp_chan.sv``, ``bdz_evict_engine.sv``,
+                                     ``bdz_far_mgr.sv`` and ``bdz_far_*.sv``
 Channel scheduler         4          ``bdz_chan_sched.sv`` and ``bdz_chan_*.sv``
 Maintenance and power     1          ``bdz_maint_pwr.sv``
-Registers                 1          ``bdz_regs.sv``
+Registers                 1          ``bdz_regs.sv`` and ``bdz_regs_*.sv``
 Common blocks             many       ``bdz_ram_1p.sv``, ``bdz_ram_1r1w.sv``,
                                      ``bdz_secded_enc.sv``, ``bdz_secded_dec.sv``,
                                      ``bdz_fifo.sv``, ``bdz_rr_arb.sv``, ``bdz_ffs.sv``
