@@ -59,8 +59,11 @@ Env::Env(const Options& options, VerilatedContext* context)
     };
     fars_[port]->on_read_accept = [this, port](uint64_t sector) {
       std::string why;
-      checker_.check(ref_.far_read_issued(sector, cycle_, &why), "far %u: %s", port,
-                     why.c_str());
+      const bool good = ref_.far_read_issued(sector, cycle_, &why);
+      if (residency_skipped_)
+        ++skipped_.far_reads;
+      else
+        checker_.check(good, "far %u: %s", port, why.c_str());
     };
     fars_[port]->on_read_done = [this](uint64_t sector, int64_t ar_cycle, bool okay) {
       ref_.far_read_done(sector, okay, ar_cycle, cycle_);
@@ -470,6 +473,7 @@ void Env::reset(unsigned cycles) {
   locks_.clear();
   dram_reads_ = {};
   step(cycles);
+  check_effects_probe();
   probe_.forget();
   slots_.clear();
   inject_pending_ = {};
@@ -728,9 +732,12 @@ void Env::track_requests(const AxiTxn& txn, bool done) {
   for (const auto& [sb, sectors] : touched) {
     if (done) {
       std::string why;
-      checker_.check(ref_.request_done(key, sb, sectors, txn.write, okay, txn.addr_cycle, cycle_,
-                                       versions[sb].data(), &why),
-                     "host %u: %s", txn.port, why.c_str());
+      const bool good = ref_.request_done(key, sb, sectors, txn.write, okay, txn.addr_cycle,
+                                          cycle_, versions[sb].data(), &why);
+      if (residency_skipped_)
+        ++skipped_.completions;
+      else
+        checker_.check(good, "host %u: %s", txn.port, why.c_str());
     } else {
       ref_.request_open(key, sb, sectors, txn.write, cycle_, partial[sb]);
     }
@@ -838,7 +845,10 @@ void Env::far_written(unsigned port, uint64_t sector, const Sector& data, uint64
   checker_.check(good, "far %u: write not justified by a host write: %s", port, why.c_str());
   std::string where;
   const bool counted = ref_.far_write_sector(sector, cycle_, &where);
-  checker_.check(counted, "far %u: %s", port, where.c_str());
+  if (residency_skipped_)
+    ++skipped_.far_writes;
+  else
+    checker_.check(counted, "far %u: %s", port, where.c_str());
 }
 
 // =============================================================================
@@ -1142,6 +1152,7 @@ int Env::finish() {
                 static_cast<unsigned long long>(poison_words_),
                 static_cast<unsigned long long>(poison_unplaced_));
   check_exemptions();
+  note_skipped_checks();
   refresh_bounds();
   checker_.note("completion: longest burst %lld cycles from its address handshake, bound of a "
                 "one-sector read with no write ahead %lld (section 10.4)",

@@ -139,7 +139,7 @@ struct Options {
   int64_t     limit        = 4000000; // cycles of the whole run
   bool        verbose      = false;
   bool        trace_dram   = false;
-  bool        netlist      = false;   // tag compare may find no probed RAM
+  bool        netlist      = false;   // tag probes may find nothing to bind to
   bool        stop_on_fail = false;
 };
 
@@ -250,6 +250,9 @@ class Env {
   void check_victim(const TagWrite& write, uint64_t sb);
   void check_claims(int64_t before);
   void check_exemptions();
+  void check_effects_probe();
+  bool compare_tag_rams(const char* when, bool cleaned);
+  void note_skipped_checks();
   void snoop_register(uint16_t addr, uint32_t data, uint8_t strb);
 
   Options            options_;
@@ -300,6 +303,19 @@ class Env {
   int64_t                      inject_from_    = 0;
   bool                         inject_double_  = false;
   uint64_t                     injections_taken_ = 0;
+
+  // checks that need residency, counted instead on a netlist that has no
+  // update buffer for the effects monitor
+  struct SkippedChecks {
+    uint64_t drains      = 0;
+    uint64_t far_reads   = 0;
+    uint64_t completions = 0;
+    uint64_t far_writes  = 0;
+    uint64_t compares    = 0;
+  };
+  bool          residency_skipped_ = false;
+  bool          skip_printed_      = false;
+  SkippedChecks skipped_;
 
   // ERR_INJ_NEAR: one setting for all channels, and the WR commands whose
   // beats are still due, each with the injection it must or may take

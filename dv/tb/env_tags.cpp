@@ -98,6 +98,12 @@ bool Env::poison_allowed(unsigned channel, unsigned bank, unsigned row, unsigned
 // loads its entry in the cycle before it writes, so the drains of a cycle are
 // taken ahead of the effects-stage writes of the same cycle.
 void Env::take_tag_writes() {
+  if (residency_skipped_) {
+    skipped_.drains += probe_.take().size();
+    probe_.take_effects();
+    return;
+  }
+
   // an injection armed and due must be taken by the slice's next tag write
   std::array<unsigned, 2> due{}, counted{};
   for (unsigned slice = 0; slice < 2; ++slice)
@@ -333,6 +339,7 @@ bool Env::compare_tags(const char* when, bool cleaned) {
                 static_cast<long long>(cycle_), when);
     return true;
   }
+  if (residency_skipped_) return compare_tag_rams(when, cleaned);
   if (!checker_.check(probe_.complete() && probe_.depth() == num_sets() &&
                           probe_.effects_complete(),
                       "tag probe attached %u RAMs of depth %u and %s, expected %u of depth %u "
@@ -470,6 +477,95 @@ bool Env::compare_tags(const char* when, bool cleaned) {
                 static_cast<unsigned long long>(ref_.write_arounds()),
                 static_cast<unsigned long long>(ref_.installs()));
   return wrong == 0;
+}
+
+// =============================================================================
+// Netlist without an update buffer
+// =============================================================================
+
+// A flattened netlist keeps no tag update buffer for the effects monitor to
+// bind to, so the model never learns residency or sector bits. There, the
+// checks that need them are counted as skipped and never as passed. An RTL
+// run without the monitor fails, because those checks cannot run.
+void Env::check_effects_probe() {
+  residency_skipped_ = false;
+  if (probe_.effects_complete()) return;
+  if (!options_.netlist) {
+    checker_.check(false, "no monitor of effects-stage tag writes is attached to both update "
+                   "buffers, so residency and the tag compare cannot be checked");
+    return;
+  }
+  residency_skipped_ = true;
+  if (skip_printed_) return;
+  skip_printed_ = true;
+  checker_.note("residency, present and dirty, and write-back-once checks, and the tag compare "
+                "against the model, skipped on this run: the netlist keeps no tag update "
+                "buffer, so no monitor of effects-stage tag writes is attached and the model "
+                "cannot follow residency. Data, far image and protocol checks run.");
+}
+
+// The tag RAMs alone, where the model has no residency to compare with: every
+// entry written since reset and decoding clean, no superblock twice, dirty
+// sectors present, and none dirty after a clean
+bool Env::compare_tag_rams(const char* when, bool cleaned) {
+  ++skipped_.compares;
+  checker_.note("tag compare against the model %s skipped: no effects-stage writes seen", when);
+  if (!checker_.check(probe_.complete() && probe_.depth() == num_sets(),
+                      "tag probe attached %u RAMs of depth %u, expected %u of depth %u",
+                      probe_.attached(), probe_.depth(), TagProbe::SLICES * TagProbe::WAYS,
+                      num_sets()))
+    return false;
+  const unsigned ways = apb_read(reg::WAY_PWR_STATUS) & 7;
+  checker_.check(ways == 1 || ways == 2 || ways == 4, "WAY_PWR_STATUS.ways reads %u", ways);
+
+  std::map<uint64_t, std::string> seen;
+  uint64_t valid = 0, wrong = 0;
+  char place_text[96];
+  for (unsigned slice = 0; slice < TagProbe::SLICES; ++slice) {
+    for (unsigned way = 0; way < ways && way < TagProbe::WAYS; ++way) {
+      for (uint32_t set = 0; set < num_sets(); ++set) {
+        TagEntry entry = probe_.entry(slice, way, set);
+        std::snprintf(place_text, sizeof place_text, "slice %u set %u way %u", slice, set, way);
+        bool good = checker_.check(entry.written, "%s: tag entry %s not written since reset",
+                                   when, place_text) &&
+                    checker_.check(TagProbe::correct(entry, probe_.tag_bits()) == TagCheck::CLEAN,
+                                   "%s: %s holds a tag entry that does not decode clean", when,
+                                   place_text);
+        if (good && entry.valid) {
+          ++valid;
+          const uint64_t sb = superblock_at(slice, set, entry.tag);
+          auto twice = seen.emplace(sb, place_text);
+          good = checker_.check(twice.second, "%s: superblock 0x%llx in two tag entries, %s "
+                                "and %s", when, static_cast<unsigned long long>(sb),
+                                twice.first->second.c_str(), place_text);
+          good = checker_.check(!(entry.dirty & ~entry.present),
+                                "%s: %s dirty sectors %s not present", when, place_text,
+                                sector_names(entry.dirty & ~entry.present).c_str()) &&
+                 good;
+          if (cleaned)
+            good = checker_.check(entry.dirty == 0, "%s: %s still dirty (0x%08x)", when,
+                                  place_text, entry.dirty) &&
+                   good;
+        }
+        wrong += !good;
+      }
+    }
+  }
+  checker_.note("tag RAMs %s: %u ways, %llu valid entries, %llu entries wrong", when, ways,
+                static_cast<unsigned long long>(valid), static_cast<unsigned long long>(wrong));
+  return wrong == 0;
+}
+
+void Env::note_skipped_checks() {
+  if (!residency_skipped_) return;
+  checker_.note("checks skipped with no effects-stage writes seen: %llu drain compares, %llu "
+                "far-read present checks, %llu write-completion residency checks, %llu "
+                "far-write write-back checks, %llu tag compares against the model",
+                static_cast<unsigned long long>(skipped_.drains),
+                static_cast<unsigned long long>(skipped_.far_reads),
+                static_cast<unsigned long long>(skipped_.completions),
+                static_cast<unsigned long long>(skipped_.far_writes),
+                static_cast<unsigned long long>(skipped_.compares));
 }
 
 // =============================================================================

@@ -1,5 +1,5 @@
 // =============================================================================
-// tag_probe_macro.sv : write monitor bound to the 2048x39 RAM macro
+// tag_probe_macro.sv : tag write monitors for synthesized netlists
 // =============================================================================
 
 module bdz_macro_probe (
@@ -39,3 +39,28 @@ bind fakeram7_2048x39 bdz_macro_probe u_probe (
     .i_addr (addr_in),
     .i_wdata(wd_in)
 );
+
+// =============================================================================
+// Write port of a kept update buffer
+// =============================================================================
+
+// The netlist gives the write port of the update buffer as plain vectors, and
+// the monitor's port of the wrong width would only be cut with a warning. So
+// the widths found in the netlist are checked against the package.
+module bdz_ubuf_port_check
+  import bdz_pkg::*;
+  import bdz_tag_pkg::*;
+#(
+    parameter int SET_BITS   = 0,
+    parameter int WAY_BITS   = 0,
+    parameter int ENTRY_BITS = 0
+) ();
+
+  initial begin
+    if (SET_BITS != SET_W_MAX || WAY_BITS != WAY_W || ENTRY_BITS != $bits(tag_entry_t)) begin
+      $fatal(1, "%m: write port of %0d set, %0d way and %0d entry bits, expected %0d, %0d, %0d",
+             SET_BITS, WAY_BITS, ENTRY_BITS, SET_W_MAX, WAY_W, $bits(tag_entry_t));
+    end
+  end
+
+endmodule
