@@ -44,9 +44,12 @@ synth:
 	$(call synth_run,bdz_top,rtl/top.f,NUM_SETS=16384,$(SYN_BUILD)/top)
 
 # The size of the top_small harness for a random test on gates. Its tag RAMs
-# are flops, so the RAM wrapper keeps its ports for the tag probe.
+# are flops, so the RAM wrapper keeps its ports for the tag probe, and the tag
+# update buffer keeps its write port for the monitor of effects-stage writes.
+SYN_KEEP_SMALL = bdz_ram_1p bdz_tag_ubuf
+
 synth-small:
-	$(call synth_run,bdz_top,rtl/top.f,NUM_SETS=32,$(SYN_BUILD)/top_small,keep=bdz_ram_1p)
+	$(call synth_run,bdz_top,rtl/top.f,NUM_SETS=32,$(SYN_BUILD)/top_small,"keep=$(SYN_KEEP_SMALL)")
 
 # =============================================================================
 # Layout blocks
@@ -102,7 +105,7 @@ GLS_CELLS     = $(sort $(wildcard $(ASAP7_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT
                 $(ASAP7_DIR)/verilog/stdcell/empty.v
 GLS_MACROS    = $(addprefix dv/macros/,$(addsuffix .sv,$(SYN_MACROS)))
 GLS_HARNESS   = $(wildcard dv/tb/*.cpp) dv/models/ref_model.cpp dv/models/dram_model.cpp
-GLS_PROBES    = dv/tb/tag_probe.sv dv/tb/tag_probe_macro.sv
+GLS_PROBES    = rtl/bdz_pkg.sv rtl/bdz_tag_pkg.sv dv/tb/tag_probe.sv dv/tb/tag_probe_macro.sv
 
 # Every step runs, so one call shows every failure
 gls:
@@ -151,10 +154,16 @@ endef
 gls-smoke:
 	$(call gls_test,$(GLS_NETLIST),harness,smoke_write_read)
 
-# The reduced netlist keeps its RAM wrappers as modules, and the binds of the
-# probe are written from it
+# The reduced netlist keeps its RAM wrappers and tag update buffers as
+# modules, and the binds of the probes are written from it. Every check of the
+# RTL run must run there, so a skip of the residency checks fails the step.
 gls-rand:
 	@mkdir -p $(GLS_BUILD)
-	awk -f syn/gls/ram_binds.awk $(GLS_SMALL_NETLIST) > $(GLS_BUILD)/ram_binds.sv
-	@test -s $(GLS_BUILD)/ram_binds.sv || { echo "no RAM wrapper in $(GLS_SMALL_NETLIST)"; exit 1; }
-	$(call gls_test,$(GLS_SMALL_NETLIST),harness_small,$(GLS_RAND_TEST),$(GLS_BUILD)/ram_binds.sv)
+	@for module in bdz_ram_1p bdz_tag_ubuf; do \
+	    grep -q "^module $$module" $(GLS_SMALL_NETLIST) \
+	        || { echo "no $$module kept in $(GLS_SMALL_NETLIST)"; exit 1; }; \
+	done
+	awk -f syn/gls/probe_binds.awk $(GLS_SMALL_NETLIST) > $(GLS_BUILD)/probe_binds.sv
+	$(call gls_test,$(GLS_SMALL_NETLIST),harness_small,$(GLS_RAND_TEST),$(GLS_BUILD)/probe_binds.sv)
+	@! grep "skipped on this run" $(GLS_BUILD)/$(GLS_RAND_TEST).log \
+	    || { echo "residency checks skipped on $(GLS_SMALL_NETLIST)"; exit 1; }
