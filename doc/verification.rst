@@ -1066,8 +1066,9 @@ Plusarg         Effect
 +verbose        one line per completed burst
 +trace_dram     one line per DRAM command
 +stop_on_fail   end the run, failed, at its first failed check (make mutants)
-+netlist        the design is a synthesized netlist. The tag compare is
-                printed as skipped when no tag RAM of the netlist is probed
++netlist        the design is a synthesized netlist. Without a monitor of
+                effects-stage writes the residency checks are counted as
+                skipped (section 11.2)
 ==============  ===========================================================
 
 4. Cover points
@@ -2241,33 +2242,70 @@ gls-rand        NUM_SETS 32        rand_small_mixed with seed 1 on the top-level
                 (make synth-small) chosen by GLS_RAND_TEST and SEED
 ==============  =================  ==========================================================
 
-The harness runs with +netlist and keeps every check of the RTL run,
-including the tag probe and the tag compare at the end of the test. At full
-size each tag RAM is eight banks of three 2048x39 macros. dv/tb/tag_probe_macro.sv
-binds a write monitor to every such macro, and the macros under a slice and
-a way form one tag RAM whose entry is put together from the three columns of
-its bank. At NUM_SETS 32 a tag RAM holds 3,200 bits and is built from
-flip-flops, so no macro holds tags. The reduced synthesis therefore keeps the
-one-port RAM wrapper as a module with its ports, and syn/gls/ram_binds.awk
-writes the binds of the probe of section 1.4 for each of its variants in the
-netlist. A run whose netlist has no probed tag RAM prints its tag compare as
-skipped.
+The harness runs with +netlist. At full size each tag RAM is eight banks of
+three 2048x39 macros. dv/tb/tag_probe_macro.sv binds a write monitor to every
+such macro, and the macros under a slice and a way form one tag RAM whose
+entry is put together from the three columns of its bank. At NUM_SETS 32 a
+tag RAM holds 3,200 bits and is built from flip-flops, so no macro holds
+tags. The reduced synthesis therefore keeps the one-port RAM wrapper and the
+tag update buffer (bdz_tag_ubuf) as modules with their ports, and
+syn/gls/probe_binds.awk writes the binds of the monitors of section 1.4 for
+them. The ports keep their names and widths. The packed entry i_wr_entry
+becomes a 92-bit vector, which the monitor's entry port takes as it is. The
+widths of the write port found in the netlist are checked against the
+package when the simulation starts, and a mismatch stops the run. gls-rand
+fails if the netlist lacks either module, and if its run skips a residency
+check, so it runs every check of the RTL run.
 
-make gls was run once on the netlist of make synth of this release and on
-that of make synth-small, and every step passed. The results are given
-below.
+The full-size netlist is flat and has no update buffer for the monitor of
+effects-stage writes, so the reference model cannot follow residency. The
+harness finds no such monitor at the end of reset and prints that the
+residency, present and dirty, and write-back-once checks and the tag compare
+against the model are skipped, with that reason. The checks below are then
+counted as skipped and never as passed, and the counts are printed at the end
+of the test.
 
-==========  ============================  ==============  ==========================
-Step        Result                        Checks passed   Tag writes seen by probe
-==========  ============================  ==============  ==========================
-gls-reset   controls known after reset    not counted     none, no harness
-gls-smoke   passed, both tag compares     316,863         131,075
-gls-rand    passed, both tag compares     338,894         10,564
-==========  ============================  ==============  ==========================
+==========================  ===============================================
+Skipped check               Rows of section 2
+==========================  ===============================================
+drain compare               Tag entries
+far-read present check      Far reads
+write-completion check      Tag entries (sectors of a completed write, 1.3)
+far-write write-back check  Write-backs
+tag compare against model   Tag backdoor, and the owed write-backs and
+                            claims checked with it
+==========================  ===============================================
 
-The gate-level rand_small_mixed printed the same figures as the RTL run of
-seed 1, with 254 valid tag entries, all resident in the model, at both
-compares. The three steps took 888 processor seconds, with the two harnesses
-built from a warm compiler cache. The netlist of make synth-small has
-1,201,308 cells (239,726 registers) and a worst setup slack of -137.8 ps
-before layout, which a run without timing does not use.
+Every other check runs, among them the read data, far writes, final image
+and protocol checks. In place of the tag compare the tag RAMs alone are
+checked before and after the final clean: every entry was written since
+reset and decodes clean, no superblock has two entries, dirty sectors are
+present, and after the clean none is dirty. An RTL run that finds no
+effects monitor fails instead, because its checks cannot run. A run whose
+netlist has no probed tag RAM at all prints its tag compare as skipped.
+
+make gls was run once, on a full-size netlist of make synth and on the
+netlist of make synth-small. The full-size netlist was synthesized from this
+release's RTL except for the split of rtl/bdz_tag_pipe.sv into smaller files. Every step passed. The
+results are given below.
+
+==========  ================================  ==============  ===================
+Step        Residency checks and tag compare  Checks passed   Effects-stage writes
+==========  ================================  ==============  ===================
+gls-reset   none, no harness                  not counted     none, no harness
+gls-smoke   skipped and counted, tag RAMs     578,989         none, 131,075 drains
+            alone checked at both compares                    not compared
+gls-rand    run, both tag compares            360,435         13,583
+==========  ================================  ==============  ===================
+
+gls-smoke counted as skipped 131,075 drain compares, two write-completion
+checks, two far-write write-back checks and both tag compares against the
+model, and found one valid tag entry and no wrong one at each check of the
+tag RAMs. The gate-level rand_small_mixed printed the same lines and counts
+as the RTL run of seed 1, with 254 valid tag entries, all resident in the
+model, at both compares. The three steps took 895 processor seconds, with
+both harnesses built at one job. The netlist of make synth-small has
+1,193,056 cells (239,870 registers) and a worst setup slack of -284.3 ps
+before layout, against -137.8 ps in the previous run, which kept only the RAM
+wrapper. Its worst paths start in the tag pipeline, where the update buffer
+now keeps its border. A run without timing does not use the slack.
