@@ -2305,15 +2305,15 @@ make gls runs the synthesized netlists with the kit's cell models, without
 timing, and with the simulation models of the RAM macros in dv/macros. The
 steps are listed below.
 
-==============  =================  ==========================================================
-Step            Netlist            Run
-==============  =================  ==========================================================
-gls-reset       full size          syn/gls/tb_reset_x.sv: from X through reset, every
-                (make synth)       control output known in the cycles after it
-gls-smoke       full size          smoke_write_read on the top-level harness
-gls-rand        NUM_SETS 32        rand_small_mixed with seed 1 on the top-level harness,
-                (make synth-small) chosen by GLS_RAND_TEST and SEED
-==============  =================  ==========================================================
+==============  ==================  ==========================================================
+Step            Netlist             Run
+==============  ==================  ==========================================================
+gls-reset       full size           syn/gls/tb_reset_x.sv: from X through reset, every
+                (make synth)        control output known in the cycles after it
+gls-smoke       full size           smoke_write_read on the top-level harness
+gls-rand        NUM_SETS 32         rand_small_mixed with seed 1 on the top-level harness,
+                (make synth-small)  chosen by GLS_RAND_TEST and SEED
+==============  ==================  ==========================================================
 
 The harness runs with +netlist. At full size each tag RAM is eight banks of
 three 2048x39 macros. dv/tb/tag_probe_macro.sv binds a write monitor to every
