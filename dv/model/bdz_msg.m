@@ -18,6 +18,15 @@ const
   FAR_READS    : 5;
   FAR_WRITES   : 5;
 
+  -- Search split. A search from START_FIRST to START_LAST takes only the
+  -- runs whose first operation has a class from FIRST_OP_FIRST to
+  -- FIRST_OP_LAST: a read (0, 1) or write (2, 3) of superblock 0 or 1, the
+  -- clean command (4) or the tag error (5). The values below cover all.
+  START_FIRST    : 0;
+  START_LAST     : 9;
+  FIRST_OP_FIRST : 0;
+  FIRST_OP_LAST  : 5;
+
   -- Each switch is true in the shipped design. Setting one false removes
   -- that rule so the checker can show the failure it prevents.
   NEW_ROW_WAITS_READOUT : true;
@@ -515,6 +524,13 @@ begin
     n := n + 1;
   endif;
   return n < MAX_EVENTS;
+end;
+
+-- Every operation after the first is open to every search.
+function first_op_allowed(class : 0..2*NUM_SBS+1) : boolean;
+begin
+  return issued > 0 | clean_used | error_used
+         | (FIRST_OP_FIRST <= class & class <= FIRST_OP_LAST);
 end;
 
 -- Last acknowledged write per sector, needed only until the clean command
@@ -1208,7 +1224,7 @@ end;
 -- The set starts empty or holding superblock 0 with any mix of absent,
 -- clean and dirty sectors. Superblocks and sectors are interchangeable, so
 -- mirrored start states are folded onto one.
-ruleset start : 0..9 do
+ruleset start : START_FIRST..START_LAST do
 startstate "start"
 var code : array [sector_t] of 0..2;
 begin
@@ -1312,6 +1328,7 @@ ruleset op : op_t; b : sb_t; s : sector_t; partial : boolean; alloc : boolean do
 rule "host issues a request"
   issued < MAX_REQUESTS & budget_left()
   & (op = OP_WRITE | !partial)
+  & first_op_allowed((op = OP_READ ? 0 : NUM_SBS) + b)
 ==>
 var r : req_t;
 begin
@@ -1598,7 +1615,7 @@ end;
 
 ruleset inv : boolean do
 rule "clean command"
-  ENABLE_CLEAN & !clean_used & budget_left()
+  ENABLE_CLEAN & !clean_used & budget_left() & first_op_allowed(2*NUM_SBS)
 ==>
 begin
   clean.invalidate := inv;
@@ -1744,6 +1761,7 @@ end;
 ruleset w : way_t do
 rule "uncorrectable tag error"
   ENABLE_TAG_ERROR & !error_used & tags[w].valid & budget_left()
+  & first_op_allowed(2*NUM_SBS+1)
 ==>
 begin
   error_used := true;
