@@ -368,32 +368,90 @@ clocks for ever, so its progress is checked as liveness.
 ==========
 
 The results below come from ``make model``, which runs
-``dv/model/run_models.sh build/model``. Each model is translated by Rumur
-for one thread, compiled with ``cc -O2 -mcx16`` and checked under a limit of
+``dv/model/run_models.sh build/model``. Each check is translated by Rumur
+for one thread, compiled with ``cc -O2 -mcx16`` and run under a limit of
 five minutes of processor time, so that other jobs on the machine stretch a
-check without ending it. The script fails a model that reports an error,
-does not finish its search, passes the limit or runs for an hour.
+check without ending it. The checks run in parallel, up to JOBS at a time
+(the number of processors by default). make model fails when a check reports
+an error, does not finish its search, passes the limit or runs for an hour.
 
-The figures of one run of make model are given below, with those of the
-message model's search run to its end once without the limit.
+The whole search of the message model needs almost twice the limit, so it is
+split into parts. Each part is a copy of the model in which four constants
+are set. START_FIRST and START_LAST select a range of the start states, and
+FIRST_OP_FIRST and FIRST_OP_LAST a range of classes of the first operation
+of a run. Only the first operation is restricted, so every state of the
+whole search is reached in the part that holds its start state and the class
+of the first operation on a path to it. The parts together hold every start
+with every class, so their union is the whole search. Each part must allow a
+host request or the clean command, because a run from the empty set cannot
+begin with a tag error.
 
-========  ==========  ===========  ==============  ===============================
-Model     States      Rules fired  Processor time  Result
-========  ==========  ===========  ==============  ===============================
-bdz_msg   11,594,571  48,948,821   557 s           no error without the limit. In
-                                                   make model it reached the limit
-                                                   after 6,180,000 states
-bdz_pipe  815,424     2,131,630    87 s            no error, liveness proved
-========  ==========  ===========  ==============  ===============================
+The start states are numbered as below.
 
-The message model's runs were made on one thread, and the pipeline model's
-(with the kept turns and owed drains of DR-27) on two, while the machine carried a load average
-of 10 to 30 on eight cores. The message model, which this release does not
-change, needs almost twice the limit, so make model fails on it wherever it
-runs. It was checked before with eight threads under a limit of five
-minutes of wall time, which it met in 81 s to 148 s in an earlier release and
-missed under load in this one (713 s without the limit). It has not been cut
-down. Translation and compilation add one to two minutes per model.
+=====  ================================================
+Start  Set
+=====  ================================================
+0      empty
+1      superblock 0 with both sectors absent
+2, 4   superblock 0, one sector clean and one absent
+3, 7   superblock 0, one sector dirty and one absent
+5      superblock 0 with both sectors clean
+6, 8   superblock 0, one sector dirty and one clean
+9      superblock 0 with both sectors dirty
+=====  ================================================
+
+The classes of the first operation are numbered as below.
+
+=====  ================================================
+Class  First operation
+=====  ================================================
+0      read of superblock 0
+1      read of superblock 1
+2      write of superblock 0
+3      write of superblock 1
+4      clean or clean-invalidate command
+5      uncorrectable tag error
+=====  ================================================
+
+Start 9 alone has 7,071,639 states and took 358 s in one run, so it is
+split by class as well. Starts 4, 7 and 8 give the same state as starts 2, 3 and 6,
+because mirrored sectors are folded onto one. Starts 7 and 8 are searched
+again in parts of their own, which costs about 260 s of processor time but
+keeps each part one range. Parts with different starts or classes also reach
+many of the same states, so the sum of the parts' states is about twice the
+count of the whole search.
+
+The figures of one run of make model are given below, with the sum of the
+message model's parts and the whole message model searched once, without the
+limit, before the split.
+
+===============  ===============================  ==========  ===========  =========
+Check            Covers                           States      Rules fired  Processor
+===============  ===============================  ==========  ===========  =========
+bdz_msg.0-0.0-5  start 0, every class             1,532,321   5,695,558    65 s
+bdz_msg.1-2.0-5  starts 1 and 2, every class      1,497,973   5,625,276    65 s
+bdz_msg.3-3.0-5  start 3, every class             2,978,779   11,865,469   130 s
+bdz_msg.4-5.0-5  starts 4 and 5, every class      1,136,490   4,144,472    45 s
+bdz_msg.6-6.0-5  start 6, every class             2,956,459   11,787,797   128 s
+bdz_msg.7-7.0-5  start 7, every class             2,978,779   11,865,469   131 s
+bdz_msg.8-8.0-5  start 8, every class             2,956,459   11,787,797   133 s
+bdz_msg.9-9.0-1  start 9, reads                   2,835,705   12,958,347   139 s
+bdz_msg.9-9.2-2  start 9, writes of superblock 0  1,286,840   5,342,540    58 s
+bdz_msg.9-9.3-3  start 9, writes of superblock 1  2,974,586   12,942,532   145 s
+bdz_msg.9-9.4-5  start 9, clean and tag error     735,766     2,958,413    31 s
+bdz_msg, parts   every start and class            23,870,157  96,973,670   1,070 s
+bdz_msg, whole   every start and class            11,594,571  48,948,821   557 s
+bdz_pipe         the whole model                  815,424     2,131,630    49 s
+===============  ===============================  ==========  ===========  =========
+
+Every check reported no error, and the pipeline model's liveness check
+passed. make model was run with JOBS=3 while the machine carried a load
+average of 10 to 30 on eight cores, and took 694 s of wall time, translation
+and compilation included. Under that load each check took up to 2.5 times
+its processor time in wall time, and translation and compilation took 20 s
+to 70 s per check. With the default JOBS on an idle machine of eight
+processors the twelve checks run eight at a time, which was not tried. The
+whole message model was checked on one thread on the same loaded machine.
 
 Without the symmetry of superblocks, the pipeline model with the walk and
 four operations had 4,702,983 states and took 454 s in one run on the same
