@@ -416,7 +416,7 @@ Class  First operation
 Start 9 alone has 7,071,639 states and took 358 s in one run, so it is
 split by class as well. Starts 4, 7 and 8 give the same state as starts 2, 3 and 6,
 because mirrored sectors are folded onto one. Starts 7 and 8 are searched
-again in parts of their own, which costs about 260 s of processor time but
+again in parts of their own, which costs about 270 s of processor time but
 keeps each part one range. Parts with different starts or classes also reach
 many of the same states, so the sum of the parts' states is about twice the
 count of the whole search.
@@ -428,30 +428,31 @@ limit, before the split.
 ===============  ===============================  ==========  ===========  =========
 Check            Covers                           States      Rules fired  Processor
 ===============  ===============================  ==========  ===========  =========
-bdz_msg.0-0.0-5  start 0, every class             1,532,321   5,695,558    65 s
-bdz_msg.1-2.0-5  starts 1 and 2, every class      1,497,973   5,625,276    65 s
-bdz_msg.3-3.0-5  start 3, every class             2,978,779   11,865,469   130 s
-bdz_msg.4-5.0-5  starts 4 and 5, every class      1,136,490   4,144,472    45 s
-bdz_msg.6-6.0-5  start 6, every class             2,956,459   11,787,797   128 s
-bdz_msg.7-7.0-5  start 7, every class             2,978,779   11,865,469   131 s
-bdz_msg.8-8.0-5  start 8, every class             2,956,459   11,787,797   133 s
-bdz_msg.9-9.0-1  start 9, reads                   2,835,705   12,958,347   139 s
-bdz_msg.9-9.2-2  start 9, writes of superblock 0  1,286,840   5,342,540    58 s
-bdz_msg.9-9.3-3  start 9, writes of superblock 1  2,974,586   12,942,532   145 s
-bdz_msg.9-9.4-5  start 9, clean and tag error     735,766     2,958,413    31 s
-bdz_msg, parts   every start and class            23,870,157  96,973,670   1,070 s
+bdz_msg.0-0.0-5  start 0, every class             1,532,321   5,695,558    63 s
+bdz_msg.1-2.0-5  starts 1 and 2, every class      1,497,973   5,625,276    63 s
+bdz_msg.3-3.0-5  start 3, every class             2,978,779   11,865,469   133 s
+bdz_msg.4-5.0-5  starts 4 and 5, every class      1,136,490   4,144,472    49 s
+bdz_msg.6-6.0-5  start 6, every class             2,956,459   11,787,797   131 s
+bdz_msg.7-7.0-5  start 7, every class             2,978,779   11,865,469   133 s
+bdz_msg.8-8.0-5  start 8, every class             2,956,459   11,787,797   135 s
+bdz_msg.9-9.0-1  start 9, reads                   2,835,705   12,958,347   141 s
+bdz_msg.9-9.2-2  start 9, writes of superblock 0  1,286,840   5,342,540    59 s
+bdz_msg.9-9.3-3  start 9, writes of superblock 1  2,974,586   12,942,532   146 s
+bdz_msg.9-9.4-5  start 9, clean and tag error     735,766     2,958,413    32 s
+bdz_msg, parts   every start and class            23,870,157  96,973,670   1,085 s
 bdz_msg, whole   every start and class            11,594,571  48,948,821   557 s
-bdz_pipe         the whole model                  815,424     2,131,630    49 s
+bdz_pipe         the whole model                  815,424     2,131,630    46 s
 ===============  ===============================  ==========  ===========  =========
 
 Every check reported no error, and the pipeline model's liveness check
 passed. make model was run with JOBS=3 while the machine carried a load
-average of 10 to 30 on eight cores, and took 694 s of wall time, translation
-and compilation included. Under that load each check took up to 2.5 times
-its processor time in wall time, and translation and compilation took 20 s
-to 70 s per check. With the default JOBS on an idle machine of eight
-processors the twelve checks run eight at a time, which was not tried. The
-whole message model was checked on one thread on the same loaded machine.
+average of 7 to 20 on eight cores, and took 555 s of wall time, translation
+and compilation included. An earlier run under heavier load took 694 s, with
+each check taking up to 2.5 times its processor time in wall time.
+Translation and compilation took 20 s to 70 s per check. With the default
+JOBS on an idle machine of eight processors the twelve checks run eight at a
+time, which was not tried. The whole message model was checked on one thread
+on the same loaded machine.
 
 Without the symmetry of superblocks, the pipeline model with the walk and
 four operations had 4,702,983 states and took 454 s in one run on the same
