@@ -27,6 +27,7 @@ rtl/bdz_dp_chan.sv
 rtl/bdz_datapath.sv
 rtl/bdz_evict_engine.sv
 rtl/bdz_far_wr.sv
+rtl/bdz_far_rd.sv
 rtl/bdz_far_mgr.sv
 rtl/bdz_slice_data.sv
 rtl/bdz_slice.sv

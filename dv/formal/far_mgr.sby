@@ -13,8 +13,8 @@ ids_bmc12: abc bmc3
 cover: smtbmc yices
 
 [script]
-ids_bmc12: read_slang -D SYNTHESIS -D FORMAL bdz_pkg.sv bdz_dp_pkg.sv bdz_ffs.sv bdz_rr_arb.sv bdz_fifo.sv bdz_far_wr.sv bdz_far_mgr.sv bdz_far_mgr_props.sv bdz_far_mgr_formal.sv --top bdz_far_mgr_formal
-cover: read_slang -D SYNTHESIS -D FORMAL bdz_pkg.sv bdz_dp_pkg.sv bdz_ffs.sv bdz_rr_arb.sv bdz_fifo.sv bdz_far_wr.sv bdz_far_mgr.sv bdz_far_mgr_props.sv bdz_far_mgr_formal.sv --top bdz_far_mgr_formal
+ids_bmc12: read_slang -D SYNTHESIS -D FORMAL bdz_pkg.sv bdz_dp_pkg.sv bdz_ffs.sv bdz_rr_arb.sv bdz_fifo.sv bdz_far_wr.sv bdz_far_rd.sv bdz_far_mgr.sv bdz_far_mgr_props.sv bdz_far_mgr_formal.sv --top bdz_far_mgr_formal
+cover: read_slang -D SYNTHESIS -D FORMAL bdz_pkg.sv bdz_dp_pkg.sv bdz_ffs.sv bdz_rr_arb.sv bdz_fifo.sv bdz_far_wr.sv bdz_far_rd.sv bdz_far_mgr.sv bdz_far_mgr_props.sv bdz_far_mgr_formal.sv --top bdz_far_mgr_formal
 prep -top bdz_far_mgr_formal
 
 [files]
@@ -24,6 +24,7 @@ prep -top bdz_far_mgr_formal
 ../../rtl/bdz_rr_arb.sv
 ../../rtl/bdz_fifo.sv
 ../../rtl/bdz_far_wr.sv
+../../rtl/bdz_far_rd.sv
 ../../rtl/bdz_far_mgr.sv
 bdz_far_mgr_props.sv
 bdz_far_mgr_formal.sv
