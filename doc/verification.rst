@@ -2382,3 +2382,150 @@ both harnesses built at one job. The netlist of make synth-small has
 before layout, against -137.8 ps in the previous run, which kept only the RAM
 wrapper. Its worst paths start in the tag pipeline, where the update buffer
 now keeps its border. A run without timing does not use the slack.
+
+12. Known issues
+================
+
+The README lists each known issue in one line. This section gives the
+longer account of each.
+
+12.1 Host share under a clean of dirty superblocks
+--------------------------------------------------
+
+A clean lookup of a dirty superblock needs a tracker entry and one of the two
+places of the eviction queue. A lookup that finds neither is parked in the
+retry queue, and router admission stays closed while the retry queue holds
+an entry, so the parked lookup is re-issued every four cycles outside the
+maintenance turns until write-backs free a place. clean_dirty_read_share
+reads clean superblocks in ways 1 to 3 from four ports while a range clean
+walks 32 dirty superblocks of way 0 per slice. The host's read hits fall from
+0.675 and 0.721 per cycle to 0.251 and 0.330, against a floor of 418 hits in
+809 cycles from the slot share of specification section 8.4.
+dr34_clean_merge_host_entries fails on the same effect. T_SLOT (specification
+10.2) does not count a maintenance lookup parked during the wait, so the
+completion bound of section 10 is not shown for a request that meets such a
+clean. The lookup completes once far memory acknowledges the write-backs
+ahead of it. A fix would keep a clean lookup that is short of an eviction
+place with the maintenance unit, to be issued again in a later turn.
+
+12.2 Maintenance turns held past eight cycles
+---------------------------------------------
+
+dr27_turn_pending_full_s0 was written to keep every S0 slot busy with host
+lookups and replays, so that maintenance turns stay pending for more than
+eight cycles. In its run the host used 411 and 402 lookups and left up to
+176 and 165 slots idle, which maintenance took, so the walk never fell
+behind one turn in eight and the case was not reached. The stop of the turn
+count while two turns are kept is checked by the tag pipeline's assertions
+(a_maint_turn_kept, a_maint_count_stop) and not by a test. The pipeline
+protocol model reaches two kept turns but never a third turn falling due,
+so turning its MAINT_COUNT_STOPS switch off reports nothing.
+
+12.3 Slot bound
+---------------
+
+T_SLOT of specification section 10.2 was derived again from the design's
+retry, replay, drain and turn rates after review finding DR-33 (763 cycles).
+No test fills the wait store and the retry queue behind one port-queue head,
+so the figure is derived and not measured. The bound leaves out a retry
+re-issued while it waits for a resource, a maintenance lookup parked during
+the wait (12.1), replays cancelled behind a re-arm, fix-ups after far-memory
+errors and the second cycle of a bypass that also writes back a corrected
+tag.
+
+12.4 Fill write bound
+---------------------
+
+The 64-cycle bound of the fill write (specification section 5.7) has two
+exceptions of up to T_REF: a forced refresh of the fill's bank that starts
+before the WR, and a refresh issued before the hold rose. The bound is stated
+with self-refresh disabled. dr30_fill_forced_refresh reaches the first
+exception with one forced bank at a time (worst 83 of 224 cycles), so the up
+to 16 forced precharges and refreshes that T_REF allows for are not reached,
+and a regression below 224 cycles would pass. The second exception is not
+reached at the top level, because every far read there takes longer than
+T_REF. Because a held bank's refreshes are put off until forced, the miss
+stream with one read outstanding takes one ACT per 16.7 sector transfers
+instead of 18.3 (miss_stream_activates). The rule that PREA and SRE come
+only after two cycles without a hold (specification 11.6) is checked by the
+channel bench (chan_hold_rise_sre), not by the top-level testbench.
+
+12.5 Completion bounds
+----------------------
+
+The joint bound of specification section 10.4 is 35 to 100 times the longest
+burst seen, because it adds six drains of the far write backlog that were not
+shown to exclude each other. T_CH is defined only where t_refi exceeds T_REF,
+and the testbench then takes the difference as one cycle, so it checks
+nothing at such timings, which no top-level test uses. T_CH is measured from
+the scheduler's request handshake (1.6), so a wait in the slice's output
+queue ahead of it is not checked. T_HIT (section 10.5) adds a hazard wait and
+a credit wait of T_CH each, so it catches a hang long before section 10.4
+does but not a small slowdown. The random tests keep far traffic running, so
+none of their read hits is held to T_HIT. The watchdog also stops a run after
+100,000 cycles with no host response while requests are open, a limit of its
+own.
+
+12.6 Proofs
+-----------
+
+The proofs of the miss tracker, host order table, far manager, far write
+path, channel scheduler and host port are bounded, at 8 to 76 cycles
+(section 7). The channel proofs cover requests accepted in the first cycles
+after reset, and the channel bound is proved at t_refi 1000 for a read
+stream to one bank. An R beat with no read open and a response with no open
+burst of its ID are ruled out only by the bounded proofs. The refresh proof
+assumes that the scheduler refreshes a forced bank before the next tick
+(checked in simulation by a_forced_refreshed_in_time). The hold of a far
+write behind an earlier far read of its sector is exercised only by
+model_m6_far_write_hold, and the far write proof takes the list of open
+reads as free inputs.
+
+12.7 Reference model
+--------------------
+
+Four exemptions remain (section 1.5): late_request, ways_changed,
+poison_unplaced and ue_owner. Each use is counted and printed at the end of
+every top-level test, and every test of make test used none. Some windows of
+the model come from the architecture and not from the specification: the
+72-cycle drain bound of the update buffer, the three cycles after an
+injected double flip is drained, and the 8,192 cycles within which a sector
+marked present must be fetched. A poisoned DRAM word is accepted where the
+word was uncorrectable in the DRAM model and any kept version of its sector
+with an earlier AW holds it poisoned. The testbench does not pass writes of
+the timing registers to the DRAM models, so a test that changes timings sets
+the models itself.
+
+12.8 Gate-level runs
+--------------------
+
+The full-size netlist of make synth is flat, so it has no tag update buffer
+and no channel scheduler for the probes to bind to. gls-smoke therefore
+prints the residency checks, the model's tag compare and the T_CH check as
+skipped, and checks the tag RAMs alone through the macro probe (11.2).
+gls-rand runs every check on the netlist of make synth-small, which keeps the
+RAM wrappers and the update buffers as modules. The gate-level runs are
+without timing.
+
+12.9 Coverage, models and runners
+---------------------------------
+
+Coverage is measured with shorter runs of three long tests
+(dv/coverage/short_runs.txt), and continuous assignments are not measured by
+the tool. cov_retry_hit reaches c_retry_hit only through the sizes of the
+eviction queue and buffer. The pipeline protocol model cannot reach review
+finding DR-21 at four requests, so that rule is covered by its directed test
+only. Of the protocol models' faults run by make model-faults, DR-02, DR-03,
+P3 and P4 are caught by an assertion, the far-port check or the watchdog,
+not by the data check of their case. A test's limit counts the processor
+time of its process tree, sampled every 5 s, so a run that ends between two
+samples can pass over its limit.
+
+12.10 Design limits
+-------------------
+
+The read return buffers of the channel schedulers are not clock-gated in
+power-down and self-refresh, because elaboration treats the clock-gate
+wrapper as a black box and flags its output as a clock made from logic. Way
+power only removes ways from lookup and allocation. The tag RAMs of gated
+ways are not power-gated, because the RAM wrapper has no power port.
