@@ -2503,9 +2503,10 @@ The full-size netlist of make synth is flat, so it has no tag update buffer
 and no channel scheduler for the probes to bind to. gls-smoke therefore
 prints the residency checks, the model's tag compare and the T_CH check as
 skipped, and checks the tag RAMs alone through the macro probe (11.2).
-gls-rand runs every check on the netlist of make synth-small, which keeps the
-RAM wrappers and the update buffers as modules. The gate-level runs are
-without timing.
+gls-rand runs the residency checks and the tag compare on the netlist of make
+synth-small, which keeps the RAM wrappers and the update buffers as modules.
+That netlist keeps no channel scheduler either, so gls-rand prints the T_CH
+check as skipped too. The gate-level runs are without timing.
 
 12.9 Coverage, models and runners
 ---------------------------------
