@@ -1939,47 +1939,39 @@ no data, lcov gives no figure, the lines or the branches are below 90%, or a
 cover point of section 4 is not reached. The annotated sources are written to
 the build folder (html/index.html).
 
-The figures below were measured by make coverage with seed 1 on the commit
-that states the performance targets as the design's own, before the
-re-pipelining of the tag pipeline, tracker, host ports and data side. Every
-test of the list passed and left data.
+The figures below were measured by make coverage with seed 1 in a run of
+.ci/run on a clean clone of release 1.0. Every test of the list passed or is
+a listed known issue.
 
 ==================  ===============  =================
 Unit                Lines            Branches
 ==================  ===============  =================
-host port           332/332 100%     799/800 99.9%
-router              200/200 100%     465/471 98.7%
-tag pipeline        696/702 99.1%    2,527/2,810 89.9%
-miss tracker        280/281 99.6%    680/686 99.1%
-allocation filter   76/76 100%       171/182 94.0%
-prefetcher          115/115 100%     49/49 100%
-eviction engine     147/147 100%     365/368 99.2%
-data path           336/340 98.8%    1,270/1,364 93.1%
-far manager         344/344 100%     168/169 99.4%
-channel scheduler   528/528 100%     1,272/1,288 98.8%
-maintenance, power  123/124 99.2%    432/465 92.9%
-registers           312/335 93.1%    875/1,143 76.6%
-slice, top          13/13 100%       62/64 96.9%
-common blocks       89/89 100%       1,376/1,380 99.7%
-total               3,637/3,672      10,608/11,359
-                    99.0%            93.4%
+host port           519/519 100%     1,285/1,286 99.9%
+router              274/274 100%     591/597 99.0%
+tag pipeline        797/799 99.7%    2,539/2,744 92.5%
+miss tracker        422/423 99.8%    1,068/1,076 99.3%
+allocation filter   76/76 100%       173/182 95.1%
+prefetcher          158/158 100%     55/55 100%
+eviction engine     163/163 100%     402/404 99.5%
+data path           409/412 99.3%    1,504/1,596 94.2%
+far manager         408/408 100%     193/193 100%
+channel scheduler   664/664 100%     1,610/1,620 99.4%
+maintenance, power  123/124 99.2%    434/465 93.3%
+registers           356/379 93.9%    1,079/1,263 85.4%
+slice, top          13/13 100%       63/64 98.4%
+common blocks       102/102 100%     1,284/1,287 99.8%
+total               4,530/4,560      12,377/12,952
+                    99.3%            95.6%
 ==================  ===============  =================
 
-The totals meet the 90% target. The branches of the registers and of the tag
-pipeline are below it as units. The run took 54 minutes of wall time on a
-shared 8-core machine that was fully loaded, with 2 jobs, of which 22 minutes
-of processor time. It was not repeated on the re-pipelined RTL.
-
-The register tests regs_fields, regs_unmapped, regs_commands and regs_counters
-(section 3.1) were written from the register tables of sections 11.3, 13 and
-14 of the Badajoz-MSC Interface Specification, aimed at the kinds of branch
-that the other tests leave: reserved bits, byte strobes, every timing
-register, read-only and unmapped offsets, rejected commands, W1C bits and the
-clear of every counter. The annotated sources of a run were not available, so
-the missed branches were not read one by one. A run of make coverage with 2
-jobs was started on this revision with these tests, on a machine whose load
-average was between 40 and 80, and it had not finished its builds an hour
-later, so no figure of this revision is given.
+The totals meet the 90% target, and every one of the 101 cover points is
+reached. The branches of the registers are below it as a unit. The run took
+4,246 processor seconds. The register tests regs_fields, regs_unmapped,
+regs_commands and regs_counters (section 3.1) were written from the register
+tables of the specification, aimed at the kinds of branch that the other
+tests leave: reserved bits, byte strobes, every timing register, read-only
+and unmapped offsets, rejected commands, W1C bits and the clear of every
+counter.
 
 9. Miss tracker testbench
 =========================
