@@ -458,7 +458,15 @@ bool RefModel::request_done(uint64_t key, uint64_t sb, uint32_t sectors, bool wr
   bool good = true;
   for (unsigned sector = 0; sector < 32; ++sector) {
     const uint32_t bit = 1u << sector;
-    if (!(sectors & bit) || sbs.far_fail[sector] >= addr_cycle) continue;
+    if (!(sectors & bit)) continue;
+
+    // After a failed far read of the sector, a partial write goes around
+    // (E7), but a write of the whole sector replays and writes it in, so the
+    // tag shows it dirty
+    if (sbs.far_fail[sector] >= addr_cycle) {
+      if (whole & sbs.present & sbs.dirty & bit) install(sbs, sector);
+      continue;
+    }
     const uint32_t fetched = ~sbs.claimed | whole;
     if (sbs.since >= addr_cycle) {
       if (sbs.dirty & fetched & bit) install(sbs, sector);
