@@ -517,8 +517,12 @@ superblock while it was owned wait and are looked up again first (C14), and
 the way stays owned until the last of them has been. The first of them that
 allocates the superblock again therefore takes another way. A
 clean-invalidate of a superblock with no dirty sector leaves its way allowed
-at once. A way invalidated by an uncorrectable tag error stays owned while
-the fill or merge that owned it finishes (E2).
+at once, unless its lookup met an owner of the superblock, such as a fill in
+progress (C10), and waited for it (C14). That owner keeps the way owned until
+the requests that waited for it with the clean-invalidate have been looked up
+again, so the first of them that allocates the superblock again takes
+another way. A way invalidated by an uncorrectable tag error stays owned
+while the fill or merge that owned it finishes (E2).
 
 The victim is the lowest-numbered invalid allowed way. If all allowed ways
 are valid, the pseudo-LRU state chooses among them. Each set has three bits.

@@ -209,7 +209,12 @@ before its effects-stage write is seen. It adds one cycle to the delay for
 each other superblock of the slice that left its way with its last
 write-back acknowledged, or with none owed, in that window, and treats the
 way as still owned while a host burst to the superblock that left it, with
-its address handshake before the end of that delay, is open.
+its address handshake before the end of that delay, is open. A way emptied
+by a clean-invalidate that owed no write-back is allowed from its
+invalidating tag write, and is treated as still owned while a host burst to
+the superblock that left it, with its address handshake before that write,
+is open, because such a burst may have waited with the clean-invalidate for
+an owner of the superblock.
 
 1.6 Channel probe and read hits
 -------------------------------

@@ -339,22 +339,26 @@ int64_t Env::last_writeback(const SuperblockState& state) {
 // Ownership of a way that a superblock left by a clean-invalidate (section
 // 5.3). BREADY is held high, so the B handshake comes in the cycle after
 // the far model raises BVALID. A lookup's effects-stage write is seen four
-// cycles after its arbitration stage.
+// cycles after its arbitration stage. With no write-back owed the way is
+// allowed from the invalidating tag write, unless the clean-invalidate
+// waited for an owner of the superblock with requests behind it.
 bool Env::still_owned(const TagWrite& write, uint64_t left_sb, const SuperblockState& left) {
   const int64_t last = last_writeback(left);
-  if (last == left.left) return false;
-  const int64_t handshake   = last + 1;
-  const int64_t arbitration = cycle_ - 4;
+  int64_t allowed_from = left.left;
+  if (last != left.left) {
+    const int64_t handshake   = last + 1;
+    const int64_t arbitration = cycle_ - 4;
 
-  // Each other victim or cleaned superblock of the slice whose ownership
-  // ends meanwhile may hold the release for a cycle
-  int64_t allowed_from = handshake + RELEASE_DELAY;
-  for (const auto& [other_sb, other] : ref_.superblocks()) {
-    if (other_sb == left_sb || other.resident || other.slice != write.slice) continue;
-    const int64_t end = last_writeback(other);
-    if (end >= handshake - 1 && end < arbitration) ++allowed_from;
+    // Each other victim or cleaned superblock of the slice whose ownership
+    // ends meanwhile may hold the release for a cycle
+    allowed_from = handshake + RELEASE_DELAY;
+    for (const auto& [other_sb, other] : ref_.superblocks()) {
+      if (other_sb == left_sb || other.resident || other.slice != write.slice) continue;
+      const int64_t end = last_writeback(other);
+      if (end >= handshake - 1 && end < arbitration) ++allowed_from;
+    }
+    if (arbitration < allowed_from) return true;
   }
-  if (arbitration < allowed_from) return true;
 
   // Requests that waited for the superblock are looked up again first, and
   // the way stays owned until the last of them has been
