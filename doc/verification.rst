@@ -2271,29 +2271,39 @@ the target, whether or not the test is a known issue. The seeds run and
 passed per test, with the processor time of a seed, are printed at the end
 and written to build/regress/seeds.txt.
 
-The tests that make regress runs are listed below, with the processor
-seconds of one seed.
+The run of make regress on the RTL of release 1.0 (JOBS=3, on a machine
+shared with other jobs) is summarized below, with the processor seconds of a
+seed.
 
-===========================  ==========  ======  ======
-Test                         Testbench   Seed 1  Seed 2
-===========================  ==========  ======  ======
-rand_small_mixed             top_small   62.0    72.0
-rand_small_mixed_twin        top_twin    75.7    81.1
-rand_bursts                  top_small   42.4    41.0
-rand_features                top_small   80.1    120.4
-chan_rand_default            chan        1.1     1.5
-chan_rand_timings            chan        2.4     2.5
-chan_rand_timings_twin       chan_twin   2.8     2.8
-host_rand                    tb_host     5.9     4.3
-host_rand_twin               tb_host     5.1     6.2
-mt_rand                      tb_mt       8.9     13.2
-mt_rand_twin                 tb_mt       10.9    11.2
-===========================  ==========  ======  ======
+===========================  ==========  =====  ======  ======  ======  ==============
+Test                         Testbench   Seeds  Passed  Mean s  Max s   Failed seeds
+===========================  ==========  =====  ======  ======  ======  ==============
+rand_small_mixed             top_small   25     25      80.8    101.4
+rand_small_mixed_twin        top_twin    25     25      60.8    73.5
+rand_bursts                  top_small   25     25      46.8    58.0
+rand_features                top_small   25     22      115.6   181.3   18, 20, 24
+chan_rand_default            chan        25     25      1.3     1.6
+chan_rand_timings            chan        25     25      2.1     2.6
+chan_rand_timings_twin       chan_twin   25     25      2.1     2.6
+host_rand                    tb_host     25     25      5.3     7.4
+host_rand_twin               tb_host     25     25      6.6     8.1
+mt_rand                      tb_mt       25     25      7.8     11.0
+mt_rand_twin                 tb_mt       25     25      11.3    16.9
+===========================  ==========  =====  ======  ======  ======  ==============
 
-The times are those of seeds 1 and 2 (make regress SEEDS=1-2 JOBS=1) on a
-machine shared with other jobs, where all 22 runs passed. One seed of every
-test takes about 330 processor seconds, so seeds 1 to 25 take about 8,200
-processor seconds besides the builds. Seeds 3 to 25 were not run.
+The run used 8,646 processor seconds. The three failed seeds were traced,
+and none was a design fault. Seeds 18 and 24 allocated a superblock again in
+a higher way while a clean-invalidate with no dirty sector had emptied the
+lower one. That clean-invalidate had waited for the superblock's fill, and
+the design keeps the way owned until the requests that waited with it have
+been looked up again, which the victim rule of specification section 5.3 did
+not say. The rule and the check now do. Seed 20 failed the reference model's
+rule that a present sector must be filled or written, because the model took
+a whole-sector write after a failed far read of that sector as gone around,
+while the design writes it into the row (specification section 7, E7 goes
+around for partial writes only). The model now counts it as written. After
+both changes, make regress REGRESS='^rand_features$' passed all 25 seeds
+(2,187 processor seconds), and make test passed as before.
 
 11.2 Gate-level simulation
 --------------------------
