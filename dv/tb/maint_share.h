@@ -170,6 +170,13 @@ struct NewDirtyStream {
   std::array<unsigned, SLICES>              next{};
   bool                                      ran_out = false;
 
+  void start() {
+    next    = {};
+    ran_out = false;
+    env.on_cycle = [this] { feed(); };
+  }
+
+  // one write per sector, the first half of its words
   void feed() {
     const unsigned per_slice = env.num_sets() * SECTORS_PER_SB;
     for (unsigned port = 0; port < HOST_PORTS; ++port) {

@@ -9,6 +9,7 @@
 #include <vector>
 
 #include "tb/directed.h"
+#include "tb/maint_share.h"
 #include "tb/tests.h"
 
 namespace bdz {
@@ -21,38 +22,10 @@ using namespace directed;
 // Helpers
 // =============================================================================
 
-bool way_power(Env& env, unsigned target, int64_t limit) {
-  if (!env.checker().check(env.apb_write(reg::WAY_PWR_CMD, target), "WAY_PWR_CMD %u refused",
-                           target))
-    return false;
-  const int64_t start = env.cycle();
-  uint32_t status = 0;
-  do {
-    status = env.apb_read(reg::WAY_PWR_STATUS);
-  } while ((status & reg::WAY_PWR_BUSY) && env.cycle() - start < limit);
-  env.apb_write(reg::IRQ_STATUS, reg::IRQ_PWR_DONE);
-  return env.checker().check(!(status & reg::WAY_PWR_BUSY) && (status & 7) == target,
-                             "WAY_PWR_STATUS 0x%x after the command for %u ways", status, target);
-}
-
-// One superblock in every set of a slice
-std::vector<uint64_t> one_per_set(Env& env, unsigned slice, uint64_t from) {
-  std::vector<uint64_t> list(env.num_sets(), 0);
-  std::vector<bool> taken(env.num_sets(), false);
-  unsigned left = env.num_sets();
-  for (uint64_t sb = from; left > 0; ++sb) {
-    const Placement where = place(sb, env.set_w());
-    if (where.slice != slice || taken[where.set]) continue;
-    taken[where.set] = true;
-    list[where.set]  = sb;
-    --left;
-  }
-  return list;
-}
-
-uint32_t slice_sum(Env& env, uint16_t offset) {
-  return env.slice_counter(0, offset) + env.slice_counter(1, offset);
-}
+using maint_share::NewDirtyStream;
+using maint_share::one_per_set;
+using maint_share::slice_sum;
+using maint_share::way_power;
 
 std::array<uint32_t, 2> slice_lookups(Env& env) {
   return {env.slice_counter(0, reg::SL_LOOKUP), env.slice_counter(1, reg::SL_LOOKUP)};
@@ -78,41 +51,6 @@ std::array<std::vector<uint64_t>, 2> fill_way0(Env& env) {
   return sbs;
 }
 
-// Write hits that each set a new dirty bit. Ports 0 and 1 feed slice 0 and
-// ports 2 and 3 slice 1, and every set is visited before the next sector, so
-// no two writes in the update buffer merge.
-struct DirtyStream {
-  Env&                                   env;
-  std::array<std::vector<uint64_t>, 2>   sbs;
-  std::array<unsigned, 2>                next{};
-  bool                                   ran_out = false;
-
-  void start() {
-    next    = {};
-    ran_out = false;
-    env.on_cycle = [this] { feed(); };
-  }
-
-  // one write per sector, the first half of its words
-  void feed() {
-    const unsigned per_slice = env.num_sets() * SECTORS_PER_SB;
-    for (unsigned port = 0; port < HOST_PORTS; ++port) {
-      const unsigned slice = port / 2;
-      while (env.host(port).queued() < 4) {
-        if (next[slice] >= per_slice) {
-          ran_out = true;
-          break;
-        }
-        const unsigned index  = next[slice]++;
-        const uint64_t sb     = sbs[slice][index % sbs[slice].size()];
-        const unsigned sector = index / sbs[slice].size();
-        env.submit(port, make_write(sector_addr(sb, sector), 0, 5, BURST_INCR, index % 8,
-                                    WRITE_ALLOC, env.random()));
-      }
-    }
-  }
-};
-
 // =============================================================================
 // DR-27: host share of lookup slots under drains and maintenance
 // =============================================================================
@@ -134,7 +72,7 @@ int dr27_maint_share_drains(Env& env) {
   cache_ctrl(env, true, false, false);
   if (!way_power(env, 1, 100000)) return env.finish();
 
-  DirtyStream stream{env, fill_way0(env)};
+  NewDirtyStream stream{env, fill_way0(env)};
   const uint32_t misses = slice_sum(env, reg::SL_MISS);
   stream.start();
 
@@ -212,7 +150,7 @@ int dr29_maint_turn_closed(Env& env) {
   if (!begin(env)) return env.finish();
   cache_ctrl(env, true, false, false);
   if (!way_power(env, 1, 100000)) return env.finish();
-  DirtyStream stream{env, fill_way0(env)};
+  NewDirtyStream stream{env, fill_way0(env)};
   const uint32_t misses = slice_sum(env, reg::SL_MISS);
 
   constexpr unsigned TRIALS = 3, ADDED_WAYS = 3;
