@@ -57,7 +57,11 @@ Common blocks             many       ``bdz_ram_1p.sv``, ``bdz_ram_1r1w.sv``,
                                      ``bdz_fifo.sv``, ``bdz_rr_arb.sv``, ``bdz_ffs.sv``
 ========================  =========  ==============================================
 
-Every shared size, type and placement function is in ``bdz_pkg.sv``.
+Every shared size, type and placement function is in ``bdz_pkg.sv``. A build
+that holds its tags in DRAM adds ``bdz_tag_line.sv`` to the tag pipeline,
+``bdz_mt_line.sv`` to the miss tracker, ``bdz_line_next.sv`` to the slice
+control side and ``bdz_home_init.sv`` and ``bdz_dp_block.sv`` to the data side
+(section 4).
 
 2. Request path
 ===============
@@ -605,4 +609,204 @@ maintenance               slice control               ``maint_req_t``, valid/rea
                                                       enabled ways
 registers                 all units                   ``chan_cfg_t``, ``slice_cfg_t``,
                                                       commands and injection pulses
+========================  ==========================  =================================
+
+4. Tags in DRAM
+===============
+
+4.1 Builds
+----------
+
+A build whose NUM_SETS is larger than TAG_CACHE_SETS holds its tags in the
+stacked DRAM, and the tag RAMs of each slice become a direct-mapped cache of
+them with TAG_CACHE_SETS lines. Every piece of logic named in this section is
+placed under a generate condition on the package function that tells the two
+kinds of build apart, so a build with NUM_SETS at most TAG_CACHE_SETS is the
+released design. The three shipped builds, the address map with S = 18, the
+reserved sets, the home function and the tag block layout are defined in the
+specification (sections 1.1 and 4), and the placement functions are in
+``bdz_pkg.sv``.
+
+The tag RAMs and the pseudo-LRU array are addressed by the line
+(set[LINE_W-1:0]), and each entry stores {line tag, tag} in the field that
+holds the tag in the released build. The field is 32 - LINE_W bits wide in
+every build, so the RAM words keep their width, and the S1 compare of the
+stored field against {set[S-1:LINE_W], tag} is the superblock compare. Inside
+the tag pipeline the line takes the place of the set for the RAM address,
+the update buffer and forwarding, while the full set travels with the lookup
+for ownership, placement and the data side.
+
+4.2 Line state and line outcome
+-------------------------------
+
+A module beside the pseudo-LRU array (``bdz_tag_line``) holds three bits per
+line: valid, dirty and next. It is read in S0 at the chosen line and written
+from S3, and S1 and S2 take its value with the forwarding of the pseudo-LRU
+word (section 2.3.3). Its write port (``i_wr_valid``, ``i_wr_line``,
+``i_wr_state`` of type ``line_state_t``) is the one that the testbench
+mirrors. Every S3 tag write other than an install sets dirty. A pseudo-LRU
+change alone does not.
+
+S1 compares the line tag of each entry as read beside the entry compare, and
+S2 decides the line outcome. The line holds the set of the lookup when it is
+valid and the line tag of an entry that checks clean equals set[S-1:LINE_W].
+In a reserved set (specification, section 4) way 3 is removed from the
+enabled ways of the lookup and from allocation, as if a way mask cleared it.
+
+The outcome table of S2 gains three rows, checked ahead of every other row
+except the double-error invalidation of the released design.
+
+==========================  ====================================================
+Case                        Action
+==========================  ====================================================
+line owned, lookup is not   join the owner's list (any set, hit or not)
+a replay or fix-up
+line not holding the set,   take a free line entry as owner and join its list
+no owner                    first, or park in the retry queue if none is free
+replay of a line entry's    performed as usual when the line now holds its set,
+waiter                      otherwise popped and joined again behind the pass
+==========================  ====================================================
+
+A replay or fix-up of a data entry always finds its line holding its set,
+because a line fill waits for every owner of the set that the line holds
+(section 4.3). An assertion checks this.
+
+4.3 Line owners in the miss tracker
+-----------------------------------
+
+The last four tracker entries (ids MT_ENTRIES - 4 to MT_ENTRIES - 1) are kept
+for line owners in a DRAM-tag build, and data misses allocate only from the
+others. A line entry owns one line and records the set it fills (the target),
+the set the line held (the old set, if the line was valid), the dirty bit of
+the line, and whether its first waiter is a maintenance lookup. The dirty bit
+starts from the line state seen by the allocating lookup and is set by every
+S3 tag write of the line while the entry owns it, because the lookups of the
+old set's owners still write the line during WAIT_OLD. It answers
+the S1 query by line in the same way as the superblock query, with the state
+that the S3 updates of the cycle leave. A line entry moves through the states
+below.
+
+=========  =====================================================================
+State      Work
+=========  =====================================================================
+WAIT_OLD   waits until no data entry owns a superblock, set or way of the old
+           set; the compare of every data entry's set against the old set is
+           registered, and an entry allocated in the same cycle is counted
+READ       a dirty line requests one S0 read slot of the tag pipeline
+FETCH      the data side writes the old block back (dirty line) and reads the
+           target block
+INSTALL    the block is at the tag pipeline, waiting for its install slot
+PASS       the waiters present at the install replay in arrival order
+=========  =====================================================================
+
+A clean or invalid line goes from WAIT_OLD straight to FETCH, and the tracker
+then sends the fetch to the data side itself. While a line entry waits, the
+lookups that belong to owners of the old set (their fix-ups and the replays of
+their waiters) are performed on the line, and every other lookup of the line
+joins the entry's list. The lists of the old set's owners therefore only
+shrink, and a line fill waits only on entries that never wait on a line fill,
+so the wait cannot close a cycle.
+
+At the install the tracker records the tail node of the entry's list as the
+end of the pass. A waiter of the installed set is performed, and a waiter of
+another set is popped and joined again behind the tail in the same S3 (pop and
+join to one entry in one cycle). New lookups of the line join behind the tail
+too. When the pass-end node is popped, the entry is released if its list is
+empty. Otherwise its next replay finds the line holding another set and
+re-arms the entry as the owner of the line for that set, with the installed
+set as the old set. Two sets that share a line therefore switch once per pass,
+and a lookup waits at most for one fill per set that stands ahead of it in the
+list (specification, section 10).
+
+The next-line fetch is issued by ``bdz_line_next``. A line allocation by a host
+lookup of superblock SB gives the next superblock of a unit-stride stream in
+the slice and its set. A probe of that set enters S0 below every other source,
+and is dropped if it is not taken within 64 cycles or a probe is already
+waiting. Its S2 takes a line entry with no waiter, marked next, when the line
+neither holds the set nor has an owner and at least two line entries are free.
+An accuracy counter counts a use when a host lookup finds its line holding its
+set with next set, which clears next, and a waste when a line with next set is
+replaced. While waste leads use by the sector prefetcher's throttle threshold,
+no probe is issued.
+
+4.4 Tag block transfers
+-----------------------
+
+The data side has one 64-byte block buffer per line entry and keeps, in each
+channel queue of the slice, one place that only block commands may take. A
+block command is a sector WR or RD at the home of a set, with near-data SECDED
+as for any sector, and it passes the same-column gate of section 2.5, so a
+write-back and a later read of one block reach the scheduler in order. A
+fetch of a dirty line arrives from the tag pipeline with the old block, the
+old home and the new home, and its RD is queued once the WR data has left the
+block buffer. A fetch of a clean line arrives from the tracker with the new
+home only. The corrected block, a mask of its uncorrectable words and a flag
+for a corrected word return to the tag pipeline on a valid/ready port with the
+entry id.
+
+The read slot is a lookup of kind line read. S0 reads every way RAM and the
+pseudo-LRU word of the line, S1 and S2 apply the forwarding of every lookup
+(update buffer, S3 writes), and S3 sends the block to the data side. An entry
+with a double error is written back as read, and the block's line tag is taken
+from an entry that checks clean. When all four entries are uncorrectable the
+line is dropped (no write-back), the error lane reports a line lost with the
+line index, and the fetch goes ahead.
+
+The install is a slot of its own in S0, above replays. It writes every way RAM
+that is powered at the line in that cycle, so no lookup reads the RAMs in it,
+and in its S3 it writes the pseudo-LRU word and the line state (valid, dirty
+when a word was corrected, next for a next-line fetch) through the usual
+path. Every update-buffer entry of the line, and a drain staged for it, is
+dropped in the install cycle, because the line held in it belongs to the old
+set and was written back by the read slot. Lookups of the line in S1 to S3 at
+that time have been answered as waiters of the line entry, so none of them uses
+the RAM words from before the install, and the tracker offers the first replay
+of the pass only after the install's S3. An entry whose word was reported
+uncorrectable is written with its check bits inverted in two fixed positions,
+so it decodes as a double error at its first lookup and is handled as case E2.
+Gated ways are neither read by the read slot nor written by the install.
+
+4.5 Initialization, maintenance and way power
+---------------------------------------------
+
+After the DRAM initialization each slice writes an invalid block into every
+home of its two channels (``bdz_home_init``, one walker per channel). Each
+walker goes through its tag rows bank by bank, so the activate of the next row
+overlaps the writes of the current one, and issues the 32 WRs of a row
+through the channel queue back to back. The slice reports initialization done
+when both walkers and the tag RAM initialization have finished.
+
+Maintenance walks cover all NUM_SETS sets. A walk lookup that misses its line
+fills it like a host lookup. The install slot and the replays of a line entry
+whose first waiter is a maintenance lookup are served only in maintenance
+turns, as owed drains are (section 2.3.5), so maintenance and its fills keep to
+one lookup slot in eight. Host installs take ordinary S0 slots and are counted
+in T_SLOT of the specification.
+
+4.6 Interfaces added
+--------------------
+
+The interfaces below are added in a DRAM-tag build and tied off in the others.
+
+========================  ==========================  =================================
+From                      To                          Content
+========================  ==========================  =================================
+tag pipeline              tracker                     line of the S1 query; S3 line
+                                                      allocation and re-arm (id, line,
+                                                      target and old set, dirty,
+                                                      maintenance, next); pop and join
+                                                      of one entry in one cycle; read
+                                                      slot done; install done
+tracker                   tag pipeline                line owner answer and state, free
+                                                      line entry, read-slot request,
+                                                      maintenance flag of installs
+tracker                   slice data                  fetch of a clean line (id, home)
+tag pipeline              slice data                  fetch of a dirty line (id, old
+                                                      block, old and new home)
+slice data                tag pipeline                returned block (id, block,
+                                                      uncorrectable word mask,
+                                                      corrected flag), valid/ready
+tag pipeline              line next-fetch unit        line allocations of host lookups,
+                                                      next-bit uses and wastes
+line next-fetch unit      tag pipeline                probe set, valid/ready
 ========================  ==========================  =================================
