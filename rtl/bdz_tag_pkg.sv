@@ -109,6 +109,46 @@ package bdz_tag_pkg;
   } mt_alloc_t;
 
   // ===========================================================================
+  // Tag cache
+  // ===========================================================================
+
+  localparam int LINE_ENTRIES = 4;
+  localparam int LINE_ID_W = $clog2(LINE_ENTRIES);
+
+  typedef struct packed {
+    logic valid;
+    logic dirty;
+    logic next;
+  } line_state_t;
+
+  // line entry allocation or re-arm from the action stage
+  typedef struct packed {
+    logic [MT_W-1:0]      id;
+    logic                 rearm;
+    logic [SET_W_MAX-1:0] set;
+    logic                 old_valid;
+    logic [SET_W_MAX-1:0] old_set;
+    logic                 dirty;
+    logic                 maint;
+    logic                 next;
+  } line_alloc_t;
+
+  // block fetch to the data side, with the old block when wb is set
+  typedef struct packed {
+    logic [LINE_ID_W-1:0] id;
+    logic                 wb;
+    near_addr_t           old_home;
+    near_addr_t           new_home;
+  } blk_fetch_t;
+
+  // block returned to the tag pipeline, data beside it
+  typedef struct packed {
+    logic [LINE_ID_W-1:0] id;
+    logic [WORDS-1:0]     ue;
+    logic                 ce;
+  } blk_ret_t;
+
+  // ===========================================================================
   // Helpers
   // ===========================================================================
 
