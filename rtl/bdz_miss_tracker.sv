@@ -7,8 +7,11 @@ module bdz_miss_tracker
   import bdz_tag_pkg::*;
 #(
     // smaller sizes serve the formal proofs, and ENTRIES must be at least 4
-    parameter int ENTRIES = MT_ENTRIES,
-    parameter int NODES   = WAIT_ENTRIES
+    parameter int ENTRIES        = MT_ENTRIES,
+    parameter int NODES          = WAIT_ENTRIES,
+    parameter int NUM_SETS       = 16384,
+    parameter int TAG_CACHE_SETS = 16384,
+    parameter int LINES          = LINE_ENTRIES
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -81,8 +84,53 @@ module bdz_miss_tracker
     output logic [     ENTRIES-1:0]                o_row_ready,
     output logic [CH_PER_SLICE-1:0][NUM_BANKS-1:0] o_row_hold,
     input  logic                                   i_maint_mark,
-    output logic                                   o_maint_busy
+    output logic                                   o_maint_busy,
+
+    // line owners of the tag cache: answer to the S1 query in S2
+    output logic            o_line_own_hit,
+    output logic [MT_W-1:0] o_line_own_id,
+    output logic            o_line_own_rearm,
+    output logic            o_line_free_ok,
+    output logic [MT_W-1:0] o_line_free_id,
+    output logic            o_line_free_two,
+
+    // line updates from S3
+    input logic                 i_line_alloc_valid,
+    input line_alloc_t          i_line_alloc,
+    input logic                 i_line_dirty_valid,
+    input logic        [MT_W-1:0] i_line_dirty_id,
+
+    // read slot of a dirty line
+    output logic                 o_line_rd_valid,
+    output logic [     MT_W-1:0] o_line_rd_id,
+    output logic [SET_W_MAX-1:0] o_line_rd_old_set,
+    output logic [SET_W_MAX-1:0] o_line_rd_new_set,
+    input  logic                 i_line_rd_take,
+    input  logic                 i_line_rd_done_valid,
+    input  logic [     MT_W-1:0] i_line_rd_done_id,
+
+    // fetch of a clean line to the data side
+    output logic       o_blk_fetch_valid,
+    output blk_fetch_t o_blk_fetch,
+
+    // install
+    output logic [LINES-1:0][SET_W_MAX-1:0] o_line_target,
+    output logic [LINES-1:0]                o_line_next_flag,
+    output logic [LINES-1:0]                o_line_maint_flag,
+    input  logic                            i_line_inst_valid,
+    input  logic [     MT_W-1:0]            i_line_inst_id,
+
+    // the offered replay is served only in a maintenance turn
+    output logic o_rp_turn
 );
+
+  // A build with more sets than tag-cache lines keeps its tags in DRAM, and
+  // its last LINES entries own lines. Otherwise the line logic is left out.
+  localparam bit DRAM_TAGS = NUM_SETS > TAG_CACHE_SETS;
+  localparam int SET_W = $clog2(NUM_SETS);
+  localparam int LINE_W = $clog2(DRAM_TAGS ? TAG_CACHE_SETS : NUM_SETS);
+  localparam int LINE_BASE = DRAM_TAGS ? ENTRIES - LINES : ENTRIES;
+  localparam logic [ENTRIES-1:0] DATA_MASK = {ENTRIES{1'b1}} >> (ENTRIES - LINE_BASE);
 
   function automatic logic [MT_W-1:0] onehot_index(input logic [ENTRIES-1:0] vec);
     logic [MT_W-1:0] index;
@@ -159,7 +207,8 @@ module bdz_miss_tracker
 
   logic [ENTRIES-1:0] free_vec;
 
-  assign free_vec = ~valid_r;
+  // data misses never take a line entry
+  assign free_vec = ~valid_r & DATA_MASK;
 
   bdz_mt_free #(
       .ENTRIES(ENTRIES),
@@ -321,147 +370,46 @@ module bdz_miss_tracker
     end
   end
 
-  // An entry written this cycle holds what the allocation carried, with the
-  // wait list it had. The id, row and bank fields are not part of the state.
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic mt_state_t state_new(input mt_alloc_t a, input mt_state_t stored);
-    mt_state_t st;
-    st         = stored;
-    st.valid   = 1'b1;
-    st.done    = 1'b0;
-    st.kind    = a.kind;
-    st.sb      = a.sb;
-    st.set     = a.set;
-    st.way     = a.way;
-    st.has_way = a.has_way;
-    st.pending = a.pending;
-    st.err     = '0;
-    st.fixup   = 1'b0;
-    return st;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic      [  MT_W-1:0] sel_id;
+  mt_state_t [ENTRIES-1:0] table_state;
 
-  mt_state_t sel_base;
-
-  bdz_onehot_mux #(
-      .N(ENTRIES),
-      .W($bits(mt_state_t))
-  ) u_sel_mux (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_sel  (s2_sel_r),
-      .i_data (entry_state),
-      .o_data (sel_base)
+  bdz_mt_sel #(
+      .ENTRIES (ENTRIES),
+      .LINES_ON(DRAM_TAGS)
+  ) u_sel (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_state         (table_state),
+      .i_listed        (listed),
+      .i_single        (single),
+      .i_head          (head),
+      .i_head_next     (head_next),
+      .i_sel_vec       (s2_sel_r),
+      .i_sel_id        (s2_sel_id_r),
+      .i_replay        (s2_replay_r),
+      .i_patch_alloc   (patch_alloc),
+      .i_patch_victim  (patch_victim),
+      .i_alloc_valid   (i_alloc_valid),
+      .i_alloc         (i_alloc),
+      .i_alloc_vec     (alloc_vec),
+      .i_victim_valid  (i_victim_valid),
+      .i_victim        (i_victim),
+      .i_victim_vec    (victim_vec),
+      .i_merge_valid   (i_merge_valid),
+      .i_merge_id      (i_merge_id),
+      .i_merge_mask    (i_merge_mask),
+      .i_fix_done_valid(i_fix_done_valid),
+      .i_fix_done_id   (i_fix_done_id),
+      .i_join_valid    (i_join_valid),
+      .i_join_id       (i_join_id),
+      .i_join_node     (join_node),
+      .i_pop_valid     (i_pop_valid),
+      .i_pop_id        (i_pop_id),
+      .i_rearm_valid   (i_line_alloc_valid && i_line_alloc.rearm),
+      .i_rearm_id      (i_line_alloc.id),
+      .o_sel           (o_sel),
+      .o_sel_id        (sel_id)
   );
-
-  // The selected state is read through the registered vector, then this
-  // cycle's writes to that entry are applied field by field. The entry is
-  // the registered select, or the allocation or victim that this cycle's
-  // compare patches in. The writes are applied to all three side by side,
-  // and the compare only picks one of them at the end.
-  localparam int CANDS = 3;
-  localparam int CAND_BASE = 0;
-  localparam int CAND_ALLOC = 1;
-  localparam int CAND_VICTIM = 2;
-
-  mt_state_t                          sel_fwd;
-  logic                               sel_patch;
-  logic      [ MT_W-1:0]              sel_id;
-  logic      [CANDS-1:0][ENTRIES-1:0] cand_vec;
-  logic      [CANDS-1:0][   MT_W-1:0] cand_id;
-  mt_state_t [CANDS-1:0]              cand_written;
-  mt_state_t [CANDS-1:0]              cand_fwd;
-  logic      [CANDS-1:0]              cand_listed;
-  logic      [CANDS-1:0]              cand_single;
-  logic      [CANDS-1:0][ NODE_W-1:0] cand_head;
-  logic      [CANDS-1:0][ NODE_W-1:0] cand_head_next;
-
-  assign cand_vec = {victim_vec, alloc_vec, s2_sel_r};
-  assign cand_id  = {i_victim.id, i_alloc.id, s2_sel_id_r};
-
-  // list of each candidate as stored
-  for (genvar c = 0; c < CANDS; c++) begin : g_cand
-    assign cand_listed[c] = (cand_vec[c] & listed) != '0;
-    assign cand_single[c] = (cand_vec[c] & single) != '0;
-
-    bdz_onehot_mux #(
-        .N(ENTRIES),
-        .W(NODE_W)
-    ) u_head_mux (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_sel  (cand_vec[c]),
-        .i_data (head),
-        .o_data (cand_head[c])
-    );
-
-    bdz_onehot_mux #(
-        .N(ENTRIES),
-        .W(NODE_W)
-    ) u_head_next_mux (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_sel  (cand_vec[c]),
-        .i_data (head_next),
-        .o_data (cand_head_next[c])
-    );
-  end
-
-  // An allocation or victim of the registered entry rewrites it
-  always_comb begin
-    cand_written[CAND_BASE] = sel_base;
-    if (i_alloc_valid && (i_alloc.id == s2_sel_id_r)) begin
-      cand_written[CAND_BASE] = state_new(i_alloc, sel_base);
-    end else if (i_victim_valid && (i_victim.id == s2_sel_id_r)) begin
-      cand_written[CAND_BASE] = state_new(i_victim, sel_base);
-    end
-    cand_written[CAND_ALLOC] = state_new(i_alloc, sel_base);
-    cand_written[CAND_ALLOC].list_empty = !cand_listed[CAND_ALLOC];
-    cand_written[CAND_ALLOC].head = cand_head[CAND_ALLOC];
-    cand_written[CAND_VICTIM] = state_new(i_victim, sel_base);
-    cand_written[CAND_VICTIM].list_empty = !cand_listed[CAND_VICTIM];
-    cand_written[CAND_VICTIM].head = cand_head[CAND_VICTIM];
-  end
-
-  // merge, fix-up done, join and pop
-  always_comb begin
-    for (int c = 0; c < CANDS; c++) begin
-      logic joined;
-      logic popped;
-      cand_fwd[c] = cand_written[c];
-      if (i_merge_valid && (i_merge_id == cand_id[c])) begin
-        cand_fwd[c].pending = cand_written[c].pending | i_merge_mask;
-      end
-      if (i_fix_done_valid && (i_fix_done_id == cand_id[c])) begin
-        cand_fwd[c].err   = '0;
-        cand_fwd[c].fixup = 1'b0;
-      end
-      joined = i_join_valid && (i_join_id == cand_id[c]);
-      popped = i_pop_valid && (i_pop_id == cand_id[c]);
-      if (joined && cand_written[c].list_empty) cand_fwd[c].head = join_node;
-      if (joined) cand_fwd[c].list_empty = 1'b0;
-      if (popped) begin
-        cand_fwd[c].head       = cand_head_next[c];
-        cand_fwd[c].list_empty = cand_single[c];
-      end
-    end
-  end
-
-  assign sel_patch = !s2_replay_r && (patch_alloc || patch_victim);
-
-  always_comb begin
-    sel_fwd = cand_fwd[CAND_BASE];
-    sel_id  = s2_sel_id_r;
-    if (sel_patch && patch_victim) begin
-      sel_fwd = cand_fwd[CAND_VICTIM];
-      sel_id  = i_victim.id;
-    end else if (sel_patch) begin
-      sel_fwd = cand_fwd[CAND_ALLOC];
-      sel_id  = i_alloc.id;
-    end
-  end
-
-  assign o_sel = sel_fwd;
 
   // An entry that the outcome stage selects, or that an effects-stage write
   // names, is not freed at the end of the cycle.
@@ -619,7 +567,8 @@ module bdz_miss_tracker
 
   bdz_mt_wait #(
       .ENTRIES(ENTRIES),
-      .NODES  (NODES)
+      .NODES  (NODES),
+      .REJOIN (DRAM_TAGS)
   ) u_wait (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -651,7 +600,9 @@ module bdz_miss_tracker
   // Replay engine
   // ===========================================================================
 
-  logic [ENTRIES-1:0] eligible;
+  logic [ENTRIES-1:0]             eligible;
+  logic [ENTRIES-1:0]             live;
+  logic [ENTRIES-1:0][NODE_W-1:0] run_tail;
 
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
@@ -665,12 +616,12 @@ module bdz_miss_tracker
   ) u_replay (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_eligible     (eligible),
-      .i_live         (valid_r & done_r),
+      .i_eligible     (eligible | (live & listed)),
+      .i_live         (valid_r & done_r | live),
       .i_fixup        (fixup_r),
       .i_listed       (listed),
       .i_head         (head),
-      .i_tail         (tail),
+      .i_tail         (run_tail),
       .i_next         (link),
       .i_sb           (sb_r),
       .i_set          (set_r),
@@ -685,6 +636,83 @@ module bdz_miss_tracker
       .o_rp           (o_rp),
       .i_rp_take      (i_rp_take)
   );
+
+  // ===========================================================================
+  // Line owners
+  // ===========================================================================
+
+  if (DRAM_TAGS) begin : g_line
+    logic line_turn;
+
+    bdz_mt_line #(
+        .ENTRIES(ENTRIES),
+        .LINES  (LINES),
+        .SET_W  (SET_W),
+        .LINE_W (LINE_W)
+    ) u_line (
+        .i_clk              (i_clk),
+        .i_rst_n            (i_rst_n),
+        .i_q_valid          (i_q_valid),
+        .i_q_set            (i_q_set),
+        .o_own_hit          (o_line_own_hit),
+        .o_own_id           (o_line_own_id),
+        .o_own_rearm        (o_line_own_rearm),
+        .o_free_ok          (o_line_free_ok),
+        .o_free_id          (o_line_free_id),
+        .o_free_two         (o_line_free_two),
+        .i_alloc_valid      (i_line_alloc_valid),
+        .i_alloc            (i_line_alloc),
+        .i_dirty_valid      (i_line_dirty_valid),
+        .i_dirty_id         (i_line_dirty_id),
+        .i_inst_valid       (i_line_inst_valid),
+        .i_inst_id          (i_line_inst_id),
+        .i_join_all         (join_vec),
+        .i_join_node        (join_node),
+        .i_pop_all          (pop_vec),
+        .i_pop_node         (i_pop_node),
+        .i_sel_hold         ((s2_valid_r && s2_replay_r) ? s2_sel_r[ENTRIES-1:LINE_BASE] : '0),
+        .i_data_valid       (valid_r),
+        .i_data_set         (set_r),
+        .i_data_alloc_valid (i_alloc_valid && !i_alloc.rearm),
+        .i_data_alloc_set   (i_alloc.set),
+        .i_data_victim_valid(i_victim_valid),
+        .i_data_victim_set  (i_victim.set),
+        .i_listed           (listed[ENTRIES-1:LINE_BASE]),
+        .i_tail_all         (tail),
+        .o_rd_valid         (o_line_rd_valid),
+        .o_rd_id            (o_line_rd_id),
+        .o_rd_old_set       (o_line_rd_old_set),
+        .o_rd_new_set       (o_line_rd_new_set),
+        .i_rd_take          (i_line_rd_take),
+        .i_rd_done_valid    (i_line_rd_done_valid),
+        .i_rd_done_id       (i_line_rd_done_id),
+        .o_fetch_valid      (o_blk_fetch_valid),
+        .o_fetch            (o_blk_fetch),
+        .o_target           (o_line_target),
+        .o_next             (o_line_next_flag),
+        .o_maint            (o_line_maint_flag),
+        .i_state            (entry_state),
+        .o_state            (table_state),
+        .o_live             (live),
+        .o_run_tail         (run_tail),
+        .i_rp_entry         (o_rp.rp_entry),
+        .o_rp_turn          (line_turn)
+    );
+
+    assign o_rp_turn  = o_rp_valid && line_turn;
+  end else begin : g_no_line
+    assign table_state = entry_state;
+    assign live        = '0;
+    assign run_tail    = tail;
+    logic unused_line;
+    assign unused_line = ^{i_line_alloc, i_line_dirty_valid, i_line_dirty_id, i_line_rd_take,
+                           i_line_rd_done_valid, i_line_rd_done_id, i_line_inst_valid,
+                           i_line_inst_id};
+    assign {o_line_own_hit, o_line_own_id, o_line_own_rearm, o_line_free_ok, o_line_free_id,
+            o_line_free_two, o_line_rd_valid, o_line_rd_id, o_line_rd_old_set, o_line_rd_new_set,
+            o_blk_fetch_valid, o_blk_fetch, o_line_target, o_line_next_flag, o_line_maint_flag,
+            o_rp_turn} = '0;
+  end
 
   // ===========================================================================
   // Maintenance completion
@@ -736,7 +764,8 @@ module bdz_miss_tracker
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sb_unique(valid_r, sb_r));
 
   a_join_valid_entry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_join_valid |-> valid_r[i_join_id]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_join_valid |-> (table_state[i_join_id].valid || (i_line_alloc_valid && (i_line_alloc.id == i_join_id))));
 
   a_alloc_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -815,7 +844,7 @@ module bdz_miss_tracker
     check_state_r <= o_sel;
   end
 
-  assign check_now = entry_state[check_id_r];
+  assign check_now = table_state[check_id_r];
 
   a_sel_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

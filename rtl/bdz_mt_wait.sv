@@ -7,7 +7,9 @@ module bdz_mt_wait
   import bdz_tag_pkg::*;
 #(
     parameter int ENTRIES = MT_ENTRIES,
-    parameter int NODES   = WAIT_ENTRIES
+    parameter int NODES   = WAIT_ENTRIES,
+    // one entry may be popped and joined in the same cycle
+    parameter bit REJOIN  = 1'b0
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -60,6 +62,7 @@ module bdz_mt_wait
   logic [  NODES-1:0]              node_free_r;
   logic [ENTRIES-1:0]              listed;
   logic [ENTRIES-1:0]              single;
+  logic [ENTRIES-1:0]              two_listed;
 
   // entries of the join and the pop
   logic [ENTRIES-1:0]              join_dec;
@@ -200,6 +203,7 @@ module bdz_mt_wait
       count_down[e] = count_r[e] - COUNT_W'(1);
       listed[e]     = count_r[e] != '0;
       single[e]     = count_r[e] == COUNT_W'(1);
+      two_listed[e]     = count_r[e] == COUNT_W'(2);
     end
   end
 
@@ -212,6 +216,7 @@ module bdz_mt_wait
       for (int e = 0; e < ENTRIES; e++) begin
         if (join_vec[e]) count_r[e] <= count_up[e];
         if (pop_vec[e]) count_r[e] <= count_down[e];
+        if (REJOIN && join_vec[e] && pop_vec[e]) count_r[e] <= count_r[e];
       end
       node_free_r <= node_free_nxt;
       if (maint_wait_step == 16'd1) maint_wait_r <= maint_wait_up;
@@ -246,6 +251,11 @@ module bdz_mt_wait
       if (join_vec[e] && single[e]) head_next_r[e] <= join_node;
       if (pop_vec[e]) head_r[e] <= pop_head_next;
       if (pop_vec[e]) head_next_r[e] <= pop_third;
+      // A pop and a join of one list in one cycle: the joined node becomes
+      // the head of a single list, or the successor of the head of two,
+      // because its link is written only at this edge.
+      if (REJOIN && join_vec[e] && pop_vec[e] && single[e]) head_r[e] <= join_node;
+      if (REJOIN && join_vec[e] && pop_vec[e] && two_listed[e]) head_next_r[e] <= join_node;
     end
     if (i_join_valid && join_listed) next_r[join_tail] <= join_node;
   end
@@ -309,9 +319,11 @@ module bdz_mt_wait
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_pop_valid |-> (i_pop_node == head_r[i_pop_id]));
 
-  a_join_pop_apart :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_join_valid && i_pop_valid) |-> (i_join_id != i_pop_id));
+  if (!REJOIN) begin : g_apart
+    a_join_pop_apart :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (i_join_valid && i_pop_valid) |-> (i_join_id != i_pop_id));
+  end
 `endif
 
 endmodule

@@ -22,6 +22,8 @@ rtl/bdz_mt_pick.sv
 rtl/bdz_mt_free.sv
 rtl/bdz_mt_replay.sv
 rtl/bdz_mt_wait.sv
+rtl/bdz_mt_sel.sv
+rtl/bdz_mt_line.sv
 rtl/bdz_miss_tracker.sv
 rtl/bdz_alloc_filter.sv
 rtl/bdz_prefetcher.sv

@@ -8,5 +8,7 @@ rtl/bdz_mt_pick.sv
 rtl/bdz_mt_free.sv
 rtl/bdz_mt_replay.sv
 rtl/bdz_mt_wait.sv
+rtl/bdz_mt_sel.sv
+rtl/bdz_mt_line.sv
 rtl/bdz_miss_tracker.sv
 dv/unit/mt/tb_mt.sv

@@ -203,7 +203,32 @@ module tb_mt;
       .o_row_ready          (row_ready),
       .o_row_hold           (row_hold),
       .i_maint_mark         (maint_mark),
-      .o_maint_busy         (maint_busy)
+      .o_maint_busy         (maint_busy),
+      .o_line_own_hit       (),
+      .o_line_own_id        (),
+      .o_line_own_rearm     (),
+      .o_line_free_ok       (),
+      .o_line_free_id       (),
+      .o_line_free_two      (),
+      .i_line_alloc_valid   (1'b0),
+      .i_line_alloc         ('0),
+      .i_line_dirty_valid   (1'b0),
+      .i_line_dirty_id      ('0),
+      .o_line_rd_valid      (),
+      .o_line_rd_id         (),
+      .o_line_rd_old_set    (),
+      .o_line_rd_new_set    (),
+      .i_line_rd_take       (1'b0),
+      .i_line_rd_done_valid (1'b0),
+      .i_line_rd_done_id    ('0),
+      .o_blk_fetch_valid    (),
+      .o_blk_fetch          (),
+      .o_line_target        (),
+      .o_line_next_flag     (),
+      .o_line_maint_flag    (),
+      .i_line_inst_valid    (1'b0),
+      .i_line_inst_id       ('0),
+      .o_rp_turn            ()
   );
 
   // ===========================================================================
