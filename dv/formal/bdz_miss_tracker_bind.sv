@@ -37,7 +37,25 @@ bind bdz_miss_tracker bdz_miss_tracker_props #(
     .o_rp_valid           (o_rp_valid),
     .o_rp                 (o_rp),
     .i_rp_take            (i_rp_take),
-    .i_mark               (1'b1),
+    .i_mark               (i_join_id < MT_W'(LINE_BASE)),
     .i_pair_a             ('0),
     .i_pair_b             ('0)
+);
+
+bind bdz_mt_line bdz_miss_tracker_line_props #(
+    .ENTRIES(ENTRIES),
+    .LINES  (LINES),
+    .LINE_W (LINE_W)
+) u_line_props (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .valid_r     (valid_r),
+    .step_r      (step_r),
+    .line_r      (line_r),
+    .old_valid_r (old_valid_r),
+    .old_set_r   (old_set_r),
+    .i_data_valid(i_data_valid),
+    .i_data_set  (i_data_set),
+    .i_inst_valid(i_inst_valid),
+    .i_inst_id   (i_inst_id)
 );

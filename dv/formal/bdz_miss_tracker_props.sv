@@ -105,6 +105,10 @@ module bdz_miss_tracker_props
       if (i_evict_readout_valid) row_r[i_evict_readout_entry] <= 1'b0;
       if (i_join_valid) listed_r[i_join_id] <= listed_r[i_join_id] + 1'b1;
       if (i_pop_valid) listed_r[i_pop_id] <= listed_r[i_pop_id] - 1'b1;
+      // a line waiter popped and joined again in one cycle
+      if (i_join_valid && i_pop_valid && (i_join_id == i_pop_id)) begin
+        listed_r[i_join_id] <= listed_r[i_join_id];
+      end
       // a victim waits only for its write-backs, whatever pending it carries
       if (i_victim_valid) begin
         pend_r[i_victim.id] <= '0;

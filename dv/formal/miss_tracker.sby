@@ -1,20 +1,30 @@
 [tasks]
-bmc9
-cover
+bmc9 released
+cover released
+lines_bmc lines
+lines_cover lines
 
 [options]
 bmc9: mode bmc
 bmc9: depth 9
 cover: mode cover
 cover: depth 16
+lines_bmc: mode bmc
+lines_bmc: depth 22
+lines_cover: mode cover
+lines_cover: depth 24
 
 [engines]
 bmc9: smtbmc yices
 cover: smtbmc yices
+lines_bmc: smtbmc yices
+lines_cover: smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL bdz_pkg.sv bdz_tag_pkg.sv bdz_ram_1p.sv bdz_ram_1r1w.sv bdz_fifo.sv bdz_rr_arb.sv bdz_ffs.sv bdz_mt_pick.sv bdz_onehot_mux.sv bdz_mt_free.sv bdz_mt_replay.sv bdz_mt_wait.sv bdz_miss_tracker.sv bdz_miss_tracker_props.sv bdz_miss_tracker_formal.sv --top bdz_miss_tracker_formal
-prep -top bdz_miss_tracker_formal
+released: read_slang -D SYNTHESIS -D FORMAL bdz_pkg.sv bdz_tag_pkg.sv bdz_ram_1p.sv bdz_ram_1r1w.sv bdz_fifo.sv bdz_rr_arb.sv bdz_ffs.sv bdz_mt_pick.sv bdz_onehot_mux.sv bdz_mt_free.sv bdz_mt_replay.sv bdz_mt_wait.sv bdz_mt_sel.sv bdz_mt_line.sv bdz_miss_tracker.sv bdz_miss_tracker_props.sv bdz_miss_tracker_formal.sv --top bdz_miss_tracker_formal
+released: prep -top bdz_miss_tracker_formal
+lines: read_slang -D SYNTHESIS -D FORMAL bdz_pkg.sv bdz_tag_pkg.sv bdz_ram_1p.sv bdz_ram_1r1w.sv bdz_fifo.sv bdz_mt_pick.sv bdz_onehot_mux.sv bdz_mt_free.sv bdz_mt_replay.sv bdz_mt_wait.sv bdz_mt_sel.sv bdz_mt_line.sv bdz_miss_tracker.sv bdz_miss_tracker_line_props.sv bdz_miss_tracker_line_formal.sv --top bdz_miss_tracker_line_formal
+lines: prep -top bdz_miss_tracker_line_formal
 
 [files]
 ../../rtl/bdz_pkg.sv
@@ -29,6 +39,10 @@ prep -top bdz_miss_tracker_formal
 ../../rtl/bdz_mt_free.sv
 ../../rtl/bdz_mt_replay.sv
 ../../rtl/bdz_mt_wait.sv
+../../rtl/bdz_mt_sel.sv
+../../rtl/bdz_mt_line.sv
 ../../rtl/bdz_miss_tracker.sv
 bdz_miss_tracker_props.sv
 bdz_miss_tracker_formal.sv
+bdz_miss_tracker_line_props.sv
+bdz_miss_tracker_line_formal.sv
