@@ -1,0 +1,17 @@
+rtl/bdz_pkg.sv
+rtl/bdz_tag_pkg.sv
+rtl/bdz_ram_1p.sv
+rtl/bdz_ram_1r1w.sv
+rtl/bdz_fifo.sv
+rtl/bdz_onehot_mux.sv
+rtl/bdz_mt_pick.sv
+rtl/bdz_mt_free.sv
+rtl/bdz_mt_replay.sv
+rtl/bdz_mt_wait.sv
+rtl/bdz_mt_sel.sv
+rtl/bdz_mt_line.sv
+rtl/bdz_miss_tracker.sv
+dv/formal/bdz_miss_tracker_props.sv
+dv/formal/bdz_miss_tracker_line_props.sv
+dv/formal/bdz_miss_tracker_bind.sv
+dv/unit/mt/tb_mt_line.sv
