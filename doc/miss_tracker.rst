@@ -53,6 +53,15 @@ the values below. Its parameters ENTRIES and NODES default to MT_ENTRIES and
 WAIT_ENTRIES and are set smaller only for formal proofs. ENTRIES must be at
 least 4, and entry and node numbers keep the widths MT_W and NODE_W.
 
+NUM_SETS and TAG_CACHE_SETS are those of the slice. Where NUM_SETS is larger
+than TAG_CACHE_SETS, tags are held in DRAM and the last LINES entries (four
+by default) own tag-cache lines (section 3.6). Data
+misses then take only the other ENTRIES - LINES entries, so the admission
+count of section 7 counts only those. In any other build every entry is a
+data entry, the ports of section 2.7 are tied off and the tracker is the
+released one. LINES is set smaller only for formal proofs, and the other
+entries must still number at least 4.
+
 =============  =====  ==================================================
 Constant       Value  Meaning
 =============  =====  ==================================================
@@ -101,6 +110,8 @@ bdz_mt_wait        wait lists and wait store, free nodes, parked maintenance
                    count
 bdz_mt_free        free-entry pair and spares, admission flag
 bdz_mt_replay      replay engine and its round-robin pick
+bdz_mt_sel         selected entry's state with the updates of the cycle
+bdz_mt_line        line entries (DRAM-tag builds only)
 bdz_mt_pick        lowest set bit of a vector by a prefix-OR tree
 bdz_onehot_mux     AND-OR select of one word by a one-hot vector
 =================  ==========================================================
@@ -284,6 +295,61 @@ LK_MAINT  maint = the stored ``maint_req_t``, sb, set and way from it,
 LK_FIXUP  sb, set and way of the entry, by_way = 1. The node is not meaningful
 ========  =======================================================================
 
+2.7 Line owners
+---------------
+
+The ports below serve the line entries of a DRAM-tag build. The answer
+outputs follow the timing of section 2.1. They are registered from the S1
+query, whose line is taken from i_q_set, so every lookup that may allocate
+or re-arm a line entry presents its query in S1. Entry ids are tracker ids
+(ENTRIES - LINES to ENTRIES - 1), and o_blk_fetch.id is the id less
+ENTRIES - LINES.
+
+====================  ===  ==============  =========================================
+Port                  Dir  Width           Description
+====================  ===  ==============  =========================================
+o_line_own_hit        out  1               the line of the queried set has a line
+                                           entry
+o_line_own_id         out  6               that entry
+o_line_own_rearm      out  1               that entry's pass has ended, so its
+                                           replay that finds the line holding
+                                           another set re-arms it
+o_line_free_ok        out  1               a line entry is free that i_line_alloc
+                                           does not take in this cycle
+o_line_free_id        out  6               that entry
+o_line_free_two       out  1               at least two line entries are free
+i_line_alloc_valid    in   1               allocate (rearm = 0) or re-arm
+                                           (rearm = 1) a line entry
+i_line_alloc          in   line_alloc_t    id, rearm, target set, old set and
+                                           its valid bit, dirty, maint (first
+                                           waiter is a maintenance lookup), next
+                                           (probe entry)
+i_line_dirty_valid    in   1               an S3 tag write hit a line that
+                                           i_line_dirty_id owns
+i_line_dirty_id       in   6               entry of that line
+o_line_rd_valid       out  1               a dirty line asks for the read slot
+                                           (from a flop, held until taken)
+o_line_rd_id          out  6               entry of the read slot
+o_line_rd_old_set     out  18              set that the line holds
+o_line_rd_new_set     out  18              target set
+i_line_rd_take        in   1               S0 takes the read slot this cycle
+i_line_rd_done_valid  in   1               the read slot's S3 sent the fetch with
+                                           the old block to the data side
+i_line_rd_done_id     in   6               entry of that read slot
+o_blk_fetch_valid     out  1               fetch of a clean or invalid line (from
+                                           a flop)
+o_blk_fetch           out  blk_fetch_t     line entry, wb = 0, home of the target
+                                           set
+o_line_target         out  4x18            target set of each line entry
+o_line_next_flag      out  4               next flag of each line entry
+o_line_maint_flag     out  4               maint flag of each line entry
+i_line_inst_valid     in   1               the install of a line entry is in S3
+i_line_inst_id        in   6               entry of the install
+o_rp_turn             out  1               the replay on o_rp belongs to a line
+                                           entry with the maint flag, so S0 takes
+                                           it only in a maintenance turn
+====================  ===  ==============  =========================================
+
 3. Entries
 ==========
 
@@ -387,6 +453,60 @@ is high or, with i_q_replay high in that query, ``i_q_entry``. A release in
 cycle t makes the entry free from cycle t+1, so an entry with no waiters and
 no fix-up is valid and done for exactly one cycle unless it is referenced.
 ``o_row_ready`` of a free entry keeps its last value.
+
+3.6 Line entries
+----------------
+
+A line entry owns one tag-cache line (set[LINE_W-1:0]) and records the set
+that it fills (the target), the set that the line held (the old set, if the
+line was valid), the dirty bit of the line and the maint and next flags. No
+two line entries own one line. The entry moves through the steps below. The
+tracker does not see the block return to the tag pipeline, so an entry stays
+in FETCH until the install's S3.
+
+=========  ===================================================================
+Step       Work and exit
+=========  ===================================================================
+WAIT_OLD   waits until no data entry has the old set. Every data entry's set
+           is compared with the old set, and the allocations and victims of
+           the cycle are counted, and the result is registered. A dirty line
+           then goes to READ, a clean or invalid one sends its fetch and goes
+           to FETCH (one fetch per cycle, lowest entry first)
+READ       asks for the read slot until i_line_rd_take, and goes to FETCH at
+           i_line_rd_done
+FETCH      waits for i_line_inst
+PASS       the waiters listed at the install replay in list order. The pass
+           ends when its last node is popped
+=========  ===================================================================
+
+The dirty bit is loaded from i_line_alloc.dirty and set by every
+i_line_dirty update. An entry in WAIT_OLD with no owner of its old set leaves
+it one cycle after the last such owner is released. Its fetch or read-slot
+request then appears one cycle later.
+
+At the install the tail of the entry's list, after a join of the same cycle,
+becomes the end of the pass. If the list is empty the pass has already
+ended. The replay engine treats the entry as done while it is in PASS, and
+a run of it stops after the pass's last node, so waiters that joined behind
+the pass, again or new, are replayed in a later run. A replay that finds the
+line holding another set is popped and joined again in the same cycle, which
+keeps it in order behind the pass.
+
+Once the pass has ended, o_line_own_rearm is high for the entry. Its next
+replay that finds the line holding another set re-arms it with
+i_line_alloc.rearm set, the installed set as old set and the replay's set as
+target, and is cancelled, so it stays at the head. The entry is released at
+the end of the first cycle after the pass in which its list is empty and
+nothing holds it as in section 3.5 (an S2 answer by line, a replay's select,
+or an update naming it). A probe entry has no waiter, so it is released one
+cycle after its install. An entry is never released with a waiter in its
+list.
+
+The answer by line shows the entries after the allocation of the same cycle.
+The S2 lookup that follows an allocating lookup sees the new entry through a
+line compare registered one cycle earlier, and every later query sees it as
+stored. o_line_own_rearm includes a pass end popped in the same cycle and
+excludes a re-arm of the same cycle.
 
 4. Ownership lookups
 ====================
@@ -564,6 +684,14 @@ free entry and node counts        o_admit_ok                              t+1
 Given inputs that keep the rules of section 11, the tracker guarantees the
 following.
 
+- No tag-cache line has two line entries, and no data miss takes a line
+  entry (asserted).
+- A line entry leaves WAIT_OLD, and is installed, only while no data entry
+  has its old set (asserted, and proved at small sizes, as section 7 of the
+  top-level verification document lists).
+- A line entry's waiters are replayed only after its install, and a
+  released line entry has an empty list (asserted).
+
 - An ownership answer is exact as defined in section 4.
 - An entry named by ``o_own_id`` or selected for ``o_sel`` in the cycle after
   a query is not released at the end of that cycle, and an entry that an
@@ -593,7 +721,7 @@ following.
 ======================
 
 The tag pipeline and the data side must keep the rules below. Rules 1 to 7,
-15 and 17 are asserted in the tracker.
+15 and 17 to 20 are asserted in the tracker.
 
 1. ``i_alloc`` with rearm = 0 names the entry that ``o_free_id[0]`` named in
    the previous cycle. ``i_victim`` comes only with ``i_alloc`` and names the
@@ -610,9 +738,10 @@ The tag pipeline and the data side must keep the rules below. Rules 1 to 7,
 6. Each ``i_mt_done`` lane and ``i_pf_drop`` names a valid entry and one of
    its pending sectors. No two of them name the same entry and sector.
 7. ``i_evict_wb`` names a valid entry with wb_wait set.
-8. ``i_join`` and ``i_pop`` never name the same entry in one cycle. The
-   slice does not drive both in one cycle, because a join comes from a new
-   lookup and a pop from a replay.
+8. ``i_join`` and ``i_pop`` name the same entry in one cycle only for a line
+   entry's waiter that is joined again (section 3.6). Otherwise a join comes
+   from a new lookup and a pop from a replay, so the slice does not drive
+   both for one entry.
 9. ``i_pop`` is driven only with the retire of a waiter's replay that was the
    head of its list and passed, and ``i_pop_maint`` equals is_maint of that
    word.
@@ -633,6 +762,19 @@ The tag pipeline and the data side must keep the rules below. Rules 1 to 7,
     every cycle in which i_alloc_valid or i_victim_valid is high. The
     tracker uses them in place of its own compares, so a wrong match gives a
     wrong answer.
+18. ``i_line_alloc`` with rearm = 0 names the entry that o_line_free_id named
+    in the previous cycle, for a target set of the line queried in S1 two
+    cycles before. With rearm = 1 it names the entry selected by the replay
+    in S2 in the previous cycle, whose pass has ended, for a set of the same
+    line.
+19. ``i_line_rd_take`` comes only while o_line_rd_valid is high,
+    ``i_line_rd_done`` names an entry whose read slot was taken, and
+    ``i_line_inst`` names an entry in FETCH.
+20. ``i_line_dirty`` names a valid line entry, and a waiter of a line entry
+    is popped only in PASS.
+21. No data entry is allocated for a set whose line has a line entry past
+    WAIT_OLD. The tag pipeline keeps this because every lookup of such a
+    line joins the line entry.
 
 12. Left unspecified
 ====================

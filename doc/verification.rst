@@ -1637,6 +1637,13 @@ and is never replayed after its pop
 A later waiter of an entry is replayed only    bdz_miss_tracker        bounded, depth 9  pass    15 s
 after a new replay of each earlier one, or
 after the earlier one was popped
+No tag-cache line has two line entries         bdz_miss_tracker        bounded, depth    pass    190 s
+                                               (4096 sets, 256 lines,  22
+                                               ENTRIES 6, LINES 2,
+                                               NODES 6)
+A line entry leaves WAIT_OLD, and is           bdz_miss_tracker (as    bounded, depth    pass    190 s
+installed, only while no data entry has its    above)                  22
+old set
 The head of an ID is its oldest open burst,    bdz_host_order          bounded, depth    pass    5 s
 one head per ID, and occupancy matches the     (ENTRIES 4, two IDs)    11
 allocations
@@ -1855,6 +1862,8 @@ Checker                         Bound by                Tests
 ==============================  ======================  ==================================
 bdz_miss_tracker_props          mt_twin.f               mt_rand_twin,
                                                         mt_wait_replay_order_twin
+bdz_miss_tracker_props,         mt_line.f               mt_line_alloc_join and the
+bdz_miss_tracker_line_props                             other mt_line tests
 bdz_host_port_props,            host_twin.f             host_rand_twin,
 bdz_host_order_props                                    host_backpressure_twin
 bdz_chan_sched_props            bdz_chan_sched_bind.sv  chan_rand_timings_twin,
@@ -1877,6 +1886,16 @@ the write order for every sector (a_far_wr_after_reads).
   victims carry superblocks that no entry owns. A replay passes only as the
   head of a done entry. Merges, hints, fix-ups, read-outs and maintenance are
   not driven.
+- Miss tracker line owners: three sets share line 0 and one set has line 1.
+  A lookup of an owned line joins its line entry, a line miss takes the free
+  line entry and joins it, and a lookup of a line that holds its set takes a
+  data entry or joins its owner. A line entry's replay is performed when the
+  line holds its set, re-arms the entry when its pass has ended and is popped
+  and joined again otherwise. The read slot is taken and done, installs come
+  after the fetch, and dirty updates name valid line entries, all at free
+  times. Replays of data entries are only popped, so a performed replay that
+  allocates a new data entry is not driven, and victims, merges, errors and
+  maintenance are not driven either.
 - Host order table: only a head that was not allocated in the same cycle
   retires.
 - Far manager and far write path: a read of the watched sector does not enter
@@ -2054,6 +2073,43 @@ builds under Verilator with the coverage options of make coverage (about
 three minutes on two cores), and all eight tests pass there with the same
 check and cover counts as in the simulator of make test. make coverage
 itself was not run on the testbench.
+
+The line entries of a DRAM-tag build have a testbench of their own
+(tb_mt_line), which instantiates the tracker in the small tag-cache build
+(4096 sets, 256 lines). It drives the tracker from a model of the tag
+pipeline's stages, with a tag-cache model that records the set each line
+holds, and it takes the home of a fetch from the placement rules of the
+specification rather than from the package. Every cycle it checks that no
+data entry is offered from the line entries and that a fetch never leaves
+while a data entry has the old set. The tests below are directed.
+
+==============================  ============================================
+Test                            Stimulus and checks
+==============================  ============================================
+mt_line_alloc_join              a line miss takes a line entry, the lookup
+                                right behind it sees the owner through the
+                                allocation of the same cycle, all three
+                                waiters join, and nothing replays before the
+                                install
+mt_line_wait_old                a data entry has the old set; no fetch or
+                                read slot until it is released, then the
+                                clean fetch with the target's home
+mt_line_dirty_read              a tag write during WAIT_OLD makes the line
+                                dirty; the read slot is asked for and held
+                                until taken, and no clean fetch is sent
+mt_line_pass_two_sets           waiters of two sets: the installed set is
+                                performed in arrival order, the other set is
+                                joined again in order, the first replay after
+                                the pass re-arms the entry over the installed
+                                set, and the second fill releases the entry
+                                with an empty list
+mt_line_next_probe              a probe entry has no waiter and is released
+                                after its install, and a probe of an owned
+                                line takes nothing
+mt_line_maint_turn              replays of an entry whose first waiter is a
+                                maintenance lookup carry o_rp_turn and wait
+                                for a maintenance turn
+==============================  ============================================
 
 10. Mutants
 ===========
