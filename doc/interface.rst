@@ -9,8 +9,9 @@ Badajoz-MSC Interface Specification
 1. Overview
 ===========
 
-Badajoz-MSC is a memory-side cache controller for 256 MiB of stacked DRAM
-placed in front of DDR5 main memory. It sits below the coherence point and
+Badajoz-MSC is a memory-side cache controller for stacked DRAM placed in
+front of DDR5 main memory. The default build fronts a stack of 256 MiB, and
+one RTL fronts stacks of up to 4 GiB (section 1.1). It sits below the coherence point and
 sees only memory reads and writes, and software needs no knowledge of it. Four
 AXI4 host ports bring requests in, two AXI4 far-memory ports lead to DDR5, and
 four stacked-DRAM channels of 16 banks hold the cached data.
@@ -29,27 +30,61 @@ down), and far-memory manager m belongs to slice m.
 1.1 Parameters
 --------------
 
-The top level, bdz_top, has one parameter.
+The top level, bdz_top, has two parameters.
 
-=========  =======  ==========================  ==============
-Parameter  Default  Legal values                Meaning
-=========  =======  ==========================  ==============
-NUM_SETS   16384    power of two, 32 to 16384   sets per slice
-=========  =======  ==========================  ==============
+==============  =======  ===========================  ===========================
+Parameter       Default  Legal values                 Meaning
+==============  =======  ===========================  ===========================
+NUM_SETS        16384    power of two, 32 to 262144   sets per slice
+TAG_CACHE_SETS  16384    power of two, 256 to 16384   tag-cache lines per slice
+==============  =======  ===========================  ===========================
 
-The sizes below follow from NUM_SETS. The values are those of the default
-build.
+A build in which NUM_SETS is at most TAG_CACHE_SETS holds every tag in the
+SRAM of its slices. A build in which NUM_SETS is larger is a DRAM-tag build.
+It holds the tags of each set in a 64-byte tag block in the stacked DRAM, and
+the tag RAMs of each slice become a direct-mapped cache of these blocks, the
+tag cache, with TAG_CACHE_SETS lines (sections 4.6 and 5.9). A DRAM-tag build
+must have NUM_SETS of at least 4096.
 
-======================  ======================  =============
-Size                    Formula                 Default build
-======================  ======================  =============
-SET_W                   log2(NUM_SETS)          14
-TAG_W                   32 - SET_W              18
-Superblocks per slice   4 x NUM_SETS            65,536
-Cache capacity          8 x NUM_SETS x 2 KiB    256 MiB
-Rows per bank           NUM_SETS / 8            2,048
-Row address bits used   SET_W - 3               11
-======================  ======================  =============
+The sizes below follow from the parameters, with S = SET_W.
+
+=======================  ==============================  =======  =========  =========
+Size                     Formula                         Default  4 GiB      Small tag
+                                                                             cache
+=======================  ==============================  =======  =========  =========
+SET_W                    log2(NUM_SETS)                  14       18         12
+LINE_W                   log2(min(NUM_SETS,              14       14         8
+                         TAG_CACHE_SETS))
+TAG_W                    32 - LINE_W (stored tag field)  18       18         24
+Line tag width           S - LINE_W                      0        4          4
+Places per slice         4 x NUM_SETS                    65,536   1,048,576  16,384
+Stack size               8 x NUM_SETS x 2 KiB            256 MiB  4 GiB      64 MiB
+Cache capacity           stack size, less 1/128 in a     256 MiB  4064 MiB   63.5 MiB
+                         DRAM-tag build (4.6)
+Rows per bank            NUM_SETS / 8                    2,048    32,768     512
+Row address bits used    S - 3                           11       15         9
+Tag rows per channel     2^(S - 6) in a DRAM-tag build,  0        4,096      64
+                         else 0
+Tags in DRAM             NUM_SETS > TAG_CACHE_SETS       no       yes        yes
+=======================  ==============================  =======  =========  =========
+
+Three builds are shipped and tested, as listed below.
+
+================  ========  ==============  =======  ================================
+Build             NUM_SETS  TAG_CACHE_SETS  Stack    Use
+================  ========  ==============  =======  ================================
+default           16384     16384           256 MiB  release 1.0, tags in SRAM
+4 GiB             262144    16384           4 GiB    the product build with tags in
+                                                     DRAM, performance targets (15)
+small tag cache   4096      256             64 MiB   tests that need many line
+                                                     misses in a short run
+================  ========  ==============  =======  ================================
+
+In a build with tags in SRAM the tag-cache logic is not generated. The
+default build is therefore unchanged from release 1.0 in function, latency
+and timing, and every figure of this specification that is not marked as
+belonging to a DRAM-tag build holds for it as before. The one difference that
+software can see is the line_w field of CONFIG (section 13.4).
 
 1.2 Clock and reset
 -------------------
@@ -196,7 +231,7 @@ Name             Dir  Width    Description
 o_dram_rst_n     out  4 x 1    DRAM reset, active low
 o_dram_cmd       out  4 x 4    command code
 o_dram_bank      out  4 x 4    bank
-o_dram_row       out  4 x 11   row, for ACT
+o_dram_row       out  4 x 15   row, for ACT (section 4.3)
 o_dram_col       out  4 x 5    column (sector index), for RD and WR
 o_dram_wvalid    out  4 x 1    write data beat valid
 o_dram_wdata     out  4 x 256  write data
@@ -331,8 +366,8 @@ The host ports never answer EXOKAY or DECERR.
 
 Far memory and the host ports share one 44-bit address space, and far
 addresses equal host addresses. The placement functions below decide where a
-superblock lives in the cache. They are written for S = SET_W, and bit
-ranges past the top of a field read as zero.
+superblock lives in the cache. They are written for S = SET_W, up to 18,
+and bit ranges past the top of a field read as zero.
 
 4.1 Address fields
 ------------------
@@ -358,11 +393,15 @@ Field    Definition                            Width
 =======  ====================================  ==============================
 slice    XOR of all 33 bits of SB              1
 set      SB[S:1] XOR SB[2S:S+1]                S
-tag      SB[32:S+1]                            32 - S (TAG_W)
+tag      SB[32:S+1]                            32 - S
 =======  ====================================  ==============================
 
-The slice parity sends consecutive superblocks to alternate slices. Because
-2S is at most 28, SB[2S:S+1] lies inside the tag.
+The slice parity sends consecutive superblocks to alternate slices. Where 2S
+is at most 32, SB[2S:S+1] lies inside the tag. In a build with S above 16,
+the bits of SB[2S:S+1] past bit 32 read as zero, so set is SB[S:1] XOR
+SB[32:S+1], the tag extended with zeros, and the top 2S - 32 bits of set are
+those of SB[S:1] alone. In the 4 GiB build (S = 18), set[13:0] is SB[14:1]
+XOR SB[32:19] and set[17:14] is SB[18:15].
 
 4.3 Channel, bank, row and column
 ---------------------------------
@@ -383,7 +422,8 @@ column   sector                                                    5
 =======  ========================================================  =========
 
 The row is driven on the low S - 3 bits of o_dram_row, and the upper bits are
-zero in a build with fewer than 16384 sets. All four ways of a set lie in one
+zero. The default build uses bits 10:0 and drives bits 14:11 as zero, and
+the 4 GiB build uses all 15 bits. All four ways of a set lie in one
 channel and in four different banks. The mapping from (slice, set, way) to
 (channel, bank, row) is one to one.
 
@@ -414,19 +454,160 @@ row                        {2'b10, 9'h0A0} = 0x4A0 (1184)
 column                     28
 =========================  ==================================================
 
+In the 4 GiB build (S = 18) the same address and way give set 0x3_4AA3,
+channel 3, bank 2 and the 15-bit row {2'b10, 13'h1A55} = 0x5A55 (23125).
+Section 4.10 works this case out.
+
 4.5 Rebuilding a far address
 ----------------------------
 
 A victim's far address is rebuilt from its slice, set and stored tag. The
 tag gives SB[32:S+1] directly, and so also SB[2S:S+1]. Then SB[S:1] is
 set XOR SB[2S:S+1], and SB[0] is the slice XOR the parity of SB[32:1]. The
-far address of sector k is {SB, k, 6'b0}. In the example, tag 0x2_792D gives
+far address of sector k is {SB, k, 6'b0}. In a DRAM-tag build the tag is
+the low 32 - S bits of the stored tag field (section 4.6). In the example, tag 0x2_792D gives
 SB[28:15] = 0x392D, set 0x141C gives SB[14:1] = 0x2D31, SB[32:1] has 17 bits
 set, and SB[0] = 1 XOR 1 = 0, which returns SB = 0x1_3C96_DA62.
 
 A DRAM location is turned back into a superblock in the same way. The way is
 the top two bits of the row, set[S-1:5] is the rest of the row, set[4:1] is
 ((bank - 4 x way) mod 16) XOR F, and set[0] follows from c.
+
+4.6 Tag-cache line and stored tag
+---------------------------------
+
+In a DRAM-tag build each set is cached in one line of the tag cache of its
+slice. The line and the tags are formed as follows, with L = LINE_W.
+
+================  ================================  ==========================
+Field             Definition                        Width
+================  ================================  ==========================
+line              set[L-1:0]                        L
+line tag          set[S-1:L]                        S - L
+stored tag field  {line tag, tag}                   32 - L (TAG_W)
+================  ================================  ==========================
+
+Each tag entry stores the stored tag field in place of the tag, so the line
+tag lies inside the entry's SECDED code word and each line holds four
+protected copies of it. An invalid entry also carries its line tag. A lookup
+compares the stored tag field of each way with {set[S-1:L], tag}, which is the
+superblock compare and the line compare in one. In a build with tags in SRAM
+the line tag is empty and the stored tag field is the tag, as in release 1.0.
+In the 4 GiB build the stored tag field is 18 bits wide, as in the default
+build.
+
+4.7 Reserved sets
+-----------------
+
+In a DRAM-tag build a set whose top five bits set[S-1:S-5] are all ones is a
+reserved set, which is 1/32 of the sets. The row of way 3 of a reserved set
+holds tag blocks instead of a superblock. Way 3 of a reserved set is never
+looked up, allocated, counted as a hit or chosen as a victim, as if every way
+mask cleared it (section 5.10). The cache capacity is therefore 1/128 smaller
+than the stack. A build with tags in SRAM has no reserved set.
+
+4.8 Home of a tag block
+-----------------------
+
+Each set has one tag block, and its place in the DRAM is the home of the set.
+The homes of the sets of slice q are the way-3 rows of the reserved sets of
+that slice. The home of set s is computed as follows, with chan_of, bank_of
+and row_of the channel c, bank and row functions of section 4.3.
+
+==============  ==========================================================  =====
+Field           Definition                                                  Width
+==============  ==========================================================  =====
+h               NOT chan_of(s), the home channel within the slice           1
+u               s[S-1:6]                                                    S - 6
+r               {5'b11111, u, r0}, with r0 chosen so that chan_of(r) = h    S
+home channel    2 x q + h                                                   2
+home bank       bank_of(r, 3)                                               4
+home row        row_of(r, 3) = {2'b11, r[S-1:5]}                            S - 3
+home column     s[5:1]                                                      5
+==============  ==========================================================  =====
+
+A block is never in the channel of its set's own ways, and so never in one of
+their banks. The mapping from (slice, set) to (channel, bank, row, column) is
+one to one onto the way-3 rows of the reserved sets, so each channel holds
+2^(S-6) tag rows (4096 in the 4 GiB build, 64 in the small tag-cache build).
+A home row holds the 32 sets of one value of u whose own ways lie in the other
+channel of the slice. These are 16 sets of a group of 32 (one value of
+s[S-1:5]) and the 16 of the neighbouring group (s[5] flipped). A unit-stride
+stream, which visits consecutive sets of a slice, therefore opens each of
+the two tag rows of a value of u once per 64 superblocks of the slice.
+
+The home row equals {7'b111_1111, s[S-1:10]}, so the row number gives s[S-1:10].
+Within a row number the 16 values of s[9:6] give 16 different banks, and
+bank_of then gives s[9:6] back. The column gives s[5:1], and s[0] follows from
+h.
+
+4.9 Tag block layout
+--------------------
+
+A tag block is one 64-byte sector of 512 bits, written and read like any
+sector with the near-data code of section 7.1 on each 64-bit word. Its fields
+are listed below, with E = 73 + TAG_W the width of a tag entry's code word
+(91 bits in the 4 GiB build, 97 in the small tag-cache build).
+
+===================  =====================================================
+Bits                 Content
+===================  =====================================================
+128w + E - 1 to      tag entry of way w (w = 0 to 3), its code word as
+128w                 stored in the tag RAM: data bit i of the tag-entry
+                     code (section 7.1) at 128w + i, then check bit j at
+                     128w + 65 + TAG_W + j
+122 to 120           pseudo-LRU bits b2, b1, b0 of the set (section 5.3),
+                     b0 at bit 120
+all others           zero
+===================  =====================================================
+
+Entry w lies in the 64-bit words 2w and 2w + 1, and the pseudo-LRU bits lie
+in word 1 with entry 0. An invalid block, as written at initialization
+(section 9.2), holds four invalid entries with the set's line tag, present
+and dirty zero and good check bits, and pseudo-LRU bits of zero. The entry of
+a way that is gated (section 8.5) is written to the block as an invalid entry
+of that form.
+
+4.10 Worked example in the 4 GiB build
+--------------------------------------
+
+The example takes the address of section 4.4, A = 0x9E4_B6D3_172C, in the
+4 GiB build (S = 18, LINE_W = 14) and places its superblock in way 2. The
+steps are shown below.
+
+=========================  ==================================================
+Step                       Value
+=========================  ==================================================
+SB = A[43:11]              0x1_3C96_DA62
+sector = A[10:6]           28 (0x1C)
+slice q                    1, because SB has 17 bits set
+SB[18:1]                   0x3_6D31
+SB[32:19]                  0x2792, and SB[36:33] reads as zero
+set                        0x3_6D31 XOR 0x0_2792 = 0x3_4AA3 (215715)
+tag = SB[32:19]            0x2792
+line = set[13:0]           0x0AA3 (2723)
+line tag = set[17:14]      0xD
+stored tag field           {4'hD, 14'h2792} = 0x3_6792
+reserved                   no, set[17:13] = 5'b11010
+c                          set[0] = 1 and the odd bits 1 to 17 are 1, 0, 1,
+                           1, 1, 1, 0, 0, 1, so c = 1
+channel                    2 x 1 + 1 = 3
+F                          set[8:5] = 0x5, set[12:9] = 0x5, set[16:13] =
+                           0xA, set[17] = 1, so F = 0xB
+bank of way 2              ((0x1 XOR 0xB) + 8) mod 16 = 2
+row of way 2               {2'b10, 13'h1A55} = 0x5A55 (23125)
+column                     28
+h                          NOT c = 0
+u = set[17:6]              0xD2A
+r                          {5'b11111, 12'hD2A, r0} = 0x3_FA54 + r0, and
+                           chan_of(0x3_FA55) = 0, so r0 = 1 and
+                           r = 0x3_FA55
+home channel               2 x 1 + 0 = 2
+home bank                  r[4:1] = 0xA, F of r = 0x2 XOR 0xD XOR 0xF XOR
+                           0x1 = 0x1, so ((0xA XOR 0x1) + 12) mod 16 = 7
+home row                   {2'b11, 13'h1FD2} = 0x7FD2 (32722)
+home column                set[5:1] = 17
+=========================  ==================================================
 
 5. Cache behaviour
 ==================
