@@ -328,7 +328,7 @@ one sector marks only the beats of that sector (section 7).
 B is sent when all sector requests of the burst have had their final lookup.
 The final lookup is the one that performs the write, sends it to far memory,
 or finds an error. A lookup that only makes the request wait (for a superblock
-owner or a full miss tracker) is not final. B of one ID is sent in AW order,
+owner, a tag-cache line or a full miss tracker) is not final. B of one ID is sent in AW order,
 and B of different IDs may be sent in any order. o_host_bresp is SLVERR if any
 sector of the burst met an uncorrectable tag error, and OKAY otherwise.
 
@@ -809,6 +809,109 @@ to T_REF cycles (section 10.2) later:
 The data seen at the host ports is the data that a plain memory would return,
 except after the errors of section 7. The cache shows itself only through its
 counters, its latency and its far-memory traffic.
+In a DRAM-tag build the tag cache adds nothing that software can observe
+besides latency, the slice counters of section 13.10 and the ACT, RD and WR
+commands of tag blocks on the stacked-DRAM channels. Tag blocks never reach
+the far-memory ports.
+
+5.9 Tag cache
+-------------
+
+In a DRAM-tag build the tag RAMs and the pseudo-LRU array of a slice hold
+TAG_CACHE_SETS lines, addressed by line (section 4.6). A line holds the four
+tag entries and the pseudo-LRU bits of one set, and has a valid, a dirty and a
+next bit beside them. A line is dirty when an entry of it has changed since it
+was installed. A change of the pseudo-LRU bits alone does not make it dirty,
+so a line that only served reads is dropped without a write-back. The next bit
+marks a line installed by a next-line fetch (section 5.11) and not yet used.
+All lines are invalid after reset.
+
+A lookup is a line hit when its line is valid and the line tag read from an
+entry that checks clean, among the ways read by lookups, equals set[S-1:L].
+Every other lookup is a line miss. A line hit that meets no line owner is
+performed as in sections 5.1 to 5.7.
+
+Each slice keeps four of its 64 tracker entries for line fills (line
+entries), and data misses use the other 60. A line miss takes a line entry as
+the owner of the line and becomes the first waiter in its list. Every later
+lookup of a line that has an owner joins the owner's list in arrival order,
+whether it is a line hit or not. Only the replays and fix-up lookups of the
+tracker entries that own a superblock, set or way of the set that the line
+holds are performed on the line instead. A lookup that needs a line entry or
+a wait node when none is free is parked in the retry queue (C25).
+
+A line entry fills its line in the steps below.
+
+1. It waits until no tracker entry owns a superblock, set or way of the set
+   that the line holds (the old set), because those owners still write the
+   line. Meanwhile the replays and fix-ups that belong to those owners are
+   performed on the line, and every other lookup of the line waits.
+2. If the line is dirty, its block is read as lookups see it, tag changes not
+   yet in the RAMs included, and written to the home of the old set as one WR.
+3. The block of the new set is read from its home as one RD and checked with
+   the near-data code. The RD is sent only after the data of the write-back
+   has left the slice, and a WR and a later RD of one home keep their order
+   (C21).
+4. The block is installed in one lookup slot, which writes every way RAM, the
+   pseudo-LRU bits and the line state together. The line becomes valid, dirty
+   only if a word of the block was corrected (E10), and next only for a
+   next-line fetch. Tag changes of the old set that have not reached the RAMs
+   are dropped, because the write-back of step 2 already holds them.
+5. The waiters present at the install form a pass and are taken in arrival
+   order. A waiter of the installed set is replayed and performed. A waiter of
+   another set goes back to the tail of the list without a lookup. Lookups
+   that arrive during the pass join at the tail. When the pass ends and the
+   list is not empty, the entry starts again at step 1 for the set of the new
+   head, with the installed set as the old set. When the list is empty, the
+   entry is released.
+
+Two sets that share a line therefore take turns once per batch of waiters,
+and neither can starve the other. A line entry has its own 64-byte block
+buffer and one place reserved for block commands in each channel queue of its
+slice, so a fill never waits for a write-buffer slot or a queue place that
+host requests hold. A fill waits only for owners of its old set, and those
+never wait for a fill, so fills cannot deadlock.
+
+5.10 Reserved sets and way masks
+--------------------------------
+
+Way 3 of a reserved set (section 4.7) is never an allowed way of section 5.3,
+whatever the way mask, and a lookup never hits it. The victim choice of
+section 5.3 treats it as any way that is not allowed. A partition whose mask allows only way 3 has no allowed way in
+a reserved set, and its misses there are served as not allocated (section
+8.6). Way 3 of a reserved set is not walked by maintenance, and its row is
+never read or written by lookups.
+
+5.11 Next-line fetch
+--------------------
+
+A stream that misses its line would make the later sectors of each superblock
+wait for the fill, so a line fill also fetches the block that the stream needs
+next. When a line entry is taken for a host lookup of superblock SB, the slice
+takes the next superblock of the same slice, SB' (the superblock of pair
+SB[32:1] + 1 that the slice holds), and its set N. A next-line fetch of N is
+started when all of the following hold:
+
+- the line of N is invalid or holds another set, and has no owner,
+- at least two line entries are free, so a next-line fetch never takes the
+  last one,
+- the throttle below lets the candidate through.
+
+The fetch takes a line entry with no waiter and fills the line of N by steps 1
+to 4 of section 5.9, installing it with its next bit set. Its probe of the line
+takes a lookup slot only when no other lookup, replay, retry or maintenance
+lookup wants it, and a probe not served within 64 cycles is dropped. The home
+function places the next block mostly in the tag row of the same value of u in
+the other channel of the slice, which the stream opens anyway.
+
+A next-line fill is used when a host lookup is a line hit on a line whose next
+bit is set, which clears the bit. It is wasted when its line is replaced while
+the bit is set. Each slice keeps the outcomes of the last 16 next-line fills
+judged, all counted as used after reset. While fewer than pf_threshold
+(CACHE_CTRL bits 11:8, the threshold of the sector prefetcher in section 5.4)
+of them were used, only every 16th candidate is fetched, and the others are
+dropped. pf_enable does not affect next-line fetches. SL_LINE_NEXT counts the
+next-line fills started.
 
 6. Ordering and conflicts
 =========================
@@ -910,7 +1013,38 @@ C24   Far port holding a READY low  that slice's far requests wait, and when its
 C25   Miss tracker or wait store    the slice stops admitting new requests, and lookups in
       full                          flight that need an entry retry ahead of new input, in
                                     order per superblock
+C26   Requests to two sets that     each request waits on the line in arrival order and is
+      share one tag-cache line      performed in the pass of its own set (5.9). The order
+                                    between the two sets is free, and after each install
+                                    every waiter of the installed set is performed before
+                                    the other set may start a fill
+C27   Write to a set whose line is  the write waits on the line, whether its set is the old
+      being filled                  set or the new one, and is performed in arrival order
+                                    with the other waiters of its set. Its B waits for that
+                                    lookup (3.4), and later requests to its sector wait
+                                    behind it in the hazard table (C5)
+C28   Maintenance lookup and a      the maintenance lookup waits on the line like a host
+      line fill                     lookup. A walk lookup that misses its line fills it,
+                                    and its install and replay take maintenance turns
+                                    (8.4). Its order against host requests to the same
+                                    superblock is free (C14)
+C29   Line fill and a way power     a fill installs the entries of the ways read by lookups
+      command                       at its install, and of the ways that a grow in progress
+                                    adds. Entries of gated ways are not installed, and are
+                                    written back as invalid entries (4.9). When a shrink or
+                                    a grow completes, the removed or added ways are invalid
+                                    in every set, whether its block is in the tag cache or
+                                    in DRAM
+C30   Lookup of a line that a       the lookup waits on the next-line entry and is performed
+      next-line fetch is filling    after its install, as in C26
+C31   Write-back of a tag block     the RD returns the written block (C21)
+      and a later read of the same
+      block
 ====  ============================  ==========================================================
+
+The cases C26 to C31 arise only in a DRAM-tag build. Waiting on a tag-cache
+line changes no outcome of the cases above, and the ordering rules of section
+6.1 hold unchanged.
 
 7. Errors
 =========
@@ -923,7 +1057,9 @@ defined response at the host port, a log entry and an interrupt.
 
 Each 64-bit word of near data carries 8 SECDED check bits, written with the
 data and checked on each near read. Each tag entry carries 8 SECDED check
-bits over its tag, valid, present and dirty fields. A correctable error is a
+bits over its stored tag field, valid, present and dirty fields. In a
+DRAM-tag build a tag block carries the near-data code on each of its words as
+well (section 4.9). A correctable error is a
 single-bit error, including one in a check bit, and an uncorrectable error is
 a double-bit error.
 
@@ -945,7 +1081,7 @@ near data   0 to 63        bit i of the word, data[64w+i] of a beat (11.2)
 tag entry   0 to 31        dirty bit of sector i
 tag entry   32 to 63       present bit of sector i - 32
 tag entry   64             valid
-tag entry   65 to          tag bit i - 65
+tag entry   65 to          bit i - 65 of the stored tag field (4.6)
             64 + TAG_W
 ==========  =============  ===================================================
 
@@ -1003,7 +1139,37 @@ E7    Far read error or poison      a far read fails unless both beats are OKAY 
 E8    Far write error               BRESP other than OKAY. Nothing is retried, and the host
                                     has already had its B. Logged with the burst address.
                                     ERR_CNT_FAR_WR, far_wr_err
+E9    Uncorrectable word in a       the block is installed. Every entry with a bit in that
+      fetched tag block             word is installed as an entry with an uncorrectable
+                                    error, and the first lookup that reads it handles it as
+                                    E2, with the same count, log and interrupt. Pseudo-LRU
+                                    bits in that word are installed as zero. The replays of
+                                    the pass are performed on the line even if no entry
+                                    checks clean. The word is not counted as a near-data
+                                    error
+E10   Correctable word in a         the word is corrected, and the line is installed dirty so
+      fetched tag block             that the corrected block reaches DRAM when the line is
+                                    replaced. The host sees no error. ERR_CNT_NEAR_CE, ce
+E11   Entry error in a dirty line   the line takes its line tag from an entry that checks
+      at its write-back             clean and is written back. A correctable entry is written
+                                    corrected, ERR_CNT_TAG_CE, ce. An uncorrectable entry is
+                                    handled as E2: it is written as an invalid entry, so its
+                                    dirty data is lost. Logged with slice, set and way and
+                                    address zero. ERR_CNT_TAG_UE, tag_ue
+E12   Every entry of a dirty line   line lost. The line is dropped without a write-back, and
+      uncorrectable at its          its home keeps an older block, so later lookups of its
+      write-back                    set may return stale data with OKAY. The error is fatal,
+                                    and the cache must be reset before its data is trusted
+                                    again. Logged as kind 6 with slice and line index.
+                                    ERR_CNT_TAG_UE once, interrupt bit 7 line_lost
 ====  ============================  ==========================================================
+
+The cases E9 to E12 arise only in a DRAM-tag build. A dirty line is never
+dropped while one of its entries checks clean, because its home block would
+then bring back superblocks that the line has replaced. Every entry in E11
+and E12 means every entry of a way read by lookups. A clean line is dropped
+without being read, so an error that arose in its RAM entries is not
+reported, and its home still holds the block as it was installed.
 
 A maintenance walk that finds an uncorrectable tag error handles the way as
 above and continues. A near word written with good check bits stops being
