@@ -1236,6 +1236,12 @@ than a whole-cache walk of the same slices, and software should prefer the
 whole-cache form for ranges larger than the cache. The order of the walk is
 free.
 
+In a DRAM-tag build a whole-cache walk covers all NUM_SETS sets of each
+slice, whether their blocks are in the tag cache or in DRAM. A walk or range
+lookup whose set is not in its line fills the line as a host lookup does
+(section 5.9), and waits on the line like one. Line fills of maintenance
+lookups are counted in SL_LINE_MISS. Way 3 of a reserved set is not walked.
+
 8.3 Completion
 --------------
 
@@ -1298,6 +1304,13 @@ turn back and no host lookup changes the oldest entry as it is written. Where
 maintenance changes merge into open entries, the walk issues more lookups in
 its turns, up to one in eight cycles.
 
+In a DRAM-tag build the install and the replays of a line fill whose first
+waiter is a maintenance lookup are served only in maintenance turns, as owed
+drains are, so maintenance and its fills keep to one lookup slot in eight
+while host requests wait. The installs of fills started by host lookups and
+next-line fetches take ordinary lookup slots, and T_SLOT counts them (section
+10.2).
+
 8.5 Way power
 -------------
 
@@ -1318,6 +1331,15 @@ A grow writes invalid entries with good check bits into all sets of the added
 ways, one lookup for each set and added way, which takes the number of added
 ways times NUM_SETS lookup slots per slice under the share of section 8.4. Lookups and allocations then use the added ways, and the status
 is updated as for a shrink.
+
+In a DRAM-tag build a shrink invalidates the removed ways of every set in the
+stack, and a grow initializes the added ways of every set, so both walk all
+NUM_SETS sets and fill lines as in section 8.2. A grow therefore takes the
+number of added ways times NUM_SETS lookup slots per slice, plus the installs
+of its line fills. The entries of gated ways in a fetched block are not
+installed, and a write-back writes them as invalid entries (section 4.9). The
+ways that a grow in progress adds are installed from the block, so their
+initialization survives the replacement of the line.
 
 A gated way is never read or written by lookups, maintenance or error
 injection, and its entries are not kept. A shrink from four ways to one, or a
@@ -1387,9 +1409,45 @@ cycle 1                  o_dram_rst_n rises. The channels then issue only
                          NOP for t_init cycles (the reset value of T_INIT)
                          before their first other command. Host requests
                          that reach a channel before then wait
+after t_init             in a DRAM-tag build, each channel writes an invalid
+                         block (section 4.9) into every home it holds, one
+                         tag row at a time with an ACT and 32 WR, all four
+                         channels at once. The slices clear the line state
+                         of the tag cache instead of writing all sets
 at most cycle            initialization is done. MAINT_STATUS.init clears,
-NUM_SETS + 16            and the host ports accept transfers
+NUM_SETS + 16, or T_TI   and the host ports accept transfers
+in a DRAM-tag build
 =======================  ====================================================
+
+In a DRAM-tag build the writing of the homes sets the time of the
+initialization. Each channel holds R = 2^(S-6) tag rows, and the rows of one
+row number lie in 16 different banks (section 4.8), so each row is opened in
+another bank while the WRs of the row before it are still issued. The data
+bus then carries one row per 32 x t_ccd cycles. A refresh tick can delay the
+ACT of the next row by at most t_rfcpb + t_rcd, when the per-bank refresh of
+that bank falls just ahead of it. With the reset values of the timings, the
+initialization ends within T_TI cycles, defined below. E_TI is the estimate,
+from the rise of o_dram_rst_n and t_init to the precharge after the last WR,
+and T_TI adds a margin of 15% to it.
+
+=====  ==================================================================
+Term   Formula
+=====  ==================================================================
+E_TI   1 + t_init + t_rcd + t_wl + 2 + t_wr + t_rp
+       + ceil(32 x t_ccd x R x t_refi / (t_refi - t_rfcpb - t_rcd))
+T_TI   ceil(1.15 x E_TI)
+=====  ==================================================================
+
+The figures of the DRAM-tag builds are listed below. The clearing of the
+line state, the pseudo-LRU array and the touch table ends earlier, and the
+default build keeps its bound of NUM_SETS + 16 cycles.
+
+===============  =====  ===========  ===========  ===================
+Build            R      Data bus     E_TI         T_TI
+===============  =====  ===========  ===========  ===================
+4 GiB            4096   262,144      274,592      315,781
+small tag cache  64     4,096        4,381        5,039
+===============  =====  ===========  ===========  ===================
 
 Host managers may assert AWVALID, WVALID or ARVALID from cycle 0, and those
 requests are accepted once initialization is done. The DRAM initialization
