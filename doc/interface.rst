@@ -682,6 +682,7 @@ another superblock took the entry in between. Initialization clears the table.
 
 The allowed ways of an allocation are the ways set in the way mask of the
 request's partition, less the ways not enabled for allocation (section 8.5),
+less way 3 in a reserved set of a DRAM-tag build (section 5.10),
 less any way whose superblock is owned by the miss tracker. A superblock is
 owned while it is being allocated or filled, during a read-merge-write, while
 it is a victim being written back, and while a maintenance walk cleans it.
@@ -1350,7 +1351,8 @@ grow from one to four, is a single command.
 
 The allowed ways of an allocation are defined in section 5.3. When none is
 left, because the partition's way mask is zero, the mask names only removed
-ways, or all allowed ways are owned, the request is served as not allocated.
+ways, the mask names only way 3 and the set is reserved (section 5.10), or
+all allowed ways are owned, the request is served as not allocated.
 A read bypasses the cache and a write goes around it. Hits are not affected,
 so a request of any partition hits in any way that is read by lookups.
 
@@ -2004,7 +2006,8 @@ cycles enters self-refresh as soon as the hold ends.
 o_dram_rst_n is low while i_rst_n is low and rises in the first cycle after
 reset (section 9.2). The channel then issues only NOP for t_init cycles, with
 the reset value of T_INIT. The first refresh tick comes t_refi cycles after
-that.
+that. In a DRAM-tag build the first commands after t_init write the homes
+of the tag blocks (section 9.2).
 
 11.8 Scheduling
 ---------------
@@ -2146,7 +2149,7 @@ Offset        Name                Access  Reset         Description
 0x060         WAY_PWR_CMD         RW      0x0000_0004   way power command
 0x064         WAY_PWR_STATUS      RO      0x0000_0004   way power status
 0x080         IRQ_STATUS          W1C     0x0000_0000   interrupt status
-0x084         IRQ_ENABLE          RW      0x0000_003F   interrupt enable
+0x084         IRQ_ENABLE          RW      see 14        interrupt enable
 0x0A0         ERR_INJ_TAG         RWH     0x0000_0000   tag error injection
 0x0A4         ERR_INJ_NEAR        RWH     0x0000_0000   near-data error injection
 0x0C0         ERR_LOG_INFO        mixed   0x0000_0000   first error, kind and place
@@ -2161,24 +2164,32 @@ Offset        Name                Access  Reset         Description
 0x0F4         ERR_CNT_FAR_WR      CNT     0x0000_0000   far write errors
 0x100-0x14C   T_RCD to T_INIT     RW      section 11.3  DRAM timings, one per register
 0x200+0x40c   CH_* (nine)         CNT     0x0000_0000   channel counters, section 13.9
-0x300+0x40s   SL_* (ten)          CNT     0x0000_0000   slice counters, section 13.10
+0x300+0x40s   SL_* (fourteen)     CNT     0x0000_0000   slice counters, section 13.10
 ============  ==================  ======  ============  ===============================
 
 13.4 Identity and build
 -----------------------
 
 The two read-only registers at the start of the map identify the block and
-its build. The release is given as a major and a minor number, and this
-specification describes release 1.0.
+its build. The release is given as a major and a minor number. ID reads
+0x4244_5A10 (release 1.0) in every build, and CONFIG tells the builds apart.
 
-========  ==========  ======  ========  ===================================
-Register  Bits        Field   Reset     Description
-========  ==========  ======  ========  ===================================
-ID        31:8        ident   0x42445A  the letters BDZ in ASCII
-ID        7:4         major   0x1       major release number
-ID        3:0         minor   0x0       minor release number
-CONFIG    4:0         set_w   SET_W     log2(NUM_SETS) of the build
-========  ==========  ======  ========  ===================================
+========  ==========  =========  ========  ===================================
+Register  Bits        Field      Reset     Description
+========  ==========  =========  ========  ===================================
+ID        31:8        ident      0x42445A  the letters BDZ in ASCII
+ID        7:4         major      0x1       major release number
+ID        3:0         minor      0x0       minor release number
+CONFIG    4:0         set_w      SET_W     log2(NUM_SETS) of the build
+CONFIG    12:8        line_w     LINE_W    log2 of the tag-cache lines per
+                                           slice, log2(min(NUM_SETS,
+                                           TAG_CACHE_SETS))
+CONFIG    16          dram_tags  0 or 1    1 in a DRAM-tag build
+========  ==========  =========  ========  ===================================
+
+CONFIG reads 0x0000_0E0E in the default build, 0x0001_0E12 in the 4 GiB
+build and 0x0001_080C in the small tag-cache build. The default build read
+0x0000_000E in release 1.0, because line_w is new.
 
 13.5 Cache and channel settings
 -------------------------------
@@ -2196,7 +2207,8 @@ CACHE_CTRL     0        alloc_on_hint   1      allocate on the AxCACHE hint (5.2
 CACHE_CTRL     1        alloc_on_touch  1      allocate on a second touch (5.2)
 CACHE_CTRL     4        pf_enable       1      prefetch one sector per demand fill (5.4)
 CACHE_CTRL     11:8     pf_threshold    4      throttle below this many useful prefetches in the
-                                               last 16 (5.4)
+                                               last 16 (5.4), and the same for next-line
+                                               fetches in DRAM-tag builds (5.11)
 WAY_MASK0      4i+3:4i  part_mask[i]    0xF    ways that partition i (0 to 7) may allocate into,
                                                bit w for way w
 WAY_MASK1      4i+3:4i  part_mask[8+i]  0xF    the same for partitions 8 to 15
@@ -2296,12 +2308,15 @@ ERR_INJ_NEAR   8      double   RW      0 flip one bit, 1 flip two bits
 
 A tag injection flips bit 0 of the stored tag field, and bit 1 as well for a
 double flip, in the next tag entry written by the slice after arm is set. The
-writes that initialize the tags after reset or after a way grow do not count.
+writes that initialize the tags after reset or after a way grow do not count,
+and neither do the installs of tag blocks in a DRAM-tag build.
 A near injection flips data bit 0, and bit 1 as well for a double flip, of the
 first 64-bit word written by the next WR command of the channel, which is the
 lowest unmasked word of beat 0, or of beat 1 if beat 0 is wholly masked. The
-check bits are written unchanged. Writing arm again while it is set replaces
-the pending injection.
+check bits are written unchanged. The WR of a tag block, at a line
+write-back or at initialization, counts like any other WR, so a near
+injection can corrupt a block in DRAM (E9, E10). Writing arm again while it
+is set replaces the pending injection.
 
 At most one tag injection is armed at a time. Every write to ERR_INJ_TAG
 replaces the earlier setting in both slices, so arming one slice disarms the
@@ -2331,17 +2346,20 @@ ERR_LOG_INFO     0      valid     W1C     an error is held, and writing 1
 ERR_LOG_INFO     1      overflow  RO      another logged error came after or
                                           with the held one, cleared with valid
 ERR_LOG_INFO     6:4    kind      RO      1 tag, 2 near data, 3 far read,
-                                          4 far write
-ERR_LOG_INFO     9:8    unit      RO      slice for kinds 1, 3 and 4,
+                                          4 far write, 6 line lost (E12)
+ERR_LOG_INFO     9:8    unit      RO      slice for kinds 1, 3, 4 and 6,
                                           channel for kind 2
 ERR_LOG_INFO     13:12  way       RO      way for kinds 1 and 2, else 0
-ERR_LOG_SET      15:0   set       RO      set where the error was found
+ERR_LOG_SET      17:0   set       RO      set where the error was found,
+                                          line index for kind 6
 ERR_LOG_ADDR_LO  31:0   addr      RO      address bits 31:0
 ERR_LOG_ADDR_HI  11:0   addr      RO      address bits 43:32
 ===============  =====  ========  ======  ===================================
 
-For a far error the set is that of the logged address. The logged address
-is 64-byte aligned. For a tag error it is the sector
+For a far error the set is that of the logged address. ERR_LOG_SET holds
+SET_W bits, and its upper bits read zero, so the default build uses bits
+13:0 as in release 1.0. The logged address is 64-byte aligned. It is zero
+for kind 6 and for a tag error found at the write-back of a line (E11). For a tag error it is the sector
 address of the access whose lookup found the error, or zero for a
 whole-cache walk. For a near-data error it is the address of the sector that
 was read, rebuilt from its tag. For a far read error it is the address of the
@@ -2380,8 +2398,9 @@ time t_init, or in power-down or self-refresh.
 13.10 Slice counters
 --------------------
 
-Each slice has the ten counters below, at 0x300 + 0x40 x s plus the offset
-shown. All are of type CNT with reset value zero.
+Each slice has the fourteen counters below, at 0x300 + 0x40 x s plus the
+offset shown. All are of type CNT with reset value zero. The four line
+counters count only in a DRAM-tag build and read zero in the default build.
 
 ======  ============  =====================================================
 Offset  Name          Counts
@@ -2399,6 +2418,13 @@ Offset  Name          Counts
 0x1C    SL_FAR_PF     far sectors read by prefetch
 0x20    SL_FAR_WR     far sectors written (write-backs and write-arounds)
 0x24    SL_PF_DROP    prefetch candidates dropped by the throttle
+0x28    SL_LINE_HIT   host lookups, replays included, that found their set
+                      in the tag cache (line hits)
+0x2C    SL_LINE_MISS  line fills started for host or maintenance lookups,
+                      re-armed fills of a pass included, next-line fills
+                      excluded
+0x30    SL_LINE_WB    line write-backs (tag block WRs of dirty lines)
+0x34    SL_LINE_NEXT  next-line fills started (5.11)
 ======  ============  =====================================================
 
 A lookup that is cancelled and replayed because of a correctable tag error is
@@ -2423,10 +2449,15 @@ Bit    Field         Enable after reset  Set when
 5      far_wr_err    1                   a far write returns an error
 6      ce            0                   a correctable tag or near-data error is
                                          corrected
+7      line_lost     1 (DRAM-tag builds  a dirty line is lost (E12), DRAM-tag builds
+                     only)               only
 =====  ============  ==================  ==============================================
 
 IRQ_STATUS (offset 0x080) holds these bits as W1C, and IRQ_ENABLE (offset
-0x084) holds the matching enables as RW. Bits 31:7 of both are reserved.
+0x084) holds the matching enables as RW. Bits 31:8 of both are reserved. In
+a build with tags in SRAM bit 7 of both is reserved too, so the default
+build keeps the release 1.0 reset values (IRQ_ENABLE 0x0000_003F). A
+DRAM-tag build resets IRQ_ENABLE to 0x0000_00BF.
 
 15. Performance targets
 =======================
@@ -2453,3 +2484,24 @@ Energy is measured by the count of activates, the far bytes read beyond
 demand, and the powered-up idle cycles of the channels, which CH_ACT,
 SL_FAR_PF and CH_IDLE report. The design keeps each of them as low as the
 targets above allow.
+
+The 4 GiB build is designed to the targets below, under the same conditions.
+make test measures the first four, and make synth the last. Activates of tag rows are counted with those of data
+rows.
+
+====================================  =========================================
+Case                                  Target
+====================================  =========================================
+The cases of the table above, with    the targets of the table above
+the tag block of each set in the tag
+cache
+Unloaded read hit whose tag block     first R beat within 60 cycles of the AR
+must be fetched from a closed bank    handshake
+Four ports streaming reads over       85% of the peak bandwidth of the four
+resident data spread over the whole   channels, with one line miss per
+stack, refresh running                superblock
+Unit-stride miss stream over the      at most one ACT per eight sector
+whole stack                           transfers, tag-row ACTs included
+Synthesis of the 4 GiB build at the   worst setup slack of at least 0 ps at a
+slow corner                           clock period of 2222 ps
+====================================  =========================================
