@@ -853,8 +853,9 @@ A line entry fills its line in the steps below.
    the near-data code. The RD is sent only after the data of the write-back
    has left the slice, and a WR and a later RD of one home keep their order
    (C21).
-4. The block is installed in one lookup slot, which writes every way RAM, the
-   pseudo-LRU bits and the line state together. The line becomes valid, dirty
+4. The block is installed in one lookup slot, which writes every way RAM
+   except those of gated ways (section 8.5), the pseudo-LRU bits and the line
+   state together. The line becomes valid, dirty
    only if a word of the block was corrected (E10), and next only for a
    next-line fetch. Tag changes of the old set that have not reached the RAMs
    are dropped, because the write-back of step 2 already holds them.
@@ -1783,7 +1784,7 @@ stands for the fixed cycles of a fill's own pipeline (from the end of the
 wait to the read slot, from the read slot to the WR request, from the WR to
 the RD request, from the last beat of the RD to the install request, and from
 the install to the first replay). It is set by the RTL and stated in the
-architecture document. A lookup waits for at most one fill for each set of
+microarchitecture. A lookup waits for at most one fill for each set of
 the batches ahead of it in its line's list and one for its own set, at most
 W_S fills in all.
 
