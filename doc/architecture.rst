@@ -726,8 +726,9 @@ waiting. Its S2 takes a line entry with no waiter, marked next, when the line
 neither holds the set nor has an owner and at least two line entries are free.
 An accuracy counter counts a use when a host lookup finds its line holding its
 set with next set, which clears next, and a waste when a line with next set is
-replaced. While waste leads use by the sector prefetcher's throttle threshold,
-no probe is issued.
+replaced. The throttle follows the rule of the sector prefetcher
+(specification, section 5.11), so a throttled stream still fetches every
+16th candidate and can reopen it.
 
 4.4 Tag block transfers
 -----------------------

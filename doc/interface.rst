@@ -83,8 +83,7 @@ small tag cache   4096      256             64 MiB   tests that need many line
 In a build with tags in SRAM the tag-cache logic is not generated. The
 default build is therefore unchanged from release 1.0 in function, latency
 and timing, and every figure of this specification that is not marked as
-belonging to a DRAM-tag build holds for it as before. The one difference that
-software can see is the line_w field of CONFIG (section 13.4).
+belonging to a DRAM-tag build holds for it as before.
 
 1.2 Clock and reset
 -------------------
@@ -861,8 +860,9 @@ A line entry fills its line in the steps below.
    are dropped, because the write-back of step 2 already holds them.
 5. The waiters present at the install form a pass and are taken in arrival
    order. A waiter of the installed set is replayed and performed. A waiter of
-   another set goes back to the tail of the list without a lookup. Lookups
-   that arrive during the pass join at the tail. When the pass ends and the
+   another set is replayed too, finds the line holding another set and joins
+   the tail of the list again. Lookups that arrive during the pass join at
+   the tail. When the pass ends and the
    list is not empty, the entry starts again at step 1 for the set of the new
    head, with the installed set as the old set. When the list is empty, the
    entry is released.
@@ -2182,15 +2182,15 @@ ID        31:8        ident      0x42445A  the letters BDZ in ASCII
 ID        7:4         major      0x1       major release number
 ID        3:0         minor      0x0       minor release number
 CONFIG    4:0         set_w      SET_W     log2(NUM_SETS) of the build
-CONFIG    12:8        line_w     LINE_W    log2 of the tag-cache lines per
-                                           slice, log2(min(NUM_SETS,
-                                           TAG_CACHE_SETS))
+CONFIG    12:8        line_w     see text  log2(TAG_CACHE_SETS) in a DRAM-tag
+                                           build, 0 in a build with tags in
+                                           SRAM
 CONFIG    16          dram_tags  0 or 1    1 in a DRAM-tag build
 ========  ==========  =========  ========  ===================================
 
-CONFIG reads 0x0000_0E0E in the default build, 0x0001_0E12 in the 4 GiB
-build and 0x0001_080C in the small tag-cache build. The default build read
-0x0000_000E in release 1.0, because line_w is new.
+CONFIG reads 0x0000_000E in the default build, as in release 1.0,
+0x0001_0E12 in the 4 GiB build and 0x0001_080C in the small tag-cache
+build.
 
 13.5 Cache and channel settings
 -------------------------------
