@@ -35,6 +35,7 @@ rtl/bdz_mt_wait.sv
 rtl/bdz_miss_tracker.sv
 rtl/bdz_alloc_filter.sv
 rtl/bdz_prefetcher.sv
+rtl/bdz_line_next.sv
 rtl/bdz_slice_ctrl.sv
 rtl/bdz_dp_chan.sv
 rtl/bdz_datapath.sv
