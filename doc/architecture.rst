@@ -639,22 +639,28 @@ for ownership, placement and the data side.
 4.2 Line state and line outcome
 -------------------------------
 
-A module beside the pseudo-LRU array (``bdz_tag_line``) holds three bits per
-line: valid, dirty and next. It is read in S0 at the chosen line and written
-from S3, and S1 and S2 take its value with the forwarding of the pseudo-LRU
-word (section 2.3.3). Its write port (``i_wr_valid``, ``i_wr_line``,
-``i_wr_state`` of type ``line_state_t``) is the one that the testbench
-mirrors. Every S3 tag write other than an install sets dirty. A pseudo-LRU
-change alone does not.
+A module beside the pseudo-LRU array (``bdz_tag_line``) holds the state of
+each line: valid, dirty, next, and the line tag of the set that the line
+holds (S - LINE_W bits) with a parity bit. It is read in S0 at the chosen
+line and written from S3, and S1 and S2 take its value with the forwarding
+of the pseudo-LRU word (section 2.3.3). Its write port (``i_wr_valid``,
+``i_wr_line``, ``i_wr_state`` of type ``line_state_t``) is the one that the
+testbench mirrors. Every S3 tag write other than an install sets dirty. A
+pseudo-LRU change alone does not.
 
-S1 compares the line tag of each entry as read beside the entry compare, and
-S2 decides the line outcome. The line holds the set of the lookup when it is
-valid and the line tag of an entry that checks clean equals set[S-1:LINE_W].
-In a reserved set (specification, section 4) way 3 is removed from the
-enabled ways of the lookup and from allocation, as if a way mask cleared it.
+S1 compares the line tag of the line state with set[S-1:LINE_W], and S2
+decides the line outcome. The line holds the set of the lookup when it is
+valid and the line tags are equal. The copies of the line tag in the entries
+are used only when the parity of the line state's copy fails, and then the
+copy of an entry that checks clean is taken. A way is invalidated for a
+double error only by a lookup of the set that the line holds, so a double
+error is never charged to another set, and the entry written back for it
+carries the known line tag. In a reserved set (specification, section 4) way
+3 is removed from the enabled ways of the lookup and from allocation, as if a
+way mask cleared it.
 
-The outcome table of S2 gains three rows, checked ahead of every other row
-except the double-error invalidation of the released design.
+The outcome table of S2 gains three rows, checked ahead of every other row,
+the double-error invalidation of the released design included.
 
 ==========================  ====================================================
 Case                        Action
@@ -670,6 +676,11 @@ waiter                      otherwise popped and joined again behind the pass
 A replay or fix-up of a data entry always finds its line holding its set,
 because a line fill waits for every owner of the set that the line holds
 (section 4.3). An assertion checks this.
+
+The read hit that sends its channel command from S2 (section 2.3.2) also
+needs its line valid, holding its set and without an owner. The line-owner
+answer is registered from the S1 query like the superblock owner flag, so the
+short path gains two inputs and no compare.
 
 4.3 Line owners in the miss tracker
 -----------------------------------
@@ -719,8 +730,10 @@ and a lookup waits at most for one fill per set that stands ahead of it in the
 list (specification, section 10).
 
 The next-line fetch is issued by ``bdz_line_next``. A line allocation by a host
-lookup of superblock SB gives the next superblock of a unit-stride stream in
-the slice and its set. A probe of that set enters S0 below every other source,
+lookup of superblock SB, and the first host lookup of SB that finds its line
+with next set, give the next superblock of a unit-stride stream in the slice
+and its set. A stream that uses the fetched lines therefore keeps fetching
+one line ahead, and its lookups do not wait for line fills. A probe of that set enters S0 below every other source,
 and is dropped if it is not taken within 64 cycles or a probe is already
 waiting. Its S2 takes a line entry with no waiter, marked next, when the line
 neither holds the set nor has an owner and at least two line entries are free.
@@ -745,13 +758,14 @@ home only. The corrected block, a mask of its uncorrectable words and a flag
 for a corrected word return to the tag pipeline on a valid/ready port with the
 entry id.
 
-The read slot is a lookup of kind line read. S0 reads every way RAM and the
-pseudo-LRU word of the line, S1 and S2 apply the forwarding of every lookup
-(update buffer, S3 writes), and S3 sends the block to the data side. An entry
-with a double error is written back as read, and the block's line tag is taken
-from an entry that checks clean. When all four entries are uncorrectable the
-line is dropped (no write-back), the error lane reports a line lost with the
-line index, and the fetch goes ahead.
+The read slot is a lookup of kind line read, ranked in S0 with the install,
+above replays. S0 reads every way RAM and the pseudo-LRU word of the line, S1
+and S2 apply the forwarding of every lookup (update buffer, S3 writes), and S3
+sends the block to the data side. An entry with a double error is written
+back as an invalid entry carrying the line tag of the line state. Only when
+the line state's parity fails and no entry checks clean is the line dropped
+(no write-back), and the error lane reports a line lost with the line index.
+The fetch goes ahead in either case.
 
 The install is a slot of its own in S0, above replays. It writes every way RAM
 that is powered at the line in that cycle, so no lookup reads the RAMs in it,
@@ -778,11 +792,20 @@ through the channel queue back to back. The slice reports initialization done
 when both walkers and the tag RAM initialization have finished.
 
 Maintenance walks cover all NUM_SETS sets. A walk lookup that misses its line
-fills it like a host lookup. The install slot and the replays of a line entry
-whose first waiter is a maintenance lookup are served only in maintenance
-turns, as owed drains are (section 2.3.5), so maintenance and its fills keep to
-one lookup slot in eight. Host installs take ordinary S0 slots and are counted
-in T_SLOT of the specification.
+fills it like a host lookup. The read slot, the install slot and the replays
+of a line entry whose first waiter is a maintenance lookup are served only in
+maintenance turns, as owed drains are (section 2.3.5), so maintenance and its
+fills keep to one lookup slot in eight. A turn owed to one of them is taken
+even while the retry queue is not empty. Otherwise four maintenance fills
+could hold every line entry while a fifth walk lookup, parked for want of a
+line entry, keeps the retry queue busy and no turn is ever taken. Host read
+slots and installs take ordinary S0 slots and are counted in T_SLOT of the
+specification.
+
+The home of a set lies in the other channel of the slice, which an idle
+slice may have put in power-down. The S3 of a line allocation therefore
+raises the power-down exit hint of the home channel, as the router does for
+the channel of a request, so the exit overlaps the wait for the old set.
 
 4.6 Interfaces added
 --------------------

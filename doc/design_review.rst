@@ -267,6 +267,83 @@ DR-34  The specification said that every   minor       Specification 8.4 now sta
        lookups in 16 slots.
 =====  ==================================  ==========  ==================================  ====================================
 
+1.1 Tags in DRAM
+----------------
+
+The plan of tags in DRAM behind a tag cache was reviewed before its documents
+were written (DT-1 to DT-6), and the architecture and specification written
+from it were reviewed again by working concrete cases through them (DT-7 to
+DT-11). The findings, their fixes and their coverage are listed below. A test
+named with "not yet run" is written for the small tag-cache or the 4 GiB
+build and waits for the feature's RTL.
+
+=====  ==================================  ==========  ==================================  ====================================
+ID     Failing case                        Severity    Fix                                 Test or run
+=====  ==================================  ==========  ==================================  ====================================
+DT-1   A dirty line whose old set has a    hang        Each line entry has its own         dt1_wb_buffer_full: not yet run
+       victim awaiting its far                         64-byte block buffer, and each
+       acknowledgement holds back a fill.              channel queue keeps one place for
+       Full-sector writes to the line's                block commands.
+       other sets take every write-buffer
+       slot while they wait, so the
+       fill's write-back finds no slot.
+DT-2   A double error on the only copy of  data        The line tag is kept in every       dt2_entry_error_dirty_line: not yet
+       a dirty line's tag drops the line,  corruption  entry's code word and, after        run
+       and the stale home block maps an                DT-9, in the line state with
+       old superblock to a way that now                parity. A dirty line is dropped
+       holds another one.                              only when its line tag is unknown.
+DT-3   A stream's first sector misses its  target      A line fill also fetches the next   dt3_next_line_stream,
+       line, and about ten more sectors                line of a unit-stride stream,       dt3_next_line_throttle: not yet run
+       wait and replay, so a slice tops                throttled by an accuracy counter.
+       out near 73% of peak.
+DT-4   Two sets that share a line switch   hang        Every waiter of the installed set   dt4_two_sets_one_line: not yet run
+       it once per waiter, and each new    (bound)     replays before another set may
+       fill waits for an owner that the                start a fill, and the line-fill
+       previous one created.                           wait is part of the completion
+                                                       bound.
+DT-5   A whole-cache clean misses the      target      The install and replays of a        dt5_clean_under_reads: not yet run
+       line at each walk lookup, and the               walk's fill take maintenance
+       install and replay take slots                   turns, and host installs are
+       outside the maintenance turns.                  counted in T_SLOT.
+DT-6   Writing every home takes about      minor       Specification 9.2 states the        dt6_init_time: not yet run
+       262,000 cycles in the 4 GiB build,              initialization time of a DRAM-tag
+       past NUM_SETS + 16.                             build.
+DT-7   A whole-cache clean after reset     hang        A turn owed to a read slot,         dt7_walk_fills_all_entries: not yet
+       lets four walk lookups take every               install or replay of a              run
+       line entry. The fifth is parked in              maintenance fill is taken even
+       the retry queue, no turn is taken               while the retry queue is not empty
+       while it is not empty, and the                  (architecture 4.5).
+       installs wait for turns.
+DT-8   The read hit that sends its         data        The short path also needs the line  dt8_fast_hit_owned_line: not yet run
+       command from S2 ignores the line    corruption  valid, holding its set and without
+       owner, so a read of an owned line               an owner (architecture 4.2).
+       is sent from S2 and again from its
+       replay in the pass, into a return
+       slot that may have been reused.
+DT-9   A double error in a way of line L,  data        The line state keeps the line tag   dt9_double_error_other_set: not yet
+       met first by a lookup of another    corruption  with parity and decides the line    run
+       set, is charged to that set and                 outcome ahead of the double-error
+       leaves L looking as if it held                  row. Only a lookup of the held set
+       that set, so both sets' tags are                invalidates a way, and a written
+       lost without a report.                          back bad entry carries the known
+                                                       line tag (E11, E12).
+DT-10  Every request that joins a line     target      A host lookup's first use of a      dt4g_stream_whole_stack: not yet
+       during its fill replays, so a                   next line also starts the next      run
+       stream with one line miss per                   fetch, so a stream keeps one line
+       superblock reaches about 74% to                 ahead and its lookups do not wait.
+       82% of peak.                                    Holding such requests at the router
+                                                       was not taken, because the fetch
+                                                       ahead removes the waits.
+DT-11  The read slot has no place in       bound       The read slot ranks with the        dt4g_fetched_block_hit: not yet run
+       T_SLOT or in S0, K_F is not                     install above replays and takes
+       stated, and a home channel in                   maintenance turns for maintenance
+       power-down adds tXP to the                      fills. The S3 of a line allocation
+       fetched-block hit (61 cycles                    wakes the home channel. K_F and
+       against 60).                                    the counting of read slots in
+                                                       T_SLOT wait for the measured fill
+                                                       schedule.
+=====  ==================================  ==========  ==================================  ====================================
+
 2. Budgets rechecked
 ====================
 

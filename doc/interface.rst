@@ -889,9 +889,11 @@ never read or written by lookups.
 
 A stream that misses its line would make the later sectors of each superblock
 wait for the fill, so a line fill also fetches the block that the stream needs
-next. When a line entry is taken for a host lookup of superblock SB, the slice
-takes the next superblock of the same slice, SB' (the superblock of pair
-SB[32:1] + 1 that the slice holds), and its set N. A next-line fetch of N is
+next. When a line entry is taken for a host lookup of superblock SB, and when
+a host lookup of SB is the first to find its line with the next bit set, the
+slice takes the next superblock of the same slice, SB' (the superblock of
+pair SB[32:1] + 1 that the slice holds), and its set N. A stream that uses
+the fetched lines therefore keeps one line ahead. A next-line fetch of N is
 started when all of the following hold:
 
 - the line of N is invalid or holds another set, and has no owner,
@@ -1152,24 +1154,31 @@ E9    Uncorrectable word in a       the block is installed. Every entry with a b
 E10   Correctable word in a         the word is corrected, and the line is installed dirty so
       fetched tag block             that the corrected block reaches DRAM when the line is
                                     replaced. The host sees no error. ERR_CNT_NEAR_CE, ce
-E11   Entry error in a dirty line   the line takes its line tag from an entry that checks
-      at its write-back             clean and is written back. A correctable entry is written
+E11   Entry error in a dirty line   the line is written back with the line tag that the
+      at its write-back             line state keeps. A correctable entry is written
                                     corrected, ERR_CNT_TAG_CE, ce. An uncorrectable entry is
                                     handled as E2: it is written as an invalid entry, so its
                                     dirty data is lost. Logged with slice, set and way and
                                     address zero. ERR_CNT_TAG_UE, tag_ue
-E12   Every entry of a dirty line   line lost. The line is dropped without a write-back, and
-      uncorrectable at its          its home keeps an older block, so later lookups of its
-      write-back                    set may return stale data with OKAY. The error is fatal,
+E12   Line tag of a dirty line      line lost. The line is dropped without a write-back, and
+      unknown at its write-back     its home keeps an older block, so later lookups of its
+      (parity error in the line     set may return stale data with OKAY. The error is fatal,
+      state and every entry
+      uncorrectable)
                                     and the cache must be reset before its data is trusted
                                     again. Logged as kind 6 with slice and line index.
                                     ERR_CNT_TAG_UE once, interrupt bit 7 line_lost
 ====  ============================  ==========================================================
 
-The cases E9 to E12 arise only in a DRAM-tag build. A dirty line is never
-dropped while one of its entries checks clean, because its home block would
-then bring back superblocks that the line has replaced. Every entry in E11
-and E12 means every entry of a way read by lookups. A clean line is dropped
+The cases E9 to E12 arise only in a DRAM-tag build. The line state keeps the
+line tag of each line with a parity bit, and the copies in the entries stand
+in for it only when its parity fails, so a dirty line is never dropped while
+its line tag is known, because its home block would then bring back
+superblocks that the line has replaced. Every entry in E12 means every entry
+of a way read by lookups. A double error in an entry is handled as E2 only by
+a lookup of the set that the line holds. A lookup of another set that shares
+the line fills the line as usual, and the entry is written back as an invalid
+entry (E11). A clean line is dropped
 without being read, so an error that arose in its RAM entries is not
 reported, and its home still holds the block as it was installed.
 

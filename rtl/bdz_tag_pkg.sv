@@ -115,10 +115,15 @@ package bdz_tag_pkg;
   localparam int LINE_ENTRIES = 4;
   localparam int LINE_ID_W = $clog2(LINE_ENTRIES);
 
+  // line tag of the held set, at the widest size, with even parity over it
+  localparam int LINE_TAG_W_MAX = SET_W_MAX - 8;
+
   typedef struct packed {
-    logic valid;
-    logic dirty;
-    logic next;
+    logic                      valid;
+    logic                      dirty;
+    logic                      next;
+    logic [LINE_TAG_W_MAX-1:0] tag;
+    logic                      parity;
   } line_state_t;
 
   // line entry allocation or re-arm from the action stage
