@@ -13,14 +13,20 @@ REGRESS ?= (^|_)rand(_|$$)
 include tools/tools.mk
 include tools/synth.mk
 
-# shipped builds: file list and top
-BUILDS       := top slice chan
-LIST_top     := rtl/top.f
-TOP_top      := bdz_top
-LIST_slice   := rtl/slice.f
-TOP_slice    := bdz_slice
-LIST_chan    := rtl/chan.f
-TOP_chan     := bdz_chan_sched
+# shipped builds: file list, top and parameters
+BUILDS                 := top slice chan top_4gib top_small_cache
+LIST_top               := rtl/top.f
+TOP_top                := bdz_top
+LIST_slice             := rtl/slice.f
+TOP_slice              := bdz_slice
+LIST_chan              := rtl/chan.f
+TOP_chan               := bdz_chan_sched
+LIST_top_4gib          := rtl/top.f
+TOP_top_4gib           := bdz_top
+PARAMS_top_4gib        := NUM_SETS=262144
+LIST_top_small_cache   := rtl/top.f
+TOP_top_small_cache    := bdz_top
+PARAMS_top_small_cache := NUM_SETS=4096 TAG_CACHE_SETS=256
 
 VERILATOR    ?= verilator
 SLANG        ?= slang
@@ -40,8 +46,9 @@ all: lint test elab
 lint: $(addprefix lint-,$(BUILDS))
 
 $(addprefix lint-,$(BUILDS)): lint-%:
-	$(VERILATOR) --lint-only -Wall rtl/lint_waivers.vlt -f $(LIST_$*) --top-module $(TOP_$*)
-	$(SLANG) -q -f $(LIST_$*) --top $(TOP_$*)
+	$(VERILATOR) --lint-only -Wall rtl/lint_waivers.vlt -f $(LIST_$*) --top-module $(TOP_$*) \
+	    $(addprefix -G,$(PARAMS_$*))
+	$(SLANG) -q -f $(LIST_$*) --top $(TOP_$*) $(addprefix -G,$(PARAMS_$*))
 
 # =============================================================================
 # Tests

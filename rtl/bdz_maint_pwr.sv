@@ -5,7 +5,10 @@
 module bdz_maint_pwr
   import bdz_pkg::*;
 #(
-    parameter int NUM_SETS = 16384
+    parameter int NUM_SETS       = 16384,
+    // verilator lint_off UNUSEDPARAM
+    parameter int TAG_CACHE_SETS = 16384
+    // verilator lint_on UNUSEDPARAM
 ) (
     input logic                  i_clk,
     input logic                  i_rst_n,

@@ -7,8 +7,12 @@ module bdz_miss_tracker
   import bdz_tag_pkg::*;
 #(
     // smaller sizes serve the formal proofs, and ENTRIES must be at least 4
-    parameter int ENTRIES = MT_ENTRIES,
-    parameter int NODES   = WAIT_ENTRIES
+    parameter int ENTRIES        = MT_ENTRIES,
+    parameter int NODES          = WAIT_ENTRIES,
+    // verilator lint_off UNUSEDPARAM
+    parameter int NUM_SETS       = 16384,
+    parameter int TAG_CACHE_SETS = 16384
+    // verilator lint_on UNUSEDPARAM
 ) (
     input logic i_clk,
     input logic i_rst_n,

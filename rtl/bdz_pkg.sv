@@ -37,10 +37,24 @@ package bdz_pkg;
   localparam int SECTOR_IDX_W = 5;
   localparam int SECTORS = 32;
   localparam int SADDR_W = SB_W + SECTOR_IDX_W;
-  localparam int SET_W_MAX = 14;
+  localparam int SET_W_MAX = 18;
   localparam int SET_W_MIN = 5;
   localparam int TAG_W_MAX = SB_W - 1 - SET_W_MIN;
   localparam int NUM_PARTS = 16;
+
+  // tag cache and tag blocks in DRAM
+  localparam int NUM_SETS_MIN = 32;
+  localparam int NUM_SETS_MAX = 262144;
+  localparam int TAG_CACHE_MIN = 256;
+  localparam int TAG_CACHE_MAX = 16384;
+  localparam int DRAM_TAG_SETS_MIN = 4096;
+  localparam int LINE_W_MAX = 14;
+  localparam int LINE_TAG_W_MAX = SET_W_MAX - 8;
+  localparam int RESERVED_SET_BITS = 5;
+  localparam int BLOCK_ENTRY_STRIDE = 128;
+  localparam int BLOCK_ENTRY_MAX = 120;
+  localparam int BLOCK_PLRU_LSB = 120;
+  localparam int BLOCK_PLRU_W = 3;
 
   // sector data
   localparam int BEATS = 2;
@@ -59,7 +73,7 @@ package bdz_pkg;
   localparam int CH_PER_SLICE = 2;
   localparam int NUM_BANKS = 16;
   localparam int BANK_W = 4;
-  localparam int ROW_W = 11;
+  localparam int ROW_W = 15;
   localparam int COL_W = 5;
   localparam int CMD_W = 4;
 
@@ -374,15 +388,20 @@ package bdz_pkg;
     logic far_rd_prefetch;
     logic far_wr;
     logic pf_throttled;
+    logic line_hit;
+    logic line_miss;
+    logic line_wb;
+    logic line_next;
   } slice_event_t;
 
   typedef enum logic [2:0] {
-    ERR_TAG_CE  = 3'd0,
-    ERR_TAG_UE  = 3'd1,
-    ERR_DATA_CE = 3'd2,
-    ERR_DATA_UE = 3'd3,
-    ERR_FAR_RD  = 3'd4,
-    ERR_FAR_WR  = 3'd5
+    ERR_TAG_CE    = 3'd0,
+    ERR_TAG_UE    = 3'd1,
+    ERR_DATA_CE   = 3'd2,
+    ERR_DATA_UE   = 3'd3,
+    ERR_FAR_RD    = 3'd4,
+    ERR_FAR_WR    = 3'd5,
+    ERR_LINE_LOST = 3'd6
   } err_type_e;
 
   typedef struct packed {
@@ -413,12 +432,13 @@ package bdz_pkg;
     return ^sb;
   endfunction
 
-  // set = SB[S:1] ^ SB[2S:S+1]
+  // set = SB[S:1] ^ SB[2S:S+1], bits above SB[32] read as zero
   function automatic logic [SET_W_MAX-1:0] set_of(input logic [SB_W-1:0] sb, input int set_w);
     logic [SET_W_MAX-1:0] set;
     set = '0;
     for (int i = 0; i < SET_W_MAX; i++) begin
-      if (i < set_w) set[i] = sb[i+1] ^ sb[i+1+set_w];
+      if (i < set_w) set[i] = sb[i+1];
+      if (i < set_w && i + 1 + set_w < SB_W) set[i] = set[i] ^ sb[i+1+set_w];
     end
     return set;
   endfunction
@@ -476,10 +496,181 @@ package bdz_pkg;
       if (i + set_w + 1 < SB_W) sb[i+set_w+1] = tag[i];
     end
     for (int i = 0; i < SET_W_MAX; i++) begin
-      if (i < set_w) sb[i+1] = set[i] ^ sb[i+1+set_w];
+      if (i < set_w) sb[i+1] = set[i];
+      if (i < set_w && i + 1 + set_w < SB_W) sb[i+1] = sb[i+1] ^ sb[i+1+set_w];
     end
     sb[0] = slice ^ (^sb[SB_W-1:1]);
     return sb;
+  endfunction
+
+  // ===========================================================================
+  // Tags in DRAM
+  // ===========================================================================
+
+  // home of a set's tag block: channel of the block, bank, row and column
+  typedef struct packed {
+    logic [CHAN_W-1:0] chan;
+    logic [BANK_W-1:0] bank;
+    logic [ROW_W-1:0]  row;
+    logic [COL_W-1:0]  col;
+  } home_t;
+
+  function automatic logic power_of_two(input int value);
+    return (value > 0) && ((value & (value - 1)) == 0);
+  endfunction
+
+  function automatic logic build_legal(input int num_sets, input int tag_cache_sets);
+    logic legal;
+    legal = power_of_two(num_sets) && (num_sets >= NUM_SETS_MIN) && (num_sets <= NUM_SETS_MAX);
+    legal = legal && power_of_two(tag_cache_sets) && (tag_cache_sets >= TAG_CACHE_MIN) &&
+        (tag_cache_sets <= TAG_CACHE_MAX);
+    if (num_sets > tag_cache_sets) legal = legal && (num_sets >= DRAM_TAG_SETS_MIN);
+    return legal;
+  endfunction
+
+  // a build with more sets than tag-cache lines keeps its tags in DRAM
+  function automatic logic dram_tags_of(input int num_sets, input int tag_cache_sets);
+    return num_sets > tag_cache_sets;
+  endfunction
+
+  // LINE_W = log2(min(NUM_SETS, TAG_CACHE_SETS))
+  function automatic int line_w_of(input int num_sets, input int tag_cache_sets);
+    return $clog2((num_sets < tag_cache_sets) ? num_sets : tag_cache_sets);
+  endfunction
+
+  // line = set[LINE_W-1:0]
+  function automatic logic [LINE_W_MAX-1:0] line_of(input logic [SET_W_MAX-1:0] set,
+                                                    input int line_w);
+    logic [LINE_W_MAX-1:0] line;
+    line = '0;
+    for (int i = 0; i < LINE_W_MAX; i++) begin
+      if (i < line_w) line[i] = set[i];
+    end
+    return line;
+  endfunction
+
+  // line tag = set[S-1:LINE_W]
+  function automatic logic [LINE_TAG_W_MAX-1:0] line_tag_of(input logic [SET_W_MAX-1:0] set,
+                                                            input int set_w, input int line_w);
+    logic [LINE_TAG_W_MAX-1:0] line_tag;
+    line_tag = '0;
+    for (int i = 0; i < LINE_TAG_W_MAX; i++) begin
+      if (i + line_w < set_w) line_tag[i] = set[i+line_w];
+    end
+    return line_tag;
+  endfunction
+
+  // set rebuilt from its line and line tag
+  function automatic logic [SET_W_MAX-1:0] set_from_line(input logic [LINE_W_MAX-1:0] line,
+                                                         input logic [LINE_TAG_W_MAX-1:0] line_tag,
+                                                         input int set_w, input int line_w);
+    logic [SET_W_MAX-1:0] set;
+    set = '0;
+    for (int i = 0; i < SET_W_MAX; i++) begin
+      if (i < line_w) set[i] = line[i];
+      else if (i < set_w) set[i] = line_tag[i-line_w];
+    end
+    return set;
+  endfunction
+
+  // Stored tag field {line tag, tag}, 32 - LINE_W bits. Without DRAM tags the
+  // line tag is empty and the field is the tag.
+  function automatic logic [TAG_W_MAX-1:0] stored_tag_of(input logic [TAG_W_MAX-1:0] tag,
+                                                         input logic [SET_W_MAX-1:0] set,
+                                                         input int set_w, input int line_w);
+    logic [TAG_W_MAX-1:0] field;
+    logic [LINE_TAG_W_MAX-1:0] line_tag;
+    field    = '0;
+    line_tag = line_tag_of(set, set_w, line_w);
+    for (int i = 0; i < TAG_W_MAX; i++) begin
+      if (i < SB_W - 1 - set_w) field[i] = tag[i];
+      else if (i < SB_W - 1 - line_w) field[i] = line_tag[i-(SB_W-1-set_w)];
+    end
+    return field;
+  endfunction
+
+  function automatic logic [LINE_TAG_W_MAX-1:0] stored_line_tag(input logic [TAG_W_MAX-1:0] field,
+                                                                input int set_w, input int line_w);
+    logic [LINE_TAG_W_MAX-1:0] line_tag;
+    line_tag = '0;
+    for (int i = 0; i < LINE_TAG_W_MAX; i++) begin
+      if (i + line_w < set_w) line_tag[i] = field[i+SB_W-1-set_w];
+    end
+    return line_tag;
+  endfunction
+
+  // Reserved set: top five set bits all ones, in a DRAM-tag build only. Its
+  // way 3 holds tag blocks and is never looked up or allocated.
+  function automatic logic reserved_set(input logic [SET_W_MAX-1:0] set, input int set_w,
+                                        input int line_w);
+    logic reserved;
+    reserved = set_w > line_w;
+    for (int i = 0; i < SET_W_MAX; i++) begin
+      if (i < set_w && i >= set_w - RESERVED_SET_BITS) reserved = reserved && set[i];
+    end
+    return reserved;
+  endfunction
+
+  // Home of the tag block of set s in slice q, in the way-3 row of reserved
+  // set r = {5'b11111, s[S-1:6], r0} in the other channel of the slice.
+  function automatic home_t home_of(input logic [SET_W_MAX-1:0] set, input logic slice,
+                                    input int set_w);
+    home_t                 home;
+    logic                  other;
+    logic  [SET_W_MAX-1:0] reserved;
+    other    = !chan_of(set, set_w);
+    reserved = '0;
+    for (int i = 1; i < SET_W_MAX; i++) begin
+      if (i < set_w - RESERVED_SET_BITS) reserved[i] = set[i+5];
+      else if (i < set_w) reserved[i] = 1'b1;
+    end
+    reserved[0] = other ^ chan_of(reserved, set_w);
+    home.chan   = {slice, other};
+    home.bank   = bank_of(reserved, 2'd3, set_w);
+    home.row    = row_of(reserved, 2'd3, set_w);
+    home.col    = set[5:1];
+    return home;
+  endfunction
+
+  // next superblock of a unit-stride stream in the same slice
+  function automatic logic [SB_W-1:0] next_line_sb(input logic [SB_W-1:0] sb);
+    logic [SB_W-1:0] next;
+    next[SB_W-1:1] = sb[SB_W-1:1] + 1'b1;
+    next[0]        = slice_of(sb) ^ (^next[SB_W-1:1]);
+    return next;
+  endfunction
+
+  // Tag block: entry w at [128 w +: code word], pseudo-LRU bits in the gap
+  // after entry 0, every other bit zero.
+  function automatic logic [SECTOR_BITS-1:0] block_pack(
+      input logic [NUM_WAYS-1:0][BLOCK_ENTRY_MAX-1:0] entries, input logic [BLOCK_PLRU_W-1:0] plru,
+      input int code_w);
+    logic [SECTOR_BITS-1:0] block;
+    block = '0;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      for (int i = 0; i < BLOCK_ENTRY_MAX; i++) begin
+        if (i < code_w) block[BLOCK_ENTRY_STRIDE*w+i] = entries[w][i];
+      end
+    end
+    block[BLOCK_PLRU_LSB+:BLOCK_PLRU_W] = plru;
+    return block;
+  endfunction
+
+  function automatic logic [BLOCK_ENTRY_MAX-1:0] block_entry(
+      input logic [SECTOR_BITS-1:0] block, input logic [WAY_W-1:0] way, input int code_w);
+    logic [BLOCK_ENTRY_MAX-1:0] entry;
+    logic [BLOCK_ENTRY_STRIDE-1:0] slot;
+    entry = '0;
+    slot  = block[BLOCK_ENTRY_STRIDE*way+:BLOCK_ENTRY_STRIDE];
+    for (int i = 0; i < BLOCK_ENTRY_MAX; i++) begin
+      if (i < code_w) entry[i] = slot[i];
+    end
+    return entry;
+  endfunction
+
+  // 64-bit words that hold entry w
+  function automatic logic [WORDS-1:0] block_entry_words(input logic [WAY_W-1:0] way);
+    return WORDS'(2'b11) << (2 * way);
   endfunction
 
   // ===========================================================================

@@ -6,8 +6,9 @@ module bdz_slice
   import bdz_pkg::*;
   import bdz_dp_pkg::*;
 #(
-    parameter int NUM_SETS = 16384,
-    parameter int SLICE_ID = 0
+    parameter int NUM_SETS       = 16384,
+    parameter int TAG_CACHE_SETS = 16384,
+    parameter int SLICE_ID       = 0
 ) (
     input  logic                                         i_clk,
     input  logic                                         i_rst_n,
@@ -153,8 +154,9 @@ module bdz_slice
   // ===========================================================================
 
   bdz_slice_ctrl #(
-      .NUM_SETS(NUM_SETS),
-      .SLICE_ID(SLICE_ID)
+      .NUM_SETS      (NUM_SETS),
+      .TAG_CACHE_SETS(TAG_CACHE_SETS),
+      .SLICE_ID      (SLICE_ID)
   ) u_ctrl (
       .i_clk                (i_clk),
       .i_rst_n              (i_rst_n),
@@ -212,8 +214,9 @@ module bdz_slice
   // ===========================================================================
 
   bdz_slice_data #(
-      .NUM_SETS(NUM_SETS),
-      .SLICE_ID(SLICE_ID)
+      .NUM_SETS      (NUM_SETS),
+      .TAG_CACHE_SETS(TAG_CACHE_SETS),
+      .SLICE_ID      (SLICE_ID)
   ) u_data (
       .i_clk                (i_clk),
       .i_rst_n              (i_rst_n),

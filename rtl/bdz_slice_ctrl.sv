@@ -5,8 +5,9 @@
 module bdz_slice_ctrl
   import bdz_pkg::*;
 #(
-    parameter int NUM_SETS = 16384,
-    parameter int SLICE_ID = 0
+    parameter int NUM_SETS       = 16384,
+    parameter int TAG_CACHE_SETS = 16384,
+    parameter int SLICE_ID       = 0
 ) (
     input logic       i_clk,
     input logic       i_rst_n,
@@ -172,8 +173,9 @@ module bdz_slice_ctrl
   // ===========================================================================
 
   bdz_tag_pipe #(
-      .NUM_SETS(NUM_SETS),
-      .SLICE_ID(SLICE_ID)
+      .NUM_SETS      (NUM_SETS),
+      .TAG_CACHE_SETS(TAG_CACHE_SETS),
+      .SLICE_ID      (SLICE_ID)
   ) u_pipe (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
@@ -280,7 +282,10 @@ module bdz_slice_ctrl
   // Miss tracker
   // ===========================================================================
 
-  bdz_miss_tracker u_tracker (
+  bdz_miss_tracker #(
+      .NUM_SETS      (NUM_SETS),
+      .TAG_CACHE_SETS(TAG_CACHE_SETS)
+  ) u_tracker (
       .i_clk                (i_clk),
       .i_rst_n              (i_rst_n),
       .i_q_valid            (q_valid),

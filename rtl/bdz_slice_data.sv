@@ -6,9 +6,10 @@ module bdz_slice_data
   import bdz_pkg::*;
   import bdz_dp_pkg::*;
 #(
-    parameter int NUM_SETS = 16384,
+    parameter int NUM_SETS       = 16384,
+    parameter int TAG_CACHE_SETS = 16384,
     // verilator lint_off UNUSEDPARAM
-    parameter int SLICE_ID = 0
+    parameter int SLICE_ID       = 0
     // verilator lint_on UNUSEDPARAM
 ) (
     input logic i_clk,
@@ -152,7 +153,8 @@ module bdz_slice_data
   // ===========================================================================
 
   bdz_datapath #(
-      .NUM_SETS(NUM_SETS)
+      .NUM_SETS      (NUM_SETS),
+      .TAG_CACHE_SETS(TAG_CACHE_SETS)
   ) u_datapath (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),

@@ -6,8 +6,11 @@ module bdz_tag_pipe
   import bdz_pkg::*;
   import bdz_tag_pkg::*;
 #(
-    parameter int NUM_SETS = 16384,
-    parameter int SLICE_ID = 0
+    parameter int NUM_SETS       = 16384,
+    // verilator lint_off UNUSEDPARAM
+    parameter int TAG_CACHE_SETS = 16384,
+    // verilator lint_on UNUSEDPARAM
+    parameter int SLICE_ID       = 0
 ) (
     input logic       i_clk,
     input logic       i_rst_n,

@@ -5,7 +5,8 @@
 module bdz_top
   import bdz_pkg::*;
 #(
-    parameter int NUM_SETS = 16384
+    parameter int NUM_SETS       = 16384,
+    parameter int TAG_CACHE_SETS = 16384
 ) (
     input  logic                                         i_clk,
     input  logic                                         i_rst_n,
@@ -319,8 +320,9 @@ module bdz_top
     localparam int CH0 = s * CH_PER_SLICE;
 
     bdz_slice #(
-        .NUM_SETS(NUM_SETS),
-        .SLICE_ID(s)
+        .NUM_SETS      (NUM_SETS),
+        .TAG_CACHE_SETS(TAG_CACHE_SETS),
+        .SLICE_ID      (s)
     ) u_slice (
         .i_clk          (i_clk),
         .i_rst_n        (i_rst_n),
@@ -440,7 +442,8 @@ module bdz_top
   // ===========================================================================
 
   bdz_maint_pwr #(
-      .NUM_SETS(NUM_SETS)
+      .NUM_SETS      (NUM_SETS),
+      .TAG_CACHE_SETS(TAG_CACHE_SETS)
   ) u_maint_pwr (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -472,7 +475,8 @@ module bdz_top
   // ===========================================================================
 
   bdz_regs #(
-      .NUM_SETS(NUM_SETS)
+      .NUM_SETS      (NUM_SETS),
+      .TAG_CACHE_SETS(TAG_CACHE_SETS)
   ) u_regs (
       .i_clk                 (i_clk),
       .i_rst_n               (i_rst_n),
@@ -509,5 +513,13 @@ module bdz_top
       .i_slice_event         (slice_event),
       .i_err_event           (err_event)
   );
+
+  // ===========================================================================
+  // Build checks
+  // ===========================================================================
+
+  if (!build_legal(NUM_SETS, TAG_CACHE_SETS)) begin : g_illegal_build
+    $error("illegal build: NUM_SETS %0d, TAG_CACHE_SETS %0d", NUM_SETS, TAG_CACHE_SETS);
+  end
 
 endmodule

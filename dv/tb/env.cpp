@@ -205,7 +205,7 @@ void Env::sense_outputs() {
     s.rst_n  = get_bits(dut_->o_dram_rst_n, c, 1);
     s.cmd    = get_bits(dut_->o_dram_cmd, 4 * c, 4);
     s.bank   = get_bits(dut_->o_dram_bank, 4 * c, 4);
-    s.row    = get_bits(dut_->o_dram_row, 11 * c, 11);
+    s.row    = get_bits(dut_->o_dram_row, 15 * c, 15);
     s.col    = get_bits(dut_->o_dram_col, 5 * c, 5);
     s.wvalid = get_bits(dut_->o_dram_wvalid, c, 1);
     s.wmask  = get_bits(dut_->o_dram_wmask, 4 * c, 4);
