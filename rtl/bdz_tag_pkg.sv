@@ -115,9 +115,7 @@ package bdz_tag_pkg;
   localparam int LINE_ENTRIES = 4;
   localparam int LINE_ID_W = $clog2(LINE_ENTRIES);
 
-  // line tag of the held set, at the widest size, with even parity over it
-  localparam int LINE_TAG_W_MAX = SET_W_MAX - 8;
-
+  // line tag of the held set with even parity over it
   typedef struct packed {
     logic                      valid;
     logic                      dirty;
