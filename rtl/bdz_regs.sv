@@ -6,9 +6,7 @@ module bdz_regs
   import bdz_pkg::*;
 #(
     parameter int NUM_SETS       = 16384,
-    // verilator lint_off UNUSEDPARAM
     parameter int TAG_CACHE_SETS = 16384
-    // verilator lint_on UNUSEDPARAM
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -63,14 +61,16 @@ module bdz_regs
   // ===========================================================================
 
   localparam int SET_W = $clog2(NUM_SETS);
-  localparam int LOG_SET_W = 16;
+  localparam int LINE_W = line_w_of(NUM_SETS, TAG_CACHE_SETS);
+  localparam logic DRAM_TAGS = dram_tags_of(NUM_SETS, TAG_CACHE_SETS);
+  localparam int LOG_SET_W = SET_W_MAX;
   localparam int LOG_ADDR_W = ADDR_W;
   localparam int NUM_ERR_CNT = 6;
   localparam int ERR_INC_W = $clog2(NUM_SLICES * SLICE_ERR_LANES + 1);
   localparam int NUM_TIMINGS = 20;
   localparam int NUM_CH_CNT = 9;
-  localparam int NUM_SL_CNT = 10;
-  localparam int IRQ_W = 7;
+  localparam int NUM_SL_CNT = 14;
+  localparam int IRQ_W = 8;
 
   // identity: the letters BDZ, then release 1.0
   localparam logic [23:0] ID_IDENT = 24'h42_445A;
@@ -121,7 +121,10 @@ module bdz_regs
   localparam logic [9:0] PD_IDLE_RESET = 10'd64;
   localparam logic [15:0] SR_IDLE_RESET = 16'd4096;
   localparam logic [2:0] WAYS_RESET = 3'd4;
-  localparam logic [IRQ_W-1:0] IRQ_ENABLE_RESET = 7'h3F;
+  localparam logic [IRQ_W-1:0] IRQ_ENABLE_RESET = {DRAM_TAGS, 7'h3F};
+
+  // line_lost exists only where tags are held in DRAM
+  localparam logic [IRQ_W-1:0] IRQ_PRESENT = {DRAM_TAGS, 7'h7F};
 
   // interrupt bits
   localparam int IRQ_MAINT_DONE = 0;
@@ -131,6 +134,7 @@ module bdz_regs
   localparam int IRQ_FAR_RD = 4;
   localparam int IRQ_FAR_WR = 5;
   localparam int IRQ_CE = 6;
+  localparam int IRQ_LINE_LOST = 7;
 
   // ===========================================================================
   // APB transfer
@@ -394,7 +398,7 @@ module bdz_regs
       ADDR_MAINT_END_LO: setting_image = maint_end_r[31:0];
       ADDR_MAINT_END_HI: setting_image = {31'd0, maint_end_r[SB_W-1]};
       ADDR_WAY_PWR_CMD: setting_image = {29'd0, way_cmd_r};
-      ADDR_IRQ_ENABLE: setting_image = {25'd0, irq_enable_r};
+      ADDR_IRQ_ENABLE: setting_image = {24'd0, irq_enable_r};
       ADDR_ERR_INJ_TAG: setting_image = tag_inj_image;
       ADDR_ERR_INJ_NEAR: setting_image = near_inj_image;
       default: if (sel_timing) setting_image = timing_image(timing_r, timing_idx);
@@ -405,10 +409,10 @@ module bdz_regs
     image = setting_image;
     case (addr)
       ADDR_ID: image = ID_VALUE;
-      ADDR_CONFIG: image = 32'(SET_W);
+      ADDR_CONFIG: image = {15'd0, DRAM_TAGS, 3'd0, 5'(LINE_W), 3'd0, 5'(SET_W)};
       ADDR_MAINT_STATUS: image = {29'd0, init, maint_done_r, maint_busy};
       ADDR_WAY_PWR_STATUS: image = {23'd0, way_busy, 5'd0, ways_now};
-      ADDR_IRQ_STATUS: image = {25'd0, irq_status_r};
+      ADDR_IRQ_STATUS: image = {24'd0, irq_status_r};
       ADDR_ERR_LOG_INFO:
       image = {18'd0, log_way, 2'd0, log_unit, 1'b0, log_kind, 2'd0, log_overflow, log_valid};
       ADDR_ERR_LOG_SET: image = 32'(log_set);
@@ -659,18 +663,21 @@ module bdz_regs
   // ===========================================================================
 
   logic [NUM_ERR_CNT-1:0][ERR_INC_W-1:0] err_inc;
+  logic                                  line_lost;
   logic                                  log_clear;
 
   assign log_clear = write_late_r && (addr == ADDR_ERR_LOG_INFO) && pstrb_r[0] && pwdata_r[0];
 
   bdz_regs_errlog #(
-      .NUM_SETS(NUM_SETS)
+      .NUM_SETS      (NUM_SETS),
+      .TAG_CACHE_SETS(TAG_CACHE_SETS)
   ) u_errlog (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_err_event(i_err_event),
       .i_clear    (log_clear),
       .o_err_inc  (err_inc),
+      .o_line_lost(line_lost),
       .o_valid    (log_valid),
       .o_overflow (log_overflow),
       .o_kind     (log_kind),
@@ -708,6 +715,8 @@ module bdz_regs
     irq_set[IRQ_FAR_RD]     = err_inc[4] != '0;
     irq_set[IRQ_FAR_WR]     = err_inc[5] != '0;
     irq_set[IRQ_CE]         = (err_inc[0] != '0) || (err_inc[2] != '0);
+    irq_set[IRQ_LINE_LOST]  = line_lost;
+    irq_set                 = irq_set & IRQ_PRESENT;
   end
 
   assign irq_clear = (write_late_r && (addr == ADDR_IRQ_STATUS)) ? set_bits : '0;
@@ -719,7 +728,7 @@ module bdz_regs
     end else begin
       irq_status_r <= (irq_status_r & ~irq_clear) | irq_set;
       if (write && (addr == ADDR_IRQ_ENABLE)) begin
-        irq_enable_r <= merged[IRQ_W-1:0];
+        irq_enable_r <= merged[IRQ_W-1:0] & IRQ_PRESENT;
       end
     end
   end
@@ -738,7 +747,8 @@ module bdz_regs
       .NUM_ERR_CNT(NUM_ERR_CNT),
       .ERR_INC_W  (ERR_INC_W),
       .NUM_CH_CNT (NUM_CH_CNT),
-      .NUM_SL_CNT (NUM_SL_CNT)
+      .NUM_SL_CNT (NUM_SL_CNT),
+      .DRAM_TAGS  (DRAM_TAGS)
   ) u_counters (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),

@@ -8,7 +8,8 @@ module bdz_regs_counter_bank
     parameter int NUM_ERR_CNT = 6,
     parameter int ERR_INC_W   = 3,
     parameter int NUM_CH_CNT  = 9,
-    parameter int NUM_SL_CNT  = 10
+    parameter int NUM_SL_CNT  = 14,
+    parameter bit DRAM_TAGS   = 1'b0
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -104,8 +105,13 @@ module bdz_regs_counter_bank
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_sl
     logic [NUM_SL_CNT-1:0][1:0] sl_inc;
 
-    // open-row hits are counted where the column command is issued
+    // Open-row hits are counted where the column command is issued. The
+    // tag-cache counters stay at zero in a build without DRAM tags.
     assign sl_inc = {
+      {1'b0, DRAM_TAGS && slice_event_r[s].line_next},
+      {1'b0, DRAM_TAGS && slice_event_r[s].line_wb},
+      {1'b0, DRAM_TAGS && slice_event_r[s].line_miss},
+      {1'b0, DRAM_TAGS && slice_event_r[s].line_hit},
       {1'b0, slice_event_r[s].pf_throttled},
       {1'b0, slice_event_r[s].far_wr},
       {1'b0, slice_event_r[s].far_rd_prefetch},

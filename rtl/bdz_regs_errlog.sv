@@ -5,58 +5,65 @@
 module bdz_regs_errlog
   import bdz_pkg::*;
 #(
-    parameter  int NUM_SETS  = 16384,
-    localparam int ERR_LANES = NUM_SLICES * SLICE_ERR_LANES,
-    localparam int INC_W     = $clog2(ERR_LANES + 1)
+    parameter  int NUM_SETS       = 16384,
+    parameter  int TAG_CACHE_SETS = 16384,
+    localparam int ERR_LANES      = NUM_SLICES * SLICE_ERR_LANES,
+    localparam int INC_W          = $clog2(ERR_LANES + 1)
 ) (
     input logic                                             i_clk,
     input logic                                             i_rst_n,
     input err_event_t [NUM_SLICES-1:0][SLICE_ERR_LANES-1:0] i_err_event,
     input logic                                             i_clear,
 
-    // per kind, in err_type_e order
+    // per counted kind, in err_type_e order, and lost lines
     output logic [5:0][INC_W-1:0] o_err_inc,
+    output logic                  o_line_lost,
 
     // first error
-    output logic              o_valid,
-    output logic              o_overflow,
-    output logic [       2:0] o_kind,
-    output logic [       1:0] o_unit,
-    output logic [ WAY_W-1:0] o_way,
-    output logic [      15:0] o_set,
-    output logic [ADDR_W-1:0] o_addr
+    output logic                 o_valid,
+    output logic                 o_overflow,
+    output logic [          2:0] o_kind,
+    output logic [          1:0] o_unit,
+    output logic [    WAY_W-1:0] o_way,
+    output logic [SET_W_MAX-1:0] o_set,
+    output logic [   ADDR_W-1:0] o_addr
 );
 
   localparam int SET_W = $clog2(NUM_SETS);
-  localparam int LOG_SET_W = 16;
+  localparam int LINE_W = line_w_of(NUM_SETS, TAG_CACHE_SETS);
+  localparam logic DRAM_TAGS = dram_tags_of(NUM_SETS, TAG_CACHE_SETS);
+  localparam int LOG_SET_W = SET_W_MAX;
   localparam int LOG_ADDR_W = ADDR_W;
   localparam int NUM_ERR_CNT = 6;
+  localparam int NUM_KINDS = NUM_ERR_CNT + 1;
+  localparam int KIND_LINE_LOST = NUM_ERR_CNT;
 
   localparam logic [2:0] LOG_KIND_TAG = 3'd1;
   localparam logic [2:0] LOG_KIND_NEAR = 3'd2;
   localparam logic [2:0] LOG_KIND_FAR_RD = 3'd3;
   localparam logic [2:0] LOG_KIND_FAR_WR = 3'd4;
+  localparam logic [2:0] LOG_KIND_LINE_LOST = 3'd6;
 
-  logic                                    log_valid_r;
-  logic                                    log_overflow_r;
-  logic       [            2:0]            log_kind_r;
-  logic       [            1:0]            log_unit_r;
-  logic       [      WAY_W-1:0]            log_way_r;
-  logic       [  LOG_SET_W-1:0]            log_set_r;
-  logic       [ LOG_ADDR_W-1:0]            log_addr_r;
+  logic                                   log_valid_r;
+  logic                                   log_overflow_r;
+  logic       [           2:0]            log_kind_r;
+  logic       [           1:0]            log_unit_r;
+  logic       [     WAY_W-1:0]            log_way_r;
+  logic       [ LOG_SET_W-1:0]            log_set_r;
+  logic       [LOG_ADDR_W-1:0]            log_addr_r;
 
   // ===========================================================================
   // Error events
   // ===========================================================================
 
-  err_event_t [  ERR_LANES-1:0]            lane_r;
-  logic       [  ERR_LANES-1:0]            lane_log;
-  logic       [NUM_ERR_CNT-1:0][INC_W-1:0] err_inc;
-  logic       [NUM_ERR_CNT-1:0][INC_W-1:0] err_inc_r;
-  logic                                    pick_found;
-  logic                                    log_more;
-  logic       [  ERR_LANES-1:0]            pick;
-  logic                                    log_empty;
+  err_event_t [ ERR_LANES-1:0]            lane_r;
+  logic       [ ERR_LANES-1:0]            lane_log;
+  logic       [ NUM_KINDS-1:0][INC_W-1:0] err_inc;
+  logic       [ NUM_KINDS-1:0][INC_W-1:0] err_inc_r;
+  logic                                   pick_found;
+  logic                                   log_more;
+  logic       [ ERR_LANES-1:0]            pick;
+  logic                                   log_empty;
 
   // Events are taken into flops first, and so are their counts per kind,
   // which keeps the counters' adders and the capture on this block's own
@@ -73,6 +80,9 @@ module bdz_regs_errlog
             ERR_DATA_UE: err_inc[3] = err_inc[3] + INC_W'(1);
             ERR_FAR_RD:  err_inc[4] = err_inc[4] + INC_W'(1);
             ERR_FAR_WR:  err_inc[5] = err_inc[5] + INC_W'(1);
+            ERR_LINE_LOST: begin
+              if (DRAM_TAGS) err_inc[KIND_LINE_LOST] = err_inc[KIND_LINE_LOST] + INC_W'(1);
+            end
             default:     ;
           endcase
         end
@@ -102,7 +112,7 @@ module bdz_regs_errlog
     for (int k = 0; k < ERR_LANES; k++) begin
       lane_log[k] = lane_r[k].valid && ((lane_r[k].kind == ERR_TAG_UE) ||
           (lane_r[k].kind == ERR_DATA_UE) || (lane_r[k].kind == ERR_FAR_RD) ||
-          (lane_r[k].kind == ERR_FAR_WR));
+          (lane_r[k].kind == ERR_FAR_WR) || (DRAM_TAGS && (lane_r[k].kind == ERR_LINE_LOST)));
       if (lane_log[k]) begin
         if (pick_found) begin
           log_more = 1'b1;
@@ -124,6 +134,7 @@ module bdz_regs_errlog
   logic       [          1:0] first_unit;
   logic       [    WAY_W-1:0] first_way;
   logic       [LOG_SET_W-1:0] first_set;
+  logic       [   ADDR_W-1:0] first_addr;
   logic                       unused_first_valid;
 
   // The lowest logged lane is one-hot, so the capture is an AND-OR of the
@@ -142,6 +153,7 @@ module bdz_regs_errlog
     first_unit = {1'b0, first_slice};
     first_way  = '0;
     first_set  = LOG_SET_W'(set_of(sb_of(first.saddr), SET_W));
+    first_addr = {first.saddr, 6'd0};
     case (first.kind)
       ERR_TAG_UE: begin
         first_kind = LOG_KIND_TAG;
@@ -155,6 +167,12 @@ module bdz_regs_errlog
         first_set  = LOG_SET_W'(first.set);
       end
       ERR_FAR_RD: first_kind = LOG_KIND_FAR_RD;
+      // the set of a lost line is unknown, so only its line index is kept
+      ERR_LINE_LOST: begin
+        first_kind = LOG_KIND_LINE_LOST;
+        first_set  = LOG_SET_W'(line_of(first.set, LINE_W));
+        first_addr = '0;
+      end
       default:    first_kind = LOG_KIND_FAR_WR;
     endcase
   end
@@ -180,7 +198,7 @@ module bdz_regs_errlog
       log_unit_r     <= first_unit;
       log_way_r      <= first_way;
       log_set_r      <= first_set;
-      log_addr_r     <= {first.saddr, 6'd0};
+      log_addr_r     <= first_addr;
     end else if (pick_found) begin
       log_overflow_r <= 1'b1;
     end else if (i_clear) begin
@@ -194,14 +212,15 @@ module bdz_regs_errlog
     end
   end
 
-  assign o_err_inc  = err_inc_r;
-  assign o_valid    = log_valid_r;
-  assign o_overflow = log_overflow_r;
-  assign o_kind     = log_kind_r;
-  assign o_unit     = log_unit_r;
-  assign o_way      = log_way_r;
-  assign o_set      = log_set_r;
-  assign o_addr     = log_addr_r;
+  assign o_err_inc   = err_inc_r[NUM_ERR_CNT-1:0];
+  assign o_line_lost = err_inc_r[KIND_LINE_LOST] != '0;
+  assign o_valid     = log_valid_r;
+  assign o_overflow  = log_overflow_r;
+  assign o_kind      = log_kind_r;
+  assign o_unit      = log_unit_r;
+  assign o_way       = log_way_r;
+  assign o_set       = log_set_r;
+  assign o_addr      = log_addr_r;
 
   // ===========================================================================
   // Assertions
@@ -217,7 +236,8 @@ module bdz_regs_errlog
 
   a_kind_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      log_valid_r |-> log_kind_r inside {LOG_KIND_TAG, LOG_KIND_NEAR, LOG_KIND_FAR_RD, LOG_KIND_FAR_WR});
+      log_valid_r |-> log_kind_r inside {LOG_KIND_TAG, LOG_KIND_NEAR, LOG_KIND_FAR_RD, LOG_KIND_FAR_WR,
+                                         LOG_KIND_LINE_LOST});
 
   a_first_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_found && log_empty |=> log_valid_r);
@@ -231,8 +251,10 @@ module bdz_regs_errlog
 
   always_comb begin
     inc_total = '0;
-    for (int k = 0; k < NUM_ERR_CNT; k++) inc_total = inc_total + err_inc_r[k];
-    for (int k = 0; k < ERR_LANES; k++) lane_valid[k] = lane_r[k].valid;
+    for (int k = 0; k < NUM_KINDS; k++) inc_total = inc_total + err_inc_r[k];
+    for (int k = 0; k < ERR_LANES; k++) begin
+      lane_valid[k] = lane_r[k].valid && (DRAM_TAGS || (lane_r[k].kind != ERR_LINE_LOST));
+    end
   end
 
   a_counted_all :

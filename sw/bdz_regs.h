@@ -89,6 +89,12 @@
 #define BDZ_SL_FAR_WR(s)       (BDZ_SL_BASE(s) + 0x20u)
 #define BDZ_SL_PF_DROP(s)      (BDZ_SL_BASE(s) + 0x24u)
 
+/* tag-cache counters, zero in a build without tags in DRAM */
+#define BDZ_SL_LINE_HIT(s)     (BDZ_SL_BASE(s) + 0x28u)
+#define BDZ_SL_LINE_MISS(s)    (BDZ_SL_BASE(s) + 0x2Cu)
+#define BDZ_SL_LINE_WB(s)      (BDZ_SL_BASE(s) + 0x30u)
+#define BDZ_SL_LINE_NEXT(s)    (BDZ_SL_BASE(s) + 0x34u)
+
 /* ============================================================================
  * Fields
  * ============================================================================ */
@@ -105,6 +111,9 @@
 
 #define BDZ_CONFIG_SET_W_SHIFT          0u
 #define BDZ_CONFIG_SET_W_MASK           0x0000001Fu
+#define BDZ_CONFIG_LINE_W_SHIFT         8u
+#define BDZ_CONFIG_LINE_W_MASK          0x00001F00u
+#define BDZ_CONFIG_DRAM_TAGS            0x00010000u
 
 #define BDZ_CACHE_CTRL_ALLOC_ON_HINT    0x00000001u
 #define BDZ_CACHE_CTRL_ALLOC_ON_TOUCH   0x00000002u
@@ -161,7 +170,8 @@
 #define BDZ_IRQ_FAR_RD_ERR              0x00000010u
 #define BDZ_IRQ_FAR_WR_ERR              0x00000020u
 #define BDZ_IRQ_CE                      0x00000040u
-#define BDZ_IRQ_ALL                     0x0000007Fu
+#define BDZ_IRQ_LINE_LOST               0x00000080u
+#define BDZ_IRQ_ALL                     0x000000FFu
 
 /* arm reads 1 until the corrupted tag entry has been written */
 #define BDZ_ERR_INJ_TAG_ARM             0x00000001u
@@ -187,13 +197,15 @@
 #define BDZ_ERR_LOG_UNIT_MASK           0x00000300u
 #define BDZ_ERR_LOG_WAY_SHIFT           12u
 #define BDZ_ERR_LOG_WAY_MASK            0x00003000u
-#define BDZ_ERR_LOG_SET_MASK            0x0000FFFFu
+#define BDZ_ERR_LOG_SET_MASK            0x0003FFFFu
 #define BDZ_ERR_LOG_ADDR_HI_MASK        0x00000FFFu
 
 #define BDZ_ERR_KIND_TAG                1u
 #define BDZ_ERR_KIND_NEAR               2u
 #define BDZ_ERR_KIND_FAR_RD             3u
 #define BDZ_ERR_KIND_FAR_WR             4u
+/* a lost line logs its slice and line index, with address zero */
+#define BDZ_ERR_KIND_LINE_LOST          6u
 
 /* ============================================================================
  * Reset values
@@ -213,6 +225,7 @@
 #define BDZ_WAY_PWR_STATUS_RESET        0x00000004u
 #define BDZ_IRQ_STATUS_RESET            0x00000000u
 #define BDZ_IRQ_ENABLE_RESET            0x0000003Fu
+#define BDZ_IRQ_ENABLE_RESET_DRAM_TAGS  0x000000BFu
 
 #define BDZ_T_RCD_RESET                 7u
 #define BDZ_T_RP_RESET                  7u

@@ -111,6 +111,10 @@ constexpr uint16_t SL_FAR_DMD      = 0x18;
 constexpr uint16_t SL_FAR_PF       = 0x1C;
 constexpr uint16_t SL_FAR_WR       = 0x20;
 constexpr uint16_t SL_PF_DROP      = 0x24;
+constexpr uint16_t SL_LINE_HIT     = 0x28;
+constexpr uint16_t SL_LINE_MISS    = 0x2C;
+constexpr uint16_t SL_LINE_WB      = 0x30;
+constexpr uint16_t SL_LINE_NEXT    = 0x34;
 
 constexpr uint32_t ID_VALUE        = 0x42445A10;
 constexpr uint32_t MAINT_BUSY      = 1u << 0;

@@ -280,6 +280,14 @@ const std::vector<Field>& timing_registers() {
   return list;
 }
 
+// CONFIG of a harness build, whose tag cache keeps its default of 16384 lines
+uint32_t config_value(unsigned set_w) {
+  constexpr unsigned TAG_CACHE_LINE_W = 14;
+  const unsigned line_w    = set_w < TAG_CACHE_LINE_W ? set_w : TAG_CACHE_LINE_W;
+  const unsigned dram_tags = set_w > TAG_CACHE_LINE_W ? 1 : 0;
+  return (dram_tags << 16) | (line_w << 8) | set_w;
+}
+
 bool expect_read(Env& env, uint16_t addr, uint32_t expected, const char* what) {
   bool slverr     = true;
   const uint32_t value = env.apb_read(addr, &slverr);
@@ -303,7 +311,7 @@ int regs_fields(Env& env) {
 
   // reset values of the whole map
   expect_read(env, reg::ID, reg::ID_VALUE, "ID");
-  expect_read(env, reg::CONFIG, env.set_w(), "CONFIG");
+  expect_read(env, reg::CONFIG, config_value(env.set_w()), "CONFIG");
   expect_read(env, reg::MAINT_CMD, 0, "MAINT_CMD");
   expect_read(env, reg::MAINT_STATUS, 0, "MAINT_STATUS");
   expect_read(env, reg::WAY_PWR_CMD, 4, "WAY_PWR_CMD");
@@ -394,7 +402,7 @@ int regs_fields(Env& env) {
                                 reg::ERR_LOG_ADDR_HI};
   for (uint16_t addr : read_only) expect_write(env, addr, 0xFFFFFFFF, 0xF, false, "read-only");
   expect_read(env, reg::ID, reg::ID_VALUE, "ID after a write");
-  expect_read(env, reg::CONFIG, env.set_w(), "CONFIG after a write");
+  expect_read(env, reg::CONFIG, config_value(env.set_w()), "CONFIG after a write");
   env.step(20);
   expect_read(env, reg::WAY_PWR_STATUS, 4, "WAY_PWR_STATUS after a write");
   expect_read(env, reg::ERR_LOG_SET, 0, "ERR_LOG_SET after a write");
@@ -422,7 +430,7 @@ int regs_unmapped(Env& env) {
     for (uint16_t offset = 0x24; offset < 0x40; offset += 4)
       holes.push_back(reg::CHANNEL_BASE + 0x40 * channel + offset);
   for (unsigned slice = 0; slice < 2; ++slice)
-    for (uint16_t offset = 0x28; offset < 0x40; offset += 4)
+    for (uint16_t offset = 0x38; offset < 0x40; offset += 4)
       holes.push_back(reg::SLICE_BASE + 0x40 * slice + offset);
   for (uint16_t offset = 0x80; offset < 0x100; offset += 0x14) holes.push_back(reg::SLICE_BASE + offset);
 
@@ -593,7 +601,7 @@ int regs_counters(Env& env) {
       counters.push_back({uint16_t(reg::CHANNEL_BASE + 0x40 * channel + offset),
                           offset >= reg::CH_REFAB});
   for (unsigned slice = 0; slice < 2; ++slice)
-    for (uint16_t offset = 0; offset <= 0x24; offset += 4)
+    for (uint16_t offset = 0; offset <= reg::SL_LINE_NEXT; offset += 4)
       counters.push_back({uint16_t(reg::SLICE_BASE + 0x40 * slice + offset), false});
 
   unsigned nonzero = 0;

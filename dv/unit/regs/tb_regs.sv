@@ -2,11 +2,21 @@
 // tb_regs.sv : register block test against the register table
 // =============================================================================
 
-module tb_regs;
+module tb_regs #(
+    parameter int NUM_SETS       = 1024,
+    parameter int TAG_CACHE_SETS = 16384
+);
   import bdz_pkg::*;
 
-  localparam int NUM_SETS = 1024;
-  localparam int SET_W = 10;
+  // build figures of the identity registers
+  localparam int SET_W = $clog2(NUM_SETS);
+  localparam int LINE_W = $clog2((NUM_SETS < TAG_CACHE_SETS) ? NUM_SETS : TAG_CACHE_SETS);
+  localparam bit DRAM_TAGS = NUM_SETS > TAG_CACHE_SETS;
+  localparam logic [31:0] CONFIG_VALUE = (32'(DRAM_TAGS) << 16) | (32'(LINE_W) << 8) | 32'(SET_W);
+  localparam logic [31:0] IRQ_BITS = DRAM_TAGS ? 32'h0000_00FF : 32'h0000_007F;
+  localparam logic [31:0] IRQ_ENABLE_RESET = DRAM_TAGS ? 32'h0000_00BF : 32'h0000_003F;
+  localparam int NUM_SL_CNT = 14;
+  localparam int NUM_ERR_KINDS = 7;
   localparam int WORDS_IN_MAP = 1024;
   localparam int RANDOM_CYCLES = 3000;
 
@@ -67,7 +77,8 @@ module tb_regs;
   err_event_t   [  NUM_SLICES-1:0][SLICE_ERR_LANES-1:0] err_event;
 
   bdz_regs #(
-      .NUM_SETS(NUM_SETS)
+      .NUM_SETS      (NUM_SETS),
+      .TAG_CACHE_SETS(TAG_CACHE_SETS)
   ) u_dut (
       .i_clk                 (clk),
       .i_rst_n               (rst_n),
@@ -166,7 +177,7 @@ module tb_regs;
   // rw_mask holds the bits that read back what was written
   function automatic void build_table();
     table_regs.push_back('{12'h000, 32'h4244_5A10, 32'h0});
-    table_regs.push_back('{12'h004, 32'(SET_W), 32'h0});
+    table_regs.push_back('{12'h004, CONFIG_VALUE, 32'h0});
     table_regs.push_back('{12'h010, 32'h0000_0413, 32'h0000_0F13});
     table_regs.push_back('{12'h018, 32'hFFFF_FFFF, 32'hFFFF_FFFF});
     table_regs.push_back('{12'h01C, 32'hFFFF_FFFF, 32'hFFFF_FFFF});
@@ -184,7 +195,7 @@ module tb_regs;
     table_regs.push_back('{12'h060, 32'h0000_0004, 32'h0});
     table_regs.push_back('{12'h064, 32'h0000_0004, 32'h0});
     table_regs.push_back('{12'h080, 32'h0, 32'h0});
-    table_regs.push_back('{12'h084, 32'h0000_003F, 32'h0000_007F});
+    table_regs.push_back('{12'h084, IRQ_ENABLE_RESET, IRQ_BITS});
     table_regs.push_back('{12'h0A0, 32'h0, 32'h0000_0110});
     table_regs.push_back('{12'h0A4, 32'h0, 32'h0000_0130});
     for (int a = 'h0C0; a <= 'h0CC; a += 4) table_regs.push_back('{12'(a), 32'h0, 32'h0});
@@ -197,7 +208,9 @@ module tb_regs;
       for (int k = 0; k < 9; k++) table_regs.push_back('{12'(32'h200 + 64 * c + 4 * k), 0, 0});
     end
     for (int s = 0; s < 2; s++) begin
-      for (int k = 0; k < 10; k++) table_regs.push_back('{12'(32'h300 + 64 * s + 4 * k), 0, 0});
+      for (int k = 0; k < NUM_SL_CNT; k++) begin
+        table_regs.push_back('{12'(32'h300 + 64 * s + 4 * k), 0, 0});
+      end
     end
   endfunction
 
@@ -210,16 +223,19 @@ module tb_regs;
   // Placement, written from the address map
   // ===========================================================================
 
-  function automatic logic [15:0] model_set(logic [SADDR_W-1:0] saddr);
+  function automatic logic [17:0] model_set(logic [SADDR_W-1:0] saddr);
     logic [32:0] sb;
-    logic [15:0] set;
+    logic [17:0] set;
     sb  = saddr[SADDR_W-1:5];
     set = '0;
-    for (int i = 0; i < SET_W; i++) set[i] = sb[i+1] ^ sb[i+1+SET_W];
+    for (int i = 0; i < SET_W; i++) begin
+      set[i] = sb[i+1];
+      if (i + 1 + SET_W <= 32) set[i] ^= sb[i+1+SET_W];
+    end
     return set;
   endfunction
 
-  function automatic logic model_chan(logic [15:0] set);
+  function automatic logic model_chan(logic [17:0] set);
     logic c;
     c = set[0];
     for (int i = 1; i < SET_W; i += 2) c ^= set[i];
@@ -344,8 +360,8 @@ module tb_regs;
   // ===========================================================================
 
   longint ch_model[NUM_CHANNELS][9];
-  longint sl_model[NUM_SLICES][10];
-  longint err_model[6];
+  longint sl_model[NUM_SLICES][NUM_SL_CNT];
+  longint err_model[NUM_ERR_KINDS];
 
   task automatic clear_models();
     foreach (ch_model[c, k]) ch_model[c][k] = 0;
@@ -386,6 +402,12 @@ module tb_regs;
       sl_model[s][7] += slice_event[s].far_rd_prefetch;
       sl_model[s][8] += slice_event[s].far_wr;
       sl_model[s][9] += slice_event[s].pf_throttled;
+      if (DRAM_TAGS) begin
+        sl_model[s][10] += slice_event[s].line_hit;
+        sl_model[s][11] += slice_event[s].line_miss;
+        sl_model[s][12] += slice_event[s].line_wb;
+        sl_model[s][13] += slice_event[s].line_next;
+      end
       for (int l = 0; l < SLICE_ERR_LANES; l++) begin
         if (err_event[s][l].valid) err_model[int'(err_event[s][l].kind)]++;
       end
@@ -399,7 +421,7 @@ module tb_regs;
       end
     end
     for (int s = 0; s < NUM_SLICES; s++) begin
-      for (int k = 0; k < 10; k++) begin
+      for (int k = 0; k < NUM_SL_CNT; k++) begin
         expect_reg(12'(32'h300 + 64 * s + 4 * k), 32'(sl_model[s][k]), what);
       end
     end
@@ -415,6 +437,17 @@ module tb_regs;
     ev.saddr = saddr;
     ev.way   = way;
     ev.set   = SET_W_MAX'(model_set(saddr));
+    return ev;
+  endfunction
+
+  // a lost line carries its line index in place of the set
+  function automatic err_event_t make_line_lost(logic [SADDR_W-1:0] saddr, int line);
+    err_event_t ev;
+    ev       = '0;
+    ev.valid = 1'b1;
+    ev.kind  = ERR_LINE_LOST;
+    ev.saddr = saddr;
+    ev.set   = SET_W_MAX'(line);
     return ev;
   endfunction
 
@@ -518,7 +551,7 @@ module tb_regs;
     wr(12'h0C8, 32'hFFFF_FFFF);
     wr(12'h0CC, 32'hFFFF_FFFF);
     expect_reg(12'h000, 32'h4244_5A10, "ID after write");
-    expect_reg(12'h004, 32'(SET_W), "CONFIG after write");
+    expect_reg(12'h004, CONFIG_VALUE, "CONFIG after write");
     rd(12'h0C8, data);
     check(data == 0, "ERR_LOG_ADDR_LO after write");
 
@@ -652,9 +685,10 @@ module tb_regs;
     logic [31:0] data;
     idle_events();
 
-    // every source, with its enable
-    wr(12'h084, 32'h7F);
-    for (int b = 0; b < 7; b++) begin
+    // every source, with its enable; line_lost is absent without DRAM tags
+    wr(12'h084, 32'hFF);
+    expect_reg(12'h084, IRQ_BITS, "IRQ_ENABLE with every bit written");
+    for (int b = 0; b < 8; b++) begin
       @(negedge clk);
       case (b)
         0: maint_done = 1'b1;
@@ -663,16 +697,21 @@ module tb_regs;
         3: err_event[1][0] = make_err(ERR_DATA_UE, 38'h22, 2'd2);
         4: err_event[0][0] = make_err(ERR_FAR_RD, 38'h33, 2'd0);
         5: err_event[1][1] = make_err(ERR_FAR_WR, 38'h44, 2'd0);
-        default: err_event[0][0] = make_err(ERR_DATA_CE, 38'h55, 2'd0);
+        6: err_event[0][0] = make_err(ERR_DATA_CE, 38'h55, 2'd0);
+        default: err_event[1][0] = make_line_lost(38'h88, 5);
       endcase
       count_events();
       @(negedge clk);
       idle_events();
-      expect_reg(12'h080, 32'(1 << b), $sformatf("IRQ_STATUS source %0d", b));
+      expect_reg(12'h080, IRQ_BITS & 32'(1 << b), $sformatf("IRQ_STATUS source %0d", b));
+      if (!IRQ_BITS[b]) begin
+        check(!irq, $sformatf("irq for absent source %0d", b));
+        continue;
+      end
       check(irq, $sformatf("irq for source %0d", b));
       wr(12'h084, 32'h0);
       check(!irq, $sformatf("irq masked for source %0d", b));
-      wr(12'h084, 32'h7F);
+      wr(12'h084, 32'hFF);
       wr(12'h080, 32'h0);
       expect_reg(12'h080, 32'(1 << b), "W1C with zero");
       wr(12'h080, 32'(1 << b), 1'b0, 4'h0);
@@ -681,8 +720,19 @@ module tb_regs;
       expect_reg(12'h080, 32'h0, "W1C");
     end
 
-    // ce is disabled after reset
-    wr(12'h084, 32'h3F);
+    // ce is disabled after reset, line_lost enabled where it exists
+    wr(12'h084, IRQ_ENABLE_RESET);
+    if (DRAM_TAGS) begin
+      @(negedge clk);
+      err_event[0][0] = make_line_lost(38'h0, 1);
+      count_events();
+      @(negedge clk);
+      idle_events();
+      expect_reg(12'h080, 32'h80, "line_lost status");
+      check(irq, "line_lost did not raise irq with its reset enable");
+      wr(12'h080, 32'h80);
+      wr(12'h0C0, 32'h1);
+    end
     @(negedge clk);
     err_event[1][1] = make_err(ERR_TAG_CE, 38'h66, 2'd3);
     count_events();
@@ -715,7 +765,9 @@ module tb_regs;
 
   task automatic test_error_log();
     logic [SADDR_W-1:0] saddr;
-    logic [       15:0] set;
+    logic [       17:0] set;
+    logic [       31:0] data;
+    int                 line;
     idle_events();
     wr(12'h0C0, 32'h1);
     expect_reg(12'h0C0, 32'h0, "log empty");
@@ -772,6 +824,26 @@ module tb_regs;
     idle_events();
     expect_reg(12'h0C0, 32'h1 | (32'd1 << 4) | (32'd2 << 12), "tag log info");
     wr(12'h0C0, 32'h1);
+
+    // lost line: slice and line index, no way and no address
+    line = (1 << LINE_W) - 3;
+    @(negedge clk);
+    err_event[1][0] = make_line_lost(38'h2B_0000_1234, line);
+    count_events();
+    @(negedge clk);
+    idle_events();
+    if (DRAM_TAGS) begin
+      expect_reg(12'h0C0, 32'h1 | (32'd6 << 4) | (32'd1 << 8), "lost line log info");
+      expect_reg(12'h0C4, 32'(line), "lost line log set");
+      expect_reg(12'h0C8, 32'h0, "lost line log address low");
+      expect_reg(12'h0CC, 32'h0, "lost line log address high");
+    end else begin
+      expect_reg(12'h0C0, 32'h0, "lost line logged without DRAM tags");
+    end
+    rd(12'h080, data);
+    check(data[7] == DRAM_TAGS, $sformatf("lost line status bit reads %0d", data[7]));
+    wr(12'h0C0, 32'h1);
+    wr(12'h080, 32'hFF);
 
     // two errors together with an empty log: one held, overflow set
     @(negedge clk);
@@ -869,7 +941,7 @@ module tb_regs;
                  "first error kept under later errors");
     end
     wr(12'h0C0, 32'h1);
-    wr(12'h080, 32'h7F);
+    wr(12'h080, 32'hFF);
   endtask
 
   task automatic test_injection();
@@ -980,7 +1052,9 @@ module tb_regs;
 
     // clear everything first
     for (int c = 0; c < 4; c++) for (int k = 0; k < 9; k++) wr(12'(32'h200 + 64 * c + 4 * k), 0);
-    for (int s = 0; s < 2; s++) for (int k = 0; k < 10; k++) wr(12'(32'h300 + 64 * s + 4 * k), 0);
+    for (int s = 0; s < 2; s++) begin
+      for (int k = 0; k < NUM_SL_CNT; k++) wr(12'(32'h300 + 64 * s + 4 * k), 0);
+    end
     for (int k = 0; k < 6; k++) wr(12'(32'h0E0 + 4 * k), 0);
     clear_models();
 
@@ -992,7 +1066,11 @@ module tb_regs;
       for (int s = 0; s < NUM_SLICES; s++) begin
         for (int l = 0; l < SLICE_ERR_LANES; l++) begin
           if ($urandom_range(3) == 0) begin
-            err_event[s][l] = make_err(err_type_e'($urandom_range(5)), 38'($urandom), 2'd0);
+            if ($urandom_range(7) == 0) begin
+              err_event[s][l] = make_line_lost(38'($urandom), $urandom_range((1 << LINE_W) - 1));
+            end else begin
+              err_event[s][l] = make_err(err_type_e'($urandom_range(5)), 38'($urandom), 2'd0);
+            end
           end else begin
             err_event[s][l] = '0;
           end
@@ -1036,7 +1114,7 @@ module tb_regs;
     rd(12'h300, data);
     check(data == 0, "event in the cycle of the clear was counted");
     check_counters("after clears");
-    wr(12'h080, 32'h7F);
+    wr(12'h080, 32'hFF);
     wr(12'h0C0, 32'h1);
   endtask
 
