@@ -409,7 +409,7 @@ module bdz_regs
     image = setting_image;
     case (addr)
       ADDR_ID: image = ID_VALUE;
-      ADDR_CONFIG: image = {15'd0, DRAM_TAGS, 3'd0, 5'(LINE_W), 3'd0, 5'(SET_W)};
+      ADDR_CONFIG: image = {15'd0, DRAM_TAGS, 3'd0, DRAM_TAGS ? 5'(LINE_W) : 5'd0, 3'd0, 5'(SET_W)};
       ADDR_MAINT_STATUS: image = {29'd0, init, maint_done_r, maint_busy};
       ADDR_WAY_PWR_STATUS: image = {23'd0, way_busy, 5'd0, ways_now};
       ADDR_IRQ_STATUS: image = {24'd0, irq_status_r};

@@ -280,11 +280,12 @@ const std::vector<Field>& timing_registers() {
   return list;
 }
 
-// CONFIG of a harness build, whose tag cache keeps its default of 16384 lines
+// CONFIG of a harness build, whose tag cache keeps its default of 16384 lines;
+// line_w reads zero in a build with tags in SRAM
 uint32_t config_value(unsigned set_w) {
   constexpr unsigned TAG_CACHE_LINE_W = 14;
-  const unsigned line_w    = set_w < TAG_CACHE_LINE_W ? set_w : TAG_CACHE_LINE_W;
   const unsigned dram_tags = set_w > TAG_CACHE_LINE_W ? 1 : 0;
+  const unsigned line_w    = dram_tags ? TAG_CACHE_LINE_W : 0;
   return (dram_tags << 16) | (line_w << 8) | set_w;
 }
 

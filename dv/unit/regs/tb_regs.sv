@@ -12,7 +12,7 @@ module tb_regs #(
   localparam int SET_W = $clog2(NUM_SETS);
   localparam int LINE_W = $clog2((NUM_SETS < TAG_CACHE_SETS) ? NUM_SETS : TAG_CACHE_SETS);
   localparam bit DRAM_TAGS = NUM_SETS > TAG_CACHE_SETS;
-  localparam logic [31:0] CONFIG_VALUE = (32'(DRAM_TAGS) << 16) | (32'(LINE_W) << 8) | 32'(SET_W);
+  localparam logic [31:0] CONFIG_VALUE = (32'(DRAM_TAGS) << 16) | (DRAM_TAGS ? (32'(LINE_W) << 8) : 32'd0) | 32'(SET_W);
   localparam logic [31:0] IRQ_BITS = DRAM_TAGS ? 32'h0000_00FF : 32'h0000_007F;
   localparam logic [31:0] IRQ_ENABLE_RESET = DRAM_TAGS ? 32'h0000_00BF : 32'h0000_003F;
   localparam int NUM_SL_CNT = 14;
