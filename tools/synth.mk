@@ -34,7 +34,8 @@ define synth_run
 	$(PYTHON) tools/synth_report.py $(4)/synth.log $(SYN_PERIOD) $(4)/summary.txt
 endef
 
-.PHONY: synth synth-small pnr pnr-slice pnr-chan synth-slice synth-chan equiv-slice equiv-chan \
+.PHONY: synth synth-4g synth-small pnr pnr-slice pnr-slicedt pnr-chan synth-slice synth-slicedt \
+        synth-chan equiv-slice equiv-slicedt equiv-chan \
         gls gls-reset gls-smoke gls-rand
 
 # =============================================================================
@@ -42,6 +43,10 @@ endef
 # =============================================================================
 synth:
 	$(call synth_run,bdz_top,rtl/top.f,NUM_SETS=16384,$(SYN_BUILD)/top)
+
+# 4 GiB build, tags in DRAM behind the 16384-line tag cache
+synth-4g:
+	$(call synth_run,bdz_top,rtl/top.f,NUM_SETS=262144 TAG_CACHE_SETS=16384,$(SYN_BUILD)/top_4g)
 
 # The size of the top_small harness for a random test on gates. Its tag RAMs
 # are flops, so the RAM wrapper keeps its ports for the tag probe, and the tag
@@ -57,11 +62,14 @@ synth-small:
 PNR_TOP_slice    = bdz_slice
 PNR_LIST_slice   = rtl/slice.f
 PNR_PARAMS_slice = NUM_SETS=256
+PNR_TOP_slicedt    = bdz_slice
+PNR_LIST_slicedt   = rtl/slice.f
+PNR_PARAMS_slicedt = NUM_SETS=4096 TAG_CACHE_SETS=256
 PNR_TOP_chan     = bdz_chan_sched
 PNR_LIST_chan    = rtl/chan.f
 PNR_PARAMS_chan  =
 
-PNR_BLOCKS       = chan slice
+PNR_BLOCKS       = chan slice slicedt
 PNR_NETLIST      = $(abspath $(PNR_BUILD)/$(1)/results/asap7/$(1)/base/6_final.v)
 
 # Figures and proofs are all taken before the target fails, so one run shows
@@ -75,12 +83,12 @@ pnr: $(addprefix pnr-,$(PNR_BLOCKS))
 	exit $$status
 
 # Inner stages of synthesis guide the equivalence check
-synth-slice synth-chan: synth-%:
+synth-slice synth-slicedt synth-chan: synth-%:
 	rm -rf $(abspath $(PNR_BUILD)/$*)/stages
 	$(call synth_run,$(PNR_TOP_$*),$(PNR_LIST_$*),$(PNR_PARAMS_$*),$(abspath $(PNR_BUILD)/$*),stages=$(abspath $(PNR_BUILD)/$*)/stages)
 
 # The netlist from synth-% replaces the flow's own synthesis
-pnr-slice pnr-chan: pnr-%: synth-%
+pnr-slice pnr-slicedt pnr-chan: pnr-%: synth-%
 	@test -x "$(LAYPNR)" || { echo "laypnr not found"; exit 1; }
 	$(MAKE) -C $(PNR_BUILD)/$* -f $(FLOW_HOME)/Makefile \
 	    DESIGN_CONFIG=$(abspath syn/config_$*.mk) \
@@ -89,7 +97,7 @@ pnr-slice pnr-chan: pnr-%: synth-%
 	    > $(PNR_BUILD)/$*/flow.log 2>&1 || { tail -30 $(PNR_BUILD)/$*/flow.log; exit 1; }
 
 # Routed netlist against the RTL
-equiv-slice equiv-chan: equiv-%:
+equiv-slice equiv-slicedt equiv-chan: equiv-%:
 	tools/equiv.sh $(abspath $(PNR_BUILD)/$*/equiv) $(call PNR_NETLIST,$*) \
 	    $(PNR_TOP_$*) $(PNR_LIST_$*) "$(PNR_PARAMS_$*)" BDZ_ASAP7_MACROS \
 	    "$(SYN_LIBS)" $(abspath $(PNR_BUILD)/$*)/stages
