@@ -29,7 +29,7 @@ constexpr uint32_t ALL_BANKS = (1u << DRAM_BANKS) - 1;
 
 // A RD to a precharged bank returns the pattern of this row, which no real
 // row can alias.
-constexpr uint32_t CLOSED_ROW = DRAM_ROWS;
+constexpr uint32_t CLOSED_ROW = DRAM_ROWS_MAX;
 
 }  // namespace
 
@@ -60,6 +60,13 @@ void DramChannel::set_timing(const DramTiming& timing) {
     next_tick_ = std::max(cycle_, rise_ + timing_.t_init + timing_.t_refi);
 }
 
+void DramChannel::set_rows(unsigned rows) {
+  if (rows < 1 || rows > DRAM_ROWS_MAX || (rows & (rows - 1)) != 0)
+    throw std::invalid_argument("rows per bank must be a power of two up to " +
+                                std::to_string(DRAM_ROWS_MAX));
+  rows_ = rows;
+}
+
 void DramChannel::clear_violations() {
   violations_.clear();
   violation_total_ = 0;
@@ -75,6 +82,7 @@ void DramChannel::set_check_encoder(std::function<uint8_t(uint64_t)> encoder) {
 // Storage
 // =============================================================================
 
+// Rows up to CLOSED_ROW fit the key with bank and column
 uint32_t DramChannel::key_of(unsigned bank, unsigned row, unsigned col) {
   return (row << 9) | (bank << 5) | col;
 }
@@ -103,7 +111,7 @@ DramChannel::Column& DramChannel::column_at(uint32_t key) {
 }
 
 void DramChannel::flip_bit(unsigned bank, unsigned row, unsigned col, unsigned beat, unsigned bit) {
-  if (bank >= DRAM_BANKS || row >= DRAM_ROWS || col >= DRAM_COLUMNS || beat >= DRAM_BEATS ||
+  if (bank >= DRAM_BANKS || row >= rows_ || col >= DRAM_COLUMNS || beat >= DRAM_BEATS ||
       bit >= 288)
     throw std::out_of_range("flip_bit address out of range");
   Column& column = column_at(key_of(bank, row, col));
@@ -117,7 +125,7 @@ void DramChannel::flip_bit(unsigned bank, unsigned row, unsigned col, unsigned b
 
 void DramChannel::peek(unsigned bank, unsigned row, unsigned col, unsigned beat,
                        uint64_t data[DRAM_WORDS], uint8_t check[DRAM_WORDS]) const {
-  if (bank >= DRAM_BANKS || row >= DRAM_ROWS || col >= DRAM_COLUMNS || beat >= DRAM_BEATS)
+  if (bank >= DRAM_BANKS || row >= rows_ || col >= DRAM_COLUMNS || beat >= DRAM_BEATS)
     throw std::out_of_range("peek address out of range");
   const uint32_t key = key_of(bank, row, col);
   Column         pattern;
@@ -382,7 +390,7 @@ bool DramChannel::address_ok(const DramPins& pins) {
       cmd == DRAM_ACT || cmd == DRAM_RD || cmd == DRAM_WR || cmd == DRAM_PRE || cmd == DRAM_REFPB;
   const bool uses_row = cmd == DRAM_ACT;
   const bool uses_col = cmd == DRAM_RD || cmd == DRAM_WR;
-  if ((uses_bank && pins.bank >= DRAM_BANKS) || (uses_row && pins.row >= DRAM_ROWS) ||
+  if ((uses_bank && pins.bank >= DRAM_BANKS) || (uses_row && pins.row >= rows_) ||
       (uses_col && pins.col >= DRAM_COLUMNS)) {
     std::ostringstream detail;
     detail << command_name(cmd) << " bank " << unsigned(pins.bank) << " row " << pins.row << " col "

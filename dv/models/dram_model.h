@@ -19,11 +19,13 @@ namespace bdz {
 // Channel geometry and command codes
 // =============================================================================
 
-constexpr unsigned DRAM_BANKS   = 16;
-constexpr unsigned DRAM_ROWS    = 2048;
-constexpr unsigned DRAM_COLUMNS = 32;
-constexpr unsigned DRAM_BEATS   = 2;
-constexpr unsigned DRAM_WORDS   = 4;
+constexpr unsigned DRAM_BANKS    = 16;
+constexpr unsigned DRAM_ROW_W    = 15;
+constexpr unsigned DRAM_ROWS_MAX = 1u << DRAM_ROW_W;
+constexpr unsigned DRAM_ROWS     = 2048;  // rows per bank of the default build
+constexpr unsigned DRAM_COLUMNS  = 32;
+constexpr unsigned DRAM_BEATS    = 2;
+constexpr unsigned DRAM_WORDS    = 4;
 
 constexpr int DRAM_DEBT_MAX = 9;
 constexpr int DRAM_DEBT_MIN = -8;
@@ -140,6 +142,11 @@ class DramChannel {
 
   void              set_timing(const DramTiming& timing);
   const DramTiming& timing() const { return timing_; }
+
+  // Rows per bank of the build (NUM_SETS / 8), a power of two
+  void     set_rows(unsigned rows);
+  unsigned rows() const { return rows_; }
+  size_t   sectors_held() const { return columns_.size(); }
   uint64_t          cycle() const { return static_cast<uint64_t>(cycle_); }
 
   // Violations
@@ -223,6 +230,7 @@ class DramChannel {
   void check_debt();
 
   DramTiming timing_;
+  unsigned   rows_               = DRAM_ROWS;
   int64_t    cycle_              = 0;
   bool       throw_on_violation_ = false;
 

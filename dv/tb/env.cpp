@@ -200,12 +200,13 @@ void Env::sense_outputs() {
     s.rready  = get_bits(dut_->o_far_rready, m, 1);
   }
 
+  const unsigned row_field = probe_.row_port_bits() / CHANNELS;
   for (unsigned c = 0; c < CHANNELS; ++c) {
     DramPins& s = dram_pins_[c];
     s.rst_n  = get_bits(dut_->o_dram_rst_n, c, 1);
     s.cmd    = get_bits(dut_->o_dram_cmd, 4 * c, 4);
     s.bank   = get_bits(dut_->o_dram_bank, 4 * c, 4);
-    s.row    = get_bits(dut_->o_dram_row, 11 * c, 11);
+    s.row    = get_bits(dut_->o_dram_row, row_field * c, row_field);
     s.col    = get_bits(dut_->o_dram_col, 5 * c, 5);
     s.wvalid = get_bits(dut_->o_dram_wvalid, c, 1);
     s.wmask  = get_bits(dut_->o_dram_wmask, 4 * c, 4);
@@ -540,6 +541,14 @@ bool Env::wait_ready() {
   set_w_known_ = set_w_ >= 5 && set_w_ <= 14;
   checker_.check(set_w_known_, "CONFIG.set_w reads %u", set_w_);
   if (!set_w_known_) set_w_ = 5;
+
+  // DRAM rows in use, on the low S - 3 bits of each channel's row field
+  const unsigned row_port = probe_.row_port_bits();
+  checker_.check(row_port % CHANNELS == 0 && row_port / CHANNELS >= set_w_ - 3 &&
+                     row_port / CHANNELS <= DRAM_ROW_W,
+                 "o_dram_row reported %u bits wide, expected %u channels of %u to %u bits",
+                 row_port, CHANNELS, set_w_ - 3, DRAM_ROW_W);
+  for (DramChannel& dram : drams_) dram.set_rows(num_sets() / 8);
 
   // initialization is done by cycle NUM_SETS + 16 after reset
   int64_t init_seen = cycle_;

@@ -234,3 +234,7 @@ extern "C" void bdz_probe_effect(int handle, int set, int way, unsigned word0, u
   bdz::TagProbe::active->effect(handle, uint32_t(set), unsigned(way), words, init != 0,
                                 maint != 0);
 }
+
+extern "C" void bdz_probe_row_port(int width) {
+  if (bdz::TagProbe::active) bdz::TagProbe::active->row_port(unsigned(width));
+}

@@ -69,6 +69,10 @@ class TagProbe {
   bool complete() const;
   void forget();
 
+  // Width of o_dram_row, all channels
+  void     row_port(unsigned width) { row_port_bits_ = width; }
+  unsigned row_port_bits() const { return row_port_bits_; }
+
   static TagEntry decode(const uint32_t words[4], unsigned tag_bits);
   static TagEntry decode_effect(const uint32_t words[4]);
   static uint8_t check_bits(const TagEntry& entry, unsigned tag_bits);
@@ -87,6 +91,7 @@ class TagProbe {
   std::vector<TagWrite> pending_;
   std::vector<TagWrite> effects_;
   unsigned              effect_slices_ = 0;
+  unsigned              row_port_bits_ = 0;
   TagEntry              unknown_;
 };
 

@@ -118,3 +118,21 @@ bind bdz_tag_ubuf bdz_tag_write_probe u_write_probe (
     .i_wr_init (i_wr_init),
     .i_wr_maint(i_wr_maint)
 );
+
+// =============================================================================
+// Port widths of the build
+// =============================================================================
+
+// The row field of o_dram_row widens with the stack, so its width is taken
+// from the port and not from the testbench's own constants
+module bdz_port_probe #(
+    parameter int ROW_PORT_W = 44
+);
+
+  import "DPI-C" function void bdz_probe_row_port(input int width);
+
+  initial bdz_probe_row_port(ROW_PORT_W);
+
+endmodule
+
+bind bdz_top bdz_port_probe #(.ROW_PORT_W($bits(o_dram_row))) u_port_probe ();

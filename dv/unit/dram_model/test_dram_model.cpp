@@ -1062,14 +1062,136 @@ void test_throw_and_cap() {
 }
 
 // =============================================================================
+// Stack sizes
+// =============================================================================
+
+// A 4 GiB stack has 15-bit rows, 32K per bank
+void test_wide_rows() {
+  DramTiming      timing;
+  Bench           bench(timing);
+  std::mt19937_64 rng(19);
+  bench.dram.set_rows(DRAM_ROWS_MAX);
+  bench.reset_and_init();
+
+  const unsigned top    = DRAM_ROWS_MAX - 1;
+  const unsigned alias  = top & ~(1u << (DRAM_ROW_W - 1));
+  const Sector   first  = make_sector(rng);
+  const Sector   second = make_sector(rng);
+  int64_t        start  = bench.now();
+  bench.at(start, DRAM_ACT, 5, top);
+  bench.write_at(start + timing.t_rcd, 5, 31, first);
+  bench.at(start + timing.t_ras + timing.t_wr + timing.t_wl + 4, DRAM_PRE, 5);
+  start = bench.now() + timing.t_rp;
+  bench.at(start, DRAM_ACT, 5, alias);
+  bench.write_at(start + timing.t_rcd, 5, 31, second);
+  bench.at(start + timing.t_ras + timing.t_wr + timing.t_wl + 4, DRAM_PRE, 5);
+  start = bench.now() + timing.t_rp;
+  bench.at(start, DRAM_ACT, 5, top);
+  bench.at(start + timing.t_rcd, DRAM_RD, 5, 0, 31);
+  bench.drain();
+
+  check(bench.dram.violation_count() == 0, "15-bit rows legal", listing(bench.dram));
+  check(bench.dram.written_words(5, top, 31) == 0xff && bench.dram.written(5, alias, 31),
+        "rows differing in bit 14 held apart");
+  check(bench.received.size() == 2 && bench.received[0].read.rdata[2] == first.data[0][2] &&
+            bench.received[1].read.rdata[3] == first.data[1][3],
+        "row 32767 reads back its own data");
+  check(bench.dram.open_row(5) == top, "open row keeps all 15 bits");
+
+  uint64_t data[DRAM_WORDS], other[DRAM_WORDS];
+  uint8_t  check_bits[DRAM_WORDS];
+  bench.dram.peek(9, 0x4000, 3, 0, data, check_bits);
+  bench.dram.peek(9, 0, 3, 0, other, check_bits);
+  check(data[0] != other[0], "unwritten pattern depends on row bit 14");
+
+  // Sectors are held only once written
+  const size_t held = bench.dram.sectors_held();
+  bench.at(bench.now(), DRAM_ACT, 9, 0x6ABC);
+  bench.at(bench.now() + timing.t_rcd, DRAM_RD, 9, 0, 7);
+  bench.drain();
+  bench.dram.peek(9, 0x1234, 4, 1, data, check_bits);
+  check(bench.dram.sectors_held() == held && held == 2,
+        "reads and peeks of unwritten sectors hold nothing",
+        std::to_string(bench.dram.sectors_held()) + " sectors held");
+  check(bench.dram.stats().uninitialized_reads == 1, "read of an unwritten wide row counted");
+
+  bench.dram.flip_bit(5, top, 31, 0, 0);
+  uint64_t flipped[DRAM_WORDS];
+  bench.dram.peek(5, top, 31, 0, flipped, check_bits);
+  check(flipped[0] == (first.data[0][0] ^ 1), "flip_bit reaches row 32767");
+
+  bool threw = false;
+  try {
+    bench.dram.peek(5, DRAM_ROWS_MAX, 31, 0, data, check_bits);
+  } catch (const std::out_of_range&) {
+    threw = true;
+  }
+  check(threw, "peek rejects row 32768");
+}
+
+// The row must be below the rows per bank of the build, for any row bit above
+void test_row_range() {
+  struct Case {
+    unsigned rows;
+    unsigned row;
+    bool     legal;
+  };
+  const Case cases[] = {
+      {DRAM_ROWS_MAX, DRAM_ROWS_MAX - 1, true}, {DRAM_ROWS_MAX, DRAM_ROWS_MAX, false},
+      {DRAM_ROWS, DRAM_ROWS - 1, true},         {DRAM_ROWS, DRAM_ROWS, false},
+      {DRAM_ROWS, 0x4000 | 5, false},           {512, 511, true},
+      {512, 512, false},                        {512, 0x400 | 7, false},
+      {4, 3, true},                             {4, 4, false},
+  };
+  for (const Case& entry : cases) {
+    DramTiming timing;
+    Bench      bench(timing);
+    bench.dram.set_rows(entry.rows);
+    bench.reset_and_init();
+    const int64_t start = bench.now();
+    bench.at(start, DRAM_ACT, 2, entry.row);
+    if (entry.legal) bench.at(start + timing.t_ras, DRAM_PRE, 2);
+    bench.drain();
+    const std::string name = "row " + std::to_string(entry.row) + " with " +
+                             std::to_string(entry.rows) + " rows per bank";
+    if (entry.legal)
+      check(bench.dram.violation_count() == 0 && bench.dram.stats().activates == 1,
+            name + " legal", listing(bench.dram));
+    else
+      check(only(bench.dram, "address_range", 1) && !bench.dram.bank_open(2), name + " refused",
+            listing(bench.dram));
+  }
+
+  bool threw = false;
+  try {
+    DramChannel dram;
+    dram.set_rows(3 * 1024);
+  } catch (const std::invalid_argument&) {
+    threw = true;
+  }
+  check(threw, "rows per bank must be a power of two");
+  threw = false;
+  try {
+    DramChannel dram;
+    dram.set_rows(2 * DRAM_ROWS_MAX);
+  } catch (const std::invalid_argument&) {
+    threw = true;
+  }
+  check(threw, "rows per bank at most 32768");
+}
+
+// =============================================================================
 // Random legal traffic
 // =============================================================================
 
 // Issues only legal commands from its own bookkeeping and checks every read
 class Soak {
  public:
-  Soak(const DramTiming& timing, uint64_t seed)
-      : bench_(timing), timing_(timing), rng_(seed), postpone_(1 + static_cast<int>(seed % 7)) {}
+  Soak(const DramTiming& timing, uint64_t seed, unsigned rows = DRAM_ROWS)
+      : bench_(timing), timing_(timing), rng_(seed), postpone_(1 + static_cast<int>(seed % 7)),
+        rows_(rows) {
+    bench_.dram.set_rows(rows);
+  }
 
   void run(unsigned operations, const std::string& label);
 
@@ -1098,6 +1220,7 @@ class Soak {
   DramTiming      timing_;
   std::mt19937_64 rng_;
   int             postpone_;
+  unsigned        rows_;
 
   std::map<uint32_t, Image> image_;
   std::vector<Expected>     expected_;
@@ -1159,7 +1282,7 @@ void Soak::issue(int64_t edge, uint8_t cmd, unsigned bank, unsigned row, unsigne
 }
 
 void Soak::write(int64_t edge, unsigned bank, unsigned row, unsigned col) {
-  Image&        image  = image_[(bank << 16) | (row << 5) | col];
+  Image&        image  = image_[(bank << 20) | (row << 5) | col];
   const Sector  sector = make_sector(rng_);
   const uint8_t mask0  = image.written == 0xff ? static_cast<uint8_t>(pick(16)) : 0;
   const uint8_t mask1  = image.written == 0xff ? static_cast<uint8_t>(pick(16)) : 0;
@@ -1196,8 +1319,10 @@ int64_t Soak::up_ready() const {
 }
 
 void Soak::row_operation() {
+  // A wide stack spreads rows over every row bit, from a few rows per quarter
   const unsigned bank = pick(DRAM_BANKS);
-  const unsigned row  = pick(4) * 500;
+  const unsigned row =
+      rows_ == DRAM_ROWS ? pick(4) * 500 : pick(4) * (rows_ / 4) + (rows_ / 4 - 1) * pick(2);
   const int64_t  act  = act_ready(bank) + pick(3);
   issue(act, DRAM_ACT, bank, row);
   act_[bank]                    = act;
@@ -1211,7 +1336,7 @@ void Soak::row_operation() {
   const unsigned columns         = 1 + pick(6);
   for (unsigned index = 0; index < columns; ++index) {
     const unsigned col  = pick(8);
-    const uint32_t key  = (bank << 16) | (row << 5) | col;
+    const uint32_t key  = (bank << 20) | (row << 5) | col;
     const bool     read = image_.count(key) && pick(2);
     int64_t        edge = std::max(up_ready(), act + timing_.t_rcd);
     edge                = std::max(edge, last_column_ + timing_.t_ccd);
@@ -1387,10 +1512,16 @@ int main() {
   test_idle_and_power_counts();
   test_runtime_timing();
   test_throw_and_cap();
+  test_wide_rows();
+  test_row_range();
 
   for (size_t index = 0; index < timings.size(); ++index) {
     Soak soak(timings[index].second, 100 + index);
     soak.run(3000, "soak " + timings[index].first);
+  }
+  for (size_t index = 0; index < 3; ++index) {
+    Soak soak(timings[index].second, 200 + index, DRAM_ROWS_MAX);
+    soak.run(3000, "soak 15-bit rows " + timings[index].first);
   }
 
   std::printf("dram_model: %d passed, %d failed\n", passed, failed);
