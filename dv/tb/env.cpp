@@ -538,9 +538,23 @@ bool Env::wait_ready() {
   checker_.check(id == reg::ID_VALUE, "ID reads 0x%08x, expected 0x%08x", id, reg::ID_VALUE);
   const uint32_t config = apb_read(reg::CONFIG);
   set_w_       = config & 31;
-  set_w_known_ = set_w_ >= 5 && set_w_ <= 14;
+  set_w_known_ = set_w_ >= 5 && set_w_ <= 18;
   checker_.check(set_w_known_, "CONFIG.set_w reads %u", set_w_);
   if (!set_w_known_) set_w_ = 5;
+
+  // A CONFIG without the tag cache fields reads zero there, which is a
+  // build with tags in SRAM
+  const unsigned line_field = (config >> 8) & 31;
+  dram_tags_                = (config >> 16) & 1;
+  line_w_                   = dram_tags_ ? line_field : set_w_;
+  if (dram_tags_) {
+    const bool legal = set_w_ >= 12 && line_w_ >= 8 && line_w_ <= 14 && line_w_ < set_w_;
+    checker_.check(legal, "CONFIG reads set_w %u, line_w %u with tags in DRAM", set_w_, line_w_);
+    if (!legal) line_w_ = set_w_;
+  } else {
+    checker_.check(line_field == 0 || line_field == set_w_,
+                   "CONFIG.line_w reads %u with tags in SRAM and set_w %u", line_field, set_w_);
+  }
 
   // DRAM rows in use, on the low S - 3 bits of each channel's row field
   const unsigned row_port = probe_.row_port_bits();
@@ -550,9 +564,12 @@ bool Env::wait_ready() {
                  row_port, CHANNELS, set_w_ - 3, DRAM_ROW_W);
   for (DramChannel& dram : drams_) dram.set_rows(num_sets() / 8);
 
-  // initialization is done by cycle NUM_SETS + 16 after reset
+  // initialization is done by cycle NUM_SETS + 16 after reset, later with
+  // tags in DRAM
   int64_t init_seen = cycle_;
-  const int64_t deadline = release_cycle_ + int64_t(num_sets()) + 16;
+  const int64_t init_bound =
+      dram_tags_ ? int64_t(INIT_CYCLES_PER_SET_DRAM_TAGS * num_sets()) : int64_t(num_sets());
+  const int64_t deadline = release_cycle_ + init_bound + 16;
   while (true) {
     const int64_t asked = cycle_;
     const uint32_t status = apb_read(reg::MAINT_STATUS);
@@ -565,9 +582,10 @@ bool Env::wait_ready() {
     }
   }
   const int64_t init_cycles = init_seen - release_cycle_;
-  checker_.note("initialization: init bit last seen %lld cycles after reset, first host READY "
-                "after %lld",
-                static_cast<long long>(init_cycles),
+  checker_.note("initialization: init bit last seen %lld cycles after reset (bound %lld, %s), "
+                "first host READY after %lld",
+                static_cast<long long>(init_cycles), static_cast<long long>(init_bound + 16),
+                dram_tags_ ? "tags in DRAM, provisional" : "section 9.2",
                 static_cast<long long>(first_ready_cycle_ < 0 ? -1
                                                               : first_ready_cycle_ - release_cycle_));
   checker_.check(first_ready_cycle_ < 0 || first_ready_cycle_ > init_seen,

@@ -46,6 +46,13 @@ constexpr int64_t DRAIN_LIMIT     = 72;
 // section 5.3)
 constexpr int64_t RELEASE_DELAY   = 3;
 
+// Initialization of a build with tags in DRAM, in cycles per set of a
+// slice. Section 9.2 of the specification gives NUM_SETS + 16 only for tags
+// in SRAM. This provisional figure allows one tag block WR per two cycles in
+// each channel, as the design review estimates, plus a quarter for refresh
+// and row changes, and must be replaced by the specification's bound.
+constexpr double  INIT_CYCLES_PER_SET_DRAM_TAGS = 1.25;
+
 // C_ACT, T_REF, T_CH and T_SLOT of specification section 10.2, T_HIT of 10.5
 int64_t c_act_cycles(const DramTiming& t);
 int64_t t_ref_cycles(const DramTiming& t);
@@ -212,6 +219,14 @@ class Env {
   int64_t cycle() const { return cycle_; }
   unsigned set_w() const { return set_w_; }
   unsigned num_sets() const { return 1u << set_w_; }
+
+  // Tag cache of the build, from CONFIG: line_w equals set_w with tags in SRAM
+  bool     dram_tags() const { return dram_tags_; }
+  unsigned line_w() const { return line_w_; }
+  unsigned num_lines() const { return 1u << line_w_; }
+  uint32_t line_of_set(uint32_t set) const { return line_of(set, line_w_); }
+  bool     reserved(uint32_t set) const { return reserved_set(set, set_w_, line_w_); }
+  TagHome  home(unsigned slice, uint32_t set) const { return home_of(slice, set, set_w_); }
   bool expect_errors = false;
 
   // Hooks called every cycle after the edge
@@ -365,6 +380,8 @@ class Env {
   int64_t  first_ready_cycle_ = -1;
   unsigned set_w_             = 5;
   bool     set_w_known_       = false;
+  unsigned line_w_            = 5;
+  bool     dram_tags_         = false;
   int64_t  last_progress_     = 0;
   int64_t  far_stall_cycles_  = 0;
   int64_t  max_age_           = 0;
