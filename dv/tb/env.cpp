@@ -72,6 +72,7 @@ Env::Env(const Options& options, VerilatedContext* context)
     };
   }
   TagProbe::active = &probe_;
+  LineProbe::active = &line_probe_;
   ChannelProbe::active = &chan_probe_;
   chan_probe_.bound = [this] {
     refresh_bounds();
@@ -87,6 +88,7 @@ Env::Env(const Options& options, VerilatedContext* context)
 
 Env::~Env() {
   if (TagProbe::active == &probe_) TagProbe::active = nullptr;
+  if (LineProbe::active == &line_probe_) LineProbe::active = nullptr;
   if (ChannelProbe::active == &chan_probe_) ChannelProbe::active = nullptr;
   dut_->final();
   delete dut_;
@@ -493,6 +495,8 @@ void Env::reset(unsigned cycles) {
   step(cycles);
   check_effects_probe();
   probe_.forget();
+  line_probe_.forget();
+  ram_sets_.clear();
   chan_probe_.forget(cycle_);
   hit_bound_.forget();
   slots_.clear();
@@ -544,8 +548,8 @@ bool Env::wait_ready() {
 
   // A CONFIG without the tag cache fields reads zero there, which is a
   // build with tags in SRAM
-  const unsigned line_field = (config >> 8) & 31;
-  dram_tags_                = (config >> 16) & 1;
+  const unsigned line_field = (config >> reg::CONFIG_LINE_W) & 31;
+  dram_tags_                = (config >> reg::CONFIG_DRAM_TAGS) & 1;
   line_w_                   = dram_tags_ ? line_field : set_w_;
   if (dram_tags_) {
     const bool legal = set_w_ >= 12 && line_w_ >= 8 && line_w_ <= 14 && line_w_ < set_w_;

@@ -23,6 +23,7 @@
 #include "tb/far_memory.h"
 #include "tb/hit_bound.h"
 #include "tb/host_port.h"
+#include "tb/line_probe.h"
 #include "tb/tag_probe.h"
 #include "verilated.h"
 
@@ -118,6 +119,10 @@ constexpr uint16_t SL_FAR_DMD      = 0x18;
 constexpr uint16_t SL_FAR_PF       = 0x1C;
 constexpr uint16_t SL_FAR_WR       = 0x20;
 constexpr uint16_t SL_PF_DROP      = 0x24;
+constexpr uint16_t SL_LINE_HIT     = 0x28;
+constexpr uint16_t SL_LINE_MISS    = 0x2C;
+constexpr uint16_t SL_LINE_WB      = 0x30;
+constexpr uint16_t SL_LINE_NEXT    = 0x34;
 
 constexpr uint32_t ID_VALUE        = 0x42445A10;
 constexpr uint32_t MAINT_BUSY      = 1u << 0;
@@ -130,6 +135,7 @@ constexpr uint32_t IRQ_NEAR_UE     = 1u << 3;
 constexpr uint32_t IRQ_FAR_RD_ERR  = 1u << 4;
 constexpr uint32_t IRQ_FAR_WR_ERR  = 1u << 5;
 constexpr uint32_t IRQ_CE          = 1u << 6;
+constexpr uint32_t IRQ_LINE_LOST   = 1u << 7;
 constexpr uint32_t WAY_PWR_BUSY    = 1u << 8;
 
 // error log kinds
@@ -137,6 +143,12 @@ constexpr unsigned ERR_TAG         = 1;
 constexpr unsigned ERR_NEAR        = 2;
 constexpr unsigned ERR_FAR_READ    = 3;
 constexpr unsigned ERR_FAR_WRITE   = 4;
+constexpr unsigned ERR_LINE_LOST   = 6;
+
+// CONFIG fields
+constexpr unsigned CONFIG_SET_W     = 0;
+constexpr unsigned CONFIG_LINE_W    = 8;
+constexpr unsigned CONFIG_DRAM_TAGS = 16;
 }  // namespace reg
 
 // =============================================================================
@@ -200,6 +212,23 @@ class Env {
 
   // Tag backdoor
   bool compare_tags(const char* when, bool cleaned);
+
+  // Tags of a set as a lookup finds them: the tag RAMs at the set's line,
+  // and with tags in DRAM the home block when the line holds another set
+  enum class TagSource { RAM, LINE, HOME };
+  struct SetTags {
+    TagEntry    entries[4];
+    TagSource   source  = TagSource::RAM;
+    bool        home_ok = true;
+    std::string home_problem;
+    unsigned    plru    = 0;  // home block only
+  };
+  SetTags   set_tags(unsigned slice, uint32_t set, unsigned ways = 4) const;
+  bool      home_block(unsigned slice, uint32_t set, TagBlock* block,
+                       std::string* why = nullptr) const;
+  LineState line_state(unsigned slice, uint32_t line) const;
+  bool      line_holds(unsigned slice, uint32_t set, unsigned ways = 4) const;
+  static const char* tag_source_name(TagSource source);
   bool wait_idle(int64_t limit);
   uint64_t superblock_at(unsigned slice, uint32_t set, uint32_t tag) const;
 
@@ -227,6 +256,9 @@ class Env {
   uint32_t line_of_set(uint32_t set) const { return line_of(set, line_w_); }
   bool     reserved(uint32_t set) const { return reserved_set(set, set_w_, line_w_); }
   TagHome  home(unsigned slice, uint32_t set) const { return home_of(slice, set, set_w_); }
+  uint32_t next_line_set(uint64_t sb) const {
+    return place(next_superblock_in_slice(sb), set_w_).set;
+  }
   bool expect_errors = false;
 
   // Hooks called every cycle after the edge
@@ -274,6 +306,8 @@ class Env {
   void check_exemptions();
   void check_effects_probe();
   bool compare_tag_rams(const char* when, bool cleaned);
+  bool check_line_probe();
+  void widen_set(TagWrite& write);
   void note_skipped_checks();
   void snoop_register(uint16_t addr, uint32_t data, uint8_t strb);
 
@@ -320,6 +354,8 @@ class Env {
     int64_t  uncorrectable_from = CYCLE_NEVER;
   };
   TagProbe                     probe_;
+  LineProbe                    line_probe_;
+  std::map<uint64_t, uint32_t> ram_sets_;  // set last written at each slice, way and line
   std::map<uint64_t, TagSlot>  slots_;
   int64_t                      longest_drain_ = 0;
   std::array<unsigned, 2>      inject_pending_{};

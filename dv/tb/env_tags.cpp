@@ -55,6 +55,10 @@ bool same_entry(const TagEntry& left, const TagEntry& right, unsigned tag_bits) 
 
 }  // namespace
 
+const char* Env::tag_source_name(TagSource source) {
+  return source == TagSource::LINE ? " (tag cache)" : source == TagSource::HOME ? " (home)" : "";
+}
+
 // Rebuilds the superblock of a tag entry (section 4.5)
 uint64_t Env::superblock_at(unsigned slice, uint32_t set, uint32_t tag) const {
   const unsigned width = set_w_;
@@ -70,7 +74,7 @@ uint64_t Env::superblock_at(unsigned slice, uint32_t set, uint32_t tag) const {
 // names is judged by the DRAM alone, and counted as an exemption.
 bool Env::poison_allowed(unsigned channel, unsigned bank, unsigned row, unsigned col,
                          unsigned beat, unsigned word) {
-  if (bank >= DRAM_BANKS || row >= DRAM_ROWS || col >= DRAM_COLUMNS) return false;
+  if (bank >= DRAM_BANKS || row >= drams_[channel].rows() || col >= DRAM_COLUMNS) return false;
   uint64_t data[DRAM_WORDS];
   uint8_t  check[DRAM_WORDS];
   drams_[channel].peek(bank, row, col, beat, data, check);
@@ -109,8 +113,18 @@ void Env::take_tag_writes() {
   for (unsigned slice = 0; slice < 2; ++slice)
     due[slice] = cycle_ >= inject_from_ ? inject_pending_[slice] : 0;
 
-  for (TagWrite& write : probe_.take()) take_drain(write, counted);
-  for (TagWrite& write : probe_.take_effects()) take_effect(write);
+  for (TagWrite& write : probe_.take()) {
+    widen_set(write);
+    take_drain(write, counted);
+  }
+  for (TagWrite& write : probe_.take_effects()) {
+    if (write.entry.valid || dram_tags_)
+      checker_.check(write.entry.tag >> stored_tag_bits(line_w_) == 0,
+                     "slice %u set %u way %u: tag 0x%x is wider than %u bits", write.slice,
+                     write.set, write.way, write.entry.tag, stored_tag_bits(line_w_));
+    widen_set(write);
+    take_effect(write);
+  }
 
   for (unsigned slice = 0; slice < 2; ++slice) {
     if (!due[slice] || !counted[slice] || inject_pending_[slice] != due[slice]) continue;
@@ -124,12 +138,33 @@ void Env::take_tag_writes() {
   if (cycle_ % 256 == 0) check_claims(cycle_ - CLAIM_LIMIT);
 }
 
+// With tags in DRAM, the tag RAMs and the update buffer are addressed by line
+// and the set's top bits are the line tag in the stored tag field
+void Env::widen_set(TagWrite& write) {
+  if (!dram_tags_) return;
+  checker_.check(write.set < num_lines(), "slice %u way %u: tag write to line %u of %u",
+                 write.slice, write.way, write.set, num_lines());
+  write.set = set_of_stored(line_of(write.set, line_w_), write.entry.tag, set_w_, line_w_);
+}
+
 // A drain carries the newest effects-stage entry of its set and way, or the
 // cleared entry of the initialization when there is none since reset. The
 // initialization after reset and the writes of a grow take no injection.
 void Env::take_drain(TagWrite& write, std::array<unsigned, 2>& counted) {
   TagSlot& slot = slots_[slot_key(write.slice, write.way, write.set)];
   const bool init = !slot.known || slot.init;
+
+  // A line fill writes the RAMs with another set. The entries of the set it
+  // replaces left through the line's write-back, so none is owed a drain.
+  if (dram_tags_) {
+    const uint64_t position = slot_key(write.slice, write.way, line_of(write.set, line_w_));
+    auto before = ram_sets_.find(position);
+    if (before != ram_sets_.end() && before->second != write.set) {
+      auto left = slots_.find(slot_key(write.slice, write.way, before->second));
+      if (left != slots_.end()) left->second.undrained = CYCLE_NEVER;
+    }
+    ram_sets_[position] = write.set;
+  }
   const unsigned flipped = take_injection(write, init);
   if (!init) ++counted[write.slice];
 
@@ -174,10 +209,10 @@ void Env::take_effect(const TagWrite& write) {
 
   uint64_t sb = 0;
   if (entry.valid) {
-    sb = superblock_at(write.slice, write.set, entry.tag);
-    checker_.check(entry.tag >> (32 - set_w_) == 0,
-                   "slice %u set %u way %u: tag 0x%x is wider than %u bits", write.slice,
-                   write.set, write.way, entry.tag, 32 - set_w_);
+    sb = superblock_at(write.slice, write.set, tag_of_stored(entry.tag, set_w_));
+    checker_.check(write.way != 3 || !reserved(write.set),
+                   "superblock 0x%llx allocated in way 3 of reserved set %u of slice %u",
+                   static_cast<unsigned long long>(sb), write.set, write.slice);
   }
 
   bool dropped = false;
@@ -375,6 +410,84 @@ bool Env::still_owned(const TagWrite& write, uint64_t left_sb, const SuperblockS
 }
 
 // =============================================================================
+// Tag entries of a set
+// =============================================================================
+
+LineState Env::line_state(unsigned slice, uint32_t line) const {
+  return line_probe_.state(slice, line);
+}
+
+// A valid line holds the set whose line tag its first entry that checks
+// clean carries. Gated ways are not read.
+bool Env::line_holds(unsigned slice, uint32_t set, unsigned ways) const {
+  if (!dram_tags_) return true;
+  const uint32_t line = line_of(set, line_w_);
+  if (!line_state(slice, line).valid) return false;
+  for (unsigned way = 0; way < ways && way < TagProbe::WAYS; ++way) {
+    TagEntry entry = probe_.entry(slice, way, line);
+    if (!entry.written || TagProbe::correct(entry, probe_.tag_bits()) == TagCheck::UNCORRECTABLE)
+      continue;
+    return entry.tag >> (32 - set_w_) == line_tag_of(set, line_w_);
+  }
+  return false;
+}
+
+// The home sector as the DRAM model holds it, every word written and none
+// uncorrectable under the near code
+bool Env::home_block(unsigned slice, uint32_t set, TagBlock* block, std::string* why) const {
+  const TagHome      home = home_of(slice, set, set_w_);
+  const DramChannel& dram = drams_[home.channel];
+  char               text[160];
+  std::snprintf(text, sizeof text, "at channel %u bank %u row 0x%x column %u", home.channel,
+                home.bank, home.row, home.column);
+  if (home.row >= dram.rows() ||
+      dram.written_words(home.bank, home.row, home.column) != 0xff) {
+    if (why) *why = std::string(text) + " not written since reset";
+    return false;
+  }
+  uint64_t words[TAG_BLOCK_WORDS];
+  for (unsigned beat = 0; beat < DRAM_BEATS; ++beat) {
+    uint8_t check[DRAM_WORDS];
+    dram.peek(home.bank, home.row, home.column, beat, words + DRAM_WORDS * beat, check);
+    for (unsigned word = 0; word < DRAM_WORDS; ++word) {
+      if (!near_word_uncorrectable(words[DRAM_WORDS * beat + word], check[word])) continue;
+      if (why) *why = std::string(text) + " holds an uncorrectable word";
+      return false;
+    }
+  }
+  *block = decode_tag_block(words, stored_tag_bits(line_w_));
+  if (!block->spare_zero) {
+    if (why) *why = std::string(text) + " has bits set outside its entries and pseudo-LRU";
+    return false;
+  }
+  return true;
+}
+
+Env::SetTags Env::set_tags(unsigned slice, uint32_t set, unsigned ways) const {
+  SetTags tags;
+  if (!dram_tags_ || line_holds(slice, set, ways)) {
+    tags.source = dram_tags_ ? TagSource::LINE : TagSource::RAM;
+    for (unsigned way = 0; way < TagProbe::WAYS; ++way)
+      tags.entries[way] = probe_.entry(slice, way, line_of(set, line_w_));
+    return tags;
+  }
+  tags.source = TagSource::HOME;
+  TagBlock block;
+  tags.home_ok = home_block(slice, set, &block, &tags.home_problem);
+  if (!tags.home_ok) return tags;
+  for (unsigned way = 0; way < TagProbe::WAYS; ++way) tags.entries[way] = block.entries[way];
+  tags.plru = block.plru;
+  return tags;
+}
+
+// With tags in DRAM the compare needs the line state of both slices
+bool Env::check_line_probe() {
+  if (!dram_tags_) return true;
+  return checker_.check(line_probe_.complete(), "no monitor of the tag-cache line state is "
+                        "attached to both slices, so the tags cannot be compared");
+}
+
+// =============================================================================
 // Tag backdoor
 // =============================================================================
 
@@ -403,25 +516,36 @@ bool Env::compare_tags(const char* when, bool cleaned) {
     return true;
   }
   if (residency_skipped_) return compare_tag_rams(when, cleaned);
-  if (!checker_.check(probe_.complete() && probe_.depth() == num_sets() &&
+  if (!checker_.check(probe_.complete() && probe_.depth() == num_lines() &&
                           probe_.effects_complete(),
                       "tag probe attached %u RAMs of depth %u and %s, expected %u of depth %u "
                       "and both slices' update buffers",
                       probe_.attached(), probe_.depth(),
                       probe_.effects_complete() ? "both update buffers" : "not both update buffers",
-                      TagProbe::SLICES * TagProbe::WAYS, num_sets()))
+                      TagProbe::SLICES * TagProbe::WAYS, num_lines()))
     return false;
+  if (!check_line_probe()) return false;
   const unsigned ways = apb_read(reg::WAY_PWR_STATUS) & 7;
   checker_.check(ways == 1 || ways == 2 || ways == 4, "WAY_PWR_STATUS.ways reads %u", ways);
 
   std::map<uint64_t, std::string> seen;
-  uint64_t valid = 0, wrong = 0, corrected = 0;
+  uint64_t valid = 0, wrong = 0, corrected = 0, from_home = 0;
   char place_text[96];
   for (unsigned slice = 0; slice < TagProbe::SLICES; ++slice) {
-    for (unsigned way = 0; way < ways && way < TagProbe::WAYS; ++way) {
-      for (uint32_t set = 0; set < num_sets(); ++set) {
-        TagEntry entry = probe_.entry(slice, way, set);
-        std::snprintf(place_text, sizeof place_text, "slice %u set %u way %u", slice, set, way);
+    for (uint32_t set = 0; set < num_sets(); ++set) {
+      const SetTags tags = set_tags(slice, set, ways);
+      if (tags.source == TagSource::HOME) {
+        ++from_home;
+        if (!checker_.check(tags.home_ok, "%s: slice %u set %u: home block %s", when, slice, set,
+                            tags.home_problem.c_str())) {
+          ++wrong;
+          continue;
+        }
+      }
+      for (unsigned way = 0; way < ways && way < TagProbe::WAYS; ++way) {
+        TagEntry entry = tags.entries[way];
+        std::snprintf(place_text, sizeof place_text, "slice %u set %u way %u%s", slice, set, way,
+                      tag_source_name(tags.source));
         if (!checker_.check(entry.written, "%s: tag entry %s not written since reset", when,
                             place_text)) {
           ++wrong;
@@ -455,6 +579,14 @@ bool Env::compare_tags(const char* when, bool cleaned) {
           }
         }
 
+        // every entry carries its set's line tag, valid or not
+        if (!checker_.check(entry.tag >> (32 - set_w_) == line_tag_of(set, line_w_),
+                            "%s: %s carries line tag 0x%x, expected 0x%x", when, place_text,
+                            entry.tag >> (32 - set_w_), line_tag_of(set, line_w_))) {
+          ++wrong;
+          continue;
+        }
+
         // the update buffer has drained
         const bool known = slot != slots_.end() && slot->second.known;
         const TagEntry expected = known ? slot->second.entry : TagEntry();
@@ -467,7 +599,12 @@ bool Env::compare_tags(const char* when, bool cleaned) {
           continue;
         }
         if (!entry.valid) continue;
-        const uint64_t sb = superblock_at(slice, set, entry.tag);
+        if (!checker_.check(!(reserved(set) && way == 3), "%s: %s is way 3 of a reserved set and "
+                            "holds a superblock", when, place_text)) {
+          ++wrong;
+          continue;
+        }
+        const uint64_t sb = superblock_at(slice, set, tag_of_stored(entry.tag, set_w_));
         ++valid;
         auto twice = seen.emplace(sb, place_text);
         bool good = checker_.check(twice.second, "%s: superblock 0x%llx in two tag entries, %s and %s",
@@ -505,6 +642,9 @@ bool Env::compare_tags(const char* when, bool cleaned) {
       }
     }
   }
+  if (dram_tags_)
+    checker_.note("tag compare %s: %llu of %u sets read from their home blocks", when,
+                  static_cast<unsigned long long>(from_home), 2 * num_sets());
 
   check_claims(CYCLE_NEVER);
 
@@ -573,11 +713,12 @@ void Env::check_effects_probe() {
 bool Env::compare_tag_rams(const char* when, bool cleaned) {
   ++skipped_.compares;
   checker_.note("tag compare against the model %s skipped: no effects-stage writes seen", when);
-  if (!checker_.check(probe_.complete() && probe_.depth() == num_sets(),
+  if (!checker_.check(probe_.complete() && probe_.depth() == num_lines(),
                       "tag probe attached %u RAMs of depth %u, expected %u of depth %u",
                       probe_.attached(), probe_.depth(), TagProbe::SLICES * TagProbe::WAYS,
-                      num_sets()))
+                      num_lines()))
     return false;
+  if (!check_line_probe()) return false;
   const unsigned ways = apb_read(reg::WAY_PWR_STATUS) & 7;
   checker_.check(ways == 1 || ways == 2 || ways == 4, "WAY_PWR_STATUS.ways reads %u", ways);
 
@@ -585,18 +726,28 @@ bool Env::compare_tag_rams(const char* when, bool cleaned) {
   uint64_t valid = 0, wrong = 0;
   char place_text[96];
   for (unsigned slice = 0; slice < TagProbe::SLICES; ++slice) {
-    for (unsigned way = 0; way < ways && way < TagProbe::WAYS; ++way) {
-      for (uint32_t set = 0; set < num_sets(); ++set) {
-        TagEntry entry = probe_.entry(slice, way, set);
-        std::snprintf(place_text, sizeof place_text, "slice %u set %u way %u", slice, set, way);
+    for (uint32_t set = 0; set < num_sets(); ++set) {
+      const SetTags tags = set_tags(slice, set, ways);
+      if (!checker_.check(tags.home_ok, "%s: slice %u set %u: home block %s", when, slice, set,
+                          tags.home_problem.c_str())) {
+        ++wrong;
+        continue;
+      }
+      for (unsigned way = 0; way < ways && way < TagProbe::WAYS; ++way) {
+        TagEntry entry = tags.entries[way];
+        std::snprintf(place_text, sizeof place_text, "slice %u set %u way %u%s", slice, set, way,
+                      tag_source_name(tags.source));
         bool good = checker_.check(entry.written, "%s: tag entry %s not written since reset",
                                    when, place_text) &&
                     checker_.check(TagProbe::correct(entry, probe_.tag_bits()) == TagCheck::CLEAN,
                                    "%s: %s holds a tag entry that does not decode clean", when,
-                                   place_text);
+                                   place_text) &&
+                    checker_.check(entry.tag >> (32 - set_w_) == line_tag_of(set, line_w_),
+                                   "%s: %s carries line tag 0x%x", when, place_text,
+                                   entry.tag >> (32 - set_w_));
         if (good && entry.valid) {
           ++valid;
-          const uint64_t sb = superblock_at(slice, set, entry.tag);
+          const uint64_t sb = superblock_at(slice, set, tag_of_stored(entry.tag, set_w_));
           auto twice = seen.emplace(sb, place_text);
           good = checker_.check(twice.second, "%s: superblock 0x%llx in two tag entries, %s "
                                 "and %s", when, static_cast<unsigned long long>(sb),
@@ -604,6 +755,9 @@ bool Env::compare_tag_rams(const char* when, bool cleaned) {
           good = checker_.check(!(entry.dirty & ~entry.present),
                                 "%s: %s dirty sectors %s not present", when, place_text,
                                 sector_names(entry.dirty & ~entry.present).c_str()) &&
+                 good;
+          good = checker_.check(!(reserved(set) && way == 3), "%s: %s is way 3 of a reserved "
+                                "set and holds a superblock", when, place_text) &&
                  good;
           if (cleaned)
             good = checker_.check(entry.dirty == 0, "%s: %s still dirty (0x%08x)", when,
