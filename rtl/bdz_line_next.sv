@@ -36,14 +36,6 @@ module bdz_line_next
   // Next superblock of the slice
   // ===========================================================================
 
-  // The pair after SB[32:1] holds one superblock of each slice, and bit 0
-  // picks the one with the parity of SB.
-  function automatic logic [SB_W-1:0] next_sb_of(input logic [SB_W-1:0] sb);
-    logic [SB_W-2:0] pair;
-    pair = sb[SB_W-1:1] + 1'b1;
-    return {pair, (^sb) ^ (^pair)};
-  endfunction
-
   logic            cand_valid_r;
   logic [SB_W-1:0] cand_sb_r;
 
@@ -56,7 +48,7 @@ module bdz_line_next
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_ln_alloc_valid) cand_sb_r <= next_sb_of(i_ln_alloc_sb);
+    if (i_ln_alloc_valid) cand_sb_r <= next_line_sb(i_ln_alloc_sb);
   end
 
   // ===========================================================================

@@ -6,9 +6,7 @@ module bdz_maint_pwr
   import bdz_pkg::*;
 #(
     parameter int NUM_SETS       = 16384,
-    // verilator lint_off UNUSEDPARAM
     parameter int TAG_CACHE_SETS = 16384
-    // verilator lint_on UNUSEDPARAM
 ) (
     input logic                  i_clk,
     input logic                  i_rst_n,
@@ -44,6 +42,7 @@ module bdz_maint_pwr
 );
 
   localparam int SET_W = $clog2(NUM_SETS);
+  localparam int LINE_W = line_w_of(NUM_SETS, TAG_CACHE_SETS);
 
   // The slices raise pending from flops after they take a lookup, so the
   // final wait ignores pending for a few cycles after the last handshake.
@@ -263,6 +262,7 @@ module bdz_maint_pwr
   logic [NUM_SLICES-1:0][WAY_W-1:0] way_r;
   logic [NUM_SLICES-1:0]            set_left_r;
   logic [NUM_SLICES-1:0]            set_take;
+  logic [NUM_SLICES-1:0]            set_skip;
   logic                             set_walk;
 
   assign set_walk = (state_r == ST_WALK) && !job_range_r;
@@ -271,9 +271,14 @@ module bdz_maint_pwr
     logic last_way;
     logic last_set;
 
-    assign last_way    = way_r[s] == way_last_r;
-    assign last_set    = set_r[s] == SET_W'(NUM_SETS - 1);
+    assign last_way = way_r[s] == way_last_r;
+    assign last_set = set_r[s] == SET_W'(NUM_SETS - 1);
     assign set_take[s] = set_walk && set_left_r[s] && slot_free[s];
+
+    // way 3 of a reserved set holds tag blocks and is passed over
+    assign set_skip[s] = reserved_set(
+        SET_W_MAX'(set_r[s]), SET_W, LINE_W
+    ) && (way_r[s] == WAY_W'(NUM_WAYS - 1));
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -302,7 +307,7 @@ module bdz_maint_pwr
 
   always_comb begin
     for (int s = 0; s < NUM_SLICES; s++) begin
-      load[s]           = set_take[s] || (sb_take && (sb_slice == 1'(s)));
+      load[s]           = (set_take[s] && !set_skip[s]) || (sb_take && (sb_slice == 1'(s)));
       load_req[s]       = '0;
       load_req[s].op    = op_r;
       load_req[s].by_sb = job_range_r;
