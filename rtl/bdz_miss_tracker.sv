@@ -126,9 +126,9 @@ module bdz_miss_tracker
 
   // A build with more sets than tag-cache lines keeps its tags in DRAM, and
   // its last LINES entries own lines. Otherwise the line logic is left out.
-  localparam bit DRAM_TAGS = NUM_SETS > TAG_CACHE_SETS;
+  localparam bit DRAM_TAGS = dram_tags_of(NUM_SETS, TAG_CACHE_SETS);
   localparam int SET_W = $clog2(NUM_SETS);
-  localparam int LINE_W = $clog2(DRAM_TAGS ? TAG_CACHE_SETS : NUM_SETS);
+  localparam int LINE_W = line_w_of(NUM_SETS, TAG_CACHE_SETS);
   localparam int LINE_BASE = DRAM_TAGS ? ENTRIES - LINES : ENTRIES;
   localparam logic [ENTRIES-1:0] DATA_MASK = {ENTRIES{1'b1}} >> (ENTRIES - LINE_BASE);
 

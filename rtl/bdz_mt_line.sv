@@ -101,7 +101,7 @@ module bdz_mt_line
   } line_step_e;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [LINE_W-1:0] line_of(input logic [SET_W_MAX-1:0] set);
+  function automatic logic [LINE_W-1:0] line_index(input logic [SET_W_MAX-1:0] set);
     return set[LINE_W-1:0];
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -121,25 +121,19 @@ module bdz_mt_line
     return id;
   endfunction
 
-  // Home of a set's tag block: way 3 of the reserved set that shares the
-  // set's upper bits, in the channel that the set's own ways avoid.
+  // home of a set's tag block within the slice
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic near_addr_t block_home(input logic [SET_W_MAX-1:0] set);
-    near_addr_t           home;
-    logic [SET_W_MAX-1:0] reserved;
-    logic                 channel;
-    channel  = !chan_of(set, SET_W);
-    reserved = '0;
-    for (int i = 1; i < SET_W_MAX; i++) begin
-      if (i <= SET_W - 6) reserved[i] = set[i+5];
-      else if (i < SET_W) reserved[i] = 1'b1;
-    end
-    reserved[0] = channel ^ chan_of(reserved, SET_W);
-    home.ch     = channel;
-    home.bank   = bank_of(reserved, WAY_W'(3), SET_W);
-    home.row    = row_of(reserved, WAY_W'(3), SET_W);
-    home.col    = set[5:1];
-    return home;
+    home_t      home;
+    near_addr_t near;
+    home      = home_of(set, 1'b0, SET_W);
+    near.ch   = home.chan[0];
+    near.bank = home.bank;
+    near.row  = home.row;
+    near.col  = home.col;
+    return near;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
   // Entries
@@ -197,8 +191,8 @@ module bdz_mt_line
 
   always_comb begin
     for (int b = 0; b < LINES; b++) begin
-      q_match[b] = (valid_r[b] && !alloc_vec[b] && (line_r[b] == line_of(i_q_set)))
-          || (alloc_vec[b] && (line_of(i_alloc.set) == line_of(i_q_set)));
+      q_match[b] = (valid_r[b] && !alloc_vec[b] && (line_r[b] == line_index(i_q_set)))
+          || (alloc_vec[b] && (line_index(i_alloc.set) == line_index(i_q_set)));
     end
   end
 
@@ -211,12 +205,12 @@ module bdz_mt_line
       q_valid_r   <= i_q_valid;
       match_r     <= i_q_valid ? q_match : '0;
       // the lookup now in S2 allocates in S3 next cycle, against the query behind it
-      same_line_r <= i_q_valid && q_valid_r && (q_line_r == line_of(i_q_set));
+      same_line_r <= i_q_valid && q_valid_r && (q_line_r == line_index(i_q_set));
     end
   end
 
   always_ff @(posedge i_clk) begin
-    q_line_r <= line_of(i_q_set);
+    q_line_r <= line_index(i_q_set);
   end
 
   // A new entry allocated this cycle for the lookup ahead is patched in
@@ -460,7 +454,7 @@ module bdz_mt_line
   always_ff @(posedge i_clk) begin
     for (int b = 0; b < LINES; b++) begin
       if (inst_vec[b]) pass_end_r[b] <= join_vec[b] ? i_join_node : tail[b];
-      if (new_vec[b]) line_r[b] <= line_of(i_alloc.set);
+      if (new_vec[b]) line_r[b] <= line_index(i_alloc.set);
       if (alloc_vec[b]) begin
         target_r[b]    <= i_alloc.set;
         old_valid_r[b] <= i_alloc.old_valid;
@@ -586,7 +580,7 @@ module bdz_mt_line
   a_line_alloc_queried :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_alloc_valid && !i_alloc.rearm) |-> (alloc_q_valid_r
-                                             && (line_of(i_alloc.set) == alloc_q_line_r)));
+                                             && (line_index(i_alloc.set) == alloc_q_line_r)));
 
   a_line_rearm_after_pass :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -595,7 +589,7 @@ module bdz_mt_line
   a_line_rearm_same_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_alloc_valid && i_alloc.rearm) |-> (line_r[PICK_W'(i_alloc.id - MT_W'(BASE))]
-                                            == line_of(i_alloc.set)));
+                                            == line_index(i_alloc.set)));
 
   a_line_alloc_vec :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
