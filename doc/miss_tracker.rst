@@ -72,7 +72,7 @@ ADMIT_NODES    6      free nodes needed for admission
 SECTORS        32     sectors per superblock
 NUM_WAYS       4      ways per set
 SB_W           33     superblock number width
-SET_W_MAX      14     set field width (the low log2(NUM_SETS) bits are used)
+SET_W_MAX      18     set field width (the low log2(NUM_SETS) bits are used)
 CH_PER_SLICE   2      channels per slice
 NUM_BANKS      16     banks per channel
 =============  =====  ==================================================
@@ -139,14 +139,14 @@ i_q_entry        in   6      entry selected while i_q_replay is high
 i_q_by_way       in   1      1 asks for the owner of (i_q_set, i_q_way), 0 for
                              the owner of i_q_sb
 i_q_sb           in   33     superblock of a by-superblock query
-i_q_set          in   14     set of the query. Also used for o_owned_ways in
+i_q_set          in   18     set of the query. Also used for o_owned_ways in
                              both modes, so it must be the set of i_q_sb in a
                              by-superblock query
 i_q_way          in   2      way of a by-way query
 o_own_hit        out  1      the queried superblock or set and way is owned
 o_own_id         out  6      the owning entry, valid when o_own_hit is high
 o_owned_ways     out  4      bit w is set when way w of i_q_set is owned
-o_sel            out  127    ``mt_state_t`` of the selected entry
+o_sel            out  131    ``mt_state_t`` of the selected entry
 ===============  ===  =====  ==================================================
 
 2.2 Free resources
@@ -180,9 +180,9 @@ registers of the outcome stage.
 Port              Dir  Width  Description
 ================  ===  =====  ================================================
 i_alloc_valid     in   1      allocate or re-arm the entry i_alloc.id
-i_alloc           in   98     ``mt_alloc_t`` of a FILL, RMW or CLEAN entry
+i_alloc           in   102    ``mt_alloc_t`` of a FILL, RMW or CLEAN entry
 i_victim_valid    in   1      allocate the victim entry i_victim.id
-i_victim          in   98     ``mt_alloc_t`` of a VICTIM entry
+i_victim          in   102    ``mt_alloc_t`` of a VICTIM entry
 i_alloc_q_sb      in   1      i_alloc.sb equals i_q_sb of the previous cycle
 i_alloc_q_set     in   1      i_alloc.has_way is set and i_alloc.set equals
                               i_q_set of the previous cycle
@@ -193,7 +193,7 @@ i_merge_id        in   6      entry of the merge
 i_merge_mask      in   32     sectors added (demand sector and any prefetch)
 i_join_valid      in   1      append i_join_word to the list of i_join_id
 i_join_id         in   6      entry of the join
-i_join_word       in   181    ``wait_word_t`` (host request or maintenance
+i_join_word       in   185    ``wait_word_t`` (host request or maintenance
                               lookup)
 i_pop_valid       in   1      remove the head node of the list of i_pop_id
 i_pop_id          in   6      entry of the pop
@@ -244,7 +244,7 @@ The remaining ports are listed below.
 Port          Dir  Width  Description
 ============  ===  =====  ====================================================
 o_rp_valid    out  1      a replay lookup is offered (from a flop)
-o_rp          out  247    ``lookup_t`` of the replay
+o_rp          out  255    ``lookup_t`` of the replay
 i_rp_take     in   1      S0 takes the offered replay this cycle
 o_row_ready   out  64     bit e is high when entry e may write its row
                           (from a flop)
@@ -266,7 +266,7 @@ id       6      entry to allocate
 rearm    1      re-arm a done entry and keep its wait list (i_alloc only)
 kind     2      MT_FILL 0, MT_RMW 1, MT_VICTIM 2, MT_CLEAN 3
 sb       33     owned superblock
-set      14     owned set
+set      18     owned set
 way      2      owned way
 has_way  1      the entry owns (set, way)
 pending  32     sectors to be completed by i_mt_done
