@@ -95,9 +95,9 @@ module bdz_miss_tracker
     output logic            o_line_free_two,
 
     // line updates from S3
-    input logic                 i_line_alloc_valid,
-    input line_alloc_t          i_line_alloc,
-    input logic                 i_line_dirty_valid,
+    input logic                   i_line_alloc_valid,
+    input line_alloc_t            i_line_alloc,
+    input logic                   i_line_dirty_valid,
     input logic        [MT_W-1:0] i_line_dirty_id,
 
     // read slot of a dirty line
@@ -118,7 +118,7 @@ module bdz_miss_tracker
     output logic [LINES-1:0]                o_line_next_flag,
     output logic [LINES-1:0]                o_line_maint_flag,
     input  logic                            i_line_inst_valid,
-    input  logic [     MT_W-1:0]            i_line_inst_id,
+    input  logic [ MT_W-1:0]                i_line_inst_id,
 
     // the offered replay is served only in a maintenance turn
     output logic o_rp_turn
@@ -370,7 +370,7 @@ module bdz_miss_tracker
     end
   end
 
-  logic      [  MT_W-1:0] sel_id;
+  logic      [   MT_W-1:0] sel_id;
   mt_state_t [ENTRIES-1:0] table_state;
 
   bdz_mt_sel #(
@@ -699,7 +699,7 @@ module bdz_miss_tracker
         .o_rp_turn          (line_turn)
     );
 
-    assign o_rp_turn  = o_rp_valid && line_turn;
+    assign o_rp_turn = o_rp_valid && line_turn;
   end else begin : g_no_line
     assign table_state = entry_state;
     assign live        = '0;

@@ -27,26 +27,26 @@ module bdz_mt_line
     output logic            o_free_two,
 
     // effects-stage updates (S3)
-    input logic                           i_alloc_valid,
-    input line_alloc_t                    i_alloc,
-    input logic                           i_dirty_valid,
-    input logic        [        MT_W-1:0] i_dirty_id,
-    input logic                           i_inst_valid,
-    input logic        [        MT_W-1:0] i_inst_id,
-    input logic        [     ENTRIES-1:0] i_join_all,
-    input logic        [      NODE_W-1:0] i_join_node,
-    input logic        [     ENTRIES-1:0] i_pop_all,
-    input logic        [      NODE_W-1:0] i_pop_node,
+    input logic                      i_alloc_valid,
+    input line_alloc_t               i_alloc,
+    input logic                      i_dirty_valid,
+    input logic        [   MT_W-1:0] i_dirty_id,
+    input logic                      i_inst_valid,
+    input logic        [   MT_W-1:0] i_inst_id,
+    input logic        [ENTRIES-1:0] i_join_all,
+    input logic        [ NODE_W-1:0] i_join_node,
+    input logic        [ENTRIES-1:0] i_pop_all,
+    input logic        [ NODE_W-1:0] i_pop_node,
     // line entries that the outcome stage selects for a replay
-    input logic        [       LINES-1:0] i_sel_hold,
+    input logic        [  LINES-1:0] i_sel_hold,
 
     // data entries and their allocations of this cycle
-    input logic [ENTRIES-1:0]                i_data_valid,
-    input logic [ENTRIES-1:0][SET_W_MAX-1:0] i_data_set,
-    input logic                              i_data_alloc_valid,
-    input logic [SET_W_MAX-1:0]              i_data_alloc_set,
-    input logic                              i_data_victim_valid,
-    input logic [SET_W_MAX-1:0]              i_data_victim_set,
+    input logic [  ENTRIES-1:0]                i_data_valid,
+    input logic [  ENTRIES-1:0][SET_W_MAX-1:0] i_data_set,
+    input logic                                i_data_alloc_valid,
+    input logic [SET_W_MAX-1:0]                i_data_alloc_set,
+    input logic                                i_data_victim_valid,
+    input logic [SET_W_MAX-1:0]                i_data_victim_set,
 
     // wait lists of every entry
     input logic [  LINES-1:0]             i_listed,
@@ -81,7 +81,6 @@ module bdz_mt_line
 );
 
   localparam int BASE = ENTRIES - LINES;
-  localparam int DATA = ENTRIES - LINES;
   localparam int PICK_W = (LINES > 1) ? $clog2(LINES) : 1;
 
   // lists and list updates of the line entries
@@ -164,8 +163,8 @@ module bdz_mt_line
   // A new entry is the one offered free in the cycle before, and a re-arm
   // names the entry of the replay that S2 selected then. Both are kept as
   // registered one-hot vectors, so no decode of the id reaches the answer.
-  logic [LINES-1:0] offered_r;
-  logic [LINES-1:0] replay_sel_r;
+  logic       [LINES-1:0]                offered_r;
+  logic       [LINES-1:0]                replay_sel_r;
 
   always_comb begin
     new_vec     = (i_alloc_valid && !i_alloc.rearm) ? offered_r : '0;
@@ -183,16 +182,16 @@ module bdz_mt_line
 
   // The query's line is compared with the entries as this cycle's
   // allocation leaves them, and the match is registered for S2.
-  logic [LINES-1:0] q_match;
-  logic             q_valid_r;
-  logic [LINES-1:0] match_r;
+  logic [ LINES-1:0] q_match;
+  logic              q_valid_r;
+  logic [ LINES-1:0] match_r;
   logic [LINE_W-1:0] q_line_r;
-  logic             same_line_r;
+  logic              same_line_r;
 
   always_comb begin
     for (int b = 0; b < LINES; b++) begin
-      q_match[b] = (valid_r[b] && !alloc_vec[b] && (line_r[b] == line_index(i_q_set)))
-          || (alloc_vec[b] && (line_index(i_alloc.set) == line_index(i_q_set)));
+      q_match[b] = (valid_r[b] && !alloc_vec[b] && (line_r[b] == line_index(i_q_set))) ||
+          (alloc_vec[b] && (line_index(i_alloc.set) == line_index(i_q_set)));
     end
   end
 
@@ -275,11 +274,11 @@ module bdz_mt_line
 
   always_comb begin
     for (int b = 0; b < LINES; b++) begin
-      old_cmp[b]       = alloc_vec[b] ? i_alloc.old_set : old_set_r[b];
+      old_cmp[b] = alloc_vec[b] ? i_alloc.old_set : old_set_r[b];
       old_cmp_valid[b] = alloc_vec[b] ? i_alloc.old_valid : old_valid_r[b];
       owned_nxt[b]     = (i_data_alloc_valid && (i_data_alloc_set == old_cmp[b]))
           || (i_data_victim_valid && (i_data_victim_set == old_cmp[b]));
-      for (int e = 0; e < DATA; e++) begin
+      for (int e = 0; e < BASE; e++) begin
         if (i_data_valid[e] && (i_data_set[e] == old_cmp[b])) owned_nxt[b] = 1'b1;
       end
       owned_nxt[b] = owned_nxt[b] && old_cmp_valid[b];
@@ -369,9 +368,9 @@ module bdz_mt_line
   assign o_rd_old_set = rd_old_r;
   assign o_rd_new_set = rd_new_r;
 
-  logic                 fetch_valid_r;
-  blk_fetch_t           fetch_r;
-  logic [SET_W_MAX-1:0] fetch_set;
+  logic                       fetch_valid_r;
+  blk_fetch_t                 fetch_r;
+  logic       [SET_W_MAX-1:0] fetch_set;
 
   always_comb begin
     fetch_set = '0;
@@ -480,20 +479,19 @@ module bdz_mt_line
     o_live     = '0;
     o_run_tail = i_tail_all;
     for (int b = 0; b < LINES; b++) begin
-      live[b]                  = valid_r[b] && (step_r[b] == LN_PASS);
-      o_state[BASE+b].valid    = valid_r[b];
-      o_state[BASE+b].done     = live[b];
-      o_state[BASE+b].kind     = MT_FILL;
-      o_state[BASE+b].sb       = '0;
-      o_state[BASE+b].set      = '0;
-      o_state[BASE+b].way      = '0;
-      o_state[BASE+b].has_way  = 1'b0;
-      o_state[BASE+b].pending  = '0;
-      o_state[BASE+b].err      = '0;
-      o_state[BASE+b].fixup    = 1'b0;
-      o_live[BASE+b]           = live[b];
-      o_run_tail[BASE+b]       = ((step_r[b] == LN_PASS) && !pass_over_r[b]) ? pass_end_r[b]
-                                                                              : tail[b];
+      live[b] = valid_r[b] && (step_r[b] == LN_PASS);
+      o_state[BASE+b].valid = valid_r[b];
+      o_state[BASE+b].done = live[b];
+      o_state[BASE+b].kind = MT_FILL;
+      o_state[BASE+b].sb = '0;
+      o_state[BASE+b].set = '0;
+      o_state[BASE+b].way = '0;
+      o_state[BASE+b].has_way = 1'b0;
+      o_state[BASE+b].pending = '0;
+      o_state[BASE+b].err = '0;
+      o_state[BASE+b].fixup = 1'b0;
+      o_live[BASE+b] = live[b];
+      o_run_tail[BASE+b] = ((step_r[b] == LN_PASS) && !pass_over_r[b]) ? pass_end_r[b] : tail[b];
     end
   end
 
@@ -521,7 +519,7 @@ module bdz_mt_line
   function automatic logic set_owned(input logic [ENTRIES-1:0] valid,
                                      input logic [ENTRIES-1:0][SET_W_MAX-1:0] set,
                                      input logic [SET_W_MAX-1:0] old_set);
-    for (int e = 0; e < DATA; e++) begin
+    for (int e = 0; e < BASE; e++) begin
       if (valid[e] && (set[e] == old_set)) return 1'b1;
     end
     return 1'b0;
@@ -537,16 +535,16 @@ module bdz_mt_line
       fetching[b] = step_r[b] == LN_FETCH;
       fill_open[b] = valid_r[b] && old_valid_r[b] && ((step_r[b] == LN_READ)
           || (step_r[b] == LN_FETCH));
-      old_held[b] = set_owned(i_data_valid, i_data_set, old_set_r[b])
-          || (i_data_alloc_valid && (i_data_alloc_set == old_set_r[b]))
-          || (i_data_victim_valid && (i_data_victim_set == old_set_r[b]));
+      old_held[b] = set_owned(i_data_valid, i_data_set, old_set_r[b]) ||
+          (i_data_alloc_valid && (i_data_alloc_set == old_set_r[b])) ||
+          (i_data_victim_valid && (i_data_victim_set == old_set_r[b]));
     end
   end
 
-  logic             alloc_q_valid_r;
+  logic              alloc_q_valid_r;
   logic [LINE_W-1:0] alloc_q_line_r;
-  logic             free_ok_r;
-  logic [MT_W-1:0]  free_id_r;
+  logic              free_ok_r;
+  logic [  MT_W-1:0] free_id_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -580,7 +578,9 @@ module bdz_mt_line
   a_line_alloc_queried :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_alloc_valid && !i_alloc.rearm) |-> (alloc_q_valid_r
-                                             && (line_index(i_alloc.set) == alloc_q_line_r)));
+                                             && (line_index(
+      i_alloc.set
+  ) == alloc_q_line_r)));
 
   a_line_rearm_after_pass :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -589,11 +589,14 @@ module bdz_mt_line
   a_line_rearm_same_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_alloc_valid && i_alloc.rearm) |-> (line_r[PICK_W'(i_alloc.id - MT_W'(BASE))]
-                                            == line_index(i_alloc.set)));
+                                            == line_index(
+      i_alloc.set
+  )));
 
   a_line_alloc_vec :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      alloc_vec == decode(i_alloc_valid, i_alloc.id));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc_vec == decode(
+      i_alloc_valid, i_alloc.id
+  ));
 
   a_line_id_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -6,7 +6,7 @@ module bdz_mt_sel
   import bdz_pkg::*;
   import bdz_tag_pkg::*;
 #(
-    parameter int ENTRIES = MT_ENTRIES,
+    parameter int ENTRIES  = MT_ENTRIES,
     // a line entry may be popped and joined, or re-armed, in this cycle
     parameter bit LINES_ON = 1'b0
 ) (
@@ -29,24 +29,24 @@ module bdz_mt_sel
     input logic               i_patch_victim,
 
     // effects-stage updates of this cycle
-    input logic                     i_alloc_valid,
-    input mt_alloc_t                i_alloc,
-    input logic       [ENTRIES-1:0] i_alloc_vec,
-    input logic                     i_victim_valid,
-    input mt_alloc_t                i_victim,
-    input logic       [ENTRIES-1:0] i_victim_vec,
-    input logic                     i_merge_valid,
-    input logic       [   MT_W-1:0] i_merge_id,
-    input logic       [SECTORS-1:0] i_merge_mask,
-    input logic                     i_fix_done_valid,
-    input logic       [   MT_W-1:0] i_fix_done_id,
-    input logic                     i_join_valid,
-    input logic       [   MT_W-1:0] i_join_id,
-    input logic       [ NODE_W-1:0] i_join_node,
-    input logic                     i_pop_valid,
-    input logic       [   MT_W-1:0] i_pop_id,
-    input logic                     i_rearm_valid,
-    input logic       [   MT_W-1:0] i_rearm_id,
+    input logic                    i_alloc_valid,
+    input mt_alloc_t               i_alloc,
+    input logic      [ENTRIES-1:0] i_alloc_vec,
+    input logic                    i_victim_valid,
+    input mt_alloc_t               i_victim,
+    input logic      [ENTRIES-1:0] i_victim_vec,
+    input logic                    i_merge_valid,
+    input logic      [   MT_W-1:0] i_merge_id,
+    input logic      [SECTORS-1:0] i_merge_mask,
+    input logic                    i_fix_done_valid,
+    input logic      [   MT_W-1:0] i_fix_done_id,
+    input logic                    i_join_valid,
+    input logic      [   MT_W-1:0] i_join_id,
+    input logic      [ NODE_W-1:0] i_join_node,
+    input logic                    i_pop_valid,
+    input logic      [   MT_W-1:0] i_pop_id,
+    input logic                    i_rearm_valid,
+    input logic      [   MT_W-1:0] i_rearm_id,
 
     output mt_state_t            o_sel,
     output logic      [MT_W-1:0] o_sel_id

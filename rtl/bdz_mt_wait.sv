@@ -203,7 +203,7 @@ module bdz_mt_wait
       count_down[e] = count_r[e] - COUNT_W'(1);
       listed[e]     = count_r[e] != '0;
       single[e]     = count_r[e] == COUNT_W'(1);
-      two_listed[e]     = count_r[e] == COUNT_W'(2);
+      two_listed[e] = count_r[e] == COUNT_W'(2);
     end
   end
 
