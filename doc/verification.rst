@@ -1637,11 +1637,11 @@ and is never replayed after its pop
 A later waiter of an entry is replayed only    bdz_miss_tracker        bounded, depth 9  pass    15 s
 after a new replay of each earlier one, or
 after the earlier one was popped
-No tag-cache line has two line entries         bdz_miss_tracker        bounded, depth    pass    190 s
+No tag-cache line has two line entries         bdz_miss_tracker        bounded, depth    pass    200 s
                                                (4096 sets, 256 lines,  22
                                                ENTRIES 6, LINES 2,
                                                NODES 6)
-A line entry leaves WAIT_OLD, and is           bdz_miss_tracker (as    bounded, depth    pass    190 s
+A line entry leaves WAIT_OLD, and is           bdz_miss_tracker (as    bounded, depth    pass    200 s
 installed, only while no data entry has its    above)                  22
 old set
 The head of an ID is its oldest open burst,    bdz_host_order          bounded, depth    pass    5 s
