@@ -4,9 +4,11 @@
 
 module bdz_datapath
   import bdz_pkg::*;
+  import bdz_tag_pkg::*;
   import bdz_dp_pkg::*;
 #(
-    parameter int NUM_SETS = 16384
+    parameter int NUM_SETS       = 16384,
+    parameter int TAG_CACHE_SETS = 16384
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -63,6 +65,16 @@ module bdz_datapath
     output logic     o_evb_valid,
     output ev_beat_t o_evb,
 
+    // tag block transfers and home initialization
+    input  logic       [            1:0] i_blk_fetch_valid,
+    input  blk_fetch_t [            1:0] i_blk_fetch,
+    input  logic       [SECTOR_BITS-1:0] i_blk_wb_data,
+    output logic                         o_blk_ret_valid,
+    output blk_ret_t                     o_blk_ret,
+    output logic       [SECTOR_BITS-1:0] o_blk_ret_data,
+    input  logic                         i_blk_ret_ready,
+    output logic                         o_home_init_done,
+
     // channel schedulers
     output logic  [CH_PER_SLICE-1:0]                     o_creq_valid,
     input  logic  [CH_PER_SLICE-1:0]                     i_creq_ready,
@@ -77,6 +89,7 @@ module bdz_datapath
     output err_event_t [CH_PER_SLICE-1:0] o_err
 );
 
+  localparam bit DRAM_TAGS = NUM_SETS > TAG_CACHE_SETS;
   localparam int WBUF_W = SECTOR_BITS + SECTOR_STRB_W;
   localparam int ROWWR_IDX_W = $clog2(ROWWR_DEPTH);
 
@@ -319,6 +332,13 @@ module bdz_datapath
   logic [CH_PER_SLICE-1:0] host_next_ue;
   logic [CH_PER_SLICE-1:0] ch_evb_valid;
   ev_beat_t [CH_PER_SLICE-1:0] ch_evb;
+  logic [CH_PER_SLICE-1:0] ch_blk_valid;
+  blk_cmd_t [CH_PER_SLICE-1:0] ch_blk;
+  logic [CH_PER_SLICE-1:0] ch_blk_take;
+  logic [CH_PER_SLICE-1:0][LINE_ID_W-1:0] ch_blk_build_id;
+  logic [CH_PER_SLICE-1:0][SECTOR_BITS-1:0] ch_blk_build_data;
+  logic [CH_PER_SLICE-1:0] ch_blkb_valid;
+  blk_beat_t [CH_PER_SLICE-1:0] ch_blkb;
 
   for (genvar c = 0; c < CH_PER_SLICE; c++) begin : g_chan
     assign ch_chq_valid[c]   = i_chq_valid && (i_chq.near.ch == 1'(c));
@@ -326,50 +346,58 @@ module bdz_datapath
     assign ch_ev_valid[c]    = i_ev_rd_valid && (i_ev_rd.ch == 1'(c));
 
     bdz_dp_chan #(
-        .NUM_SETS(NUM_SETS),
-        .CHAN_ID (c)
+        .NUM_SETS      (NUM_SETS),
+        .TAG_CACHE_SETS(TAG_CACHE_SETS),
+        .CHAN_ID       (c)
     ) u_chan (
-        .i_clk         (i_clk),
-        .i_rst_n       (i_rst_n),
-        .i_chq_valid   (ch_chq_valid[c]),
-        .i_chq         (i_chq),
-        .o_chq_pop     (o_chq_pop[c]),
-        .o_order       (ch_order[c]),
-        .i_rowwr_valid (ch_rowwr_valid[c]),
-        .i_rowwr       (rw_r[rw_pick_idx]),
-        .o_rowwr_take  (ch_rowwr_take[c]),
-        .i_fill_valid  (i_fill_cand_valid[c]),
-        .i_fill        (i_fill_cand[c]),
-        .o_fill_take   (o_fill_take[c]),
-        .i_ev_valid    (ch_ev_valid[c]),
-        .i_ev          (i_ev_rd),
-        .o_ev_take     (ch_ev_take[c]),
-        .o_wbuf_req    (ch_wbuf_req[c]),
-        .o_wbuf_slot   (ch_wbuf_slot[c]),
-        .i_wbuf_gnt    (ch_wbuf_gnt[c]),
-        .i_wbuf_data   (o_wbuf_data),
-        .i_wbuf_strb   (o_wbuf_strb),
-        .o_fbuf_req    (ch_fbuf_req[c]),
-        .o_fbuf_slot   (ch_fbuf_slot[c]),
-        .i_fbuf_gnt    (ch_fbuf_gnt[c]),
-        .i_fbuf_data   (fbuf_rdata),
-        .o_creq_valid  (o_creq_valid[c]),
-        .i_creq_ready  (i_creq_ready[c]),
-        .o_creq        (o_creq[c]),
-        .o_creq_data   (o_creq_data[c]),
-        .o_creq_check  (o_creq_check[c]),
-        .o_done_valid  (ch_done_valid[c]),
-        .o_done        (ch_done[c]),
-        .i_crsp_valid  (i_crsp_valid[c]),
-        .o_crsp_ready  (o_crsp_ready[c]),
-        .i_crsp        (i_crsp[c]),
-        .o_host_valid  (host_valid[c]),
-        .i_host_ready  (host_ready[c]),
-        .o_host        (host_beat[c]),
-        .o_host_next_ue(host_next_ue[c]),
-        .o_evb_valid   (ch_evb_valid[c]),
-        .o_evb         (ch_evb[c]),
-        .o_err         (o_err[c])
+        .i_clk           (i_clk),
+        .i_rst_n         (i_rst_n),
+        .i_chq_valid     (ch_chq_valid[c]),
+        .i_chq           (i_chq),
+        .o_chq_pop       (o_chq_pop[c]),
+        .o_order         (ch_order[c]),
+        .i_rowwr_valid   (ch_rowwr_valid[c]),
+        .i_rowwr         (rw_r[rw_pick_idx]),
+        .o_rowwr_take    (ch_rowwr_take[c]),
+        .i_fill_valid    (i_fill_cand_valid[c]),
+        .i_fill          (i_fill_cand[c]),
+        .o_fill_take     (o_fill_take[c]),
+        .i_ev_valid      (ch_ev_valid[c]),
+        .i_ev            (i_ev_rd),
+        .o_ev_take       (ch_ev_take[c]),
+        .i_blk_valid     (ch_blk_valid[c]),
+        .i_blk           (ch_blk[c]),
+        .o_blk_take      (ch_blk_take[c]),
+        .o_blk_build_id  (ch_blk_build_id[c]),
+        .i_blk_build_data(ch_blk_build_data[c]),
+        .o_blkb_valid    (ch_blkb_valid[c]),
+        .o_blkb          (ch_blkb[c]),
+        .o_wbuf_req      (ch_wbuf_req[c]),
+        .o_wbuf_slot     (ch_wbuf_slot[c]),
+        .i_wbuf_gnt      (ch_wbuf_gnt[c]),
+        .i_wbuf_data     (o_wbuf_data),
+        .i_wbuf_strb     (o_wbuf_strb),
+        .o_fbuf_req      (ch_fbuf_req[c]),
+        .o_fbuf_slot     (ch_fbuf_slot[c]),
+        .i_fbuf_gnt      (ch_fbuf_gnt[c]),
+        .i_fbuf_data     (fbuf_rdata),
+        .o_creq_valid    (o_creq_valid[c]),
+        .i_creq_ready    (i_creq_ready[c]),
+        .o_creq          (o_creq[c]),
+        .o_creq_data     (o_creq_data[c]),
+        .o_creq_check    (o_creq_check[c]),
+        .o_done_valid    (ch_done_valid[c]),
+        .o_done          (ch_done[c]),
+        .i_crsp_valid    (i_crsp_valid[c]),
+        .o_crsp_ready    (o_crsp_ready[c]),
+        .i_crsp          (i_crsp[c]),
+        .o_host_valid    (host_valid[c]),
+        .i_host_ready    (host_ready[c]),
+        .o_host          (host_beat[c]),
+        .o_host_next_ue  (host_next_ue[c]),
+        .o_evb_valid     (ch_evb_valid[c]),
+        .o_evb           (ch_evb[c]),
+        .o_err           (o_err[c])
     );
   end
 
@@ -378,6 +406,98 @@ module bdz_datapath
   // Only one descriptor is read out at a time, so beats come from one channel
   assign o_evb_valid  = |ch_evb_valid;
   assign o_evb        = ch_evb_valid[1] ? ch_evb[1] : ch_evb[0];
+
+  // ===========================================================================
+  // Tag blocks
+  // ===========================================================================
+
+  if (DRAM_TAGS) begin : g_blocks
+    logic     [CH_PER_SLICE-1:0]                  place_valid;
+    blk_cmd_t [CH_PER_SLICE-1:0]                  place;
+    logic     [CH_PER_SLICE-1:0]                  place_take;
+    logic     [CH_PER_SLICE-1:0][SECTOR_BITS-1:0] place_data;
+    logic     [CH_PER_SLICE-1:0]                  init_valid;
+    blk_cmd_t [CH_PER_SLICE-1:0]                  init_cmd;
+    logic     [CH_PER_SLICE-1:0]                  init_take;
+    logic     [CH_PER_SLICE-1:0][SECTOR_BITS-1:0] init_data;
+    logic                                         init_done;
+    logic                                         init_build_r;
+
+    bdz_dp_block u_block (
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_fetch_valid(i_blk_fetch_valid),
+        .i_fetch      (i_blk_fetch),
+        .i_wb_data    (i_blk_wb_data),
+        .o_ret_valid  (o_blk_ret_valid),
+        .o_ret        (o_blk_ret),
+        .o_ret_data   (o_blk_ret_data),
+        .i_ret_ready  (i_blk_ret_ready),
+        .o_cmd_valid  (place_valid),
+        .o_cmd        (place),
+        .i_cmd_take   (place_take),
+        .i_build_id   (ch_blk_build_id),
+        .o_build_data (place_data),
+        .i_beat_valid (ch_blkb_valid),
+        .i_beat       (ch_blkb)
+    );
+
+    bdz_home_init #(
+        .NUM_SETS      (NUM_SETS),
+        .TAG_CACHE_SETS(TAG_CACHE_SETS)
+    ) u_home_init (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .o_cmd_valid(init_valid),
+        .o_cmd      (init_cmd),
+        .i_cmd_take (init_take),
+        .o_data     (init_data),
+        .o_done     (init_done)
+    );
+
+    // The walkers own the reserved places until every home is written. The
+    // data select lags by a cycle, as the build stage does.
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        init_build_r <= 1'b1;
+      end else begin
+        init_build_r <= !init_done;
+      end
+    end
+
+    assign ch_blk_valid      = init_done ? place_valid : init_valid;
+    assign ch_blk            = init_done ? place : init_cmd;
+    assign place_take        = init_done ? ch_blk_take : '0;
+    assign init_take         = init_done ? '0 : ch_blk_take;
+    assign ch_blk_build_data = init_build_r ? init_data : place_data;
+    assign o_home_init_done  = init_done;
+
+`ifndef SYNTHESIS
+    a_no_fetch_in_init :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !init_done |-> (i_blk_fetch_valid == '0));
+`endif
+  end else begin : g_no_blocks
+    assign ch_blk_valid      = '0;
+    assign ch_blk            = '0;
+    assign ch_blk_build_data = '0;
+    assign o_blk_ret_valid   = 1'b0;
+    assign o_blk_ret         = '0;
+    assign o_blk_ret_data    = '0;
+    assign o_home_init_done  = 1'b1;
+
+    logic unused_blk;
+    assign unused_blk = ^{
+      i_blk_fetch_valid,
+      i_blk_fetch,
+      i_blk_wb_data,
+      i_blk_ret_ready,
+      ch_blk_take,
+      ch_blk_build_id,
+      ch_blkb_valid,
+      ch_blkb
+    };
+  end
 
   // ===========================================================================
   // Tracker done lanes

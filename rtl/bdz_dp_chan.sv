@@ -4,10 +4,12 @@
 
 module bdz_dp_chan
   import bdz_pkg::*;
+  import bdz_tag_pkg::LINE_ID_W;
   import bdz_dp_pkg::*;
 #(
-    parameter int NUM_SETS = 16384,
-    parameter int CHAN_ID  = 0
+    parameter int NUM_SETS       = 16384,
+    parameter int TAG_CACHE_SETS = 16384,
+    parameter int CHAN_ID        = 0
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -28,6 +30,15 @@ module bdz_dp_chan
     input  logic       i_ev_valid,
     input  ev_rd_t     i_ev,
     output logic       o_ev_take,
+
+    // block commands from the reserved place, block read beats
+    input  logic                        i_blk_valid,
+    input  blk_cmd_t                    i_blk,
+    output logic                        o_blk_take,
+    output logic      [  LINE_ID_W-1:0] o_blk_build_id,
+    input  logic      [SECTOR_BITS-1:0] i_blk_build_data,
+    output logic                        o_blkb_valid,
+    output blk_beat_t                   o_blkb,
 
     // shared buffer read ports, data one cycle after the grant
     output logic                     o_wbuf_req,
@@ -65,7 +76,8 @@ module bdz_dp_chan
 );
 
   localparam int SET_W = $clog2(NUM_SETS);
-  localparam int NUM_SRC = 5;
+  localparam bit DRAM_TAGS = NUM_SETS > TAG_CACHE_SETS;
+  localparam int NUM_SRC = DRAM_TAGS ? 6 : 5;
   localparam int SRC_W = 3;
   localparam int OUT_W = $bits(creq_t) + SECTOR_BITS + SECTOR_CHECK_W + 1 + $bits(mt_done_t);
   localparam int OUT_CNT_W = $clog2(CH_OUT_DEPTH + 1);
@@ -75,7 +87,8 @@ module bdz_dp_chan
     SRC_MERGE = 3'd1,
     SRC_FILL  = 3'd2,
     SRC_ROWWR = 3'd3,
-    SRC_EVICT = 3'd4
+    SRC_EVICT = 3'd4,
+    SRC_BLOCK = 3'd5
   } src_e;
 
   // ===========================================================================
@@ -243,6 +256,7 @@ module bdz_dp_chan
   logic                 new_host_rd;
   logic                 ev_clear;
   logic                 fill_clear;
+  logic                 blk_clear;
 
   assign out_space    = (int'(out_count) + int'(b_valid_r)) < CH_OUT_DEPTH;
   assign head_host_rd = !chq_head.write && (chq_head.dest == DEST_HOST);
@@ -256,6 +270,7 @@ module bdz_dp_chan
     src_req[SRC_FILL] = i_fill_valid && fill_clear;
     src_req[SRC_ROWWR] = i_rowwr_valid;
     src_req[SRC_EVICT] = i_ev_valid && ev_clear;
+    if (DRAM_TAGS) src_req[NUM_SRC-1] = i_blk_valid && blk_clear;
     if (!out_space) src_req = '0;
   end
 
@@ -311,6 +326,7 @@ module bdz_dp_chan
   assign o_fill_take  = issue && (src == SRC_FILL);
   assign o_rowwr_take = issue && (src == SRC_ROWWR);
   assign o_ev_take    = issue && (src == SRC_EVICT);
+  assign o_blk_take   = DRAM_TAGS && issue && (src == SRC_BLOCK);
 
   assign rd_alloc     = chq_fast || (chq_pop && head_host_rd);
   assign rd_new_saddr = fast_ok ? i_chq.saddr : chq_head.saddr;
@@ -386,6 +402,13 @@ module bdz_dp_chan
         issue_creq.col  = i_ev.col;
         issue_creq.rtag = rtag_slot(DEST_EVICT, i_ev.slot);
       end
+      SRC_BLOCK: begin
+        issue_creq.write = i_blk.write;
+        issue_creq.bank  = i_blk.bank;
+        issue_creq.row   = i_blk.row;
+        issue_creq.col   = i_blk.col;
+        if (!i_blk.write) issue_creq.rtag = rtag_slot(DEST_BLOCK, RING_W'(i_blk.id));
+      end
       default: ;
     endcase
   end
@@ -402,13 +425,14 @@ module bdz_dp_chan
   // Build stage
   // ===========================================================================
 
-  src_e                   b_src_r;
-  creq_t                  b_creq_r;
-  logic                   b_wbuf_r;
-  logic                   b_fbuf_r;
-  logic     [MERGE_W-1:0] b_ms_r;
-  logic                   b_done_valid_r;
-  mt_done_t               b_done_r;
+  src_e                     b_src_r;
+  creq_t                    b_creq_r;
+  logic                     b_wbuf_r;
+  logic                     b_fbuf_r;
+  logic     [  MERGE_W-1:0] b_ms_r;
+  logic     [LINE_ID_W-1:0] b_blk_id_r;
+  logic                     b_done_valid_r;
+  mt_done_t                 b_done_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -433,6 +457,7 @@ module bdz_dp_chan
       b_wbuf_r       <= need_wbuf;
       b_fbuf_r       <= need_fbuf;
       b_ms_r         <= ms_ready_idx;
+      b_blk_id_r     <= i_blk.id;
       b_done_valid_r <= issue_done_valid;
       b_done_r       <= issue_done;
     end
@@ -452,6 +477,8 @@ module bdz_dp_chan
       base_data = i_fbuf_data;
     end else if (b_src_r == SRC_MERGE) begin
       base_data = ms_data_r[b_ms_r];
+    end else if (DRAM_TAGS && (b_src_r == SRC_BLOCK) && b_creq_r.write) begin
+      base_data = i_blk_build_data;
     end else begin
       base_data = '0;
     end
@@ -462,7 +489,8 @@ module bdz_dp_chan
       touched[w] = b_wbuf_r && (|i_wbuf_strb[8*w+:8]);
       poison[w]  = (b_src_r == SRC_MERGE) && touched[w] && ms_ue_r[b_ms_r][w];
     end
-    build_wmask = (b_creq_r.write && !b_fbuf_r) ? ~touched : '0;
+    build_wmask = (b_creq_r.write && !b_fbuf_r && !(DRAM_TAGS && (b_src_r == SRC_BLOCK))) ?
+        ~touched : '0;
   end
 
   for (genvar w = 0; w < WORDS; w++) begin : g_enc
@@ -575,6 +603,30 @@ module bdz_dp_chan
   end
 
   assign o_host_next_ue = i_crsp_valid && i_crsp.beat && (|fix_ue);
+  assign o_blk_build_id = b_blk_id_r;
+
+  // Block beats are registered on their way into the block buffer
+  logic blk_beat;
+
+  assign blk_beat = DRAM_TAGS && crsp_take && (crsp_dest == DEST_BLOCK);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_blkb_valid <= 1'b0;
+    end else begin
+      o_blkb_valid <= blk_beat;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (blk_beat) begin
+      o_blkb.id   <= i_crsp.rtag[LINE_ID_W-1:0];
+      o_blkb.beat <= i_crsp.beat;
+      o_blkb.ue   <= fix_ue;
+      o_blkb.ce   <= |fix_ce;
+      o_blkb.data <= fix_data;
+    end
+  end
 
   // Eviction beats are registered on their way into the engine's buffer
   always_ff @(posedge i_clk) begin
@@ -595,12 +647,14 @@ module bdz_dp_chan
     end
   end
 
-  // Error log for host reads and merges; eviction beats are logged by the engine
+  // Error log for host reads and merges. Eviction beats are logged by the
+  // engine, and the errors of a block read go back with the block.
   logic [SADDR_W-1:0] err_saddr;
 
   always_comb begin
     o_err       = '0;
-    o_err.valid = crsp_take && (crsp_dest != DEST_EVICT) && ((|fix_ce) || (|fix_ue));
+    o_err.valid = crsp_take && (crsp_dest != DEST_EVICT) && !blk_beat &&
+                  ((|fix_ce) || (|fix_ue));
     o_err.kind  = (|fix_ue) ? ERR_DATA_UE : ERR_DATA_CE;
     if (crsp_dest == DEST_MERGE) begin
       err_saddr = ms_cmd_r[crsp_ms].saddr;
@@ -699,6 +753,10 @@ module bdz_dp_chan
   logic                   fill_snap;
   order_gate_t            fill_gate;
   order_gate_t            fill_gate_r;
+  logic                   blk_armed_r;
+  logic                   blk_snap;
+  order_gate_t            blk_gate;
+  order_gate_t            blk_gate_r;
 
   always_comb begin
     ms_freed = '0;
@@ -722,6 +780,9 @@ module bdz_dp_chan
   assign fill_snap  = i_fill_valid && !fill_armed_r;
   assign fill_gate  = fill_snap ? order_snap(chq_count_r, 1'b0, ms_busy_r) : fill_gate_r;
   assign fill_clear = fill_gate == '0;
+  assign blk_snap   = i_blk_valid && !blk_armed_r;
+  assign blk_gate   = blk_snap ? order_snap(chq_count_r, 1'b0, ms_busy_r) : blk_gate_r;
+  assign blk_clear  = blk_gate == '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -729,11 +790,15 @@ module bdz_dp_chan
       ev_gate_r    <= '0;
       fill_armed_r <= 1'b0;
       fill_gate_r  <= '0;
+      blk_armed_r  <= 1'b0;
+      blk_gate_r   <= '0;
     end else begin
       ev_armed_r   <= i_ev_valid && i_ev.first && !o_ev_take;
       ev_gate_r    <= order_step(ev_gate, chq_pop, ms_taken, ms_freed);
       fill_armed_r <= i_fill_valid && !o_fill_take;
       fill_gate_r  <= order_step(fill_gate, chq_pop, ms_taken, ms_freed);
+      blk_armed_r  <= i_blk_valid && !o_blk_take;
+      blk_gate_r   <= order_step(blk_gate, chq_pop, ms_taken, ms_freed);
     end
   end
 
@@ -829,7 +894,31 @@ module bdz_dp_chan
 
   a_crsp_dest_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_crsp_valid |-> (crsp_dest inside {DEST_HOST, DEST_MERGE, DEST_EVICT}));
+      i_crsp_valid |-> ((crsp_dest inside {DEST_HOST, DEST_MERGE, DEST_EVICT}) ||
+                        (DRAM_TAGS && (crsp_dest == DEST_BLOCK))));
+
+  if (DRAM_TAGS) begin : g_blk_check
+    a_blk_gate_within_queue :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (blk_gate_r.ahead <= chq_count_r) && ((blk_gate_r.merges & ~ms_busy_r) == '0));
+
+    // Block commands leave with every word written and no hazard release
+    a_blk_write_whole :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (b_valid_r && (b_src_r == SRC_BLOCK)) |-> ((build_wmask == '0) && !b_creq_r.hz_valid));
+
+    a_blk_take_offered :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_blk_take |-> i_blk_valid);
+  end else begin : g_no_blk_check
+    a_blk_none :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_blk_valid);
+  end
+
+  // The reserved place is the block input, and no ordinary command names a
+  // block destination.
+  a_chq_dest_ordinary :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_chq_valid && !i_chq.write) |-> (i_chq.dest != DEST_BLOCK));
 `endif
 
 endmodule

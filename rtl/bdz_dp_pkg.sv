@@ -5,6 +5,7 @@
 package bdz_dp_pkg;
 
   import bdz_pkg::*;
+  import bdz_tag_pkg::LINE_ID_W;
 
   // ===========================================================================
   // Sizes
@@ -66,6 +67,9 @@ package bdz_dp_pkg;
     return rtag;
   endfunction
 
+  // Block reads of the tag cache use the one destination code left free
+  localparam rdest_e DEST_BLOCK = rdest_e'(2'd3);
+
   // ===========================================================================
   // Interfaces between data-side units
   // ===========================================================================
@@ -115,6 +119,24 @@ package bdz_dp_pkg;
     logic [RING_W-1:0]       slot;
     logic [EV_TRACK_W-1:0]   desc;
   } ev_burst_t;
+
+  // block WR or RD at a home, or an initialization WR
+  typedef struct packed {
+    logic                 write;
+    logic [BANK_W-1:0]    bank;
+    logic [ROW_W-1:0]     row;
+    logic [COL_W-1:0]     col;
+    logic [LINE_ID_W-1:0] id;
+  } blk_cmd_t;
+
+  // one corrected beat of a block read
+  typedef struct packed {
+    logic [LINE_ID_W-1:0]      id;
+    logic                      beat;
+    logic [WORDS_PER_BEAT-1:0] ue;
+    logic                      ce;
+    logic [DATA_W-1:0]         data;
+  } blk_beat_t;
 
   // ===========================================================================
   // Channel-queue order
@@ -186,6 +208,60 @@ package bdz_dp_pkg;
     end
     set[4:1] = (bank - {way, 2'b00}) ^ fold;
     parity   = ch;
+    for (int i = 1; i < SET_W_MAX; i += 2) begin
+      if (i < set_w) parity = parity ^ set[i];
+    end
+    set[0] = parity;
+    return set;
+  endfunction
+
+  // ===========================================================================
+  // Tag block homes
+  // ===========================================================================
+
+  // Tag rows are the way-3 rows of the reserved sets, whose top five set
+  // bits are ones. The row and bank hold u = set[S-1:6], the column holds
+  // set[5:1], and set[0] follows from the home channel, which is never the
+  // channel of the set's own ways.
+  localparam int HOME_FIXED_W = 5;
+  localparam logic [WAY_W-1:0] HOME_WAY = 2'd3;
+
+  // fold of the reserved set's upper bits, as in bank_of
+  function automatic logic [BANK_W-1:0] home_fold(input logic [ROW_W-1:0] row, input int set_w);
+    logic [BANK_W-1:0] fold;
+    fold = '0;
+    for (int i = 5; i < SET_W_MAX; i++) begin
+      if (i < set_w - HOME_FIXED_W) fold[(i-5)%4] = fold[(i-5)%4] ^ row[i-5];
+      else if (i < set_w) fold[(i-5)%4] = ~fold[(i-5)%4];
+    end
+    return fold;
+  endfunction
+
+  // tag row r of a channel: bank r[3:0], row {11, 11111, r[S-7:4]}
+  function automatic logic [ROW_W-1:0] home_row(input logic [SET_W_MAX-1:0] row_idx,
+                                                input int set_w);
+    logic [ROW_W-1:0] row;
+    row = '0;
+    for (int i = 0; i < ROW_W; i++) begin
+      if (i < set_w - 10) row[i] = row_idx[i+4];
+      else if (i < set_w - 3) row[i] = 1'b1;
+    end
+    return row;
+  endfunction
+
+  // set whose tag block lives at a home of channel ch within the slice
+  function automatic logic [SET_W_MAX-1:0] set_of_home(
+      input logic ch, input logic [BANK_W-1:0] bank, input logic [ROW_W-1:0] row,
+      input logic [COL_W-1:0] col, input int set_w);
+    logic [SET_W_MAX-1:0] set;
+    logic                 parity;
+    set = '0;
+    for (int i = 10; i < SET_W_MAX; i++) begin
+      if (i < set_w) set[i] = row[i-10];
+    end
+    set[9:6] = (bank - BANK_W'({HOME_WAY, 2'b00})) ^ home_fold(row, set_w);
+    set[5:1] = col;
+    parity   = !ch;
     for (int i = 1; i < SET_W_MAX; i += 2) begin
       if (i < set_w) parity = parity ^ set[i];
     end

@@ -4,9 +4,11 @@
 
 module bdz_slice_data
   import bdz_pkg::*;
+  import bdz_tag_pkg::*;
   import bdz_dp_pkg::*;
 #(
     parameter int NUM_SETS = 16384,
+    parameter int TAG_CACHE_SETS = 16384,
     // verilator lint_off UNUSEDPARAM
     parameter int SLICE_ID = 0
     // verilator lint_on UNUSEDPARAM
@@ -33,6 +35,16 @@ module bdz_slice_data
     input  logic                     i_errrsp_valid,
     input  errrsp_t                  i_errrsp,
     input  logic    [MT_ENTRIES-1:0] i_row_ready,
+
+    // tag block transfers
+    input  logic       [            1:0] i_blk_fetch_valid,
+    input  blk_fetch_t [            1:0] i_blk_fetch,
+    input  logic       [SECTOR_BITS-1:0] i_blk_wb_data,
+    output logic                         o_blk_ret_valid,
+    output blk_ret_t                     o_blk_ret,
+    output logic       [SECTOR_BITS-1:0] o_blk_ret_data,
+    input  logic                         i_blk_ret_ready,
+    output logic                         o_home_init_done,
 
     // to the control side
     output logic     [     1:0] o_mt_done_valid,
@@ -152,7 +164,8 @@ module bdz_slice_data
   // ===========================================================================
 
   bdz_datapath #(
-      .NUM_SETS(NUM_SETS)
+      .NUM_SETS      (NUM_SETS),
+      .TAG_CACHE_SETS(TAG_CACHE_SETS)
   ) u_datapath (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
@@ -198,6 +211,14 @@ module bdz_slice_data
       .o_ev_rd_take     (ev_rd_take),
       .o_evb_valid      (evb_valid),
       .o_evb            (evb),
+      .i_blk_fetch_valid(i_blk_fetch_valid),
+      .i_blk_fetch      (i_blk_fetch),
+      .i_blk_wb_data    (i_blk_wb_data),
+      .o_blk_ret_valid  (o_blk_ret_valid),
+      .o_blk_ret        (o_blk_ret),
+      .o_blk_ret_data   (o_blk_ret_data),
+      .i_blk_ret_ready  (i_blk_ret_ready),
+      .o_home_init_done (o_home_init_done),
       .o_creq_valid     (o_creq_valid),
       .i_creq_ready     (i_creq_ready),
       .o_creq           (o_creq),
@@ -495,6 +516,55 @@ module bdz_slice_data
 
   a_same_column_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) order_bad == '0);
+
+  // A block read never passes an owed write to its home. The write-back of
+  // a line is owed from its fetch until the scheduler takes it.
+  logic       [LINE_ENTRIES-1:0] blk_wr_owed_r;
+  near_addr_t [LINE_ENTRIES-1:0] blk_wr_loc_r;
+  logic       [CH_PER_SLICE-1:0] blk_rd_bad;
+
+  always_comb begin
+    for (int c = 0; c < CH_PER_SLICE; c++) begin
+      near_addr_t loc;
+      loc           = {1'(c), o_creq[c].bank, o_creq[c].row, o_creq[c].col};
+      blk_rd_bad[c] = 1'b0;
+      if (sched_take[c] && !o_creq[c].write &&
+          (rdest_e'(o_creq[c].rtag[RTAG_DEST_LSB+:2]) == DEST_BLOCK)) begin
+        for (int e = 0; e < LINE_ENTRIES; e++) begin
+          if (blk_wr_owed_r[e] && (blk_wr_loc_r[e] == loc)) blk_rd_bad[c] = 1'b1;
+        end
+        for (int w = 0; w < WSLOTS; w++) begin
+          if (owed_wr_r[w].valid && (owed_wr_r[w].loc == loc)) blk_rd_bad[c] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      blk_wr_owed_r <= '0;
+    end else begin
+      for (int c = 0; c < CH_PER_SLICE; c++) begin
+        for (int e = 0; e < LINE_ENTRIES; e++) begin
+          if (sched_take[c] && o_creq[c].write && !o_creq[c].hz_valid &&
+              (blk_wr_loc_r[e] == {1'(c), o_creq[c].bank, o_creq[c].row, o_creq[c].col})) begin
+            blk_wr_owed_r[e] <= 1'b0;
+          end
+        end
+      end
+      if (i_blk_fetch_valid[0] && i_blk_fetch[0].wb) begin
+        blk_wr_owed_r[i_blk_fetch[0].id] <= 1'b1;
+        blk_wr_loc_r[i_blk_fetch[0].id]  <= i_blk_fetch[0].old_home;
+      end
+    end
+  end
+
+  a_block_read_after_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) blk_rd_bad == '0);
+
+  a_block_return_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_blk_ret_valid && !i_blk_ret_ready) |=> o_blk_ret_valid);
 
   a_event_no_ctrl_bits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

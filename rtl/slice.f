@@ -27,6 +27,8 @@ rtl/bdz_alloc_filter.sv
 rtl/bdz_prefetcher.sv
 rtl/bdz_slice_ctrl.sv
 rtl/bdz_dp_chan.sv
+rtl/bdz_dp_block.sv
+rtl/bdz_home_init.sv
 rtl/bdz_datapath.sv
 rtl/bdz_evict_engine.sv
 rtl/bdz_far_wr.sv

@@ -39,7 +39,8 @@ UNITS = [
     ("allocation filter",  "bdz_alloc_filter*"),
     ("prefetcher",         "bdz_prefetcher*"),
     ("eviction engine",    "bdz_evict_engine*"),
-    ("data path",          "bdz_datapath* bdz_dp_chan* bdz_slice_data*"),
+    ("data path",          "bdz_datapath* bdz_dp_chan* bdz_dp_block* bdz_home_init*"
+                           " bdz_slice_data*"),
     ("far manager",        "bdz_far_*"),
     ("channel scheduler",  "bdz_chan_*"),
     ("maintenance, power", "bdz_maint_pwr*"),
