@@ -4,10 +4,12 @@
 
 module bdz_slice
   import bdz_pkg::*;
+  import bdz_tag_pkg::*;
   import bdz_dp_pkg::*;
 #(
-    parameter int NUM_SETS = 16384,
-    parameter int SLICE_ID = 0
+    parameter int NUM_SETS       = 16384,
+    parameter int TAG_CACHE_SETS = 16384,
+    parameter int SLICE_ID       = 0
 ) (
     input  logic                                         i_clk,
     input  logic                                         i_rst_n,
@@ -125,6 +127,33 @@ module bdz_slice
   logic                          rowwr_credit;
 
   // ===========================================================================
+  // Tag blocks
+  // ===========================================================================
+
+  logic [1:0]                    blk_fetch_valid;
+  blk_fetch_t [1:0]              blk_fetch;
+  logic [SECTOR_BITS-1:0]        blk_wb_data;
+  logic                          blk_ret_valid;
+  blk_ret_t                      blk_ret;
+  logic [SECTOR_BITS-1:0]        blk_ret_data;
+  logic                          blk_ret_ready;
+  logic                          ctrl_init_done;
+  logic                          home_init_done;
+
+  // The slice control drives no block fetch, so no block transfer starts
+  // and no block returns.
+  assign blk_fetch_valid = '0;
+  assign blk_fetch       = '0;
+  assign blk_wb_data     = '0;
+  assign blk_ret_ready   = 1'b0;
+
+  logic unused_blk_ret;
+  assign unused_blk_ret = ^{blk_ret_valid, blk_ret, blk_ret_data};
+
+  // Host ports open once the tag RAMs and every home are initialized
+  assign o_init_done = ctrl_init_done && home_init_done;
+
+  // ===========================================================================
   // Credits and release
   // ===========================================================================
 
@@ -171,7 +200,7 @@ module bdz_slice
       .o_probe_valid        (o_probe_valid),
       .o_probe_saddr        (o_probe_saddr),
       .i_probe_hit          (i_probe_hit),
-      .o_init_done          (o_init_done),
+      .o_init_done          (ctrl_init_done),
       .o_chq_valid          (chq_valid),
       .o_chq                (chq),
       .o_farq_valid         (farq_valid),
@@ -212,8 +241,9 @@ module bdz_slice
   // ===========================================================================
 
   bdz_slice_data #(
-      .NUM_SETS(NUM_SETS),
-      .SLICE_ID(SLICE_ID)
+      .NUM_SETS      (NUM_SETS),
+      .TAG_CACHE_SETS(TAG_CACHE_SETS),
+      .SLICE_ID      (SLICE_ID)
   ) u_data (
       .i_clk                (i_clk),
       .i_rst_n              (i_rst_n),
@@ -233,6 +263,14 @@ module bdz_slice
       .i_errrsp_valid       (errrsp_valid),
       .i_errrsp             (errrsp),
       .i_row_ready          (row_ready),
+      .i_blk_fetch_valid    (blk_fetch_valid),
+      .i_blk_fetch          (blk_fetch),
+      .i_blk_wb_data        (blk_wb_data),
+      .o_blk_ret_valid      (blk_ret_valid),
+      .o_blk_ret            (blk_ret),
+      .o_blk_ret_data       (blk_ret_data),
+      .i_blk_ret_ready      (blk_ret_ready),
+      .o_home_init_done     (home_init_done),
       .o_mt_done_valid      (mt_done_valid),
       .o_mt_done            (mt_done),
       .o_evict_readout_valid(evict_readout_valid),
