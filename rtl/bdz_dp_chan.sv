@@ -648,14 +648,15 @@ module bdz_dp_chan
   end
 
   // Error log for host reads and merges. Eviction beats are logged by the
-  // engine, and the errors of a block read go back with the block.
+  // engine. A block read counts only its correctable words here, because
+  // the tag pipeline handles an uncorrectable word as a tag error.
   logic [SADDR_W-1:0] err_saddr;
 
   always_comb begin
     o_err       = '0;
-    o_err.valid = crsp_take && (crsp_dest != DEST_EVICT) && !blk_beat &&
-                  ((|fix_ce) || (|fix_ue));
-    o_err.kind  = (|fix_ue) ? ERR_DATA_UE : ERR_DATA_CE;
+    o_err.valid = crsp_take && (crsp_dest != DEST_EVICT) &&
+                  ((|fix_ce) || ((|fix_ue) && !blk_beat));
+    o_err.kind  = ((|fix_ue) && !blk_beat) ? ERR_DATA_UE : ERR_DATA_CE;
     if (crsp_dest == DEST_MERGE) begin
       err_saddr = ms_cmd_r[crsp_ms].saddr;
       o_err.way = way_of_row(ms_cmd_r[crsp_ms].near.row, SET_W);
