@@ -287,6 +287,7 @@ module tb_dp_block;
     logic [511:0]         data;
     logic [63:0]          check;
     longint               due;
+    logic [1:0]           beat_ce;
   } reply_t;
 
   stored_t mem               [int];
@@ -482,6 +483,7 @@ module tb_dp_block;
     reply.data         = home_cell.data;
     reply.check        = home_cell.check;
     reply.due          = cycle_count + 2 + rand32() % 12;
+    reply.beat_ce      = '0;
     ent[e].expect_data = image_of(ent[e].new_set);
     ent[e].expect_ue   = '0;
     ent[e].expect_ce   = 1'b0;
@@ -499,7 +501,8 @@ module tb_dp_block;
           ent[e].expect_ue[w] = 1'b1;
           hit("uncorrectable word");
         end else begin
-          ent[e].expect_ce = 1'b1;
+          ent[e].expect_ce   = 1'b1;
+          reply.beat_ce[w/4] = 1'b1;
           hit("correctable word");
         end
       end
@@ -647,6 +650,11 @@ module tb_dp_block;
       end
       if (crsp_valid[c]) begin
         check(crsp_ready[c], "block read beat not taken at once");
+        // correctable words count as near-data errors, uncorrectable ones do not
+        check(
+            err[c].valid == reply_q[c][0].beat_ce[beat_r[c]] &&
+              (!err[c].valid || err[c].kind == ERR_DATA_CE),
+            $sformatf("error event of a block read beat on channel %0d", c));
         if (crsp_ready[c]) begin
           if (beat_r[c] == 1) begin
             void'(reply_q[c].pop_front());
