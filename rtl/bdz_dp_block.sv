@@ -66,7 +66,9 @@ module bdz_dp_block
 
   // Each channel offers one block command at a time, and it stays offered
   // until the channel takes it, because the channel's same-column gate is
-  // taken when the command is first offered.
+  // taken when the command is first offered. A place refills only in the
+  // cycle after its take, which keeps the channel's issue choice off the
+  // entry arbiters.
   logic       [CH_PER_SLICE-1:0]                   place_valid_r;
   blk_cmd_t   [CH_PER_SLICE-1:0]                   place_r;
   logic       [CH_PER_SLICE-1:0][LINE_ENTRIES-1:0] want;
@@ -84,7 +86,7 @@ module bdz_dp_block
         want[c][e] = ((state_r[e] == BLK_WR) && (old_home_r[e].ch == 1'(c))) ||
                      ((state_r[e] == BLK_RD) && (new_home_r[e].ch == 1'(c)));
       end
-      load[c]       = (!place_valid_r[c] || i_cmd_take[c]) && (|want[c]);
+      load[c]       = !place_valid_r[c] && (|want[c]);
       pick_write[c] = state_r[pick_id[c]] == BLK_WR;
       pick_home[c]  = pick_write[c] ? old_home_r[pick_id[c]] : new_home_r[pick_id[c]];
     end
