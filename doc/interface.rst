@@ -9,8 +9,9 @@ Badajoz-MSC Interface Specification
 1. Overview
 ===========
 
-Badajoz-MSC is a memory-side cache controller for 256 MiB of stacked DRAM
-placed in front of DDR5 main memory. It sits below the coherence point and
+Badajoz-MSC is a memory-side cache controller for stacked DRAM placed in
+front of DDR5 main memory. The default build fronts a stack of 256 MiB, and
+one RTL fronts stacks of up to 4 GiB (section 1.1). It sits below the coherence point and
 sees only memory reads and writes, and software needs no knowledge of it. Four
 AXI4 host ports bring requests in, two AXI4 far-memory ports lead to DDR5, and
 four stacked-DRAM channels of 16 banks hold the cached data.
@@ -29,27 +30,60 @@ down), and far-memory manager m belongs to slice m.
 1.1 Parameters
 --------------
 
-The top level, bdz_top, has one parameter.
+The top level, bdz_top, has two parameters.
 
-=========  =======  ==========================  ==============
-Parameter  Default  Legal values                Meaning
-=========  =======  ==========================  ==============
-NUM_SETS   16384    power of two, 32 to 16384   sets per slice
-=========  =======  ==========================  ==============
+==============  =======  ===========================  ===========================
+Parameter       Default  Legal values                 Meaning
+==============  =======  ===========================  ===========================
+NUM_SETS        16384    power of two, 32 to 262144   sets per slice
+TAG_CACHE_SETS  16384    power of two, 256 to 16384   tag-cache lines per slice
+==============  =======  ===========================  ===========================
 
-The sizes below follow from NUM_SETS. The values are those of the default
-build.
+A build in which NUM_SETS is at most TAG_CACHE_SETS holds every tag in the
+SRAM of its slices. A build in which NUM_SETS is larger is a DRAM-tag build.
+It holds the tags of each set in a 64-byte tag block in the stacked DRAM, and
+the tag RAMs of each slice become a direct-mapped cache of these blocks, the
+tag cache, with TAG_CACHE_SETS lines (sections 4.6 and 5.9). A DRAM-tag build
+must have NUM_SETS of at least 4096.
 
-======================  ======================  =============
-Size                    Formula                 Default build
-======================  ======================  =============
-SET_W                   log2(NUM_SETS)          14
-TAG_W                   32 - SET_W              18
-Superblocks per slice   4 x NUM_SETS            65,536
-Cache capacity          8 x NUM_SETS x 2 KiB    256 MiB
-Rows per bank           NUM_SETS / 8            2,048
-Row address bits used   SET_W - 3               11
-======================  ======================  =============
+The sizes below follow from the parameters, with S = SET_W.
+
+=======================  ==============================  =======  =========  =========
+Size                     Formula                         Default  4 GiB      Small tag
+                                                                             cache
+=======================  ==============================  =======  =========  =========
+SET_W                    log2(NUM_SETS)                  14       18         12
+LINE_W                   log2(min(NUM_SETS,              14       14         8
+                         TAG_CACHE_SETS))
+TAG_W                    32 - LINE_W (stored tag field)  18       18         24
+Line tag width           S - LINE_W                      0        4          4
+Places per slice         4 x NUM_SETS                    65,536   1,048,576  16,384
+Stack size               8 x NUM_SETS x 2 KiB            256 MiB  4 GiB      64 MiB
+Cache capacity           stack size, less 1/128 in a     256 MiB  4064 MiB   63.5 MiB
+                         DRAM-tag build (4.6)
+Rows per bank            NUM_SETS / 8                    2,048    32,768     512
+Row address bits used    S - 3                           11       15         9
+Tag rows per channel     2^(S - 6) in a DRAM-tag build,  0        4,096      64
+                         else 0
+Tags in DRAM             NUM_SETS > TAG_CACHE_SETS       no       yes        yes
+=======================  ==============================  =======  =========  =========
+
+Three builds are shipped and tested, as listed below.
+
+================  ========  ==============  =======  ================================
+Build             NUM_SETS  TAG_CACHE_SETS  Stack    Use
+================  ========  ==============  =======  ================================
+default           16384     16384           256 MiB  release 1.0, tags in SRAM
+4 GiB             262144    16384           4 GiB    the product build with tags in
+                                                     DRAM, performance targets (15)
+small tag cache   4096      256             64 MiB   tests that need many line
+                                                     misses in a short run
+================  ========  ==============  =======  ================================
+
+In a build with tags in SRAM the tag-cache logic is not generated. The
+default build is therefore unchanged from release 1.0 in function, latency
+and timing, and every figure of this specification that is not marked as
+belonging to a DRAM-tag build holds for it as before.
 
 1.2 Clock and reset
 -------------------
@@ -196,7 +230,7 @@ Name             Dir  Width    Description
 o_dram_rst_n     out  4 x 1    DRAM reset, active low
 o_dram_cmd       out  4 x 4    command code
 o_dram_bank      out  4 x 4    bank
-o_dram_row       out  4 x 11   row, for ACT
+o_dram_row       out  4 x 15   row, for ACT (section 4.3)
 o_dram_col       out  4 x 5    column (sector index), for RD and WR
 o_dram_wvalid    out  4 x 1    write data beat valid
 o_dram_wdata     out  4 x 256  write data
@@ -293,7 +327,7 @@ one sector marks only the beats of that sector (section 7).
 B is sent when all sector requests of the burst have had their final lookup.
 The final lookup is the one that performs the write, sends it to far memory,
 or finds an error. A lookup that only makes the request wait (for a superblock
-owner or a full miss tracker) is not final. B of one ID is sent in AW order,
+owner, a tag-cache line or a full miss tracker) is not final. B of one ID is sent in AW order,
 and B of different IDs may be sent in any order. o_host_bresp is SLVERR if any
 sector of the burst met an uncorrectable tag error, and OKAY otherwise.
 
@@ -331,8 +365,8 @@ The host ports never answer EXOKAY or DECERR.
 
 Far memory and the host ports share one 44-bit address space, and far
 addresses equal host addresses. The placement functions below decide where a
-superblock lives in the cache. They are written for S = SET_W, and bit
-ranges past the top of a field read as zero.
+superblock lives in the cache. They are written for S = SET_W, up to 18,
+and bit ranges past the top of a field read as zero.
 
 4.1 Address fields
 ------------------
@@ -358,11 +392,15 @@ Field    Definition                            Width
 =======  ====================================  ==============================
 slice    XOR of all 33 bits of SB              1
 set      SB[S:1] XOR SB[2S:S+1]                S
-tag      SB[32:S+1]                            32 - S (TAG_W)
+tag      SB[32:S+1]                            32 - S
 =======  ====================================  ==============================
 
-The slice parity sends consecutive superblocks to alternate slices. Because
-2S is at most 28, SB[2S:S+1] lies inside the tag.
+The slice parity sends consecutive superblocks to alternate slices. Where 2S
+is at most 32, SB[2S:S+1] lies inside the tag. In a build with S above 16,
+the bits of SB[2S:S+1] past bit 32 read as zero, so set is SB[S:1] XOR
+SB[32:S+1], the tag extended with zeros, and the top 2S - 32 bits of set are
+those of SB[S:1] alone. In the 4 GiB build (S = 18), set[13:0] is SB[14:1]
+XOR SB[32:19] and set[17:14] is SB[18:15].
 
 4.3 Channel, bank, row and column
 ---------------------------------
@@ -383,7 +421,8 @@ column   sector                                                    5
 =======  ========================================================  =========
 
 The row is driven on the low S - 3 bits of o_dram_row, and the upper bits are
-zero in a build with fewer than 16384 sets. All four ways of a set lie in one
+zero. The default build uses bits 10:0 and drives bits 14:11 as zero, and
+the 4 GiB build uses all 15 bits. All four ways of a set lie in one
 channel and in four different banks. The mapping from (slice, set, way) to
 (channel, bank, row) is one to one.
 
@@ -414,19 +453,160 @@ row                        {2'b10, 9'h0A0} = 0x4A0 (1184)
 column                     28
 =========================  ==================================================
 
+In the 4 GiB build (S = 18) the same address and way give set 0x3_4AA3,
+channel 3, bank 2 and the 15-bit row {2'b10, 13'h1A55} = 0x5A55 (23125).
+Section 4.10 works this case out.
+
 4.5 Rebuilding a far address
 ----------------------------
 
 A victim's far address is rebuilt from its slice, set and stored tag. The
 tag gives SB[32:S+1] directly, and so also SB[2S:S+1]. Then SB[S:1] is
 set XOR SB[2S:S+1], and SB[0] is the slice XOR the parity of SB[32:1]. The
-far address of sector k is {SB, k, 6'b0}. In the example, tag 0x2_792D gives
+far address of sector k is {SB, k, 6'b0}. In a DRAM-tag build the tag is
+the low 32 - S bits of the stored tag field (section 4.6). In the example, tag 0x2_792D gives
 SB[28:15] = 0x392D, set 0x141C gives SB[14:1] = 0x2D31, SB[32:1] has 17 bits
 set, and SB[0] = 1 XOR 1 = 0, which returns SB = 0x1_3C96_DA62.
 
 A DRAM location is turned back into a superblock in the same way. The way is
 the top two bits of the row, set[S-1:5] is the rest of the row, set[4:1] is
 ((bank - 4 x way) mod 16) XOR F, and set[0] follows from c.
+
+4.6 Tag-cache line and stored tag
+---------------------------------
+
+In a DRAM-tag build each set is cached in one line of the tag cache of its
+slice. The line and the tags are formed as follows, with L = LINE_W.
+
+================  ================================  ==========================
+Field             Definition                        Width
+================  ================================  ==========================
+line              set[L-1:0]                        L
+line tag          set[S-1:L]                        S - L
+stored tag field  {line tag, tag}                   32 - L (TAG_W)
+================  ================================  ==========================
+
+Each tag entry stores the stored tag field in place of the tag, so the line
+tag lies inside the entry's SECDED code word and each line holds four
+protected copies of it. An invalid entry also carries its line tag. A lookup
+compares the stored tag field of each way with {set[S-1:L], tag}, which is the
+superblock compare and the line compare in one. In a build with tags in SRAM
+the line tag is empty and the stored tag field is the tag, as in release 1.0.
+In the 4 GiB build the stored tag field is 18 bits wide, as in the default
+build.
+
+4.7 Reserved sets
+-----------------
+
+In a DRAM-tag build a set whose top five bits set[S-1:S-5] are all ones is a
+reserved set, which is 1/32 of the sets. The row of way 3 of a reserved set
+holds tag blocks instead of a superblock. Way 3 of a reserved set is never
+looked up, allocated, counted as a hit or chosen as a victim, as if every way
+mask cleared it (section 5.10). The cache capacity is therefore 1/128 smaller
+than the stack. A build with tags in SRAM has no reserved set.
+
+4.8 Home of a tag block
+-----------------------
+
+Each set has one tag block, and its place in the DRAM is the home of the set.
+The homes of the sets of slice q are the way-3 rows of the reserved sets of
+that slice. The home of set s is computed as follows, with chan_of, bank_of
+and row_of the channel c, bank and row functions of section 4.3.
+
+==============  ==========================================================  =====
+Field           Definition                                                  Width
+==============  ==========================================================  =====
+h               NOT chan_of(s), the home channel within the slice           1
+u               s[S-1:6]                                                    S - 6
+r               {5'b11111, u, r0}, with r0 chosen so that chan_of(r) = h    S
+home channel    2 x q + h                                                   2
+home bank       bank_of(r, 3)                                               4
+home row        row_of(r, 3) = {2'b11, r[S-1:5]}                            S - 3
+home column     s[5:1]                                                      5
+==============  ==========================================================  =====
+
+A block is never in the channel of its set's own ways, and so never in one of
+their banks. The mapping from (slice, set) to (channel, bank, row, column) is
+one to one onto the way-3 rows of the reserved sets, so each channel holds
+2^(S-6) tag rows (4096 in the 4 GiB build, 64 in the small tag-cache build).
+A home row holds the 32 sets of one value of u whose own ways lie in the other
+channel of the slice. These are 16 sets of a group of 32 (one value of
+s[S-1:5]) and the 16 of the neighbouring group (s[5] flipped). A unit-stride
+stream, which visits consecutive sets of a slice, therefore opens each of
+the two tag rows of a value of u once per 64 superblocks of the slice.
+
+The home row equals {7'b111_1111, s[S-1:10]}, so the row number gives s[S-1:10].
+Within a row number the 16 values of s[9:6] give 16 different banks, and
+bank_of then gives s[9:6] back. The column gives s[5:1], and s[0] follows from
+h.
+
+4.9 Tag block layout
+--------------------
+
+A tag block is one 64-byte sector of 512 bits, written and read like any
+sector with the near-data code of section 7.1 on each 64-bit word. Its fields
+are listed below, with E = 73 + TAG_W the width of a tag entry's code word
+(91 bits in the 4 GiB build, 97 in the small tag-cache build).
+
+===================  =====================================================
+Bits                 Content
+===================  =====================================================
+128w + E - 1 to      tag entry of way w (w = 0 to 3), its code word as
+128w                 stored in the tag RAM: data bit i of the tag-entry
+                     code (section 7.1) at 128w + i, then check bit j at
+                     128w + 65 + TAG_W + j
+122 to 120           pseudo-LRU bits b2, b1, b0 of the set (section 5.3),
+                     b0 at bit 120
+all others           zero
+===================  =====================================================
+
+Entry w lies in the 64-bit words 2w and 2w + 1, and the pseudo-LRU bits lie
+in word 1 with entry 0. An invalid block, as written at initialization
+(section 9.2), holds four invalid entries with the set's line tag, present
+and dirty zero and good check bits, and pseudo-LRU bits of zero. The entry of
+a way that is gated (section 8.5) is written to the block as an invalid entry
+of that form.
+
+4.10 Worked example in the 4 GiB build
+--------------------------------------
+
+The example takes the address of section 4.4, A = 0x9E4_B6D3_172C, in the
+4 GiB build (S = 18, LINE_W = 14) and places its superblock in way 2. The
+steps are shown below.
+
+=========================  ==================================================
+Step                       Value
+=========================  ==================================================
+SB = A[43:11]              0x1_3C96_DA62
+sector = A[10:6]           28 (0x1C)
+slice q                    1, because SB has 17 bits set
+SB[18:1]                   0x3_6D31
+SB[32:19]                  0x2792, and SB[36:33] reads as zero
+set                        0x3_6D31 XOR 0x0_2792 = 0x3_4AA3 (215715)
+tag = SB[32:19]            0x2792
+line = set[13:0]           0x0AA3 (2723)
+line tag = set[17:14]      0xD
+stored tag field           {4'hD, 14'h2792} = 0x3_6792
+reserved                   no, set[17:13] = 5'b11010
+c                          set[0] = 1 and the odd bits 1 to 17 are 1, 0, 1,
+                           1, 1, 1, 0, 0, 1, so c = 1
+channel                    2 x 1 + 1 = 3
+F                          set[8:5] = 0x5, set[12:9] = 0x5, set[16:13] =
+                           0xA, set[17] = 1, so F = 0xB
+bank of way 2              ((0x1 XOR 0xB) + 8) mod 16 = 2
+row of way 2               {2'b10, 13'h1A55} = 0x5A55 (23125)
+column                     28
+h                          NOT c = 0
+u = set[17:6]              0xD2A
+r                          {5'b11111, 12'hD2A, r0} = 0x3_FA54 + r0, and
+                           chan_of(0x3_FA55) = 0, so r0 = 1 and
+                           r = 0x3_FA55
+home channel               2 x 1 + 0 = 2
+home bank                  r[4:1] = 0xA, F of r = 0x2 XOR 0xD XOR 0xF XOR
+                           0x1 = 0x1, so ((0xA XOR 0x1) + 12) mod 16 = 7
+home row                   {2'b11, 13'h1FD2} = 0x7FD2 (32722)
+home column                set[5:1] = 17
+=========================  ==================================================
 
 5. Cache behaviour
 ==================
@@ -501,6 +681,7 @@ another superblock took the entry in between. Initialization clears the table.
 
 The allowed ways of an allocation are the ways set in the way mask of the
 request's partition, less the ways not enabled for allocation (section 8.5),
+less way 3 in a reserved set of a DRAM-tag build (section 5.10),
 less any way whose superblock is owned by the miss tracker. A superblock is
 owned while it is being allocated or filled, during a read-merge-write, while
 it is a victim being written back, and while a maintenance walk cleans it.
@@ -628,6 +809,113 @@ to T_REF cycles (section 10.2) later:
 The data seen at the host ports is the data that a plain memory would return,
 except after the errors of section 7. The cache shows itself only through its
 counters, its latency and its far-memory traffic.
+In a DRAM-tag build the tag cache adds nothing that software can observe
+besides latency, the slice counters of section 13.10 and the ACT, RD and WR
+commands of tag blocks on the stacked-DRAM channels. Tag blocks never reach
+the far-memory ports.
+
+5.9 Tag cache
+-------------
+
+In a DRAM-tag build the tag RAMs and the pseudo-LRU array of a slice hold
+TAG_CACHE_SETS lines, addressed by line (section 4.6). A line holds the four
+tag entries and the pseudo-LRU bits of one set, and has a valid, a dirty and a
+next bit beside them. A line is dirty when an entry of it has changed since it
+was installed. A change of the pseudo-LRU bits alone does not make it dirty,
+so a line that only served reads is dropped without a write-back. The next bit
+marks a line installed by a next-line fetch (section 5.11) and not yet used.
+All lines are invalid after reset.
+
+A lookup is a line hit when its line is valid and the line tag read from an
+entry that checks clean, among the ways read by lookups, equals set[S-1:L].
+Every other lookup is a line miss. A line hit that meets no line owner is
+performed as in sections 5.1 to 5.7.
+
+Each slice keeps four of its 64 tracker entries for line fills (line
+entries), and data misses use the other 60. A line miss takes a line entry as
+the owner of the line and becomes the first waiter in its list. Every later
+lookup of a line that has an owner joins the owner's list in arrival order,
+whether it is a line hit or not. Only the replays and fix-up lookups of the
+tracker entries that own a superblock, set or way of the set that the line
+holds are performed on the line instead. A lookup that needs a line entry or
+a wait node when none is free is parked in the retry queue (C25).
+
+A line entry fills its line in the steps below.
+
+1. It waits until no tracker entry owns a superblock, set or way of the set
+   that the line holds (the old set), because those owners still write the
+   line. Meanwhile the replays and fix-ups that belong to those owners are
+   performed on the line, and every other lookup of the line waits.
+2. If the line is dirty, its block is read as lookups see it, tag changes not
+   yet in the RAMs included, and written to the home of the old set as one WR.
+3. The block of the new set is read from its home as one RD and checked with
+   the near-data code. The RD is sent only after the data of the write-back
+   has left the slice, and a WR and a later RD of one home keep their order
+   (C21).
+4. The block is installed in one lookup slot, which writes every way RAM
+   except those of gated ways (section 8.5), the pseudo-LRU bits and the line
+   state together. The line becomes valid, dirty
+   only if a word of the block was corrected (E10), and next only for a
+   next-line fetch. Tag changes of the old set that have not reached the RAMs
+   are dropped, because the write-back of step 2 already holds them.
+5. The waiters present at the install form a pass and are taken in arrival
+   order. A waiter of the installed set is replayed and performed. A waiter of
+   another set is replayed too, finds the line holding another set and joins
+   the tail of the list again. Lookups that arrive during the pass join at
+   the tail. When the pass ends and the
+   list is not empty, the entry starts again at step 1 for the set of the new
+   head, with the installed set as the old set. When the list is empty, the
+   entry is released.
+
+Two sets that share a line therefore take turns once per batch of waiters,
+and neither can starve the other. A line entry has its own 64-byte block
+buffer and one place reserved for block commands in each channel queue of its
+slice, so a fill never waits for a write-buffer slot or a queue place that
+host requests hold. A fill waits only for owners of its old set, and those
+never wait for a fill, so fills cannot deadlock.
+
+5.10 Reserved sets and way masks
+--------------------------------
+
+Way 3 of a reserved set (section 4.7) is never an allowed way of section 5.3,
+whatever the way mask, and a lookup never hits it. The victim choice of
+section 5.3 treats it as any way that is not allowed. A partition whose mask allows only way 3 has no allowed way in
+a reserved set, and its misses there are served as not allocated (section
+8.6). Way 3 of a reserved set is not walked by maintenance, and its row is
+never read or written by lookups.
+
+5.11 Next-line fetch
+--------------------
+
+A stream that misses its line would make the later sectors of each superblock
+wait for the fill, so a line fill also fetches the block that the stream needs
+next. When a line entry is taken for a host lookup of superblock SB, and when
+a host lookup of SB is the first to find its line with the next bit set, the
+slice takes the next superblock of the same slice, SB' (the superblock of
+pair SB[32:1] + 1 that the slice holds), and its set N. A stream that uses
+the fetched lines therefore keeps one line ahead. A next-line fetch of N is
+started when all of the following hold:
+
+- the line of N is invalid or holds another set, and has no owner,
+- at least two line entries are free, so a next-line fetch never takes the
+  last one,
+- the throttle below lets the candidate through.
+
+The fetch takes a line entry with no waiter and fills the line of N by steps 1
+to 4 of section 5.9, installing it with its next bit set. Its probe of the line
+takes a lookup slot only when no other lookup, replay, retry or maintenance
+lookup wants it, and a probe not served within 64 cycles is dropped. The home
+function places the next block mostly in the tag row of the same value of u in
+the other channel of the slice, which the stream opens anyway.
+
+A next-line fill is used when a host lookup is a line hit on a line whose next
+bit is set, which clears the bit. It is wasted when its line is replaced while
+the bit is set. Each slice keeps the outcomes of the last 16 next-line fills
+judged, all counted as used after reset. While fewer than pf_threshold
+(CACHE_CTRL bits 11:8, the threshold of the sector prefetcher in section 5.4)
+of them were used, only every 16th candidate is fetched, and the others are
+dropped. pf_enable does not affect next-line fetches. SL_LINE_NEXT counts the
+next-line fills started.
 
 6. Ordering and conflicts
 =========================
@@ -729,7 +1017,38 @@ C24   Far port holding a READY low  that slice's far requests wait, and when its
 C25   Miss tracker or wait store    the slice stops admitting new requests, and lookups in
       full                          flight that need an entry retry ahead of new input, in
                                     order per superblock
+C26   Requests to two sets that     each request waits on the line in arrival order and is
+      share one tag-cache line      performed in the pass of its own set (5.9). The order
+                                    between the two sets is free, and after each install
+                                    every waiter of the installed set is performed before
+                                    the other set may start a fill
+C27   Write to a set whose line is  the write waits on the line, whether its set is the old
+      being filled                  set or the new one, and is performed in arrival order
+                                    with the other waiters of its set. Its B waits for that
+                                    lookup (3.4), and later requests to its sector wait
+                                    behind it in the hazard table (C5)
+C28   Maintenance lookup and a      the maintenance lookup waits on the line like a host
+      line fill                     lookup. A walk lookup that misses its line fills it,
+                                    and its install and replay take maintenance turns
+                                    (8.4). Its order against host requests to the same
+                                    superblock is free (C14)
+C29   Line fill and a way power     a fill installs the entries of the ways read by lookups
+      command                       at its install, and of the ways that a grow in progress
+                                    adds. Entries of gated ways are not installed, and are
+                                    written back as invalid entries (4.9). When a shrink or
+                                    a grow completes, the removed or added ways are invalid
+                                    in every set, whether its block is in the tag cache or
+                                    in DRAM
+C30   Lookup of a line that a       the lookup waits on the next-line entry and is performed
+      next-line fetch is filling    after its install, as in C26
+C31   Write-back of a tag block     the RD returns the written block (C21)
+      and a later read of the same
+      block
 ====  ============================  ==========================================================
+
+The cases C26 to C31 arise only in a DRAM-tag build. Waiting on a tag-cache
+line changes no outcome of the cases above, and the ordering rules of section
+6.1 hold unchanged.
 
 7. Errors
 =========
@@ -742,7 +1061,9 @@ defined response at the host port, a log entry and an interrupt.
 
 Each 64-bit word of near data carries 8 SECDED check bits, written with the
 data and checked on each near read. Each tag entry carries 8 SECDED check
-bits over its tag, valid, present and dirty fields. A correctable error is a
+bits over its stored tag field, valid, present and dirty fields. In a
+DRAM-tag build a tag block carries the near-data code on each of its words as
+well (section 4.9). A correctable error is a
 single-bit error, including one in a check bit, and an uncorrectable error is
 a double-bit error.
 
@@ -764,7 +1085,7 @@ near data   0 to 63        bit i of the word, data[64w+i] of a beat (11.2)
 tag entry   0 to 31        dirty bit of sector i
 tag entry   32 to 63       present bit of sector i - 32
 tag entry   64             valid
-tag entry   65 to          tag bit i - 65
+tag entry   65 to          bit i - 65 of the stored tag field (4.6)
             64 + TAG_W
 ==========  =============  ===================================================
 
@@ -822,7 +1143,44 @@ E7    Far read error or poison      a far read fails unless both beats are OKAY 
 E8    Far write error               BRESP other than OKAY. Nothing is retried, and the host
                                     has already had its B. Logged with the burst address.
                                     ERR_CNT_FAR_WR, far_wr_err
+E9    Uncorrectable word in a       the block is installed. Every entry with a bit in that
+      fetched tag block             word is installed as an entry with an uncorrectable
+                                    error, and the first lookup that reads it handles it as
+                                    E2, with the same count, log and interrupt. Pseudo-LRU
+                                    bits in that word are installed as zero. The replays of
+                                    the pass are performed on the line even if no entry
+                                    checks clean. The word is not counted as a near-data
+                                    error
+E10   Correctable word in a         the word is corrected, and the line is installed dirty so
+      fetched tag block             that the corrected block reaches DRAM when the line is
+                                    replaced. The host sees no error. ERR_CNT_NEAR_CE, ce
+E11   Entry error in a dirty line   the line is written back with the line tag that the
+      at its write-back             line state keeps. A correctable entry is written
+                                    corrected, ERR_CNT_TAG_CE, ce. An uncorrectable entry is
+                                    handled as E2: it is written as an invalid entry, so its
+                                    dirty data is lost. Logged with slice, set and way and
+                                    address zero. ERR_CNT_TAG_UE, tag_ue
+E12   Line tag of a dirty line      line lost. The line is dropped without a write-back, and
+      unknown at its write-back     its home keeps an older block, so later lookups of its
+      (parity error in the line     set may return stale data with OKAY. The error is fatal,
+      state and every entry
+      uncorrectable)
+                                    and the cache must be reset before its data is trusted
+                                    again. Logged as kind 6 with slice and line index.
+                                    ERR_CNT_TAG_UE once, interrupt bit 7 line_lost
 ====  ============================  ==========================================================
+
+The cases E9 to E12 arise only in a DRAM-tag build. The line state keeps the
+line tag of each line with a parity bit, and the copies in the entries stand
+in for it only when its parity fails, so a dirty line is never dropped while
+its line tag is known, because its home block would then bring back
+superblocks that the line has replaced. Every entry in E12 means every entry
+of a way read by lookups. A double error in an entry is handled as E2 only by
+a lookup of the set that the line holds. A lookup of another set that shares
+the line fills the line as usual, and the entry is written back as an invalid
+entry (E11). A clean line is dropped
+without being read, so an error that arose in its RAM entries is not
+reported, and its home still holds the block as it was installed.
 
 A maintenance walk that finds an uncorrectable tag error handles the way as
 above and continues. A near word written with good check bits stops being
@@ -889,6 +1247,12 @@ than a whole-cache walk of the same slices, and software should prefer the
 whole-cache form for ranges larger than the cache. The order of the walk is
 free.
 
+In a DRAM-tag build a whole-cache walk covers all NUM_SETS sets of each
+slice, whether their blocks are in the tag cache or in DRAM. A walk or range
+lookup whose set is not in its line fills the line as a host lookup does
+(section 5.9), and waits on the line like one. Line fills of maintenance
+lookups are counted in SL_LINE_MISS. Way 3 of a reserved set is not walked.
+
 8.3 Completion
 --------------
 
@@ -951,6 +1315,13 @@ turn back and no host lookup changes the oldest entry as it is written. Where
 maintenance changes merge into open entries, the walk issues more lookups in
 its turns, up to one in eight cycles.
 
+In a DRAM-tag build the install and the replays of a line fill whose first
+waiter is a maintenance lookup are served only in maintenance turns, as owed
+drains are, so maintenance and its fills keep to one lookup slot in eight
+while host requests wait. The installs of fills started by host lookups and
+next-line fetches take ordinary lookup slots, and T_SLOT counts them (section
+10.2).
+
 8.5 Way power
 -------------
 
@@ -972,6 +1343,15 @@ ways, one lookup for each set and added way, which takes the number of added
 ways times NUM_SETS lookup slots per slice under the share of section 8.4. Lookups and allocations then use the added ways, and the status
 is updated as for a shrink.
 
+In a DRAM-tag build a shrink invalidates the removed ways of every set in the
+stack, and a grow initializes the added ways of every set, so both walk all
+NUM_SETS sets and fill lines as in section 8.2. A grow therefore takes the
+number of added ways times NUM_SETS lookup slots per slice, plus the installs
+of its line fills. The entries of gated ways in a fetched block are not
+installed, and a write-back writes them as invalid entries (section 4.9). The
+ways that a grow in progress adds are installed from the block, so their
+initialization survives the replacement of the line.
+
 A gated way is never read or written by lookups, maintenance or error
 injection, and its entries are not kept. A shrink from four ways to one, or a
 grow from one to four, is a single command.
@@ -981,7 +1361,8 @@ grow from one to four, is a single command.
 
 The allowed ways of an allocation are defined in section 5.3. When none is
 left, because the partition's way mask is zero, the mask names only removed
-ways, or all allowed ways are owned, the request is served as not allocated.
+ways, the mask names only way 3 and the set is reserved (section 5.10), or
+all allowed ways are owned, the request is served as not allocated.
 A read bypasses the cache and a write goes around it. Hits are not affected,
 so a request of any partition hits in any way that is read by lookups.
 
@@ -1040,9 +1421,45 @@ cycle 1                  o_dram_rst_n rises. The channels then issue only
                          NOP for t_init cycles (the reset value of T_INIT)
                          before their first other command. Host requests
                          that reach a channel before then wait
+after t_init             in a DRAM-tag build, each channel writes an invalid
+                         block (section 4.9) into every home it holds, one
+                         tag row at a time with an ACT and 32 WR, all four
+                         channels at once. The slices clear the line state
+                         of the tag cache instead of writing all sets
 at most cycle            initialization is done. MAINT_STATUS.init clears,
-NUM_SETS + 16            and the host ports accept transfers
+NUM_SETS + 16, or T_TI   and the host ports accept transfers
+in a DRAM-tag build
 =======================  ====================================================
+
+In a DRAM-tag build the writing of the homes sets the time of the
+initialization. Each channel holds R = 2^(S-6) tag rows, and the rows of one
+row number lie in 16 different banks (section 4.8), so each row is opened in
+another bank while the WRs of the row before it are still issued. The data
+bus then carries one row per 32 x t_ccd cycles. A refresh tick can delay the
+ACT of the next row by at most t_rfcpb + t_rcd, when the per-bank refresh of
+that bank falls just ahead of it. With the reset values of the timings, the
+initialization ends within T_TI cycles, defined below. E_TI is the estimate,
+from the rise of o_dram_rst_n and t_init to the precharge after the last WR,
+and T_TI adds a margin of 15% to it.
+
+=====  ==================================================================
+Term   Formula
+=====  ==================================================================
+E_TI   1 + t_init + t_rcd + t_wl + 2 + t_wr + t_rp
+       + ceil(32 x t_ccd x R x t_refi / (t_refi - t_rfcpb - t_rcd))
+T_TI   ceil(1.15 x E_TI)
+=====  ==================================================================
+
+The figures of the DRAM-tag builds are listed below. The clearing of the
+line state, the pseudo-LRU array and the touch table ends earlier, and the
+default build keeps its bound of NUM_SETS + 16 cycles.
+
+===============  =====  ===========  ===========  ===================
+Build            R      Data bus     E_TI         T_TI
+===============  =====  ===========  ===========  ===================
+4 GiB            4096   262,144      274,592      315,781
+small tag cache  64     4,096        4,381        5,039
+===============  =====  ===========  ===========  ===================
 
 Host managers may assert AWVALID, WVALID or ARVALID from cycle 0, and those
 requests are accepted once initialization is done. The DRAM initialization
@@ -1089,7 +1506,11 @@ F_R     64     far reads outstanding per slice
 F_W     32     far write bursts outstanding per slice
 E       32     sectors in the eviction buffer of one slice
 RB      128    sectors in the read return buffer of one port
+L_E     4      line entries of one slice, DRAM-tag builds only (part of M)
 ======  =====  ==============================================================
+
+The figures of sections 10.2 to 10.5 are those of a build with tags in SRAM.
+Section 10.6 gives the terms that a DRAM-tag build adds.
 
 10.2 Stage bounds
 -----------------
@@ -1339,7 +1760,81 @@ section 6.2), so no retry or replay holds the read back. A read hit in a
 slice with far traffic can wait for any of these, and for earlier reads of
 its port that miss, so only the bound of section 10.4 applies to it. With the
 default registers a burst with K + n at most 128 returns within 16,467
-cycles.
+cycles. In a DRAM-tag build the bound also needs the line of every set that
+the burst reads to hold that set from before the AR handshake, with no line
+fill in progress in the slices that the burst reads. No install then takes a
+lookup slot, and T_HIT is unchanged.
+
+10.6 Line-fill wait
+-------------------
+
+In a DRAM-tag build a lookup can wait on a tag-cache line once per request,
+because the replays and fix-ups that follow are performed on the line
+(section 5.9). The installs of host line fills also take lookup slots.
+
+T_SLOT of section 10.2 counts I_H installs besides the lookups listed there.
+Every install of a host fill is followed by the replay of at least one waiter
+of the installed set, which is a waiting request (W_S) or one of the four
+router requests. A host lookup that takes a line entry, which is a router
+request or a retry (R_Q), starts at most one next-line fill, whose install
+has no waiter. Up to L_E fills may already be in progress when the request
+reaches the head of its port queue. Installs of fills whose first waiter is
+a maintenance lookup take maintenance turns and are not counted. Each
+install takes one slot.
+
+A line fill first waits for the owners of its old set. These owners and the
+ones that their waiters create serve requests that are already in the slice
+and that never wait on a line, so each of those requests completes within
+the bound of section 10.4 with h = 16, and its last owner is released within
+T_OWN* after. The read slot of the write-back and the install each wait at
+most T_SLOT for a lookup slot, and so does the pass of replays that follows.
+The write-back WR and the block RD each pass one channel within T_CH. K_F
+stands for the fixed cycles of a fill's own pipeline (from the end of the
+wait to the read slot, from the read slot to the WR request, from the WR to
+the RD request, from the last beat of the RD to the install request, and from
+the install to the first replay). It is set by the RTL and stated in the
+microarchitecture. A lookup waits for at most one fill for each set of
+the batches ahead of it in its line's list and one for its own set, at most
+W_S fills in all.
+
+The terms are listed below, with the defaults of the 4 GiB build for the
+default registers and L_far = 200. The terms of section 10.4 are taken with
+the T_SLOT of this section, which gives T_OWN* = 18,325, T_FR* = 18,717,
+T_REL* = 59,748, T_ADM* = 63,732, T_0* = 127,877 and T_H* = 123,480.
+
+=========  ===============================================================  ======================
+Term       Formula                                                          4 GiB build
+=========  ===============================================================  ======================
+I_H        W_S + R_Q + 4 + 4 + L_E                                          204
+T_SLOT     ceil(8 x (2 x (W_S + R_Q + 4) + 3 x R_Q + M + 19 + I_H) / 7)      996
+T_OLD      T_0* + 16 x T_H* + T_OWN*                                        2,121,882
+T_FILL     T_OLD + 3 x T_SLOT + 2 x T_CH + t_rl + K_F                       2,133,632 + K_F
+T_LINE     W_S x T_FILL                                                     273,104,896
+                                                                            + 128 x K_F
+T_REL^     T_REL* + T_LINE                                                  273,164,644
+                                                                            + 128 x K_F
+T_ADM^     Q_PQ x T_SLOT + T_REL^                                           273,168,628
+                                                                            + 128 x K_F
+T_0^       T_ADM^ + T_LINE + 4 + 2 x T_OWN* + T_FR* + 2 x T_CH + t_rl + 12  546,337,669
+                                                                            + 256 x K_F
+T_H^       T_ADM^ + T_REL^                                                  546,333,272
+                                                                            + 256 x K_F
+=========  ===============================================================  ======================
+
+T_REL^ adds one line wait to the release of an admitted write, which may
+wait on its line while it holds a hazard entry and a write-buffer slot.
+T_ADM^, T_0^ and T_H^ keep the structure of section 10.4 with T_REL^ and one
+line wait of the request itself. The bounds of section 10.4 hold in a
+DRAM-tag build with T_0^, T_H^ and T_ADM^ in place of T_0*, T_H* and T_ADM*.
+With the default registers, L_far = 200 and ready counterparts, a one-sector
+read in the 4 GiB build completes within 546,337,925 + 256 x K_F cycles with
+no write ahead, and within 9,287,670,277 + 4352 x K_F cycles with 16 writes
+ahead. A write burst with no write ahead gets its B within
+273,205,314 + 128 x K_F cycles of its last W beat.
+
+These bounds are far above what a fill costs in practice. A fill whose old
+set has no owner and whose line is clean takes one block RD and one install,
+and the latency target of section 15 bounds it for an unloaded read.
 
 11. Stacked-DRAM channel interface
 ==================================
@@ -1521,7 +2016,8 @@ cycles enters self-refresh as soon as the hold ends.
 o_dram_rst_n is low while i_rst_n is low and rises in the first cycle after
 reset (section 9.2). The channel then issues only NOP for t_init cycles, with
 the reset value of T_INIT. The first refresh tick comes t_refi cycles after
-that.
+that. In a DRAM-tag build the first commands after t_init write the homes
+of the tag blocks (section 9.2).
 
 11.8 Scheduling
 ---------------
@@ -1663,7 +2159,7 @@ Offset        Name                Access  Reset         Description
 0x060         WAY_PWR_CMD         RW      0x0000_0004   way power command
 0x064         WAY_PWR_STATUS      RO      0x0000_0004   way power status
 0x080         IRQ_STATUS          W1C     0x0000_0000   interrupt status
-0x084         IRQ_ENABLE          RW      0x0000_003F   interrupt enable
+0x084         IRQ_ENABLE          RW      see 14        interrupt enable
 0x0A0         ERR_INJ_TAG         RWH     0x0000_0000   tag error injection
 0x0A4         ERR_INJ_NEAR        RWH     0x0000_0000   near-data error injection
 0x0C0         ERR_LOG_INFO        mixed   0x0000_0000   first error, kind and place
@@ -1678,24 +2174,32 @@ Offset        Name                Access  Reset         Description
 0x0F4         ERR_CNT_FAR_WR      CNT     0x0000_0000   far write errors
 0x100-0x14C   T_RCD to T_INIT     RW      section 11.3  DRAM timings, one per register
 0x200+0x40c   CH_* (nine)         CNT     0x0000_0000   channel counters, section 13.9
-0x300+0x40s   SL_* (ten)          CNT     0x0000_0000   slice counters, section 13.10
+0x300+0x40s   SL_* (fourteen)     CNT     0x0000_0000   slice counters, section 13.10
 ============  ==================  ======  ============  ===============================
 
 13.4 Identity and build
 -----------------------
 
 The two read-only registers at the start of the map identify the block and
-its build. The release is given as a major and a minor number, and this
-specification describes release 1.0.
+its build. The release is given as a major and a minor number. ID reads
+0x4244_5A10 (release 1.0) in every build, and CONFIG tells the builds apart.
 
-========  ==========  ======  ========  ===================================
-Register  Bits        Field   Reset     Description
-========  ==========  ======  ========  ===================================
-ID        31:8        ident   0x42445A  the letters BDZ in ASCII
-ID        7:4         major   0x1       major release number
-ID        3:0         minor   0x0       minor release number
-CONFIG    4:0         set_w   SET_W     log2(NUM_SETS) of the build
-========  ==========  ======  ========  ===================================
+========  ==========  =========  ========  ===================================
+Register  Bits        Field      Reset     Description
+========  ==========  =========  ========  ===================================
+ID        31:8        ident      0x42445A  the letters BDZ in ASCII
+ID        7:4         major      0x1       major release number
+ID        3:0         minor      0x0       minor release number
+CONFIG    4:0         set_w      SET_W     log2(NUM_SETS) of the build
+CONFIG    12:8        line_w     see text  log2(TAG_CACHE_SETS) in a DRAM-tag
+                                           build, 0 in a build with tags in
+                                           SRAM
+CONFIG    16          dram_tags  0 or 1    1 in a DRAM-tag build
+========  ==========  =========  ========  ===================================
+
+CONFIG reads 0x0000_000E in the default build, as in release 1.0,
+0x0001_0E12 in the 4 GiB build and 0x0001_080C in the small tag-cache
+build.
 
 13.5 Cache and channel settings
 -------------------------------
@@ -1713,7 +2217,8 @@ CACHE_CTRL     0        alloc_on_hint   1      allocate on the AxCACHE hint (5.2
 CACHE_CTRL     1        alloc_on_touch  1      allocate on a second touch (5.2)
 CACHE_CTRL     4        pf_enable       1      prefetch one sector per demand fill (5.4)
 CACHE_CTRL     11:8     pf_threshold    4      throttle below this many useful prefetches in the
-                                               last 16 (5.4)
+                                               last 16 (5.4), and the same for next-line
+                                               fetches in DRAM-tag builds (5.11)
 WAY_MASK0      4i+3:4i  part_mask[i]    0xF    ways that partition i (0 to 7) may allocate into,
                                                bit w for way w
 WAY_MASK1      4i+3:4i  part_mask[8+i]  0xF    the same for partitions 8 to 15
@@ -1813,12 +2318,15 @@ ERR_INJ_NEAR   8      double   RW      0 flip one bit, 1 flip two bits
 
 A tag injection flips bit 0 of the stored tag field, and bit 1 as well for a
 double flip, in the next tag entry written by the slice after arm is set. The
-writes that initialize the tags after reset or after a way grow do not count.
+writes that initialize the tags after reset or after a way grow do not count,
+and neither do the installs of tag blocks in a DRAM-tag build.
 A near injection flips data bit 0, and bit 1 as well for a double flip, of the
 first 64-bit word written by the next WR command of the channel, which is the
 lowest unmasked word of beat 0, or of beat 1 if beat 0 is wholly masked. The
-check bits are written unchanged. Writing arm again while it is set replaces
-the pending injection.
+check bits are written unchanged. The WR of a tag block, at a line
+write-back or at initialization, counts like any other WR, so a near
+injection can corrupt a block in DRAM (E9, E10). Writing arm again while it
+is set replaces the pending injection.
 
 At most one tag injection is armed at a time. Every write to ERR_INJ_TAG
 replaces the earlier setting in both slices, so arming one slice disarms the
@@ -1848,17 +2356,20 @@ ERR_LOG_INFO     0      valid     W1C     an error is held, and writing 1
 ERR_LOG_INFO     1      overflow  RO      another logged error came after or
                                           with the held one, cleared with valid
 ERR_LOG_INFO     6:4    kind      RO      1 tag, 2 near data, 3 far read,
-                                          4 far write
-ERR_LOG_INFO     9:8    unit      RO      slice for kinds 1, 3 and 4,
+                                          4 far write, 6 line lost (E12)
+ERR_LOG_INFO     9:8    unit      RO      slice for kinds 1, 3, 4 and 6,
                                           channel for kind 2
 ERR_LOG_INFO     13:12  way       RO      way for kinds 1 and 2, else 0
-ERR_LOG_SET      15:0   set       RO      set where the error was found
+ERR_LOG_SET      17:0   set       RO      set where the error was found,
+                                          line index for kind 6
 ERR_LOG_ADDR_LO  31:0   addr      RO      address bits 31:0
 ERR_LOG_ADDR_HI  11:0   addr      RO      address bits 43:32
 ===============  =====  ========  ======  ===================================
 
-For a far error the set is that of the logged address. The logged address
-is 64-byte aligned. For a tag error it is the sector
+For a far error the set is that of the logged address. ERR_LOG_SET holds
+SET_W bits, and its upper bits read zero, so the default build uses bits
+13:0 as in release 1.0. The logged address is 64-byte aligned. It is zero
+for kind 6 and for a tag error found at the write-back of a line (E11). For a tag error it is the sector
 address of the access whose lookup found the error, or zero for a
 whole-cache walk. For a near-data error it is the address of the sector that
 was read, rebuilt from its tag. For a far read error it is the address of the
@@ -1897,8 +2408,9 @@ time t_init, or in power-down or self-refresh.
 13.10 Slice counters
 --------------------
 
-Each slice has the ten counters below, at 0x300 + 0x40 x s plus the offset
-shown. All are of type CNT with reset value zero.
+Each slice has the fourteen counters below, at 0x300 + 0x40 x s plus the
+offset shown. All are of type CNT with reset value zero. The four line
+counters count only in a DRAM-tag build and read zero in the default build.
 
 ======  ============  =====================================================
 Offset  Name          Counts
@@ -1916,6 +2428,13 @@ Offset  Name          Counts
 0x1C    SL_FAR_PF     far sectors read by prefetch
 0x20    SL_FAR_WR     far sectors written (write-backs and write-arounds)
 0x24    SL_PF_DROP    prefetch candidates dropped by the throttle
+0x28    SL_LINE_HIT   host lookups, replays included, that found their set
+                      in the tag cache (line hits)
+0x2C    SL_LINE_MISS  line fills started for host or maintenance lookups,
+                      re-armed fills of a pass included, next-line fills
+                      excluded
+0x30    SL_LINE_WB    line write-backs (tag block WRs of dirty lines)
+0x34    SL_LINE_NEXT  next-line fills started (5.11)
 ======  ============  =====================================================
 
 A lookup that is cancelled and replayed because of a correctable tag error is
@@ -1940,10 +2459,15 @@ Bit    Field         Enable after reset  Set when
 5      far_wr_err    1                   a far write returns an error
 6      ce            0                   a correctable tag or near-data error is
                                          corrected
+7      line_lost     1 (DRAM-tag builds  a dirty line is lost (E12), DRAM-tag builds
+                     only)               only
 =====  ============  ==================  ==============================================
 
 IRQ_STATUS (offset 0x080) holds these bits as W1C, and IRQ_ENABLE (offset
-0x084) holds the matching enables as RW. Bits 31:7 of both are reserved.
+0x084) holds the matching enables as RW. Bits 31:8 of both are reserved. In
+a build with tags in SRAM bit 7 of both is reserved too, so the default
+build keeps the release 1.0 reset values (IRQ_ENABLE 0x0000_003F). A
+DRAM-tag build resets IRQ_ENABLE to 0x0000_00BF.
 
 15. Performance targets
 =======================
@@ -1970,3 +2494,24 @@ Energy is measured by the count of activates, the far bytes read beyond
 demand, and the powered-up idle cycles of the channels, which CH_ACT,
 SL_FAR_PF and CH_IDLE report. The design keeps each of them as low as the
 targets above allow.
+
+The 4 GiB build is designed to the targets below, under the same conditions.
+make test measures the first four, and make synth the last. Activates of tag rows are counted with those of data
+rows.
+
+====================================  =========================================
+Case                                  Target
+====================================  =========================================
+The cases of the table above, with    the targets of the table above
+the tag block of each set in the tag
+cache
+Unloaded read hit whose tag block     first R beat within 60 cycles of the AR
+must be fetched from a closed bank    handshake
+Four ports streaming reads over       85% of the peak bandwidth of the four
+resident data spread over the whole   channels, with one line miss per
+stack, refresh running                superblock
+Unit-stride miss stream over the      at most one ACT per eight sector
+whole stack                           transfers, tag-row ACTs included
+Synthesis of the 4 GiB build at the   worst setup slack of at least 0 ps at a
+slow corner                           clock period of 2222 ps
+====================================  =========================================

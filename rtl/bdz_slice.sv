@@ -182,8 +182,9 @@ module bdz_slice
   // ===========================================================================
 
   bdz_slice_ctrl #(
-      .NUM_SETS(NUM_SETS),
-      .SLICE_ID(SLICE_ID)
+      .NUM_SETS      (NUM_SETS),
+      .TAG_CACHE_SETS(TAG_CACHE_SETS),
+      .SLICE_ID      (SLICE_ID)
   ) u_ctrl (
       .i_clk                (i_clk),
       .i_rst_n              (i_rst_n),

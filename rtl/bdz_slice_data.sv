@@ -7,10 +7,10 @@ module bdz_slice_data
   import bdz_tag_pkg::*;
   import bdz_dp_pkg::*;
 #(
-    parameter int NUM_SETS = 16384,
+    parameter int NUM_SETS       = 16384,
     parameter int TAG_CACHE_SETS = 16384,
     // verilator lint_off UNUSEDPARAM
-    parameter int SLICE_ID = 0
+    parameter int SLICE_ID       = 0
     // verilator lint_on UNUSEDPARAM
 ) (
     input logic i_clk,
