@@ -89,7 +89,7 @@ module bdz_datapath
     output err_event_t [CH_PER_SLICE-1:0] o_err
 );
 
-  localparam bit DRAM_TAGS = NUM_SETS > TAG_CACHE_SETS;
+  localparam bit DRAM_TAGS = dram_tags_of(NUM_SETS, TAG_CACHE_SETS);
   localparam int WBUF_W = SECTOR_BITS + SECTOR_STRB_W;
   localparam int ROWWR_IDX_W = $clog2(ROWWR_DEPTH);
 

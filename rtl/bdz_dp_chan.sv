@@ -76,7 +76,7 @@ module bdz_dp_chan
 );
 
   localparam int SET_W = $clog2(NUM_SETS);
-  localparam bit DRAM_TAGS = NUM_SETS > TAG_CACHE_SETS;
+  localparam bit DRAM_TAGS = dram_tags_of(NUM_SETS, TAG_CACHE_SETS);
   localparam int NUM_SRC = DRAM_TAGS ? 6 : 5;
   localparam int SRC_W = 3;
   localparam int OUT_W = $bits(creq_t) + SECTOR_BITS + SECTOR_CHECK_W + 1 + $bits(mt_done_t);

@@ -223,7 +223,6 @@ package bdz_dp_pkg;
   // bits are ones. The row and bank hold u = set[S-1:6], the column holds
   // set[5:1], and set[0] follows from the home channel, which is never the
   // channel of the set's own ways.
-  localparam int HOME_FIXED_W = 5;
   localparam logic [WAY_W-1:0] HOME_WAY = 2'd3;
 
   // fold of the reserved set's upper bits, as in bank_of
@@ -231,7 +230,7 @@ package bdz_dp_pkg;
     logic [BANK_W-1:0] fold;
     fold = '0;
     for (int i = 5; i < SET_W_MAX; i++) begin
-      if (i < set_w - HOME_FIXED_W) fold[(i-5)%4] = fold[(i-5)%4] ^ row[i-5];
+      if (i < set_w - RESERVED_SET_BITS) fold[(i-5)%4] = fold[(i-5)%4] ^ row[i-5];
       else if (i < set_w) fold[(i-5)%4] = ~fold[(i-5)%4];
     end
     return fold;

@@ -23,13 +23,12 @@ module bdz_home_init
 );
 
   localparam int SET_W = $clog2(NUM_SETS);
-  localparam int LINE_W = $clog2((NUM_SETS < TAG_CACHE_SETS) ? NUM_SETS : TAG_CACHE_SETS);
+  localparam int LINE_W = line_w_of(NUM_SETS, TAG_CACHE_SETS);
   localparam int LINE_TAG_W = SET_W - LINE_W;
   localparam int FIELD_W = 32 - LINE_W;
   localparam int ENTRY_DATA_W = FIELD_W + 1 + 2 * SECTORS;
   localparam int ENTRY_CHECK_W = secded_check_w(ENTRY_DATA_W);
   localparam int ENTRY_W = ENTRY_DATA_W + ENTRY_CHECK_W;
-  localparam int ENTRY_STRIDE = 128;
   localparam int TROW_W = SET_W - 6;
   localparam int COLS = 1 << COL_W;
 
@@ -98,7 +97,7 @@ module bdz_home_init
 
     always_comb begin
       entry_data = '0;
-      entry_data[ENTRY_DATA_W-1-:LINE_TAG_W] = row_set[LINE_W+:LINE_TAG_W];
+      entry_data[ENTRY_DATA_W-1-:LINE_TAG_W] = LINE_TAG_W'(line_tag_of(row_set, SET_W, LINE_W));
     end
 
     bdz_secded_enc #(
@@ -113,12 +112,7 @@ module bdz_home_init
     end
 
     // four entries, pseudo-LRU bits zero
-    always_comb begin
-      o_data[c] = '0;
-      for (int w = 0; w < NUM_WAYS; w++) begin
-        o_data[c][ENTRY_STRIDE*w+:ENTRY_W] = entry_r;
-      end
-    end
+    assign o_data[c] = block_pack({NUM_WAYS{BLOCK_ENTRY_MAX'(entry_r)}}, '0, ENTRY_W);
   end
 
   // ===========================================================================
@@ -128,7 +122,7 @@ module bdz_home_init
 `ifndef SYNTHESIS
   initial begin
     a_dram_tags_only :
-    assert (NUM_SETS > TAG_CACHE_SETS && SET_W >= 12 && ENTRY_W <= ENTRY_STRIDE - 8);
+    assert (dram_tags_of(NUM_SETS, TAG_CACHE_SETS) && SET_W >= 12 && ENTRY_W <= BLOCK_ENTRY_MAX);
   end
 
   for (genvar c = 0; c < CH_PER_SLICE; c++) begin : g_check
@@ -139,7 +133,13 @@ module bdz_home_init
     a_home_is_tag_row :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cmd_valid[c] |-> (way_of_row(
         o_cmd[c].row, SET_W
-    ) == HOME_WAY) && (o_cmd[c].row[SET_W-10+:HOME_FIXED_W] == '1));
+    ) == HOME_WAY) && (o_cmd[c].row[SET_W-10+:RESERVED_SET_BITS] == '1));
+
+    // the set found for a home has its block there
+    a_home_inverse :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cmd_valid[c] |-> (home_of(
+        set_of_home(1'(c), o_cmd[c].bank, o_cmd[c].row, o_cmd[c].col, SET_W), 1'b0, SET_W
+    ) == {1'b0, 1'(c), o_cmd[c].bank, o_cmd[c].row, o_cmd[c].col}));
 
     a_done_stays :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !busy_r[c] |=> !busy_r[c]);
