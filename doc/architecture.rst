@@ -746,8 +746,13 @@ replaced. The throttle follows the rule of the sector prefetcher
 4.4 Tag block transfers
 -----------------------
 
-The data side has one 64-byte block buffer per line entry and keeps, in each
-channel queue of the slice, one place that only block commands may take. A
+The data side has one 64-byte block buffer per line entry and, beside each
+channel queue of the slice, a register that holds one block command. The
+register is the place reserved for block commands. Ordinary commands are
+limited to the 16 places of the queue by the router's credits, so a block
+command never waits for a place that the fill's own waiters hold. The
+channel's issue choice takes the register like a queue entry in slice order,
+and the register takes the next block command one cycle after it empties. A
 block command is a sector WR or RD at the home of a set, with near-data SECDED
 as for any sector, and it passes the same-column gate of section 2.5, so a
 write-back and a later read of one block reach the scheduler in order. A
