@@ -36,7 +36,8 @@ package bdz_tag_pkg;
   typedef enum logic [1:0] {
     LK_REQ   = 2'd0,
     LK_MAINT = 2'd1,
-    LK_FIXUP = 2'd2
+    LK_FIXUP = 2'd2,
+    LK_LINE  = 2'd3
   } lk_kind_e;
 
   typedef enum logic [1:0] {
@@ -132,6 +133,22 @@ package bdz_tag_pkg;
     logic                 maint;
     logic                 next;
   } line_alloc_t;
+
+  // lookup slots of the tag cache
+  typedef enum logic [1:0] {
+    LOP_READ    = 2'd0,
+    LOP_INSTALL = 2'd1,
+    LOP_PROBE   = 2'd2
+  } line_op_e;
+
+  // slot fields that travel beside the lookup
+  typedef struct packed {
+    line_op_e             op;
+    logic [SET_W_MAX-1:0] new_set;
+    logic [PLRU_W-1:0]    plru;
+    logic                 dirty;
+    logic                 next;
+  } line_slot_t;
 
   // block fetch to the data side, with the old block when wb is set
   typedef struct packed {
