@@ -1,0 +1,122 @@
+// =============================================================================
+// bdz_tag_line.sv : valid, dirty and next state of tag-cache lines
+// =============================================================================
+
+module bdz_tag_line
+  import bdz_pkg::*;
+  import bdz_tag_pkg::*;
+#(
+    parameter  int LINES  = 16384,
+    localparam int LINE_W = $clog2(LINES)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // tag init clears every line
+    input logic              i_init_valid,
+    input logic [LINE_W-1:0] i_init_line,
+
+    // read in the arbitration stage
+    input logic              i_rd_valid,
+    input logic [LINE_W-1:0] i_rd_line,
+
+    // lines of the lookups in S1 and S2, and the state that S2 sees
+    input  logic        [LINE_W-1:0] i_s1_line,
+    input  logic        [LINE_W-1:0] i_s2_line,
+    output line_state_t              o_state,
+
+    // write from the effects stage
+    input logic                     i_wr_valid,
+    input logic        [LINE_W-1:0] i_wr_line,
+    input line_state_t              i_wr_state
+);
+
+  localparam int STATE_W = $bits(line_state_t);
+  localparam int PACK_W = $clog2(PLRU_PACK);
+  localparam int STATE_WORD_W = PLRU_PACK * STATE_W;
+  localparam int STATE_ADDR_W = LINE_W - PACK_W;
+
+  function automatic logic [STATE_ADDR_W-1:0] word_of(input logic [LINE_W-1:0] line);
+    return STATE_ADDR_W'(line >> PACK_W);
+  endfunction
+
+  // ===========================================================================
+  // State array
+  // ===========================================================================
+
+  logic                    ram_we;
+  logic [STATE_ADDR_W-1:0] ram_waddr;
+  logic [STATE_WORD_W-1:0] ram_wdata;
+  logic [STATE_WORD_W-1:0] ram_rdata;
+  logic [STATE_WORD_W-1:0] wr_word;
+  logic [STATE_WORD_W-1:0] s3_word_r;
+
+  always_comb begin
+    wr_word = s3_word_r;
+    wr_word[STATE_W*i_wr_line[PACK_W-1:0]+:STATE_W] = i_wr_state;
+  end
+
+  assign ram_we    = i_init_valid || i_wr_valid;
+  assign ram_waddr = i_init_valid ? word_of(i_init_line) : word_of(i_wr_line);
+  assign ram_wdata = i_init_valid ? '0 : wr_word;
+
+  bdz_ram_1r1w #(
+      .DEPTH(LINES / PLRU_PACK),
+      .WIDTH(STATE_WORD_W)
+  ) u_state (
+      .i_clk  (i_clk),
+      .i_re   (i_rd_valid),
+      .i_raddr(word_of(i_rd_line)),
+      .o_rdata(ram_rdata),
+      .i_we   (ram_we),
+      .i_waddr(ram_waddr),
+      .i_wdata(ram_wdata)
+  );
+
+  // ===========================================================================
+  // Forwarding
+  // ===========================================================================
+
+  // The array is read before the writes of its own cycle, so S1 takes the
+  // last cycle's write and this cycle's write, as for the pseudo-LRU word.
+  logic                    lastw_valid_r;
+  logic [STATE_ADDR_W-1:0] lastw_addr_r;
+  logic [STATE_WORD_W-1:0] lastw_data_r;
+  logic [STATE_WORD_W-1:0] s1_word;
+  logic [STATE_WORD_W-1:0] s2_word_r;
+  logic [STATE_WORD_W-1:0] s2_word;
+
+  always_comb begin
+    s1_word = ram_rdata;
+    if (lastw_valid_r && (lastw_addr_r == word_of(i_s1_line))) s1_word = lastw_data_r;
+    if (i_wr_valid && (word_of(i_wr_line) == word_of(i_s1_line))) s1_word = wr_word;
+    s2_word = s2_word_r;
+    if (i_wr_valid && (word_of(i_wr_line) == word_of(i_s2_line))) s2_word = wr_word;
+  end
+
+  assign o_state = s2_word[STATE_W*i_s2_line[PACK_W-1:0]+:STATE_W];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) lastw_valid_r <= 1'b0;
+    else lastw_valid_r <= ram_we;
+  end
+
+  always_ff @(posedge i_clk) begin
+    lastw_addr_r <= ram_waddr;
+    lastw_data_r <= ram_wdata;
+    s2_word_r    <= s1_word;
+    s3_word_r    <= s2_word;
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+  a_no_write_in_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_init_valid |-> !i_wr_valid);
+
+  a_state_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_valid |-> !$isunknown(i_wr_state));
+`endif
+
+endmodule
