@@ -6,8 +6,9 @@ module bdz_tag_action
   import bdz_pkg::*;
   import bdz_tag_pkg::*;
 #(
-    parameter int NUM_SETS = 16384,
-    parameter int SLICE_ID = 0
+    parameter int NUM_SETS       = 16384,
+    parameter int TAG_CACHE_SETS = 16384,
+    parameter int SLICE_ID       = 0
 ) (
     // clock and reset serve the assertions only
     input logic i_clk,
@@ -55,6 +56,26 @@ module bdz_tag_action
     output logic                                o_join_valid,
     output logic       [    MT_W-1:0]           o_join_id,
     output wait_word_t                          o_join_word,
+
+    // tag cache
+    input  logic        [ NUM_WAYS-1:0] i_line_match,
+    input  line_state_t                 i_line_state,
+    input  line_op_e                    i_line_op,
+    input  logic                        i_line_own_hit,
+    input  logic        [     MT_W-1:0] i_line_own_id,
+    input  logic                        i_line_own_rearm,
+    input  logic                        i_line_free_ok,
+    input  logic        [     MT_W-1:0] i_line_free_id,
+    input  logic                        i_line_free_two,
+    output logic                        o_line_alloc_valid,
+    output line_alloc_t                 o_line_alloc,
+    output logic                        o_line_keep,
+    output logic                        o_line_holds,
+    output logic                        o_line_wr_valid,
+    output line_state_t                 o_line_wr_state,
+    output logic                        o_line_use,
+    output logic                        o_line_lost,
+    output logic        [SET_W_MAX-1:0] o_line_set,
 
     // tag write, allocation and victim against the lookup behind
     input  logic [TAG_W_MAX-1:0] i_next_tag,
@@ -118,8 +139,13 @@ module bdz_tag_action
     output err_event_t o_err_event
 );
 
+  localparam bit DRAM_TAGS = NUM_SETS > TAG_CACHE_SETS;
   localparam int SET_W = $clog2(NUM_SETS);
-
+  localparam int LINE_W = DRAM_TAGS ? $clog2(TAG_CACHE_SETS) : SET_W;
+  localparam int LTAG_W = SET_W - LINE_W;
+  localparam int TAG_W = 32 - LINE_W;
+  localparam int LINE_ID0 = MT_ENTRIES - LINE_ENTRIES;
+  localparam err_type_e ERR_LINE_LOST = err_type_e'(3'd6);
 
   typedef enum logic [4:0] {
     A_NONE,
@@ -138,8 +164,27 @@ module bdz_tag_action
     A_M_INIT,
     A_M_CLEAN,
     A_M_INV,
-    A_FIX
+    A_FIX,
+    A_LINE_JOIN,
+    A_LINE_ALLOC,
+    A_LINE_REJOIN,
+    A_LINE_REARM,
+    A_LINE_PROBE,
+    A_LINE_READ,
+    A_INSTALL
   } action_e;
+
+  // line outcome
+  logic                          line_slot;
+  logic                          line_entry_rp;
+  logic                          owner_lookup;
+  logic                          holds;
+  logic                          line_case;
+  logic                          probe_ok;
+  action_e                       line_action;
+  logic                          clean_any;
+  logic       [       WAY_W-1:0] clean_way;
+  logic       [   SET_W_MAX-1:0] held_set;
 
   // lookup fields
   logic                          is_req;
@@ -184,9 +229,9 @@ module bdz_tag_action
 
     hit_any     = |i_hit_vec;
     hit_way     = '0;
-    ue_any      = |i_ue;
+    ue_any      = |i_ue && !(DRAM_TAGS && (i_lk.kind == LK_LINE));
     ue_way      = '0;
-    ce_any      = |i_ce;
+    ce_any      = |i_ce && !(DRAM_TAGS && (i_lk.kind == LK_LINE));
     ce_way      = '0;
     for (int w = NUM_WAYS - 1; w >= 0; w--) begin
       if (i_hit_vec[w]) hit_way = WAY_W'(w);
@@ -203,7 +248,7 @@ module bdz_tag_action
     fix_ok = i_sel.valid && i_sel.done && i_sel.fixup;
     // A replay is only issued once its owner is done, so it acts as if the
     // superblock were free. If it needs an entry it takes its own owner back.
-    owned = i_own_hit && !i_lk.from_replay;
+    owned = i_own_hit && (!i_lk.from_replay || line_entry_rp);
 
     // allocation choice
     alloc_ok = (i_lk.req.req.alloc && i_cfg.alloc_on_hint) || (i_cfg.alloc_on_touch && i_touched);
@@ -223,6 +268,51 @@ module bdz_tag_action
   end
 
   // ===========================================================================
+  // Line outcome
+  // ===========================================================================
+
+  // The line holds the lookup's set when it is valid and an entry that
+  // checks clean carries the lookup's line tag. Replays and fix-ups of data
+  // entries belong to owners of the set that the line holds, so they are
+  // performed on it. A replay of a line entry's waiter that finds another
+  // set is joined again behind the pass, or re-arms the entry once the pass
+  // has ended.
+
+  always_comb begin
+    line_slot     = DRAM_TAGS && (i_lk.kind == LK_LINE);
+    line_entry_rp = DRAM_TAGS && i_lk.from_replay && (i_lk.rp_entry >= MT_W'(LINE_ID0));
+    owner_lookup  = (i_lk.from_replay && !line_entry_rp) || (i_lk.kind == LK_FIXUP);
+    clean_any     = 1'b0;
+    clean_way     = '0;
+    for (int w = NUM_WAYS - 1; w >= 0; w--) begin
+      if (i_en[w] && !i_ue[w]) begin
+        clean_any = 1'b1;
+        clean_way = WAY_W'(w);
+      end
+    end
+    held_set = i_lk.set;
+    for (int i = 0; i < LTAG_W; i++) held_set[LINE_W+i] = i_view[clean_way].tag[TAG_W-LTAG_W+i];
+    holds = !DRAM_TAGS || (i_line_state.valid && ((i_line_match & i_en & ~i_ue) != '0));
+    probe_ok = !holds && !i_line_own_hit && i_line_free_two;
+
+    line_case = 1'b0;
+    line_action = A_LINE_JOIN;
+    if (DRAM_TAGS && !line_slot) begin
+      if (!owner_lookup && !line_entry_rp) begin
+        line_case   = i_line_own_hit || !holds;
+        line_action = i_line_own_hit ? A_LINE_JOIN : A_LINE_ALLOC;
+      end else if (line_entry_rp) begin
+        line_case   = !holds;
+        line_action = i_line_own_rearm ? A_LINE_REARM : A_LINE_REJOIN;
+      end
+    end
+  end
+
+  assign o_line_holds = holds;
+  assign o_line_set   = held_set;
+  assign o_line_lost  = line_slot && !clean_any;
+
+  // ===========================================================================
   // Outcome
   // ===========================================================================
 
@@ -236,8 +326,10 @@ module bdz_tag_action
           if (i_lk.from_replay && !replay_ok) action = A_CANCEL;
           else if (!i_lk.from_replay && !i_lk.from_retry && i_retry_match) action = A_CANCEL;
           else if (ue_any) action = A_UE;
+          else if (line_case) action = line_action;
           else if (owned) begin
-            if (i_sel.done) action = A_JOIN;
+            // a waiter of a line entry sees the state of its own entry, not the owner's
+            if (i_sel.done || line_entry_rp) action = A_JOIN;
             else if (!wr && hit_any && cur.present[sector] && !i_sel.pending[sector]
                      && !i_sel.err[sector]) begin
               action = A_READ_HIT;
@@ -259,6 +351,7 @@ module bdz_tag_action
         end
         LK_MAINT: begin
           if (i_lk.from_replay && !replay_ok) action = A_CANCEL;
+          else if (line_case && ((i_lk.maint.op == MOP_INIT) || !ue_any)) action = line_action;
           else if (i_lk.maint.op == MOP_INIT) action = A_M_INIT;
           else if (ue_any) action = A_UE;
           else if (owned) action = A_JOIN;
@@ -272,6 +365,13 @@ module bdz_tag_action
           if (!fix_ok) action = A_CANCEL;
           else if (ue_any) action = A_UE;
           else action = A_FIX;
+        end
+        LK_LINE: begin
+          if (!DRAM_TAGS) action = A_NONE;
+          else if (i_line_op == LOP_READ) action = A_LINE_READ;
+          else if (i_line_op == LOP_INSTALL) action = A_INSTALL;
+          else if (probe_ok) action = A_LINE_PROBE;
+          else action = A_NONE;
         end
         default: action = A_NONE;
       endcase
@@ -300,8 +400,8 @@ module bdz_tag_action
   // known, which only picks among them, to keep the superblock compare off
   // the path from the action to the cancel.
   always_comb begin
-    rearm_lk     = i_lk.from_replay && i_sel.valid && (i_sel.sb == i_lk.sb);
-    rearm_maint  = i_lk.from_replay && i_sel.valid && (i_sel.sb == maint_sb);
+    rearm_lk     = i_lk.from_replay && !line_entry_rp && i_sel.valid && (i_sel.sb == i_lk.sb);
+    rearm_maint  = i_lk.from_replay && !line_entry_rp && i_sel.valid && (i_sel.sb == maint_sb);
     new_ok_lk    = rearm_lk || i_free_ok[0];
     new_ok_maint = rearm_maint || i_free_ok[0];
     vic_ok_lk    = rearm_lk ? i_free_ok[0] : i_free_ok[1];
@@ -317,6 +417,8 @@ module bdz_tag_action
       short = !new_ok_lk || (victim.valid && (!vic_ok_lk || !evict_ok))
                            || (wr && full_sector && !rowwr_ok);
       A_M_CLEAN: short = !new_ok_maint || !evict_ok;
+      A_LINE_JOIN, A_LINE_REJOIN: short = !i_node_ok;
+      A_LINE_ALLOC: short = !i_line_free_ok || !i_node_ok;
       default: short = 1'b0;
     endcase
     o_cancel = (action == A_CANCEL) || short || ((action == A_UE) && !is_req);
@@ -464,6 +566,25 @@ module bdz_tag_action
         end
         A_JOIN: begin
           o_join_valid = 1'b1;
+        end
+        A_LINE_JOIN: begin
+          o_join_valid = 1'b1;
+          o_join_id    = i_line_own_id;
+        end
+        A_LINE_ALLOC: begin
+          o_join_valid = 1'b1;
+          o_join_id    = i_line_free_id;
+        end
+        A_LINE_REJOIN: begin
+          o_join_valid = 1'b1;
+          o_join_id    = i_lk.rp_entry;
+        end
+        A_LINE_READ: begin
+          if (!clean_any) begin
+            o_err_event.valid = 1'b1;
+            o_err_event.kind  = ERR_LINE_LOST;
+            o_err_event.set   = SET_W_MAX'(i_lk.set[LINE_W-1:0]);
+          end
         end
         A_READ_HIT: begin
           o_chq_valid = 1'b1;
@@ -675,6 +796,8 @@ module bdz_tag_action
   // never parked for it, so a stuck bit cannot hold a lookup forever.
   assign kept_first = act_wr_valid || !ce_fix;
 
+  // A written entry keeps the line tag of the set that the line holds,
+  // which an invalidation would otherwise clear.
   always_comb begin
     o_tag_wr_set = i_lk.set;
     if (keep) begin
@@ -686,6 +809,36 @@ module bdz_tag_action
       o_tag_wr_way   = ce_fix ? ce_way : hit_way;
       o_tag_wr_entry = ce_fix ? i_view[ce_way] : cur;
     end
+    for (int i = 0; i < LTAG_W; i++) o_tag_wr_entry.tag[TAG_W-LTAG_W+i] = held_set[LINE_W+i];
+  end
+
+  // ===========================================================================
+  // Line entries and line state
+  // ===========================================================================
+
+  always_comb begin
+    o_line_alloc_valid     = keep && ((action == A_LINE_ALLOC) || (action == A_LINE_REARM)
+        || (action == A_LINE_PROBE));
+    o_line_alloc.id = (action == A_LINE_REARM) ? i_lk.rp_entry : i_line_free_id;
+    o_line_alloc.rearm = action == A_LINE_REARM;
+    o_line_alloc.set = i_lk.set;
+    o_line_alloc.old_valid = i_line_state.valid && clean_any;
+    o_line_alloc.old_set = held_set;
+    o_line_alloc.dirty = i_line_state.dirty || ce_fix;
+    o_line_alloc.maint = i_lk.kind == LK_MAINT;
+    o_line_alloc.next = action == A_LINE_PROBE;
+    o_line_keep = keep && (action == A_LINE_REARM);
+  end
+
+  // A host lookup that finds its set in a line fetched ahead uses the fetch.
+  // Every tag write other than an install makes the line dirty.
+  assign o_line_use = DRAM_TAGS && i_valid && is_req && !o_cancel && holds && i_line_state.next;
+
+  always_comb begin
+    o_line_wr_valid       = DRAM_TAGS && !line_slot && (o_tag_wr_valid || o_line_use);
+    o_line_wr_state       = i_line_state;
+    o_line_wr_state.dirty = i_line_state.dirty || o_tag_wr_valid;
+    o_line_wr_state.next  = i_line_state.next && !o_line_use;
   end
 
   // The tracker matches this lookup's allocation and victim against the
@@ -728,8 +881,22 @@ module bdz_tag_action
 `ifndef SYNTHESIS
   a_replay_one_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_valid && i_lk.from_replay && (i_lk.kind != LK_FIXUP) && replay_ok && i_own_hit)
-      |-> (i_own_id == i_lk.rp_entry));
+      (i_valid && i_lk.from_replay && !line_entry_rp && (i_lk.kind != LK_FIXUP) && replay_ok
+       && i_own_hit) |-> (i_own_id == i_lk.rp_entry));
+
+  // the owners of a line's set finish before the line changes set
+  a_owner_holds_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_valid && owner_lookup && !o_cancel && (action != A_UE)) |-> holds);
+
+  a_line_alloc_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_line_alloc_valid && !o_line_alloc.rearm) |-> (i_line_free_ok
+      && (i_line_free_id >= MT_W'(LINE_ID0)) && !i_line_own_hit));
+
+  a_line_slot_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_valid && line_slot) |-> !(o_tag_wr_valid || o_alloc_valid || o_join_valid || o_chq_valid));
 
   a_tag_wr_next :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

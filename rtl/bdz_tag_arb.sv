@@ -6,8 +6,9 @@ module bdz_tag_arb
   import bdz_pkg::*;
   import bdz_tag_pkg::*;
 #(
-    parameter  int NUM_SETS = 16384,
-    localparam int SET_W    = $clog2(NUM_SETS)
+    parameter  int NUM_SETS       = 16384,
+    parameter  int TAG_CACHE_SETS = 16384,
+    localparam int SET_W          = $clog2(NUM_SETS)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -21,6 +22,7 @@ module bdz_tag_arb
     // replays and retries
     input  logic    i_rp_valid,
     input  lookup_t i_rp,
+    input  logic    i_rp_turn,
     output logic    o_rp_take,
     input  logic    i_retry_head_valid,
     input  lookup_t i_retry_head,
@@ -35,7 +37,23 @@ module bdz_tag_arb
     input  logic       i_maint_owed,
     output logic       o_maint_drain,
 
+    // tag-cache slots: install, read of a dirty line, next-line probe
+    input  logic                     i_inst_valid,
+    input  logic                     i_inst_maint,
+    input  logic     [SET_W_MAX-1:0] i_inst_set,
+    input  logic     [     MT_W-1:0] i_inst_id,
+    output logic                     o_inst_take,
+    input  logic                     i_line_rd_valid,
+    input  logic     [     MT_W-1:0] i_line_rd_id,
+    input  logic     [SET_W_MAX-1:0] i_line_rd_set,
+    output logic                     o_line_rd_take,
+    input  logic                     i_probe_valid,
+    input  logic     [SET_W_MAX-1:0] i_probe_set,
+    output logic                     o_probe_take,
+    output line_op_e                 o_line_op,
+
     // stalls
+    input logic i_home_init_done,
     input logic i_init_done,
     input logic i_init_busy,
     input logic i_ub_stall,
@@ -49,6 +67,7 @@ module bdz_tag_arb
     output logic    [SET_W_MAX-1:0] o_set
 );
 
+  localparam bit DRAM_TAGS = NUM_SETS > TAG_CACHE_SETS;
   localparam int MAINT_PEND_MAX = 2;
   localparam int MAINT_PEND_W = $clog2(MAINT_PEND_MAX + 1);
 
@@ -57,6 +76,18 @@ module bdz_tag_arb
   logic                    take_replay;
   logic                    take_retry;
   logic                    take_maint;
+  logic                    take_inst;
+  logic                    take_line_rd;
+  logic                    take_probe;
+  logic                    take_minst;
+  logic                    take_turn;
+  logic                    inst_host;
+  logic                    inst_maint;
+  logic                    line_rd;
+  logic                    rp_host;
+  logic                    rp_turn;
+  logic                    maint_want;
+  logic                    home_ok;
   logic                    maint_slot;
   logic [             2:0] maint_phase_r;
   logic                    maint_used_r;
@@ -75,7 +106,20 @@ module bdz_tag_arb
   logic [   SET_W_MAX-1:0] maint_set;
 
   assign o_req_ready = ready_r;
-  assign s0_open = i_init_done && !i_init_busy && !i_ub_stall && !i_touch_stall;
+
+  // Installs of maintenance fills and the replays of their waiters count as
+  // maintenance and take its turns.
+  always_comb begin
+    inst_host  = DRAM_TAGS && i_inst_valid && !i_inst_maint;
+    inst_maint = DRAM_TAGS && i_inst_valid && i_inst_maint;
+    line_rd    = DRAM_TAGS && i_line_rd_valid;
+    rp_turn    = DRAM_TAGS && i_rp_valid && i_rp_turn;
+    rp_host    = i_rp_valid && !rp_turn;
+    maint_want = i_maint_valid || inst_maint || rp_turn;
+    home_ok    = !DRAM_TAGS || i_home_init_done;
+  end
+
+  assign s0_open = i_init_done && !i_init_busy && !i_ub_stall && !i_touch_stall && home_ok;
 
   // ===========================================================================
   // Maintenance turns
@@ -86,11 +130,10 @@ module bdz_tag_arb
   // maintenance took in the period without a pending turn stands for that
   // period's turn. The count stops while MAINT_PEND_MAX turns are pending and
   // none is served, so no turn falls due that could not be held.
-  assign maint_due_now = i_maint_valid && (maint_phase_r == 3'(MAINT_SHARE - 1)) && !maint_used_r;
+  assign maint_due_now = maint_want && (maint_phase_r == 3'(MAINT_SHARE - 1)) && !maint_used_r;
   assign maint_count_run = (maint_pend_r != MAINT_PEND_W'(MAINT_PEND_MAX)) || maint_slot;
   assign maint_due = maint_due_now && maint_count_run;
-  assign maint_turn_ahead = i_maint_valid && (maint_phase_r == 3'(MAINT_SHARE - 2))
-      && !maint_used_r;
+  assign maint_turn_ahead = maint_want && (maint_phase_r == 3'(MAINT_SHARE - 2)) && !maint_used_r;
 
   // ===========================================================================
   // Source choice
@@ -98,14 +141,23 @@ module bdz_tag_arb
 
   // A maintenance slot with a drain owed for an earlier maintenance write
   // is left empty, so the drain takes no slot from host lookups.
+  // An install goes ahead of replays, and a next-line probe takes only a
+  // slot that nothing else wants.
   always_comb begin
     take_router = s0_open && ready_r && i_req_valid;
-    take_replay = s0_open && !take_router && i_rp_valid;
-    take_retry = s0_open && !take_router && !take_replay && i_retry_head_valid;
-    maint_slot  = s0_open && !take_router && !take_replay && !take_retry && i_maint_valid
-        && i_retry_empty;
+    take_inst = s0_open && !take_router && inst_host;
+    take_line_rd = s0_open && !take_router && !take_inst && line_rd;
+    take_replay = s0_open && !take_router && !take_inst && !take_line_rd && rp_host;
+    take_retry = s0_open && !take_router && !take_inst && !take_line_rd && !take_replay
+        && i_retry_head_valid;
+    maint_slot  = s0_open && !take_router && !take_inst && !take_line_rd && !take_replay
+        && !take_retry && maint_want && i_retry_empty;
     o_maint_drain = maint_slot && i_maint_owed;
-    take_maint = maint_slot && !i_maint_owed;
+    take_minst = maint_slot && !i_maint_owed && inst_maint;
+    take_turn = maint_slot && !i_maint_owed && !inst_maint && rp_turn;
+    take_maint = maint_slot && !i_maint_owed && !inst_maint && !rp_turn;
+    take_probe = DRAM_TAGS && s0_open && !take_router && !take_inst && !take_line_rd
+        && !take_replay && !take_retry && !maint_slot && i_probe_valid;
     maint_served = maint_slot && ((maint_pend_r != '0) || maint_due);
     maint_pend_nxt = maint_pend_r + MAINT_PEND_W'(maint_due) - MAINT_PEND_W'(maint_served);
   end
@@ -117,14 +169,24 @@ module bdz_tag_arb
       maint_turn_nxt = (maint_pend_r > MAINT_PEND_W'(1))
           || ((maint_pend_r != '0) && (maint_due_now || maint_turn_ahead));
     end else begin
-      maint_turn_nxt = ((maint_pend_r != '0) && i_maint_valid) || maint_due_now || maint_turn_ahead;
+      maint_turn_nxt = ((maint_pend_r != '0) && maint_want) || maint_due_now || maint_turn_ahead;
     end
   end
 
-  assign o_rp_take     = take_replay;
+  assign o_rp_take = take_replay || take_turn;
   assign o_retry_issue = take_retry;
   assign o_maint_ready = take_maint;
-  assign o_valid       = take_router || take_replay || take_retry || take_maint;
+  assign o_inst_take = take_inst || take_minst;
+  assign o_line_rd_take = take_line_rd;
+  assign o_probe_take = take_probe;
+  assign o_valid        = take_router || take_replay || take_retry || take_maint || take_inst
+      || take_line_rd || take_minst || take_turn || take_probe;
+
+  always_comb begin
+    o_line_op = LOP_PROBE;
+    if (take_inst || take_minst) o_line_op = LOP_INSTALL;
+    else if (take_line_rd) o_line_op = LOP_READ;
+  end
 
   always_comb begin
     o_lk = '0;
@@ -132,7 +194,15 @@ module bdz_tag_arb
       o_lk.kind = LK_REQ;
       o_lk.req  = i_req;
       o_lk.sb   = sb_of(i_req.req.saddr);
-    end else if (take_replay) begin
+    end else if (take_inst || take_minst) begin
+      o_lk.kind     = LK_LINE;
+      o_lk.rp_entry = i_inst_id;
+    end else if (take_line_rd) begin
+      o_lk.kind     = LK_LINE;
+      o_lk.rp_entry = i_line_rd_id;
+    end else if (take_probe) begin
+      o_lk.kind = LK_LINE;
+    end else if (take_replay || take_turn) begin
       o_lk = i_rp;
     end else if (take_retry) begin
       o_lk = i_retry_head;
@@ -154,9 +224,14 @@ module bdz_tag_arb
     replay_set = i_rp.by_way ? i_rp.set : set_of(i_rp.sb, SET_W);
     retry_set = i_retry_head.by_way ? i_retry_head.set : set_of(i_retry_head.sb, SET_W);
     maint_set = i_maint.by_sb ? set_of(i_maint.sb, SET_W) : i_maint.set;
-    o_set      = ({SET_W_MAX{take_router}} & router_set) | ({SET_W_MAX{take_replay}} & replay_set)
+    o_set      = ({SET_W_MAX{take_router}} & router_set)
+        | ({SET_W_MAX{take_replay || take_turn}} & replay_set)
         | ({SET_W_MAX{take_retry}} & retry_set)
-        | ({SET_W_MAX{!take_router && !take_replay && !take_retry}} & maint_set);
+        | ({SET_W_MAX{take_inst || take_minst}} & i_inst_set)
+        | ({SET_W_MAX{take_line_rd}} & i_line_rd_set)
+        | ({SET_W_MAX{take_probe}} & i_probe_set)
+        | ({SET_W_MAX{!take_router && !take_replay && !take_retry && !take_inst && !take_minst
+            && !take_line_rd && !take_turn && !take_probe}} & maint_set);
   end
 
   // ===========================================================================
@@ -173,8 +248,8 @@ module bdz_tag_arb
       maint_used_r  <= 1'b0;
       maint_pend_r  <= '0;
     end else begin
-      ready_r <= i_init_done && !i_init_busy && !i_ub_stall_nxt && !i_touch_stall_nxt && !i_rp_valid
-          && i_retry_empty_nxt
+      ready_r <= i_init_done && !i_init_busy && !i_ub_stall_nxt && !i_touch_stall_nxt && !rp_host
+          && !inst_host && !line_rd && home_ok && i_retry_empty_nxt
           && !maint_turn_nxt && i_admit_ok;
       maint_pend_r <= maint_pend_nxt;
       if (maint_count_run) begin
@@ -191,8 +266,29 @@ module bdz_tag_arb
 `ifndef SYNTHESIS
   a_one_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {take_router, take_replay, take_retry, take_maint}
+      {
+        take_router,
+        take_replay,
+        take_retry,
+        take_maint,
+        take_inst,
+        take_line_rd,
+        take_minst,
+        take_turn,
+        take_probe
+      }
   ));
+
+  // at most one install per cycle, and only into an open S0
+  a_one_install :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_inst_take |-> (s0_open && i_inst_valid && !(take_inst && take_minst)));
+
+  a_home_init_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> home_ok);
+
+  a_turn_in_maint_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (take_turn || take_minst) |-> maint_slot);
 
   a_maint_drain_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_maint_drain |-> !o_valid);
@@ -202,7 +298,7 @@ module bdz_tag_arb
   // the second cycle of the next offer.
   logic maint_offered_r;
 
-  always_ff @(posedge i_clk) maint_offered_r <= i_rst_n && i_maint_valid;
+  always_ff @(posedge i_clk) maint_offered_r <= i_rst_n && maint_want;
 
   a_maint_pend_closed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -210,7 +306,8 @@ module bdz_tag_arb
 
   a_maint_pend_served :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (maint_pend_r != '0) && maint_offered_r && i_maint_valid && s0_open && !i_rp_valid
+      (maint_pend_r != '0) && maint_offered_r && maint_want && s0_open && !rp_host && !inst_host
+      && !line_rd
       && i_retry_empty |-> maint_slot);
 
   // pending turns stay within their bound, and every turn that falls due is kept
@@ -223,13 +320,13 @@ module bdz_tag_arb
 
   a_maint_turn_nxt :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      maint_turn_nxt == (i_maint_valid && ((maint_pend_nxt != '0)
+      maint_turn_nxt == (maint_want && ((maint_pend_nxt != '0)
       || (maint_turn_ahead && !(maint_slot && (maint_pend_r == '0))))));
 
   // a stopped count costs maintenance no slot that the router takes
   a_maint_count_stop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !maint_count_run && i_maint_valid && maint_offered_r |-> !take_router && !maint_slot);
+      !maint_count_run && maint_want && maint_offered_r |-> !take_router && !maint_slot);
 
   a_ready_no_stall :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req_ready |-> s0_open);

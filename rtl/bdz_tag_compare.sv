@@ -6,13 +6,17 @@ module bdz_tag_compare
   import bdz_pkg::*;
   import bdz_tag_pkg::*;
 #(
-    parameter  int NUM_SETS    = 16384,
-    localparam int SET_W       = $clog2(NUM_SETS),
-    localparam int TAG_W       = 32 - SET_W,
-    localparam int DATA_BITS   = TAG_W + 1 + 2 * SECTORS,
-    localparam int RAM_W       = DATA_BITS + CHECK_W,
-    localparam int PLRU_ADDR_W = $clog2(NUM_SETS / PLRU_PACK),
-    localparam int PLRU_WORD_W = PLRU_PACK * PLRU_W
+    parameter  int NUM_SETS       = 16384,
+    parameter  int TAG_CACHE_SETS = 16384,
+    localparam bit DRAM_TAGS      = NUM_SETS > TAG_CACHE_SETS,
+    localparam int LINES          = DRAM_TAGS ? TAG_CACHE_SETS : NUM_SETS,
+    localparam int SET_W          = $clog2(NUM_SETS),
+    localparam int LINE_W         = $clog2(LINES),
+    localparam int TAG_W          = 32 - LINE_W,
+    localparam int DATA_BITS      = TAG_W + 1 + 2 * SECTORS,
+    localparam int RAM_W          = DATA_BITS + CHECK_W,
+    localparam int PLRU_ADDR_W    = $clog2(LINES / PLRU_PACK),
+    localparam int PLRU_WORD_W    = PLRU_PACK * PLRU_W
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -52,14 +56,33 @@ module bdz_tag_compare
     output logic       [   NUM_WAYS-1:0] o_hit,
     output logic       [PLRU_WORD_W-1:0] o_plru,
 
+    // line tag of each way against the lookup's
+    output logic [NUM_WAYS-1:0] o_line_match,
+
     // tracker and prefetcher queries
     output logic                             o_q_hint,
     output logic [NUM_WAYS-1:0]              o_pf_hit,
     output logic [NUM_WAYS-1:0][SECTORS-1:0] o_pf_present
 );
 
+  localparam int LTAG_W = SET_W - LINE_W;
+  localparam logic [SET_W_MAX-1:0] KEY_MASK = DRAM_TAGS ? SET_W_MAX'(LINES - 1) : '1;
+
   function automatic logic [PLRU_ADDR_W-1:0] plru_addr(input logic [SET_W_MAX-1:0] set);
     return PLRU_ADDR_W'(set >> $clog2(PLRU_PACK));
+  endfunction
+
+  function automatic logic [SET_W_MAX-1:0] key(input logic [SET_W_MAX-1:0] set);
+    return set & KEY_MASK;
+  endfunction
+
+  // stored tag: the line tag above the superblock tag
+  function automatic logic [TAG_W_MAX-1:0] stored_tag(input logic [SB_W-1:0] sb,
+                                                      input logic [SET_W_MAX-1:0] set);
+    logic [TAG_W_MAX-1:0] tag;
+    tag = tag_of(sb, SET_W);
+    for (int i = 0; i < LTAG_W; i++) tag[32-SET_W+i] = set[LINE_W+i];
+    return tag;
   endfunction
 
   // ===========================================================================
@@ -72,8 +95,8 @@ module bdz_tag_compare
   logic [TAG_W_MAX-1:0]              tag;
   logic                              tw_set;
 
-  assign tag    = tag_of(i_lk.sb, SET_W);
-  assign tw_set = i_tw_valid && (i_tw_set == i_lk.set);
+  assign tag    = stored_tag(i_lk.sb, i_lk.set);
+  assign tw_set = i_tw_valid && (key(i_tw_set) == key(i_lk.set));
 
   // The compare uses the bits as read, with the check beside it. S2 compares
   // a way with a single error again on its corrected entry, and a double
@@ -140,6 +163,28 @@ module bdz_tag_compare
   // effects stage's write. A lookup with a tag error is cancelled or
   // prefetches nothing, and S2 checks the sector again against its own view.
   assign o_pf_hit = pf_hit & i_en;
+
+  // ===========================================================================
+  // Line tag compare
+  // ===========================================================================
+
+  // Like the entry compare, the line tag is compared on the bits as read,
+  // and S2 compares a way with a single error again on its corrected entry.
+  if (DRAM_TAGS) begin : g_line
+    for (genvar w = 0; w < NUM_WAYS; w++) begin : g_way
+      logic [LTAG_W-1:0] raw_line;
+
+      always_comb begin
+        if (tw_set && (i_tw_way == WAY_W'(w))) raw_line = i_tw_entry.tag[TAG_W-1-:LTAG_W];
+        else if (i_fwd_hit[w]) raw_line = i_fwd_entry[w].tag[TAG_W-1-:LTAG_W];
+        else raw_line = i_rdata[w][DATA_BITS-1-:LTAG_W];
+      end
+
+      assign o_line_match[w] = raw_line == i_lk.set[SET_W-1:LINE_W];
+    end
+  end else begin : g_no_line
+    assign o_line_match = '0;
+  end
 
   // ===========================================================================
   // Pseudo-LRU forwarding

@@ -6,9 +6,11 @@ module bdz_tag_effect
   import bdz_pkg::*;
   import bdz_tag_pkg::*;
 #(
-    parameter  int NUM_SETS    = 16384,
-    localparam int PLRU_ADDR_W = $clog2(NUM_SETS / PLRU_PACK),
-    localparam int PLRU_WORD_W = PLRU_PACK * PLRU_W
+    parameter  int NUM_SETS       = 16384,
+    parameter  int TAG_CACHE_SETS = 16384,
+    localparam int LINES          = (NUM_SETS > TAG_CACHE_SETS) ? TAG_CACHE_SETS : NUM_SETS,
+    localparam int PLRU_ADDR_W    = $clog2(LINES / PLRU_PACK),
+    localparam int PLRU_WORD_W    = PLRU_PACK * PLRU_W
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -17,6 +19,7 @@ module bdz_tag_effect
     input logic                           i_valid,
     input lookup_t                        i_lk,
     input logic                           i_cancel,
+    input logic                           i_keep,
     input logic                           i_is_req,
     input logic                           i_ch,
     input logic                           i_used_chq,
@@ -167,6 +170,7 @@ module bdz_tag_effect
   logic    s3_errrsp_valid_r;
   errrsp_t s3_errrsp_r;
   logic    s3_drop_valid_r;
+  logic    s3_keep_r;
   logic    chq_early;
 
   // A read hit leaves from S2 when this stage sends no command, so commands
@@ -193,6 +197,7 @@ module bdz_tag_effect
       o_evict_valid     <= 1'b0;
       s3_errrsp_valid_r <= 1'b0;
       s3_drop_valid_r   <= 1'b0;
+      s3_keep_r         <= 1'b0;
       o_event           <= '0;
       o_err_event       <= '0;
     end else begin
@@ -213,6 +218,7 @@ module bdz_tag_effect
       o_evict_valid     <= i_evict_valid;
       s3_errrsp_valid_r <= i_errrsp_valid;
       s3_drop_valid_r   <= i_drop_valid;
+      s3_keep_r         <= i_valid && i_keep;
       o_event           <= i_event;
       o_err_event       <= i_err_event;
     end
@@ -315,7 +321,7 @@ module bdz_tag_effect
   logic [EVICT_CRED_W-1:0] evict_cred_r;
   logic [ROWWR_CRED_W-1:0] rowwr_cred_r;
 
-  assign give_back = o_valid && s3_is_req_r && !o_cancel && !o_join_valid;
+  assign give_back = o_valid && s3_is_req_r && !o_cancel && !o_join_valid && !s3_keep_r;
 
   always_comb begin
     o_chq_unused          = '0;
@@ -348,9 +354,10 @@ module bdz_tag_effect
   assign o_retry_retire_pop = !o_cancel;
 
   assign o_retire_valid = o_valid && o_lk.from_replay;
-  assign o_retire_squash = o_cancel;
+  // a replay that re-arms its line entry stays at the head of the list
+  assign o_retire_squash = o_cancel || s3_keep_r;
   assign o_retire_id = o_lk.rp_entry;
-  assign o_pop_valid = o_retire_valid && !o_cancel && (o_lk.kind != LK_FIXUP);
+  assign o_pop_valid = o_retire_valid && !o_cancel && !s3_keep_r && (o_lk.kind != LK_FIXUP);
   assign o_pop_id = o_lk.rp_entry;
   assign o_pop_maint = o_lk.kind == LK_MAINT;
   assign o_fix_done_valid = o_retire_valid && !o_cancel && (o_lk.kind == LK_FIXUP);

@@ -6,8 +6,9 @@ module bdz_tag_pipe
   import bdz_pkg::*;
   import bdz_tag_pkg::*;
 #(
-    parameter int NUM_SETS = 16384,
-    parameter int SLICE_ID = 0
+    parameter int NUM_SETS       = 16384,
+    parameter int TAG_CACHE_SETS = 16384,
+    parameter int SLICE_ID       = 0
 ) (
     input logic       i_clk,
     input logic       i_rst_n,
@@ -99,7 +100,54 @@ module bdz_tag_pipe
     output logic       [     MT_W-1:0]           o_fix_done_id,
     input  logic                                 i_rp_valid,
     input  lookup_t                              i_rp,
+    input  logic                                 i_rp_turn,
     output logic                                 o_rp_take,
+
+    // line owners in the miss tracker; the tag-cache inputs are used only
+    // in a build with DRAM tags
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                                          i_line_own_hit,
+    input  logic        [        MT_W-1:0]                i_line_own_id,
+    input  logic                                          i_line_own_rearm,
+    input  logic                                          i_line_free_ok,
+    input  logic        [        MT_W-1:0]                i_line_free_id,
+    input  logic                                          i_line_free_two,
+    output logic                                          o_line_alloc_valid,
+    output line_alloc_t                                   o_line_alloc,
+    output logic                                          o_line_dirty_valid,
+    output logic        [        MT_W-1:0]                o_line_dirty_id,
+    input  logic                                          i_line_rd_valid,
+    input  logic        [        MT_W-1:0]                i_line_rd_id,
+    input  logic        [   SET_W_MAX-1:0]                i_line_rd_old_set,
+    input  logic        [   SET_W_MAX-1:0]                i_line_rd_new_set,
+    output logic                                          o_line_rd_take,
+    output logic                                          o_line_rd_done_valid,
+    output logic        [        MT_W-1:0]                o_line_rd_done_id,
+    input  logic        [LINE_ENTRIES-1:0][SET_W_MAX-1:0] i_line_target,
+    input  logic        [LINE_ENTRIES-1:0]                i_line_next_flag,
+    input  logic        [LINE_ENTRIES-1:0]                i_line_maint_flag,
+    output logic                                          o_line_inst_valid,
+    output logic        [        MT_W-1:0]                o_line_inst_id,
+
+    // tag blocks to and from the data side
+    output logic                         o_blk_fetch_valid,
+    output blk_fetch_t                   o_blk_fetch,
+    output logic       [SECTOR_BITS-1:0] o_blk_wb_data,
+    input  logic                         i_blk_ret_valid,
+    input  blk_ret_t                     i_blk_ret,
+    input  logic       [SECTOR_BITS-1:0] i_blk_ret_data,
+    output logic                         o_blk_ret_ready,
+    input  logic                         i_home_init_done,
+
+    // next-line fetch
+    input  logic                 i_probe_valid,
+    input  logic [SET_W_MAX-1:0] i_probe_set,
+    output logic                 o_probe_ready,
+    output logic                 o_ln_alloc_valid,
+    output logic [     SB_W-1:0] o_ln_alloc_sb,
+    output logic                 o_ln_use,
+    output logic                 o_ln_waste,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // allocation filter
     output logic            o_touch_rd_valid,
@@ -130,17 +178,33 @@ module bdz_tag_pipe
     output err_event_t   o_err_event
 );
 
+  localparam bit DRAM_TAGS = NUM_SETS > TAG_CACHE_SETS;
+  localparam int LINES = DRAM_TAGS ? TAG_CACHE_SETS : NUM_SETS;
   localparam int SET_W = $clog2(NUM_SETS);
-  localparam int TAG_W = 32 - SET_W;
+  localparam int LINE_W = $clog2(LINES);
+  localparam int LTAG_W = SET_W - LINE_W;
+  localparam int TAG_W = 32 - LINE_W;
   localparam int DATA_BITS = TAG_W + 1 + 2 * SECTORS;
   localparam int RAM_W = DATA_BITS + CHECK_W;
-  localparam int PLRU_DEPTH = NUM_SETS / PLRU_PACK;
+  localparam int PLRU_DEPTH = LINES / PLRU_PACK;
+  localparam int LINE_ID0 = MT_ENTRIES - LINE_ENTRIES;
   localparam int PLRU_ADDR_W = $clog2(PLRU_DEPTH);
   localparam int PLRU_WORD_W = PLRU_PACK * PLRU_W;
 
-  // tag_of leaves the bits above TAG_W clear
-  function automatic logic [TAG_W_MAX-1:0] tag_bits(input logic [SB_W-1:0] sb);
-    return tag_of(sb, SET_W);
+  localparam logic [SET_W_MAX-1:0] KEY_MASK = DRAM_TAGS ? SET_W_MAX'(LINES - 1) : '1;
+
+  // stored tag: the line tag above the superblock tag
+  function automatic logic [TAG_W_MAX-1:0] stored_tag(input logic [SB_W-1:0] sb,
+                                                      input logic [SET_W_MAX-1:0] set);
+    logic [TAG_W_MAX-1:0] tag;
+    tag = tag_of(sb, SET_W);
+    for (int i = 0; i < LTAG_W; i++) tag[32-SET_W+i] = set[LINE_W+i];
+    return tag;
+  endfunction
+
+  // RAMs, update buffer and forwarding are kept by line
+  function automatic logic [SET_W_MAX-1:0] key(input logic [SET_W_MAX-1:0] set);
+    return set & KEY_MASK;
   endfunction
 
   function automatic logic [PLRU_ADDR_W-1:0] plru_addr(input logic [SET_W_MAX-1:0] set);
@@ -196,6 +260,22 @@ module bdz_tag_pipe
   logic                                    e_rowwr_ok;
   logic                                    e_pf_slot_ok;
 
+  // tag-cache slots in S0
+  logic                                    inst_take;
+  logic       [   NUM_WAYS-1:0][RAM_W-1:0] inst_word;
+  logic       [  SET_W_MAX-1:0]            inst_set;
+  /* verilator lint_off UNUSEDSIGNAL */
+  line_op_e                                s0_line_op;
+  line_slot_t                              s0_slot;
+  line_slot_t                              s1_slot_r;
+  line_slot_t                              s2_slot_r;
+  // line counter events, until the slice events carry them
+  logic                                    ev_line_hit;
+  logic                                    ev_line_miss;
+  logic                                    ev_line_wb;
+  logic                                    ev_line_next;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // ===========================================================================
   // Tag RAMs and update buffer
   // ===========================================================================
@@ -211,11 +291,12 @@ module bdz_tag_pipe
   logic       [  SET_W_MAX-1:0]            init_set;
 
   bdz_tag_ubuf #(
-      .NUM_SETS(NUM_SETS)
+      .NUM_SETS      (NUM_SETS),
+      .TAG_CACHE_SETS(TAG_CACHE_SETS)
   ) u_ubuf (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_rd_valid   (s0_valid),
+      .i_rd_valid   (s0_valid && !inst_take),
       .i_rd_set     (s0_set),
       .i_rd_en      (i_way_lookup_en),
       .o_rdata      (ram_rdata),
@@ -229,6 +310,10 @@ module bdz_tag_pipe
       .i_wr_init    ((e_lk.kind == LK_MAINT) && (e_lk.maint.op == MOP_INIT)),
       .i_wr_maint   (e_lk.kind == LK_MAINT),
       .i_maint_drain(maint_drain),
+      .i_inst_valid (inst_take),
+      .i_inst_set   (inst_set),
+      .i_inst_en    (i_way_lookup_en),
+      .i_inst_word  (inst_word),
       .o_stall      (ub_stall),
       .o_stall_nxt  (ub_stall_nxt),
       .o_maint_drain(ub_maint_drain),
@@ -273,8 +358,13 @@ module bdz_tag_pipe
   // S0 arbitration and RAM read
   // ===========================================================================
 
+  logic inst_maint;
+  logic probe_take;
+  logic line_rd_take;
+
   bdz_tag_arb #(
-      .NUM_SETS(NUM_SETS)
+      .NUM_SETS      (NUM_SETS),
+      .TAG_CACHE_SETS(TAG_CACHE_SETS)
   ) u_arb (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
@@ -284,6 +374,7 @@ module bdz_tag_pipe
       .i_admit_ok        (i_admit_ok),
       .i_rp_valid        (i_rp_valid),
       .i_rp              (i_rp),
+      .i_rp_turn         (i_rp_turn),
       .o_rp_take         (o_rp_take),
       .i_retry_head_valid(retry_head_valid),
       .i_retry_head      (retry_head),
@@ -295,6 +386,20 @@ module bdz_tag_pipe
       .i_maint           (i_maint),
       .i_maint_owed      (ub_maint_drain),
       .o_maint_drain     (maint_drain),
+      .i_inst_valid      (i_blk_ret_valid),
+      .i_inst_maint      (inst_maint),
+      .i_inst_set        (inst_set),
+      .i_inst_id         (MT_W'(LINE_ID0) + MT_W'(i_blk_ret.id)),
+      .o_inst_take       (inst_take),
+      .i_line_rd_valid   (i_line_rd_valid),
+      .i_line_rd_id      (i_line_rd_id),
+      .i_line_rd_set     (i_line_rd_old_set),
+      .o_line_rd_take    (line_rd_take),
+      .i_probe_valid     (i_probe_valid),
+      .i_probe_set       (i_probe_set),
+      .o_probe_take      (probe_take),
+      .o_line_op         (s0_line_op),
+      .i_home_init_done  (i_home_init_done),
       .i_init_done       (o_init_done),
       .i_init_busy       (init_busy),
       .i_ub_stall        (ub_stall),
@@ -342,8 +447,11 @@ module bdz_tag_pipe
   logic       [   NUM_WAYS-1:0] s1_hit;
   logic       [PLRU_WORD_W-1:0] s1_plru;
 
+  logic       [   NUM_WAYS-1:0] s1_line_match;
+
   bdz_tag_compare #(
-      .NUM_SETS(NUM_SETS)
+      .NUM_SETS      (NUM_SETS),
+      .TAG_CACHE_SETS(TAG_CACHE_SETS)
   ) u_compare (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -369,13 +477,15 @@ module bdz_tag_pipe
       .o_ue            (s1_ue),
       .o_hit           (s1_hit),
       .o_plru          (s1_plru),
+      .o_line_match    (s1_line_match),
       .o_q_hint        (o_q_hint),
       .o_pf_hit        (o_pf_q_hit),
       .o_pf_present    (o_pf_q_present)
   );
 
   // tracker and prefetcher queries
-  assign o_q_valid    = s1_valid_r;
+  // installs and line reads ask the tracker nothing
+  assign o_q_valid    = s1_valid_r && !((s1_r.kind == LK_LINE) && (s1_slot_r.op != LOP_PROBE));
   assign o_q_by_way   = s1_r.by_way;
   assign o_q_sb       = s1_r.sb;
   assign o_q_set      = s1_r.set;
@@ -390,63 +500,70 @@ module bdz_tag_pipe
   // Stage registers and S2 forwarding
   // ===========================================================================
 
-  tag_entry_t [   NUM_WAYS-1:0] view;
-  logic       [   NUM_WAYS-1:0] ce;
-  logic       [   NUM_WAYS-1:0] ue;
-  logic       [   NUM_WAYS-1:0] hit_vec;
-  logic       [PLRU_WORD_W-1:0] plru_word;
-  logic       [     PLRU_W-1:0] plru_bits;
-  logic       [  TAG_W_MAX-1:0] s2_tag;
-  logic                         touched;
-  logic                         early_hit;
-  chq_t                         early_chq;
-  logic                         retry_match_all;
+  tag_entry_t  [   NUM_WAYS-1:0] view;
+  logic        [   NUM_WAYS-1:0] ce;
+  logic        [   NUM_WAYS-1:0] ue;
+  logic        [   NUM_WAYS-1:0] hit_vec;
+  logic        [PLRU_WORD_W-1:0] plru_word;
+  logic        [     PLRU_W-1:0] plru_bits;
+  logic        [  TAG_W_MAX-1:0] s2_tag;
+  logic                          touched;
+  logic                          early_hit;
+  chq_t                          early_chq;
+  logic                          retry_match_all;
+  logic        [   NUM_WAYS-1:0] line_match;
+  line_state_t                   line_state;
+  logic                          line_ok;
 
   bdz_tag_stage #(
-      .NUM_SETS(NUM_SETS)
+      .NUM_SETS      (NUM_SETS),
+      .TAG_CACHE_SETS(TAG_CACHE_SETS)
   ) u_stage (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_s0_valid   (s0_valid),
-      .i_s0         (s0),
-      .i_way_en     (i_way_lookup_en),
-      .o_s1_valid   (s1_valid_r),
-      .o_s1         (s1_r),
-      .o_s1_en      (s1_en_r),
-      .i_s1_view    (s1_view),
-      .i_s1_ce      (s1_ce),
-      .i_s1_ue      (s1_ue),
-      .i_s1_hit     (s1_hit),
-      .i_s1_plru    (s1_plru),
-      .o_s2_valid   (s2_valid_r),
-      .o_s2         (s2_r),
-      .o_s2_en      (s2_en_r),
-      .i_tw_valid   (e_tw_valid),
-      .i_tw_set     (e_tw_set),
-      .i_tw_way     (e_tw_way),
-      .i_tw_entry   (e_tw_entry),
-      .i_tw_own     (e_tw_own),
-      .i_tw_own_s2  (e_tw_own_s2),
-      .i_tw_way_s2  (e_tw_way_s2),
-      .i_same_set_s2(e_same_set_s2),
-      .i_plru_we    (e_plru_we),
-      .i_plru_addr  (e_plru_addr),
-      .i_plru_data  (e_plru_data),
-      .i_touch_valid(e_touch_valid),
-      .i_touch_sb   (e_touch_sb),
-      .i_touched    (i_touched),
-      .i_retry_match(retry_match_all),
-      .i_own_hit    (i_own_hit),
-      .o_view       (view),
-      .o_ce         (ce),
-      .o_ue         (ue),
-      .o_hit        (hit_vec),
-      .o_plru_word  (plru_word),
-      .o_plru_bits  (plru_bits),
-      .o_tag        (s2_tag),
-      .o_touched    (touched),
-      .o_early_hit  (early_hit),
-      .o_early_chq  (early_chq)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_s0_valid     (s0_valid),
+      .i_s0           (s0),
+      .i_way_en       (i_way_lookup_en),
+      .o_s1_valid     (s1_valid_r),
+      .o_s1           (s1_r),
+      .o_s1_en        (s1_en_r),
+      .i_s1_view      (s1_view),
+      .i_s1_ce        (s1_ce),
+      .i_s1_ue        (s1_ue),
+      .i_s1_hit       (s1_hit),
+      .i_s1_plru      (s1_plru),
+      .i_s1_line_match(s1_line_match),
+      .o_s2_valid     (s2_valid_r),
+      .o_s2           (s2_r),
+      .o_s2_en        (s2_en_r),
+      .i_tw_valid     (e_tw_valid),
+      .i_tw_set       (e_tw_set),
+      .i_tw_way       (e_tw_way),
+      .i_tw_entry     (e_tw_entry),
+      .i_tw_own       (e_tw_own),
+      .i_tw_own_s2    (e_tw_own_s2),
+      .i_tw_way_s2    (e_tw_way_s2),
+      .i_same_set_s2  (e_same_set_s2),
+      .i_plru_we      (e_plru_we),
+      .i_plru_addr    (e_plru_addr),
+      .i_plru_data    (e_plru_data),
+      .i_touch_valid  (e_touch_valid),
+      .i_touch_sb     (e_touch_sb),
+      .i_touched      (i_touched),
+      .i_retry_match  (retry_match_all),
+      .i_own_hit      (i_own_hit),
+      .i_line_ok      (line_ok),
+      .o_view         (view),
+      .o_ce           (ce),
+      .o_ue           (ue),
+      .o_hit          (hit_vec),
+      .o_plru_word    (plru_word),
+      .o_plru_bits    (plru_bits),
+      .o_tag          (s2_tag),
+      .o_touched      (touched),
+      .o_line_match   (line_match),
+      .o_early_hit    (early_hit),
+      .o_early_chq    (early_chq)
   );
 
   // retry match with the lookup that the effects stage parks
@@ -456,158 +573,195 @@ module bdz_tag_pipe
   // S2 outcome
   // ===========================================================================
 
-  logic                       plru_hit;
-  logic       [    WAY_W-1:0] plru_way;
-  logic                       cancel;
-  logic                       is_req;
-  logic                       ch;
-  logic                       used_chq;
-  logic                       used_farq;
-  logic                       wdone;
-  logic                       wdone_err;
-  logic                       rd_hit;
-  logic                       ev_hit;
-  logic                       ev_miss;
-  logic                       ev_alloc;
-  logic                       ev_lookup;
-  logic                       ev_evict;
-  logic                       act_tw_valid;
-  logic       [SET_W_MAX-1:0] act_tw_set;
-  logic       [    WAY_W-1:0] act_tw_way;
-  tag_entry_t                 act_tw_entry;
-  logic                       act_chq_valid;
-  chq_t                       act_chq;
-  logic       [          1:0] act_farq_valid;
-  farq_t      [          1:0] act_farq;
-  logic                       act_rowwr_valid;
-  rowwr_t                     act_rowwr;
-  logic                       act_evict_valid;
-  evict_t                     act_evict;
-  logic                       act_errrsp_valid;
-  errrsp_t                    act_errrsp;
-  logic                       act_drop_valid;
-  logic       [  WSLOT_W-1:0] act_drop_wslot;
-  logic                       act_touch_valid;
-  logic       [     SB_W-1:0] act_touch_sb;
-  logic                       act_alloc_valid;
-  mt_alloc_t                  act_alloc;
-  logic                       act_victim_valid;
-  mt_alloc_t                  act_victim;
-  logic                       act_merge_valid;
-  logic       [     MT_W-1:0] act_merge_id;
-  logic       [  SECTORS-1:0] act_merge_mask;
-  logic                       act_join_valid;
-  logic       [     MT_W-1:0] act_join_id;
-  wait_word_t                 act_join_word;
-  logic                       act_tw_own;
-  logic                       act_tw_own_next;
-  logic       [ NUM_WAYS-1:0] act_tw_way_next;
-  logic                       act_alloc_next_set;
-  logic                       act_alloc_next_sb;
-  logic                       act_victim_next_set;
-  logic                       act_victim_next_sb;
-  err_event_t                 act_err_event;
+  logic                        plru_hit;
+  logic        [    WAY_W-1:0] plru_way;
+  logic                        cancel;
+  logic                        is_req;
+  logic                        ch;
+  logic                        used_chq;
+  logic                        used_farq;
+  logic                        wdone;
+  logic                        wdone_err;
+  logic                        rd_hit;
+  logic                        ev_hit;
+  logic                        ev_miss;
+  logic                        ev_alloc;
+  logic                        ev_lookup;
+  logic                        ev_evict;
+  logic                        act_tw_valid;
+  logic        [SET_W_MAX-1:0] act_tw_set;
+  logic        [    WAY_W-1:0] act_tw_way;
+  tag_entry_t                  act_tw_entry;
+  logic                        act_chq_valid;
+  chq_t                        act_chq;
+  logic        [          1:0] act_farq_valid;
+  farq_t       [          1:0] act_farq;
+  logic                        act_rowwr_valid;
+  rowwr_t                      act_rowwr;
+  logic                        act_evict_valid;
+  evict_t                      act_evict;
+  logic                        act_errrsp_valid;
+  errrsp_t                     act_errrsp;
+  logic                        act_drop_valid;
+  logic        [  WSLOT_W-1:0] act_drop_wslot;
+  logic                        act_touch_valid;
+  logic        [     SB_W-1:0] act_touch_sb;
+  logic                        act_alloc_valid;
+  mt_alloc_t                   act_alloc;
+  logic                        act_victim_valid;
+  mt_alloc_t                   act_victim;
+  logic                        act_merge_valid;
+  logic        [     MT_W-1:0] act_merge_id;
+  logic        [  SECTORS-1:0] act_merge_mask;
+  logic                        act_join_valid;
+  logic        [     MT_W-1:0] act_join_id;
+  wait_word_t                  act_join_word;
+  logic                        act_tw_own;
+  logic                        act_tw_own_next;
+  logic        [ NUM_WAYS-1:0] act_tw_way_next;
+  logic                        act_alloc_next_set;
+  logic                        act_alloc_next_sb;
+  logic                        act_victim_next_set;
+  logic                        act_victim_next_sb;
+  err_event_t                  act_err_event;
+  // the line outcome is used only in a build with DRAM tags
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                        act_line_alloc_valid;
+  line_alloc_t                 act_line_alloc;
+  logic                        act_line_keep;
+  logic                        act_line_holds;
+  logic                        act_line_wr_valid;
+  line_state_t                 act_line_wr_state;
+  logic                        act_line_use;
+  logic                        act_line_lost;
+  logic        [SET_W_MAX-1:0] act_line_set;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   bdz_tag_action #(
-      .NUM_SETS(NUM_SETS),
-      .SLICE_ID(SLICE_ID)
+      .NUM_SETS      (NUM_SETS),
+      .TAG_CACHE_SETS(TAG_CACHE_SETS),
+      .SLICE_ID      (SLICE_ID)
   ) u_action (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_valid          (s2_valid_r),
-      .i_lk             (s2_r),
-      .i_view           (view),
-      .i_ce             (ce),
-      .i_ue             (ue),
-      .i_hit_vec        (hit_vec),
-      .i_en             (s2_en_r),
-      .i_tag            (s2_tag),
-      .i_plru_bits      (plru_bits),
-      .i_touched        (touched),
-      .i_retry_match    (retry_match_all),
-      .i_evict_ok       (e_evict_ok),
-      .i_rowwr_ok       (e_rowwr_ok),
-      .i_cfg            (i_cfg),
-      .i_way_alloc_en   (i_way_alloc_en),
-      .i_farq_pf_space  (i_farq_pf_space),
-      .i_own_hit        (i_own_hit),
-      .i_own_id         (i_own_id),
-      .i_owned_ways     (i_owned_ways),
-      .i_sel            (i_sel),
-      .i_free_ok        (i_free_ok),
-      .i_free_id        (i_free_id),
-      .i_node_ok        (i_node_ok),
-      .o_alloc_valid    (act_alloc_valid),
-      .o_alloc          (act_alloc),
-      .o_victim_valid   (act_victim_valid),
-      .o_victim         (act_victim),
-      .o_merge_valid    (act_merge_valid),
-      .o_merge_id       (act_merge_id),
-      .o_merge_mask     (act_merge_mask),
-      .o_join_valid     (act_join_valid),
-      .o_join_id        (act_join_id),
-      .o_join_word      (act_join_word),
-      .i_next_tag       (tag_bits(s1_r.sb)),
-      .o_tag_wr_own     (act_tw_own),
-      .o_tag_wr_own_next(act_tw_own_next),
-      .o_tag_wr_way_next(act_tw_way_next),
-      .i_next_sb        (s1_r.sb),
-      .i_next_set       (s1_r.set),
-      .o_alloc_next_set (act_alloc_next_set),
-      .o_alloc_next_sb  (act_alloc_next_sb),
-      .o_victim_next_set(act_victim_next_set),
-      .o_victim_next_sb (act_victim_next_sb),
-      .i_pf_cand_valid  (i_pf_cand_valid),
-      .i_pf_cand_sector (i_pf_cand_sector),
-      .i_pf_allow       (i_pf_allow),
-      .i_pf_slot_ok     (e_pf_slot_ok),
-      .o_pf_access      (o_pf_access),
-      .o_pf_ok          (o_pf_ok),
-      .o_pf_issue       (o_pf_issue),
-      .o_tag_wr_valid   (act_tw_valid),
-      .o_tag_wr_set     (act_tw_set),
-      .o_tag_wr_way     (act_tw_way),
-      .o_tag_wr_entry   (act_tw_entry),
-      .o_plru_hit       (plru_hit),
-      .o_plru_way       (plru_way),
-      .o_chq_valid      (act_chq_valid),
-      .o_chq            (act_chq),
-      .o_farq_valid     (act_farq_valid),
-      .o_farq           (act_farq),
-      .o_rowwr_valid    (act_rowwr_valid),
-      .o_rowwr          (act_rowwr),
-      .o_evict_valid    (act_evict_valid),
-      .o_evict          (act_evict),
-      .o_errrsp_valid   (act_errrsp_valid),
-      .o_errrsp         (act_errrsp),
-      .o_drop_valid     (act_drop_valid),
-      .o_drop_wslot     (act_drop_wslot),
-      .o_touch_upd_valid(act_touch_valid),
-      .o_touch_upd_sb   (act_touch_sb),
-      .o_cancel         (cancel),
-      .o_is_req         (is_req),
-      .o_ch             (ch),
-      .o_used_chq       (used_chq),
-      .o_used_farq      (used_farq),
-      .o_wdone          (wdone),
-      .o_wdone_err      (wdone_err),
-      .o_rd_hit         (rd_hit),
-      .o_ev_lookup      (ev_lookup),
-      .o_ev_hit         (ev_hit),
-      .o_ev_miss        (ev_miss),
-      .o_ev_alloc       (ev_alloc),
-      .o_ev_evict       (ev_evict),
-      .o_err_event      (act_err_event)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_valid           (s2_valid_r),
+      .i_lk              (s2_r),
+      .i_view            (view),
+      .i_ce              (ce),
+      .i_ue              (ue),
+      .i_hit_vec         (hit_vec),
+      .i_en              (s2_en_r),
+      .i_tag             (s2_tag),
+      .i_plru_bits       (plru_bits),
+      .i_touched         (touched),
+      .i_retry_match     (retry_match_all),
+      .i_evict_ok        (e_evict_ok),
+      .i_rowwr_ok        (e_rowwr_ok),
+      .i_cfg             (i_cfg),
+      .i_way_alloc_en    (i_way_alloc_en),
+      .i_farq_pf_space   (i_farq_pf_space),
+      .i_own_hit         (i_own_hit),
+      .i_own_id          (i_own_id),
+      .i_owned_ways      (i_owned_ways),
+      .i_sel             (i_sel),
+      .i_free_ok         (i_free_ok),
+      .i_free_id         (i_free_id),
+      .i_node_ok         (i_node_ok),
+      .o_alloc_valid     (act_alloc_valid),
+      .o_alloc           (act_alloc),
+      .o_victim_valid    (act_victim_valid),
+      .o_victim          (act_victim),
+      .o_merge_valid     (act_merge_valid),
+      .o_merge_id        (act_merge_id),
+      .o_merge_mask      (act_merge_mask),
+      .o_join_valid      (act_join_valid),
+      .o_join_id         (act_join_id),
+      .o_join_word       (act_join_word),
+      .i_line_match      (line_match),
+      .i_line_state      (line_state),
+      .i_line_op         (s2_slot_r.op),
+      .i_line_own_hit    (i_line_own_hit),
+      .i_line_own_id     (i_line_own_id),
+      .i_line_own_rearm  (i_line_own_rearm),
+      .i_line_free_ok    (i_line_free_ok),
+      .i_line_free_id    (i_line_free_id),
+      .i_line_free_two   (i_line_free_two),
+      .o_line_alloc_valid(act_line_alloc_valid),
+      .o_line_alloc      (act_line_alloc),
+      .o_line_keep       (act_line_keep),
+      .o_line_holds      (act_line_holds),
+      .o_line_wr_valid   (act_line_wr_valid),
+      .o_line_wr_state   (act_line_wr_state),
+      .o_line_use        (act_line_use),
+      .o_line_lost       (act_line_lost),
+      .o_line_set        (act_line_set),
+      .i_next_tag        (stored_tag(s1_r.sb, s1_r.set)),
+      .o_tag_wr_own      (act_tw_own),
+      .o_tag_wr_own_next (act_tw_own_next),
+      .o_tag_wr_way_next (act_tw_way_next),
+      .i_next_sb         (s1_r.sb),
+      .i_next_set        (s1_r.set),
+      .o_alloc_next_set  (act_alloc_next_set),
+      .o_alloc_next_sb   (act_alloc_next_sb),
+      .o_victim_next_set (act_victim_next_set),
+      .o_victim_next_sb  (act_victim_next_sb),
+      .i_pf_cand_valid   (i_pf_cand_valid),
+      .i_pf_cand_sector  (i_pf_cand_sector),
+      .i_pf_allow        (i_pf_allow),
+      .i_pf_slot_ok      (e_pf_slot_ok),
+      .o_pf_access       (o_pf_access),
+      .o_pf_ok           (o_pf_ok),
+      .o_pf_issue        (o_pf_issue),
+      .o_tag_wr_valid    (act_tw_valid),
+      .o_tag_wr_set      (act_tw_set),
+      .o_tag_wr_way      (act_tw_way),
+      .o_tag_wr_entry    (act_tw_entry),
+      .o_plru_hit        (plru_hit),
+      .o_plru_way        (plru_way),
+      .o_chq_valid       (act_chq_valid),
+      .o_chq             (act_chq),
+      .o_farq_valid      (act_farq_valid),
+      .o_farq            (act_farq),
+      .o_rowwr_valid     (act_rowwr_valid),
+      .o_rowwr           (act_rowwr),
+      .o_evict_valid     (act_evict_valid),
+      .o_evict           (act_evict),
+      .o_errrsp_valid    (act_errrsp_valid),
+      .o_errrsp          (act_errrsp),
+      .o_drop_valid      (act_drop_valid),
+      .o_drop_wslot      (act_drop_wslot),
+      .o_touch_upd_valid (act_touch_valid),
+      .o_touch_upd_sb    (act_touch_sb),
+      .o_cancel          (cancel),
+      .o_is_req          (is_req),
+      .o_ch              (ch),
+      .o_used_chq        (used_chq),
+      .o_used_farq       (used_farq),
+      .o_wdone           (wdone),
+      .o_wdone_err       (wdone_err),
+      .o_rd_hit          (rd_hit),
+      .o_ev_lookup       (ev_lookup),
+      .o_ev_hit          (ev_hit),
+      .o_ev_miss         (ev_miss),
+      .o_ev_alloc        (ev_alloc),
+      .o_ev_evict        (ev_evict),
+      .o_err_event       (act_err_event)
   );
 
   // pseudo-LRU word with this lookup's touch
   logic                   act_plru_we;
   logic [PLRU_WORD_W-1:0] act_plru_data;
 
+  // An install writes the block's bits in place of a touch.
+  logic                   s2_install;
+
+  assign s2_install = DRAM_TAGS && (s2_r.kind == LK_LINE) && (s2_slot_r.op == LOP_INSTALL);
+
   always_comb begin
-    act_plru_we = s2_valid_r && plru_hit;
+    act_plru_we = s2_valid_r && (plru_hit || s2_install);
     act_plru_data = plru_word;
-    act_plru_data[PLRU_W*s2_r.set[3:0]+:PLRU_W] = plru_touch(plru_bits, plru_way);
+    act_plru_data[PLRU_W*s2_r.set[3:0]+:PLRU_W] = s2_install ? s2_slot_r.plru :
+        plru_touch(plru_bits, plru_way);
   end
 
   slice_event_t act_event;
@@ -626,13 +780,15 @@ module bdz_tag_pipe
   // ===========================================================================
 
   bdz_tag_effect #(
-      .NUM_SETS(NUM_SETS)
+      .NUM_SETS      (NUM_SETS),
+      .TAG_CACHE_SETS(TAG_CACHE_SETS)
   ) u_effect (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_valid           (s2_valid_r),
       .i_lk              (s2_r),
       .i_cancel          (cancel),
+      .i_keep            (act_line_keep),
       .i_is_req          (is_req),
       .i_ch              (ch),
       .i_used_chq        (used_chq),
@@ -648,7 +804,7 @@ module bdz_tag_pipe
       .i_tag_wr_own      (act_tw_own),
       .i_tag_wr_own_next (act_tw_own_next),
       .i_tag_wr_way_next (act_tw_way_next),
-      .i_same_set_next   (s2_r.set == s1_r.set),
+      .i_same_set_next   (key(s2_r.set) == key(s1_r.set)),
       .i_plru_we         (act_plru_we),
       .i_plru_addr       (plru_addr(s2_r.set)),
       .i_plru_data       (act_plru_data),
@@ -766,6 +922,243 @@ module bdz_tag_pipe
   assign o_fix_done_id     = e_fix_done_id;
   assign o_touch_upd_valid = e_touch_valid;
   assign o_touch_upd_sb    = e_touch_sb;
+
+  // ===========================================================================
+  // Tag cache
+  // ===========================================================================
+
+  always_ff @(posedge i_clk) begin
+    s1_slot_r <= s0_slot;
+    s2_slot_r <= s1_slot_r;
+  end
+
+  assign o_blk_ret_ready = inst_take;
+  assign o_line_rd_take  = line_rd_take;
+  assign o_probe_ready   = probe_take;
+
+  if (DRAM_TAGS) begin : g_line
+    localparam int BLOCK_ENTRY_W = 128;
+    localparam int BLOCK_PLRU_LSB = 120;
+
+    logic [LINE_ID_W-1:0] ret_id;
+    logic                 s2_read;
+
+    assign ret_id     = i_blk_ret.id;
+    assign inst_maint = i_line_maint_flag[ret_id];
+    assign inst_set   = i_line_target[ret_id];
+    assign s2_read    = (s2_r.kind == LK_LINE) && (s2_slot_r.op == LOP_READ);
+    assign line_ok    = act_line_holds && !i_line_own_hit;
+
+    // home of a set's tag block: way 3 of a reserved set in the other channel
+    function automatic near_addr_t home_of_set(input logic [SET_W_MAX-1:0] set);
+      logic       [SET_W_MAX-1:0] reserved;
+      near_addr_t                 home;
+      reserved = '0;
+      for (int i = 1; i < SET_W - 5; i++) reserved[i] = set[i+5];
+      for (int i = SET_W - 5; i < SET_W; i++) reserved[i] = 1'b1;
+      reserved[0] = ~chan_of(set, SET_W) ^ chan_of(reserved, SET_W);
+      home.ch     = ~chan_of(set, SET_W);
+      home.bank   = bank_of(reserved, WAY_W'(3), SET_W);
+      home.row    = row_of(reserved, WAY_W'(3), SET_W);
+      home.col    = set[5:1];
+      return home;
+    endfunction
+
+    // Install
+    // An entry in a word that the data side could not correct is written
+    // with two check bits inverted, so its first lookup finds a double error.
+    always_comb begin
+      s0_slot         = '0;
+      s0_slot.op      = s0_line_op;
+      s0_slot.new_set = i_line_rd_new_set;
+      s0_slot.plru    = i_blk_ret.ue[1] ? '0 : i_blk_ret_data[BLOCK_PLRU_LSB+:PLRU_W];
+      s0_slot.dirty   = i_blk_ret.ce;
+      s0_slot.next    = i_line_next_flag[ret_id];
+      for (int w = 0; w < NUM_WAYS; w++) begin
+        inst_word[w] = i_blk_ret_data[BLOCK_ENTRY_W*w+:RAM_W];
+        if (i_blk_ret.ue[2*w] || i_blk_ret.ue[2*w+1]) begin
+          inst_word[w][DATA_BITS+:CHECK_W] = inst_word[w][DATA_BITS+:CHECK_W] ^ POISON_CHECK;
+        end
+      end
+    end
+
+    // Line state
+    logic        state_wr_valid_r;
+    line_state_t state_wr_r;
+
+    bdz_tag_line #(
+        .LINES(LINES)
+    ) u_line (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_init_valid(init_busy),
+        .i_init_line (init_set[LINE_W-1:0]),
+        .i_rd_valid  (s0_valid),
+        .i_rd_line   (s0_set[LINE_W-1:0]),
+        .i_s1_line   (s1_r.set[LINE_W-1:0]),
+        .i_s2_line   (s2_r.set[LINE_W-1:0]),
+        .o_state     (line_state),
+        .i_wr_valid  (state_wr_valid_r),
+        .i_wr_line   (e_lk.set[LINE_W-1:0]),
+        .i_wr_state  (state_wr_r)
+    );
+
+    // Block read-out
+    // The read slot takes the line as the lookups see it. An entry with a
+    // double error goes out as a double error again, and a gated way as an
+    // invalid entry of the old set.
+    logic [SECTOR_BITS-1:0] block;
+
+    for (genvar w = 0; w < NUM_WAYS; w++) begin : g_block
+      logic [DATA_BITS-1:0] data;
+      logic [  CHECK_W-1:0] check;
+
+      always_comb begin
+        data = {view[w].tag[TAG_W-1:0], view[w].valid, view[w].present, view[w].dirty};
+        if (!s2_en_r[w]) begin
+          data = '0;
+          data[DATA_BITS-1-:LTAG_W] = s2_r.set[SET_W-1:LINE_W];
+        end
+      end
+
+      bdz_secded_enc #(
+          .DATA_W(DATA_BITS)
+      ) u_enc (
+          .i_data (data),
+          .o_check(check)
+      );
+
+      assign block[BLOCK_ENTRY_W*w+:BLOCK_ENTRY_W] = BLOCK_ENTRY_W'({
+        ue[w] ? (check ^ POISON_CHECK) : check, data
+      }) | ((w == 0) ? (BLOCK_ENTRY_W'(plru_bits) << BLOCK_PLRU_LSB) : '0);
+    end
+
+    // Effects
+    logic                          alloc_valid_r;
+    line_alloc_t                   alloc_r;
+    logic                          dirty_valid_r;
+    logic        [       MT_W-1:0] dirty_id_r;
+    logic                          rd_done_r;
+    logic                          inst_done_r;
+    logic                          fetch_valid_r;
+    blk_fetch_t                    fetch_r;
+    logic        [SECTOR_BITS-1:0] block_r;
+    logic                          host_alloc_r;
+    logic        [       SB_W-1:0] alloc_sb_r;
+    logic                          use_r;
+    logic                          waste_r;
+    logic                          ev_line_hit_r;
+    logic                          ev_line_miss_r;
+    logic                          ev_line_wb_r;
+    logic                          ev_line_next_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        alloc_valid_r    <= 1'b0;
+        state_wr_valid_r <= 1'b0;
+        dirty_valid_r    <= 1'b0;
+        rd_done_r        <= 1'b0;
+        inst_done_r      <= 1'b0;
+        fetch_valid_r    <= 1'b0;
+        host_alloc_r     <= 1'b0;
+        use_r            <= 1'b0;
+        waste_r          <= 1'b0;
+        ev_line_hit_r    <= 1'b0;
+        ev_line_miss_r   <= 1'b0;
+        ev_line_wb_r     <= 1'b0;
+        ev_line_next_r   <= 1'b0;
+      end else begin
+        alloc_valid_r    <= s2_valid_r && act_line_alloc_valid;
+        state_wr_valid_r <= s2_valid_r && (act_line_wr_valid || s2_install);
+        dirty_valid_r    <= s2_valid_r && act_tw_valid && i_line_own_hit && (s2_r.kind != LK_LINE);
+        rd_done_r        <= s2_valid_r && s2_read;
+        inst_done_r      <= s2_valid_r && s2_install;
+        fetch_valid_r    <= s2_valid_r && s2_read;
+        host_alloc_r     <= s2_valid_r && act_line_alloc_valid && (s2_r.kind == LK_REQ);
+        use_r            <= s2_valid_r && act_line_use;
+        waste_r          <= s2_valid_r && s2_install && line_state.valid && line_state.next;
+        ev_line_hit_r    <= s2_valid_r && (s2_r.kind == LK_REQ) && !cancel && act_line_holds;
+        ev_line_miss_r   <= s2_valid_r && act_line_alloc_valid && !act_line_alloc.next;
+        ev_line_wb_r     <= s2_valid_r && s2_read && !act_line_lost;
+        ev_line_next_r   <= s2_valid_r && act_line_alloc_valid && act_line_alloc.next;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      alloc_r <= act_line_alloc;
+      state_wr_r <= s2_install ?
+      '{valid: 1'b1, dirty: s2_slot_r.dirty, next: s2_slot_r.next}
+      : act_line_wr_state;
+      dirty_id_r <= i_line_own_id;
+      fetch_r.id <= LINE_ID_W'(s2_r.rp_entry - MT_W'(LINE_ID0));
+      fetch_r.wb <= !act_line_lost;
+      fetch_r.old_home <= home_of_set(s2_r.set);
+      fetch_r.new_home <= home_of_set(s2_slot_r.new_set);
+      block_r <= block;
+      alloc_sb_r <= s2_r.sb;
+    end
+
+    assign o_line_alloc_valid   = alloc_valid_r;
+    assign o_line_alloc         = alloc_r;
+    assign o_line_dirty_valid   = dirty_valid_r;
+    assign o_line_dirty_id      = dirty_id_r;
+    assign o_line_rd_done_valid = rd_done_r;
+    assign o_line_rd_done_id    = e_lk.rp_entry;
+    assign o_line_inst_valid    = inst_done_r;
+    assign o_line_inst_id       = e_lk.rp_entry;
+    assign o_blk_fetch_valid    = fetch_valid_r;
+    assign o_blk_fetch          = fetch_r;
+    assign o_blk_wb_data        = block_r;
+    assign o_ln_alloc_valid     = host_alloc_r;
+    assign o_ln_alloc_sb        = alloc_sb_r;
+    assign o_ln_use             = use_r;
+    assign o_ln_waste           = waste_r;
+
+    // Counter events, for the slice counters once the event fields exist
+    assign ev_line_hit          = ev_line_hit_r;
+    assign ev_line_miss         = ev_line_miss_r;
+    assign ev_line_wb           = ev_line_wb_r;
+    assign ev_line_next         = ev_line_next_r;
+
+`ifndef SYNTHESIS
+    a_install_line_owned :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) inst_take |-> !$isunknown(inst_set));
+
+    a_fetch_id :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (s2_valid_r && s2_read) |-> (s2_r.rp_entry >= MT_W'(LINE_ID0)));
+
+    a_read_slot_line_tag :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (s2_valid_r && s2_read && !act_line_lost) |-> (act_line_set == s2_r.set));
+`endif
+  end else begin : g_no_line
+    assign inst_maint           = 1'b0;
+    assign inst_set             = '0;
+    assign inst_word            = '0;
+    assign s0_slot              = '0;
+    assign line_state           = '0;
+    assign line_ok              = 1'b1;
+    assign o_line_alloc_valid   = 1'b0;
+    assign o_line_alloc         = '0;
+    assign o_line_dirty_valid   = 1'b0;
+    assign o_line_dirty_id      = '0;
+    assign o_line_rd_done_valid = 1'b0;
+    assign o_line_rd_done_id    = '0;
+    assign o_line_inst_valid    = 1'b0;
+    assign o_line_inst_id       = '0;
+    assign o_blk_fetch_valid    = 1'b0;
+    assign o_blk_fetch          = '0;
+    assign o_blk_wb_data        = '0;
+    assign o_ln_alloc_valid     = 1'b0;
+    assign o_ln_alloc_sb        = '0;
+    assign o_ln_use             = 1'b0;
+    assign o_ln_waste           = 1'b0;
+    assign ev_line_hit          = 1'b0;
+    assign ev_line_miss         = 1'b0;
+    assign ev_line_wb           = 1'b0;
+    assign ev_line_next         = 1'b0;
+  end
 
   // ===========================================================================
   // Maintenance status

@@ -6,10 +6,14 @@ module bdz_tag_stage
   import bdz_pkg::*;
   import bdz_tag_pkg::*;
 #(
-    parameter  int NUM_SETS    = 16384,
-    localparam int SET_W       = $clog2(NUM_SETS),
-    localparam int PLRU_ADDR_W = $clog2(NUM_SETS / PLRU_PACK),
-    localparam int PLRU_WORD_W = PLRU_PACK * PLRU_W
+    parameter  int NUM_SETS       = 16384,
+    parameter  int TAG_CACHE_SETS = 16384,
+    localparam bit DRAM_TAGS      = NUM_SETS > TAG_CACHE_SETS,
+    localparam int LINES          = DRAM_TAGS ? TAG_CACHE_SETS : NUM_SETS,
+    localparam int SET_W          = $clog2(NUM_SETS),
+    localparam int LINE_W         = $clog2(LINES),
+    localparam int PLRU_ADDR_W    = $clog2(LINES / PLRU_PACK),
+    localparam int PLRU_WORD_W    = PLRU_PACK * PLRU_W
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -28,6 +32,7 @@ module bdz_tag_stage
     input  logic       [   NUM_WAYS-1:0] i_s1_ue,
     input  logic       [   NUM_WAYS-1:0] i_s1_hit,
     input  logic       [PLRU_WORD_W-1:0] i_s1_plru,
+    input  logic       [   NUM_WAYS-1:0] i_s1_line_match,
 
     // S2 registers
     output logic                   o_s2_valid,
@@ -56,6 +61,7 @@ module bdz_tag_stage
     input logic i_touched,
     input logic i_retry_match,
     input logic i_own_hit,
+    input logic i_line_ok,
 
     // S2 view with the effects stage's writes
     output tag_entry_t [   NUM_WAYS-1:0] o_view,
@@ -66,14 +72,35 @@ module bdz_tag_stage
     output logic       [     PLRU_W-1:0] o_plru_bits,
     output logic       [  TAG_W_MAX-1:0] o_tag,
     output logic                         o_touched,
+    output logic       [   NUM_WAYS-1:0] o_line_match,
 
     // read hit of an unowned superblock, with its channel command
     output logic o_early_hit,
     output chq_t o_early_chq
 );
 
+  localparam int LTAG_W = SET_W - LINE_W;
+  localparam int TAG_W = 32 - LINE_W;
+
   function automatic logic [PLRU_ADDR_W-1:0] plru_addr(input logic [SET_W_MAX-1:0] set);
     return PLRU_ADDR_W'(set >> $clog2(PLRU_PACK));
+  endfunction
+
+  // stored tag: the line tag above the superblock tag
+  function automatic logic [TAG_W_MAX-1:0] stored_tag(input logic [SB_W-1:0] sb,
+                                                      input logic [SET_W_MAX-1:0] set);
+    logic [TAG_W_MAX-1:0] tag;
+    tag = tag_of(sb, SET_W);
+    for (int i = 0; i < LTAG_W; i++) tag[32-SET_W+i] = set[LINE_W+i];
+    return tag;
+  endfunction
+
+  // Way 3 of a reserved set holds tag blocks, so lookups never see it.
+  function automatic logic [NUM_WAYS-1:0] lookup_ways(input lk_kind_e kind, input logic [4:0] top);
+    logic [NUM_WAYS-1:0] ways;
+    ways = '1;
+    if (DRAM_TAGS && (kind != LK_LINE) && (top == 5'b11111)) ways[3] = 1'b0;
+    return ways;
   endfunction
 
   // ===========================================================================
@@ -94,7 +121,7 @@ module bdz_tag_stage
 
   always_ff @(posedge i_clk) begin
     s1_r    <= i_s0;
-    s1_en_r <= i_way_en;
+    s1_en_r <= i_way_en & lookup_ways(i_s0.kind, i_s0.set[SET_W-1-:5]);
   end
 
   assign o_s1_valid = s1_valid_r;
@@ -116,6 +143,10 @@ module bdz_tag_stage
   logic       [PLRU_WORD_W-1:0] s2_plru_r;
   logic                         touch_last_valid_r;
   logic       [       SB_W-1:0] touch_last_sb_r;
+  // line tags are compared only in a build with DRAM tags
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       [   NUM_WAYS-1:0] s2_line_match_r;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -139,6 +170,7 @@ module bdz_tag_stage
     end
     s2_plru_r       <= i_s1_plru;
     touch_last_sb_r <= i_touch_sb;
+    s2_line_match_r <= i_s1_line_match;
   end
 
   assign o_s2_valid = s2_valid_r;
@@ -154,7 +186,7 @@ module bdz_tag_stage
   logic [TAG_W_MAX-1:0] s2_tag;
   logic                 s2_tw_set;
 
-  assign s2_tag = tag_of(s2_r.sb, SET_W);
+  assign s2_tag = stored_tag(s2_r.sb, s2_r.set);
   // The set and tag compares of the effects stage's write against this
   // lookup were made a cycle earlier, in the writing lookup's S2.
   logic s2_tw_tag;
@@ -184,6 +216,22 @@ module bdz_tag_stage
 
   assign o_tag = s2_tag;
 
+  // line tags, again on the corrected entry and on the effects stage's write
+  if (DRAM_TAGS) begin : g_line
+    always_comb begin
+      o_line_match = s2_line_match_r;
+      for (int w = 0; w < NUM_WAYS; w++) begin
+        if (s2_ce_r[w])
+          o_line_match[w] = s2_way_r[w].tag[TAG_W-1-:LTAG_W] == s2_r.set[SET_W-1:LINE_W];
+      end
+      if (s2_tw_set) begin
+        o_line_match[i_tw_way] = i_tw_entry.tag[TAG_W-1-:LTAG_W] == s2_r.set[SET_W-1:LINE_W];
+      end
+    end
+  end else begin : g_no_line
+    assign o_line_match = '0;
+  end
+
   // filter answer with the updates of the effects stage and the cycle before
   assign o_touched = i_touched || (i_touch_valid && (i_touch_sb == s2_r.sb))
       || (touch_last_valid_r && (touch_last_sb_r == s2_r.sb));
@@ -206,7 +254,7 @@ module bdz_tag_stage
       if (o_hit[w]) early_way = WAY_W'(w);
     end
     o_early_hit = s2_valid_r && (s2_r.kind == LK_REQ) && !s2_r.req.req.write && !s2_r.from_replay
-        && !i_own_hit && (s2_r.from_retry || !i_retry_match) && (o_ue == '0)
+        && !i_own_hit && i_line_ok && (s2_r.from_retry || !i_retry_match) && (o_ue == '0)
         && ((o_hit & sec_present) != '0);
     o_early_chq = '0;
     o_early_chq.near = near_of(s2_r.set, early_way, sector_of(s2_r.req.req.saddr), SET_W);

@@ -7,8 +7,11 @@ module bdz_tag_ubuf
   import bdz_tag_pkg::*;
 #(
     parameter int NUM_SETS = 16384,
-    localparam int SET_W = $clog2(NUM_SETS),
-    localparam int TAG_W = 32 - SET_W,
+    parameter int TAG_CACHE_SETS = 16384,
+    localparam bit DRAM_TAGS = NUM_SETS > TAG_CACHE_SETS,
+    localparam int LINES = DRAM_TAGS ? TAG_CACHE_SETS : NUM_SETS,
+    localparam int LINE_W = $clog2(LINES),
+    localparam int TAG_W = 32 - LINE_W,
     localparam int DATA_BITS = TAG_W + 1 + 2 * SECTORS,
     localparam int RAM_W = DATA_BITS + CHECK_W
 ) (
@@ -40,6 +43,12 @@ module bdz_tag_ubuf
     // a maintenance turn left empty for a drain
     input logic i_maint_drain,
 
+    // line install, written into every powered way in place of a read
+    input logic                            i_inst_valid,
+    input logic [SET_W_MAX-1:0]            i_inst_set,
+    input logic [ NUM_WAYS-1:0]            i_inst_en,
+    input logic [ NUM_WAYS-1:0][RAM_W-1:0] i_inst_word,
+
     output logic                 o_stall,
     output logic                 o_stall_nxt,
     output logic                 o_maint_drain,
@@ -54,16 +63,22 @@ module bdz_tag_ubuf
 );
 
   localparam int UB_IDX_W = $clog2(UB_DEPTH);
+  localparam logic [SET_W_MAX-1:0] KEY_MASK = DRAM_TAGS ? SET_W_MAX'(LINES - 1) : '1;
   localparam int UB_COUNT_W = $clog2(UB_DEPTH + 1);
   localparam int TAG_LSB = 2 * SECTORS + 1;
+
+  // Entries are kept by line, which is the set in a build without DRAM tags.
+  function automatic logic [SET_W_MAX-1:0] key(input logic [SET_W_MAX-1:0] set);
+    return set & KEY_MASK;
+  endfunction
 
   // ===========================================================================
   // Tag init
   // ===========================================================================
 
-  logic             init_r;
-  logic             init_done_r;
-  logic [SET_W-1:0] init_set_r;
+  logic              init_r;
+  logic              init_done_r;
+  logic [LINE_W-1:0] init_set_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -71,8 +86,8 @@ module bdz_tag_ubuf
       init_done_r <= 1'b0;
       init_set_r  <= '0;
     end else if (init_r) begin
-      init_set_r <= init_set_r + SET_W'(1);
-      if (init_set_r == SET_W'(NUM_SETS - 1)) begin
+      init_set_r <= init_set_r + LINE_W'(1);
+      if (init_set_r == LINE_W'(LINES - 1)) begin
         init_r      <= 1'b0;
         init_done_r <= 1'b1;
       end
@@ -88,6 +103,9 @@ module bdz_tag_ubuf
   // ===========================================================================
 
   logic       [  UB_DEPTH-1:0]                ub_valid_r;
+  logic       [  UB_DEPTH-1:0]                ub_dead_r;
+  logic       [  UB_DEPTH-1:0]                ub_live;
+  logic       [  UB_DEPTH-1:0]                inst_kill;
   logic       [  UB_DEPTH-1:0][SET_W_MAX-1:0] ub_set_r;
   logic       [  UB_DEPTH-1:0][    WAY_W-1:0] ub_way_r;
   tag_entry_t [  UB_DEPTH-1:0]                ub_entry_r;
@@ -109,12 +127,21 @@ module bdz_tag_ubuf
   logic       [     WAY_W-1:0]                drain_way_r;
   logic       [  UB_DEPTH-1:0][ UB_AGE_W-1:0] ub_age_r;
 
+  // An install drops every entry of its line. A dropped entry keeps its
+  // place until it reaches the head, where it leaves without a RAM write.
+  always_comb begin
+    for (int i = 0; i < UB_DEPTH; i++) begin
+      inst_kill[i] = DRAM_TAGS && i_inst_valid && (ub_set_r[i] == key(i_inst_set));
+      ub_live[i]   = ub_valid_r[i] && !ub_dead_r[i];
+    end
+  end
+
   // merge by (set, way), else append at the tail
   always_comb begin
     wr_match     = 1'b0;
     wr_match_idx = '0;
     for (int i = 0; i < UB_DEPTH; i++) begin
-      if (ub_valid_r[i] && (ub_set_r[i] == i_wr_set) && (ub_way_r[i] == i_wr_way)) begin
+      if (ub_live[i] && (ub_set_r[i] == key(i_wr_set)) && (ub_way_r[i] == i_wr_way)) begin
         wr_match     = 1'b1;
         wr_match_idx = UB_IDX_W'(i);
       end
@@ -124,7 +151,7 @@ module bdz_tag_ubuf
 
   // The head drains in a cycle without a read. A write that merges into it in
   // the same cycle keeps it, because the RAM only receives the older contents.
-  assign drain      = !init_r && !i_rd_valid && drain_ok_r;
+  assign drain      = !init_r && !i_rd_valid && !i_inst_valid && drain_ok_r;
   assign drain_keep = i_wr_valid && wr_match && (wr_match_idx == head_r);
   assign pop        = drain && !drain_keep;
   assign head_nxt   = head_r + UB_IDX_W'(pop);
@@ -144,6 +171,15 @@ module bdz_tag_ubuf
         ub_valid_r[tail_r] <= 1'b1;
         tail_r             <= tail_r + UB_IDX_W'(1);
       end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ub_dead_r <= '0;
+    end else begin
+      ub_dead_r <= ub_dead_r | (inst_kill & ub_valid_r);
+      if (wr_new) ub_dead_r[tail_r] <= 1'b0;
     end
   end
 
@@ -167,7 +203,7 @@ module bdz_tag_ubuf
       end else begin
         ub_entry_r[tail_r] <= i_wr_entry;
         ub_init_r[tail_r]  <= i_wr_init;
-        ub_set_r[tail_r]   <= i_wr_set;
+        ub_set_r[tail_r]   <= key(i_wr_set);
         ub_way_r[tail_r]   <= i_wr_way;
       end
     end
@@ -183,9 +219,12 @@ module bdz_tag_ubuf
     end
   end
 
+  logic drain_dead_r;
+
   always_ff @(posedge i_clk) begin
-    drain_set_r <= ub_set_r[head_nxt];
-    drain_way_r <= ub_way_r[head_nxt];
+    drain_set_r  <= ub_set_r[head_nxt];
+    drain_way_r  <= ub_way_r[head_nxt];
+    drain_dead_r <= DRAM_TAGS && (ub_dead_r[head_nxt] || inst_kill[head_nxt]);
   end
 
   // Every entry that a maintenance write takes owes one drain, given by a
@@ -229,7 +268,7 @@ module bdz_tag_ubuf
     o_fwd_hit   = '0;
     o_fwd_entry = '0;
     for (int i = 0; i < UB_DEPTH; i++) begin
-      if (ub_valid_r[i] && (ub_set_r[i] == i_q_set)) begin
+      if (ub_live[i] && (ub_set_r[i] == key(i_q_set))) begin
         o_fwd_hit[ub_way_r[i]]   = 1'b1;
         o_fwd_entry[ub_way_r[i]] = ub_entry_r[i];
       end
@@ -313,27 +352,33 @@ module bdz_tag_ubuf
   end
 
   for (genvar w = 0; w < NUM_WAYS; w++) begin : g_way
-    logic             ram_en;
-    logic             ram_we;
-    logic [SET_W-1:0] ram_addr;
-    logic [RAM_W-1:0] ram_wdata;
-    logic [SET_W-1:0] idle_addr;
-    logic             idle_en;
+    logic              ram_en;
+    logic              ram_we;
+    logic [LINE_W-1:0] ram_addr;
+    logic [ RAM_W-1:0] ram_wdata;
+    logic [LINE_W-1:0] idle_addr;
+    logic              idle_en;
 
     // The read of the arbitration stage is the late select, so the address
     // of init and drain is chosen from registers ahead of it. Lookups never
-    // run during init.
+    // run during init. An install takes the port of its cycle whole.
     always_comb begin
       ram_wdata = init_r ? init_word : drain_word;
-      idle_addr = init_r ? init_set_r : drain_set_r[SET_W-1:0];
-      idle_en   = init_r || (drain_ok_r && (drain_way_r == WAY_W'(w)));
-      ram_addr  = i_rd_valid ? i_rd_set[SET_W-1:0] : idle_addr;
+      idle_addr = init_r ? init_set_r : drain_set_r[LINE_W-1:0];
+      idle_en   = init_r || (drain_ok_r && !drain_dead_r && (drain_way_r == WAY_W'(w)));
+      ram_addr  = i_rd_valid ? i_rd_set[LINE_W-1:0] : idle_addr;
       ram_en    = i_rd_valid ? i_rd_en[w] : idle_en;
       ram_we    = !i_rd_valid && idle_en;
+      if (DRAM_TAGS && i_inst_valid) begin
+        ram_wdata = i_inst_word[w];
+        ram_addr  = i_inst_set[LINE_W-1:0];
+        ram_en    = i_inst_en[w];
+        ram_we    = 1'b1;
+      end
     end
 
     bdz_ram_1p #(
-        .DEPTH(NUM_SETS),
+        .DEPTH(LINES),
         .WIDTH(RAM_W)
     ) u_ram (
         .i_clk  (i_clk),
@@ -387,16 +432,43 @@ module bdz_tag_ubuf
       drain |-> (ub_valid_r[head_r] && (ub_set_r[head_r] == drain_set_r)
                  && (ub_way_r[head_r] == drain_way_r)));
 
+  a_drain_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      drain && !drain_dead_r |-> !ub_dead_r[head_r]);
+
   a_no_write_in_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) init_r |-> !(i_wr_valid || i_rd_valid));
 
   a_unique_set_way :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ub_pairs_unique());
 
+  // an install never meets a live entry of its line after the drop
+  logic [SET_W_MAX-1:0] inst_set_r;
+
+  always_ff @(posedge i_clk) inst_set_r <= key(i_inst_set);
+
+  function automatic logic line_held(input logic [SET_W_MAX-1:0] line);
+    for (int i = 0; i < UB_DEPTH; i++) begin
+      if (ub_live[i] && (ub_set_r[i] == line)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  a_install_dropped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_inst_valid |=> !line_held(inst_set_r));
+
+  a_install_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_inst_valid |-> !(i_rd_valid || init_r || (i_wr_valid && (key(
+      i_wr_set
+  ) == key(
+      i_inst_set
+  )))));
+
   function automatic logic ub_pairs_unique();
     for (int i = 0; i < UB_DEPTH; i++) begin
       for (int j = i + 1; j < UB_DEPTH; j++) begin
-        if (ub_valid_r[i] && ub_valid_r[j] && (ub_set_r[i] == ub_set_r[j])
+        if (ub_live[i] && ub_live[j] && (ub_set_r[i] == ub_set_r[j])
             && (ub_way_r[i] == ub_way_r[j]))
           return 1'b0;
       end
