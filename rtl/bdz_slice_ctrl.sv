@@ -5,8 +5,9 @@
 module bdz_slice_ctrl
   import bdz_pkg::*;
 #(
-    parameter int NUM_SETS = 16384,
-    parameter int SLICE_ID = 0
+    parameter int NUM_SETS       = 16384,
+    parameter int TAG_CACHE_SETS = 16384,
+    parameter int SLICE_ID       = 0
 ) (
     input logic       i_clk,
     input logic       i_rst_n,
@@ -61,6 +62,20 @@ module bdz_slice_ctrl
     input logic                i_evict_credit,
     input logic                i_rowwr_credit,
 
+    // tag blocks; lane 0 of the fetch carries a dirty line's block, lane 1
+    // fetches a clean line
+    output logic                    [            1:0] o_blk_fetch_valid,
+    output bdz_tag_pkg::blk_fetch_t [            1:0] o_blk_fetch,
+    output logic                    [SECTOR_BITS-1:0] o_blk_wb_data,
+    // the returned block is taken only in a build with DRAM tags
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                                      i_blk_ret_valid,
+    input  bdz_tag_pkg::blk_ret_t                     i_blk_ret,
+    input  logic                    [SECTOR_BITS-1:0] i_blk_ret_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                                      o_blk_ret_ready,
+    input  logic                                      i_home_init_done,
+
     // maintenance and way power
     input  logic                      i_maint_valid,
     output logic                      o_maint_ready,
@@ -95,185 +110,272 @@ module bdz_slice_ctrl
   // Pipeline to tracker
   // ===========================================================================
 
-  logic                                         q_valid;
-  logic                                         q_hint;
-  logic                                         q_replay;
-  logic         [        MT_W-1:0]              q_entry;
-  logic         [      NODE_W-1:0]              pop_node;
-  logic                                         q_by_way;
-  logic         [        SB_W-1:0]              q_sb;
-  logic         [   SET_W_MAX-1:0]              q_set;
-  logic         [       WAY_W-1:0]              q_way;
-  logic                                         own_hit;
-  logic         [        MT_W-1:0]              own_id;
-  logic         [    NUM_WAYS-1:0]              owned_ways;
-  mt_state_t                                    sel;
-  logic         [             1:0]              free_ok;
-  logic         [             1:0][   MT_W-1:0] free_id;
-  logic                                         node_ok;
-  logic                                         admit_ok;
-  logic                                         alloc_valid;
-  mt_alloc_t                                    alloc;
-  logic                                         victim_valid;
-  mt_alloc_t                                    victim;
-  logic                                         alloc_q_set;
-  logic                                         alloc_q_sb;
-  logic                                         victim_q_set;
-  logic                                         victim_q_sb;
-  logic                                         merge_valid;
-  logic         [        MT_W-1:0]              merge_id;
-  logic         [     SECTORS-1:0]              merge_mask;
-  logic                                         join_valid;
-  logic         [        MT_W-1:0]              join_id;
-  wait_word_t                                   join_word;
-  logic                                         pop_valid;
-  logic         [        MT_W-1:0]              pop_id;
-  logic                                         pop_maint;
-  logic                                         retire_valid;
-  logic                                         retire_squash;
-  logic         [        MT_W-1:0]              retire_id;
-  logic                                         fix_done_valid;
-  logic         [        MT_W-1:0]              fix_done_id;
-  logic                                         rp_valid;
-  lookup_t                                      rp;
-  logic                                         rp_take;
-  logic                                         pipe_maint_busy;
-  logic                                         mt_maint_busy;
-  logic                                         maint_mark;
+  logic                                           q_valid;
+  logic                                           q_hint;
+  logic                                           q_replay;
+  logic         [        MT_W-1:0]                q_entry;
+  logic         [      NODE_W-1:0]                pop_node;
+  logic                                           q_by_way;
+  logic         [        SB_W-1:0]                q_sb;
+  logic         [   SET_W_MAX-1:0]                q_set;
+  logic         [       WAY_W-1:0]                q_way;
+  logic                                           own_hit;
+  logic         [        MT_W-1:0]                own_id;
+  logic         [    NUM_WAYS-1:0]                owned_ways;
+  mt_state_t                                      sel;
+  logic         [             1:0]                free_ok;
+  logic         [             1:0][     MT_W-1:0] free_id;
+  logic                                           node_ok;
+  logic                                           admit_ok;
+  logic                                           alloc_valid;
+  mt_alloc_t                                      alloc;
+  logic                                           victim_valid;
+  mt_alloc_t                                      victim;
+  logic                                           alloc_q_set;
+  logic                                           alloc_q_sb;
+  logic                                           victim_q_set;
+  logic                                           victim_q_sb;
+  logic                                           merge_valid;
+  logic         [        MT_W-1:0]                merge_id;
+  logic         [     SECTORS-1:0]                merge_mask;
+  logic                                           join_valid;
+  logic         [        MT_W-1:0]                join_id;
+  wait_word_t                                     join_word;
+  logic                                           pop_valid;
+  logic         [        MT_W-1:0]                pop_id;
+  logic                                           pop_maint;
+  logic                                           retire_valid;
+  logic                                           retire_squash;
+  logic         [        MT_W-1:0]                retire_id;
+  logic                                           fix_done_valid;
+  logic         [        MT_W-1:0]                fix_done_id;
+  logic                                           rp_valid;
+  lookup_t                                        rp;
+  logic                                           rp_take;
+  logic                                           pipe_maint_busy;
+  logic                                           mt_maint_busy;
+  logic                                           maint_mark;
+
+  // ===========================================================================
+  // Pipeline to tracker, line owners
+  // ===========================================================================
+
+  logic                                           rp_turn;
+  logic                                           line_own_hit;
+  logic         [        MT_W-1:0]                line_own_id;
+  logic                                           line_own_rearm;
+  logic                                           line_free_ok;
+  logic         [        MT_W-1:0]                line_free_id;
+  logic                                           line_free_two;
+  logic                                           line_rd_valid;
+  logic         [        MT_W-1:0]                line_rd_id;
+  logic         [   SET_W_MAX-1:0]                line_rd_old_set;
+  logic         [   SET_W_MAX-1:0]                line_rd_new_set;
+  logic         [LINE_ENTRIES-1:0][SET_W_MAX-1:0] line_target;
+  logic         [LINE_ENTRIES-1:0]                line_next_flag;
+  logic         [LINE_ENTRIES-1:0]                line_maint_flag;
+  logic                                           tracker_fetch_valid;
+  blk_fetch_t                                     tracker_fetch;
+  // the tracker takes these once it keeps line owners
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                           line_alloc_valid;
+  line_alloc_t                                    line_alloc;
+  logic                                           line_dirty_valid;
+  logic         [        MT_W-1:0]                line_dirty_id;
+  logic                                           line_rd_take;
+  logic                                           line_rd_done_valid;
+  logic         [        MT_W-1:0]                line_rd_done_id;
+  logic                                           line_inst_valid;
+  logic         [        MT_W-1:0]                line_inst_id;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ===========================================================================
+  // Pipeline to next-line fetch
+  // ===========================================================================
+
+  logic                                           ln_probe_valid;
+  logic         [   SET_W_MAX-1:0]                ln_probe_set;
+  // the next-line fetch unit takes these
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                           ln_probe_ready;
+  logic                                           ln_alloc_valid;
+  logic         [        SB_W-1:0]                ln_alloc_sb;
+  logic                                           ln_use;
+  logic                                           ln_waste;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
   // Pipeline to filter and prefetcher
   // ===========================================================================
 
-  logic                                         touch_rd_valid;
-  logic         [        SB_W-1:0]              touch_rd_sb;
-  logic                                         touched;
-  logic                                         touch_stall;
-  logic                                         touch_stall_nxt;
-  logic                                         touch_upd_valid;
-  logic         [        SB_W-1:0]              touch_upd_sb;
-  logic                                         pf_q_valid;
-  logic         [     SADDR_W-1:0]              pf_q_saddr;
-  logic         [    NUM_WAYS-1:0]              pf_q_hit;
-  logic         [    NUM_WAYS-1:0][SECTORS-1:0] pf_q_present;
-  logic                                         pf_drop_valid;
-  mt_done_t                                     pf_drop;
-  logic                                         pf_cand_valid;
-  logic         [SECTOR_IDX_W-1:0]              pf_cand_sector;
-  logic                                         pf_allow;
-  logic                                         pf_access;
-  logic                                         pf_ok;
-  logic                                         pf_issue;
-  logic                                         pf_throttled;
-  slice_event_t                                 pipe_event;
+  logic                                           touch_rd_valid;
+  logic         [        SB_W-1:0]                touch_rd_sb;
+  logic                                           touched;
+  logic                                           touch_stall;
+  logic                                           touch_stall_nxt;
+  logic                                           touch_upd_valid;
+  logic         [        SB_W-1:0]                touch_upd_sb;
+  logic                                           pf_q_valid;
+  logic         [     SADDR_W-1:0]                pf_q_saddr;
+  logic         [    NUM_WAYS-1:0]                pf_q_hit;
+  logic         [    NUM_WAYS-1:0][  SECTORS-1:0] pf_q_present;
+  logic                                           pf_drop_valid;
+  mt_done_t                                       pf_drop;
+  logic                                           pf_cand_valid;
+  logic         [SECTOR_IDX_W-1:0]                pf_cand_sector;
+  logic                                           pf_allow;
+  logic                                           pf_access;
+  logic                                           pf_ok;
+  logic                                           pf_issue;
+  logic                                           pf_throttled;
+  slice_event_t                                   pipe_event;
 
   // ===========================================================================
   // Tag pipeline
   // ===========================================================================
 
   bdz_tag_pipe #(
-      .NUM_SETS(NUM_SETS),
-      .SLICE_ID(SLICE_ID)
+      .NUM_SETS      (NUM_SETS),
+      .TAG_CACHE_SETS(TAG_CACHE_SETS),
+      .SLICE_ID      (SLICE_ID)
   ) u_pipe (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_cfg            (cfg_r),
-      .i_req_valid      (i_req_valid),
-      .o_req_ready      (o_req_ready),
-      .i_req            (i_req),
-      .o_chq_unused     (o_chq_unused),
-      .o_farq_unused    (o_farq_unused),
-      .o_wdone_valid    (o_wdone_valid),
-      .o_wdone          (o_wdone),
-      .o_drop_valid     (o_drop_valid),
-      .o_drop_wslot     (o_drop_wslot),
-      .o_init_done      (o_init_done),
-      .o_chq_valid      (o_chq_valid),
-      .o_chq            (o_chq),
-      .o_farq_valid     (o_farq_valid),
-      .o_farq           (o_farq),
-      .i_farq_pf_space  (i_farq_pf_space),
-      .o_rowwr_valid    (o_rowwr_valid),
-      .o_rowwr          (o_rowwr),
-      .o_evict_valid    (o_evict_valid),
-      .o_evict          (o_evict),
-      .o_errrsp_valid   (o_errrsp_valid),
-      .o_errrsp         (o_errrsp),
-      .i_evict_credit   (i_evict_credit),
-      .i_rowwr_credit   (i_rowwr_credit),
-      .i_maint_valid    (i_maint_valid),
-      .o_maint_ready    (o_maint_ready),
-      .i_maint          (i_maint),
-      .o_maint_busy     (pipe_maint_busy),
-      .i_way_lookup_en  (i_way_lookup_en),
-      .i_way_alloc_en   (i_way_alloc_en),
-      .i_tag_inj_valid  (i_tag_inj_valid),
-      .i_tag_inj_double (i_tag_inj_double),
-      .o_tag_inj_done   (o_tag_inj_done),
-      .o_q_valid        (q_valid),
-      .o_q_hint         (q_hint),
-      .o_q_replay       (q_replay),
-      .o_q_entry        (q_entry),
-      .o_q_by_way       (q_by_way),
-      .o_q_sb           (q_sb),
-      .o_q_set          (q_set),
-      .o_q_way          (q_way),
-      .i_own_hit        (own_hit),
-      .i_own_id         (own_id),
-      .i_owned_ways     (owned_ways),
-      .i_sel            (sel),
-      .i_free_ok        (free_ok),
-      .i_free_id        (free_id),
-      .i_node_ok        (node_ok),
-      .i_admit_ok       (admit_ok),
-      .o_alloc_valid    (alloc_valid),
-      .o_alloc          (alloc),
-      .o_victim_valid   (victim_valid),
-      .o_victim         (victim),
-      .o_alloc_s2_set   (alloc_q_set),
-      .o_alloc_s2_sb    (alloc_q_sb),
-      .o_victim_s2_set  (victim_q_set),
-      .o_victim_s2_sb   (victim_q_sb),
-      .o_merge_valid    (merge_valid),
-      .o_merge_id       (merge_id),
-      .o_merge_mask     (merge_mask),
-      .o_join_valid     (join_valid),
-      .o_join_id        (join_id),
-      .o_join_word      (join_word),
-      .o_pop_valid      (pop_valid),
-      .o_pop_id         (pop_id),
-      .o_pop_node       (pop_node),
-      .o_pop_maint      (pop_maint),
-      .o_retire_valid   (retire_valid),
-      .o_retire_squash  (retire_squash),
-      .o_retire_id      (retire_id),
-      .o_fix_done_valid (fix_done_valid),
-      .o_fix_done_id    (fix_done_id),
-      .i_rp_valid       (rp_valid),
-      .i_rp             (rp),
-      .o_rp_take        (rp_take),
-      .o_touch_rd_valid (touch_rd_valid),
-      .o_touch_rd_sb    (touch_rd_sb),
-      .i_touched        (touched),
-      .i_touch_stall    (touch_stall),
-      .i_touch_stall_nxt(touch_stall_nxt),
-      .o_touch_upd_valid(touch_upd_valid),
-      .o_touch_upd_sb   (touch_upd_sb),
-      .o_pf_q_valid     (pf_q_valid),
-      .o_pf_q_saddr     (pf_q_saddr),
-      .o_pf_q_hit       (pf_q_hit),
-      .o_pf_q_present   (pf_q_present),
-      .i_pf_cand_valid  (pf_cand_valid),
-      .i_pf_cand_sector (pf_cand_sector),
-      .i_pf_allow       (pf_allow),
-      .i_probe_hit      (i_probe_hit),
-      .o_pf_access      (pf_access),
-      .o_pf_ok          (pf_ok),
-      .o_pf_issue       (pf_issue),
-      .o_pf_drop_valid  (pf_drop_valid),
-      .o_pf_drop        (pf_drop),
-      .o_event          (pipe_event),
-      .o_err_event      (o_err_event)
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_cfg               (cfg_r),
+      .i_req_valid         (i_req_valid),
+      .o_req_ready         (o_req_ready),
+      .i_req               (i_req),
+      .o_chq_unused        (o_chq_unused),
+      .o_farq_unused       (o_farq_unused),
+      .o_wdone_valid       (o_wdone_valid),
+      .o_wdone             (o_wdone),
+      .o_drop_valid        (o_drop_valid),
+      .o_drop_wslot        (o_drop_wslot),
+      .o_init_done         (o_init_done),
+      .o_chq_valid         (o_chq_valid),
+      .o_chq               (o_chq),
+      .o_farq_valid        (o_farq_valid),
+      .o_farq              (o_farq),
+      .i_farq_pf_space     (i_farq_pf_space),
+      .o_rowwr_valid       (o_rowwr_valid),
+      .o_rowwr             (o_rowwr),
+      .o_evict_valid       (o_evict_valid),
+      .o_evict             (o_evict),
+      .o_errrsp_valid      (o_errrsp_valid),
+      .o_errrsp            (o_errrsp),
+      .i_evict_credit      (i_evict_credit),
+      .i_rowwr_credit      (i_rowwr_credit),
+      .i_maint_valid       (i_maint_valid),
+      .o_maint_ready       (o_maint_ready),
+      .i_maint             (i_maint),
+      .o_maint_busy        (pipe_maint_busy),
+      .i_way_lookup_en     (i_way_lookup_en),
+      .i_way_alloc_en      (i_way_alloc_en),
+      .i_tag_inj_valid     (i_tag_inj_valid),
+      .i_tag_inj_double    (i_tag_inj_double),
+      .o_tag_inj_done      (o_tag_inj_done),
+      .o_q_valid           (q_valid),
+      .o_q_hint            (q_hint),
+      .o_q_replay          (q_replay),
+      .o_q_entry           (q_entry),
+      .o_q_by_way          (q_by_way),
+      .o_q_sb              (q_sb),
+      .o_q_set             (q_set),
+      .o_q_way             (q_way),
+      .i_own_hit           (own_hit),
+      .i_own_id            (own_id),
+      .i_owned_ways        (owned_ways),
+      .i_sel               (sel),
+      .i_free_ok           (free_ok),
+      .i_free_id           (free_id),
+      .i_node_ok           (node_ok),
+      .i_admit_ok          (admit_ok),
+      .o_alloc_valid       (alloc_valid),
+      .o_alloc             (alloc),
+      .o_victim_valid      (victim_valid),
+      .o_victim            (victim),
+      .o_alloc_s2_set      (alloc_q_set),
+      .o_alloc_s2_sb       (alloc_q_sb),
+      .o_victim_s2_set     (victim_q_set),
+      .o_victim_s2_sb      (victim_q_sb),
+      .o_merge_valid       (merge_valid),
+      .o_merge_id          (merge_id),
+      .o_merge_mask        (merge_mask),
+      .o_join_valid        (join_valid),
+      .o_join_id           (join_id),
+      .o_join_word         (join_word),
+      .o_pop_valid         (pop_valid),
+      .o_pop_id            (pop_id),
+      .o_pop_node          (pop_node),
+      .o_pop_maint         (pop_maint),
+      .o_retire_valid      (retire_valid),
+      .o_retire_squash     (retire_squash),
+      .o_retire_id         (retire_id),
+      .o_fix_done_valid    (fix_done_valid),
+      .o_fix_done_id       (fix_done_id),
+      .i_rp_valid          (rp_valid),
+      .i_rp                (rp),
+      .i_rp_turn           (rp_turn),
+      .o_rp_take           (rp_take),
+      .i_line_own_hit      (line_own_hit),
+      .i_line_own_id       (line_own_id),
+      .i_line_own_rearm    (line_own_rearm),
+      .i_line_free_ok      (line_free_ok),
+      .i_line_free_id      (line_free_id),
+      .i_line_free_two     (line_free_two),
+      .o_line_alloc_valid  (line_alloc_valid),
+      .o_line_alloc        (line_alloc),
+      .o_line_dirty_valid  (line_dirty_valid),
+      .o_line_dirty_id     (line_dirty_id),
+      .i_line_rd_valid     (line_rd_valid),
+      .i_line_rd_id        (line_rd_id),
+      .i_line_rd_old_set   (line_rd_old_set),
+      .i_line_rd_new_set   (line_rd_new_set),
+      .o_line_rd_take      (line_rd_take),
+      .o_line_rd_done_valid(line_rd_done_valid),
+      .o_line_rd_done_id   (line_rd_done_id),
+      .i_line_target       (line_target),
+      .i_line_next_flag    (line_next_flag),
+      .i_line_maint_flag   (line_maint_flag),
+      .o_line_inst_valid   (line_inst_valid),
+      .o_line_inst_id      (line_inst_id),
+      .o_blk_fetch_valid   (o_blk_fetch_valid[0]),
+      .o_blk_fetch         (o_blk_fetch[0]),
+      .o_blk_wb_data       (o_blk_wb_data),
+      .i_blk_ret_valid     (i_blk_ret_valid),
+      .i_blk_ret           (i_blk_ret),
+      .i_blk_ret_data      (i_blk_ret_data),
+      .o_blk_ret_ready     (o_blk_ret_ready),
+      .i_home_init_done    (i_home_init_done),
+      .i_probe_valid       (ln_probe_valid),
+      .i_probe_set         (ln_probe_set),
+      .o_probe_ready       (ln_probe_ready),
+      .o_ln_alloc_valid    (ln_alloc_valid),
+      .o_ln_alloc_sb       (ln_alloc_sb),
+      .o_ln_use            (ln_use),
+      .o_ln_waste          (ln_waste),
+      .o_touch_rd_valid    (touch_rd_valid),
+      .o_touch_rd_sb       (touch_rd_sb),
+      .i_touched           (touched),
+      .i_touch_stall       (touch_stall),
+      .i_touch_stall_nxt   (touch_stall_nxt),
+      .o_touch_upd_valid   (touch_upd_valid),
+      .o_touch_upd_sb      (touch_upd_sb),
+      .o_pf_q_valid        (pf_q_valid),
+      .o_pf_q_saddr        (pf_q_saddr),
+      .o_pf_q_hit          (pf_q_hit),
+      .o_pf_q_present      (pf_q_present),
+      .i_pf_cand_valid     (pf_cand_valid),
+      .i_pf_cand_sector    (pf_cand_sector),
+      .i_pf_allow          (pf_allow),
+      .i_probe_hit         (i_probe_hit),
+      .o_pf_access         (pf_access),
+      .o_pf_ok             (pf_ok),
+      .o_pf_issue          (pf_issue),
+      .o_pf_drop_valid     (pf_drop_valid),
+      .o_pf_drop           (pf_drop),
+      .o_event             (pipe_event),
+      .o_err_event         (o_err_event)
   );
 
   // ===========================================================================
@@ -338,6 +440,33 @@ module bdz_slice_ctrl
       .i_maint_mark         (maint_mark),
       .o_maint_busy         (mt_maint_busy)
   );
+
+  // Line owners are not yet kept by the tracker, so it answers that no line
+  // has an owner and none is free. No line entry ever asks for a read slot,
+  // an install or a fetch, and no probe is issued.
+  always_comb begin
+    rp_turn             = 1'b0;
+    line_own_hit        = 1'b0;
+    line_own_id         = '0;
+    line_own_rearm      = 1'b0;
+    line_free_ok        = 1'b0;
+    line_free_id        = '0;
+    line_free_two       = 1'b0;
+    line_rd_valid       = 1'b0;
+    line_rd_id          = '0;
+    line_rd_old_set     = '0;
+    line_rd_new_set     = '0;
+    line_target         = '0;
+    line_next_flag      = '0;
+    line_maint_flag     = '0;
+    tracker_fetch_valid = 1'b0;
+    tracker_fetch       = '0;
+    ln_probe_valid      = 1'b0;
+    ln_probe_set        = '0;
+  end
+
+  assign o_blk_fetch_valid[1] = tracker_fetch_valid;
+  assign o_blk_fetch[1]       = tracker_fetch;
 
   // ===========================================================================
   // Allocation filter and prefetcher
