@@ -152,6 +152,15 @@ module bdz_slice
   // Control side
   // ===========================================================================
 
+  // Tag blocks move only in a build with DRAM tags, which the data side does
+  // not serve yet: no block returns and the homes count as written.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                    [1:0]             blk_fetch_valid;
+  bdz_tag_pkg::blk_fetch_t [1:0]             blk_fetch;
+  logic                    [SECTOR_BITS-1:0] blk_wb_data;
+  logic                                      blk_ret_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   bdz_slice_ctrl #(
       .NUM_SETS(NUM_SETS),
       .SLICE_ID(SLICE_ID)
@@ -203,6 +212,14 @@ module bdz_slice
       .i_tag_inj_valid      (i_tag_inj_valid),
       .i_tag_inj_double     (i_tag_inj_double),
       .o_tag_inj_done       (o_tag_inj_done),
+      .o_blk_fetch_valid    (blk_fetch_valid),
+      .o_blk_fetch          (blk_fetch),
+      .o_blk_wb_data        (blk_wb_data),
+      .i_blk_ret_valid      (1'b0),
+      .i_blk_ret            ('0),
+      .i_blk_ret_data       ('0),
+      .o_blk_ret_ready      (blk_ret_ready),
+      .i_home_init_done     (1'b1),
       .o_event              (ctrl_event),
       .o_err_event          (o_err_event[0])
   );
