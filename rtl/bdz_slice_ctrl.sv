@@ -382,7 +382,10 @@ module bdz_slice_ctrl
   // Miss tracker
   // ===========================================================================
 
-  bdz_miss_tracker u_tracker (
+  bdz_miss_tracker #(
+      .NUM_SETS      (NUM_SETS),
+      .TAG_CACHE_SETS(TAG_CACHE_SETS)
+  ) u_tracker (
       .i_clk                (i_clk),
       .i_rst_n              (i_rst_n),
       .i_q_valid            (q_valid),
