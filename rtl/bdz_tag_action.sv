@@ -60,6 +60,7 @@ module bdz_tag_action
     // tag cache
     input  logic        [ NUM_WAYS-1:0] i_line_match,
     input  line_state_t                 i_line_state,
+    input  logic                        i_line_holds,
     input  line_op_e                    i_line_op,
     input  logic                        i_line_own_hit,
     input  logic        [     MT_W-1:0] i_line_own_id,
@@ -145,7 +146,7 @@ module bdz_tag_action
   localparam int LTAG_W = SET_W - LINE_W;
   localparam int TAG_W = 32 - LINE_W;
   localparam int LINE_ID0 = MT_ENTRIES - LINE_ENTRIES;
-  localparam err_type_e ERR_LINE_LOST = err_type_e'(3'd6);
+
 
   typedef enum logic [4:0] {
     A_NONE,
@@ -175,48 +176,50 @@ module bdz_tag_action
   } action_e;
 
   // line outcome
-  logic                          line_slot;
-  logic                          line_entry_rp;
-  logic                          owner_lookup;
-  logic                          holds;
-  logic                          line_case;
-  logic                          probe_ok;
-  action_e                       line_action;
-  logic                          clean_any;
-  logic       [       WAY_W-1:0] clean_way;
-  logic       [   SET_W_MAX-1:0] held_set;
+  logic                            line_slot;
+  logic                            line_entry_rp;
+  logic                            owner_lookup;
+  logic                            holds;
+  logic                            line_case;
+  logic                            probe_ok;
+  action_e                         line_action;
+  logic                            clean_any;
+  logic       [         WAY_W-1:0] clean_way;
+  logic       [     SET_W_MAX-1:0] held_set;
+  logic                            parity_ok;
+  logic       [LINE_TAG_W_MAX-1:0] held_tag;
 
   // lookup fields
-  logic                          is_req;
-  logic       [SECTOR_IDX_W-1:0] sector;
-  logic       [     SECTORS-1:0] sector_bit;
-  logic                          wr;
-  logic                          full_sector;
-  logic                          whole;
-  logic                          ch;
-  logic                          hit_any;
-  logic       [       WAY_W-1:0] hit_way;
-  tag_entry_t                    cur;
-  logic                          ue_any;
-  logic       [       WAY_W-1:0] ue_way;
-  logic                          ce_any;
-  logic       [       WAY_W-1:0] ce_way;
-  logic                          ce_fix;
-  logic                          replay_ok;
-  logic                          fix_ok;
-  logic                          owned;
-  logic                          alloc_ok;
-  logic       [    NUM_WAYS-1:0] allowed;
-  logic       [    NUM_WAYS-1:0] invalid_allowed;
-  logic       [       WAY_W-1:0] victim_way;
+  logic                            is_req;
+  logic       [  SECTOR_IDX_W-1:0] sector;
+  logic       [       SECTORS-1:0] sector_bit;
+  logic                            wr;
+  logic                            full_sector;
+  logic                            whole;
+  logic                            ch;
+  logic                            hit_any;
+  logic       [         WAY_W-1:0] hit_way;
+  tag_entry_t                      cur;
+  logic                            ue_any;
+  logic       [         WAY_W-1:0] ue_way;
+  logic                            ce_any;
+  logic       [         WAY_W-1:0] ce_way;
+  logic                            ce_fix;
+  logic                            replay_ok;
+  logic                            fix_ok;
+  logic                            owned;
+  logic                            alloc_ok;
+  logic       [      NUM_WAYS-1:0] allowed;
+  logic       [      NUM_WAYS-1:0] invalid_allowed;
+  logic       [         WAY_W-1:0] victim_way;
   // present bits of the victim are dropped with it
   /* verilator lint_off UNUSEDSIGNAL */
-  tag_entry_t                    victim;
+  tag_entry_t                      victim;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic       [       WAY_W-1:0] maint_way;
-  tag_entry_t                    maint_entry;
-  logic       [        SB_W-1:0] maint_sb;
-  logic       [        SB_W-1:0] victim_sb;
+  logic       [         WAY_W-1:0] maint_way;
+  tag_entry_t                      maint_entry;
+  logic       [          SB_W-1:0] maint_sb;
+  logic       [          SB_W-1:0] victim_sb;
 
   always_comb begin
     is_req      = i_lk.kind == LK_REQ;
@@ -271,13 +274,13 @@ module bdz_tag_action
   // Line outcome
   // ===========================================================================
 
-  // The line holds the lookup's set when it is valid and an entry that
-  // checks clean carries the lookup's line tag. Replays and fix-ups of data
+  // The line holds the lookup's set when it is valid and its line tag is the
+  // lookup's. Only when the parity of the line tag fails is the copy of an
+  // entry that checks clean taken instead. Replays and fix-ups of data
   // entries belong to owners of the set that the line holds, so they are
   // performed on it. A replay of a line entry's waiter that finds another
   // set is joined again behind the pass, or re-arms the entry once the pass
   // has ended.
-
   always_comb begin
     line_slot     = DRAM_TAGS && (i_lk.kind == LK_LINE);
     line_entry_rp = DRAM_TAGS && i_lk.from_replay && (i_lk.rp_entry >= MT_W'(LINE_ID0));
@@ -290,9 +293,13 @@ module bdz_tag_action
         clean_way = WAY_W'(w);
       end
     end
-    held_set = i_lk.set;
-    for (int i = 0; i < LTAG_W; i++) held_set[LINE_W+i] = i_view[clean_way].tag[TAG_W-LTAG_W+i];
-    holds = !DRAM_TAGS || (i_line_state.valid && ((i_line_match & i_en & ~i_ue) != '0));
+    parity_ok = !(^{i_line_state.tag, i_line_state.parity});
+    held_tag  = i_line_state.tag;
+    if (!parity_ok) held_tag = stored_line_tag(i_view[clean_way].tag, SET_W, LINE_W);
+    held_set = set_from_line(line_of(i_lk.set, LINE_W), held_tag, SET_W, LINE_W);
+    if (parity_ok) holds = i_line_holds;
+    else holds = i_line_state.valid && ((i_line_match & i_en & ~i_ue) != '0);
+    holds = holds || !DRAM_TAGS;
     probe_ok = !holds && !i_line_own_hit && i_line_free_two;
 
     line_case = 1'b0;
@@ -310,7 +317,7 @@ module bdz_tag_action
 
   assign o_line_holds = holds;
   assign o_line_set   = held_set;
-  assign o_line_lost  = line_slot && !clean_any;
+  assign o_line_lost  = line_slot && !parity_ok && !clean_any;
 
   // ===========================================================================
   // Outcome
@@ -325,8 +332,8 @@ module bdz_tag_action
         LK_REQ: begin
           if (i_lk.from_replay && !replay_ok) action = A_CANCEL;
           else if (!i_lk.from_replay && !i_lk.from_retry && i_retry_match) action = A_CANCEL;
-          else if (ue_any) action = A_UE;
           else if (line_case) action = line_action;
+          else if (ue_any) action = A_UE;
           else if (owned) begin
             // a waiter of a line entry sees the state of its own entry, not the owner's
             if (i_sel.done || line_entry_rp) action = A_JOIN;
@@ -351,7 +358,7 @@ module bdz_tag_action
         end
         LK_MAINT: begin
           if (i_lk.from_replay && !replay_ok) action = A_CANCEL;
-          else if (line_case && ((i_lk.maint.op == MOP_INIT) || !ue_any)) action = line_action;
+          else if (line_case) action = line_action;
           else if (i_lk.maint.op == MOP_INIT) action = A_M_INIT;
           else if (ue_any) action = A_UE;
           else if (owned) action = A_JOIN;
@@ -580,7 +587,7 @@ module bdz_tag_action
           o_join_id    = i_lk.rp_entry;
         end
         A_LINE_READ: begin
-          if (!clean_any) begin
+          if (o_line_lost) begin
             o_err_event.valid = 1'b1;
             o_err_event.kind  = ERR_LINE_LOST;
             o_err_event.set   = SET_W_MAX'(i_lk.set[LINE_W-1:0]);
@@ -809,7 +816,7 @@ module bdz_tag_action
       o_tag_wr_way   = ce_fix ? ce_way : hit_way;
       o_tag_wr_entry = ce_fix ? i_view[ce_way] : cur;
     end
-    for (int i = 0; i < LTAG_W; i++) o_tag_wr_entry.tag[TAG_W-LTAG_W+i] = held_set[LINE_W+i];
+    for (int i = 0; i < LTAG_W; i++) o_tag_wr_entry.tag[TAG_W-LTAG_W+i] = held_tag[i];
   end
 
   // ===========================================================================
@@ -835,10 +842,12 @@ module bdz_tag_action
   assign o_line_use = DRAM_TAGS && i_valid && is_req && !o_cancel && holds && i_line_state.next;
 
   always_comb begin
-    o_line_wr_valid       = DRAM_TAGS && !line_slot && (o_tag_wr_valid || o_line_use);
-    o_line_wr_state       = i_line_state;
-    o_line_wr_state.dirty = i_line_state.dirty || o_tag_wr_valid;
-    o_line_wr_state.next  = i_line_state.next && !o_line_use;
+    o_line_wr_valid        = DRAM_TAGS && !line_slot && (o_tag_wr_valid || o_line_use);
+    o_line_wr_state        = i_line_state;
+    o_line_wr_state.tag    = held_tag;
+    o_line_wr_state.parity = ^held_tag;
+    o_line_wr_state.dirty  = i_line_state.dirty || o_tag_wr_valid;
+    o_line_wr_state.next   = i_line_state.next && !o_line_use;
   end
 
   // The tracker matches this lookup's allocation and victim against the

@@ -46,6 +46,7 @@ module bdz_tag_arb
     input  logic                     i_line_rd_valid,
     input  logic     [     MT_W-1:0] i_line_rd_id,
     input  logic     [SET_W_MAX-1:0] i_line_rd_set,
+    input  logic                     i_line_rd_maint,
     output logic                     o_line_rd_take,
     input  logic                     i_probe_valid,
     input  logic     [SET_W_MAX-1:0] i_probe_set,
@@ -84,6 +85,10 @@ module bdz_tag_arb
   logic                    inst_host;
   logic                    inst_maint;
   logic                    line_rd;
+  logic                    line_rd_maint;
+  logic                    maint_line;
+  logic                    line_turn;
+  logic                    take_mread;
   logic                    rp_host;
   logic                    rp_turn;
   logic                    maint_want;
@@ -107,15 +112,19 @@ module bdz_tag_arb
 
   assign o_req_ready = ready_r;
 
-  // Installs of maintenance fills and the replays of their waiters count as
-  // maintenance and take its turns.
+  // The read slots and installs of maintenance fills and the replays of their
+  // waiters count as maintenance and take its turns. A turn owed to one of
+  // them is taken past a busy retry queue, because a walk lookup parked for
+  // want of a line entry may wait in that queue for this very fill.
   always_comb begin
     inst_host  = DRAM_TAGS && i_inst_valid && !i_inst_maint;
     inst_maint = DRAM_TAGS && i_inst_valid && i_inst_maint;
-    line_rd    = DRAM_TAGS && i_line_rd_valid;
+    line_rd    = DRAM_TAGS && i_line_rd_valid && !i_line_rd_maint;
+    line_rd_maint = DRAM_TAGS && i_line_rd_valid && i_line_rd_maint;
     rp_turn    = DRAM_TAGS && i_rp_valid && i_rp_turn;
     rp_host    = i_rp_valid && !rp_turn;
-    maint_want = i_maint_valid || inst_maint || rp_turn;
+    maint_line = inst_maint || line_rd_maint || rp_turn;
+    maint_want = i_maint_valid || maint_line;
     home_ok    = !DRAM_TAGS || i_home_init_done;
   end
 
@@ -148,14 +157,16 @@ module bdz_tag_arb
     take_inst = s0_open && !take_router && inst_host;
     take_line_rd = s0_open && !take_router && !take_inst && line_rd;
     take_replay = s0_open && !take_router && !take_inst && !take_line_rd && rp_host;
+    line_turn = maint_line && ((maint_pend_r != '0) || maint_due);
     take_retry = s0_open && !take_router && !take_inst && !take_line_rd && !take_replay
-        && i_retry_head_valid;
-    maint_slot  = s0_open && !take_router && !take_inst && !take_line_rd && !take_replay
-        && !take_retry && maint_want && i_retry_empty;
+        && !line_turn && i_retry_head_valid;
+    maint_slot = s0_open && !take_router && !take_inst && !take_line_rd && !take_replay
+        && maint_want && (line_turn || (!take_retry && i_retry_empty));
     o_maint_drain = maint_slot && i_maint_owed;
     take_minst = maint_slot && !i_maint_owed && inst_maint;
-    take_turn = maint_slot && !i_maint_owed && !inst_maint && rp_turn;
-    take_maint = maint_slot && !i_maint_owed && !inst_maint && !rp_turn;
+    take_mread = maint_slot && !i_maint_owed && !inst_maint && line_rd_maint;
+    take_turn = maint_slot && !i_maint_owed && !inst_maint && !line_rd_maint && rp_turn;
+    take_maint = maint_slot && !i_maint_owed && !maint_line;
     take_probe = DRAM_TAGS && s0_open && !take_router && !take_inst && !take_line_rd
         && !take_replay && !take_retry && !maint_slot && i_probe_valid;
     maint_served = maint_slot && ((maint_pend_r != '0) || maint_due);
@@ -177,15 +188,15 @@ module bdz_tag_arb
   assign o_retry_issue = take_retry;
   assign o_maint_ready = take_maint;
   assign o_inst_take = take_inst || take_minst;
-  assign o_line_rd_take = take_line_rd;
+  assign o_line_rd_take = take_line_rd || take_mread;
   assign o_probe_take = take_probe;
   assign o_valid        = take_router || take_replay || take_retry || take_maint || take_inst
-      || take_line_rd || take_minst || take_turn || take_probe;
+            || take_line_rd || take_minst || take_mread || take_turn || take_probe;
 
   always_comb begin
     o_line_op = LOP_PROBE;
     if (take_inst || take_minst) o_line_op = LOP_INSTALL;
-    else if (take_line_rd) o_line_op = LOP_READ;
+    else if (take_line_rd || take_mread) o_line_op = LOP_READ;
   end
 
   always_comb begin
@@ -197,7 +208,7 @@ module bdz_tag_arb
     end else if (take_inst || take_minst) begin
       o_lk.kind     = LK_LINE;
       o_lk.rp_entry = i_inst_id;
-    end else if (take_line_rd) begin
+    end else if (take_line_rd || take_mread) begin
       o_lk.kind     = LK_LINE;
       o_lk.rp_entry = i_line_rd_id;
     end else if (take_probe) begin
@@ -228,10 +239,10 @@ module bdz_tag_arb
         | ({SET_W_MAX{take_replay || take_turn}} & replay_set)
         | ({SET_W_MAX{take_retry}} & retry_set)
         | ({SET_W_MAX{take_inst || take_minst}} & i_inst_set)
-        | ({SET_W_MAX{take_line_rd}} & i_line_rd_set)
+                | ({SET_W_MAX{take_line_rd || take_mread}} & i_line_rd_set)
         | ({SET_W_MAX{take_probe}} & i_probe_set)
         | ({SET_W_MAX{!take_router && !take_replay && !take_retry && !take_inst && !take_minst
-            && !take_line_rd && !take_turn && !take_probe}} & maint_set);
+                        && !take_line_rd && !take_mread && !take_turn && !take_probe}} & maint_set);
   end
 
   // ===========================================================================
@@ -274,6 +285,7 @@ module bdz_tag_arb
         take_inst,
         take_line_rd,
         take_minst,
+        take_mread,
         take_turn,
         take_probe
       }
@@ -288,7 +300,8 @@ module bdz_tag_arb
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> home_ok);
 
   a_turn_in_maint_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (take_turn || take_minst) |-> maint_slot);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (take_turn || take_minst || take_mread) |-> maint_slot);
 
   a_maint_drain_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_maint_drain |-> !o_valid);
@@ -307,8 +320,7 @@ module bdz_tag_arb
   a_maint_pend_served :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (maint_pend_r != '0) && maint_offered_r && maint_want && s0_open && !rp_host && !inst_host
-      && !line_rd
-      && i_retry_empty |-> maint_slot);
+            && !line_rd && (i_retry_empty || line_turn) |-> maint_slot);
 
   // pending turns stay within their bound, and every turn that falls due is kept
   a_maint_pend_max :

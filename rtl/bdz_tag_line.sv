@@ -20,10 +20,13 @@ module bdz_tag_line
     input logic              i_rd_valid,
     input logic [LINE_W-1:0] i_rd_line,
 
-    // lines of the lookups in S1 and S2, and the state that S2 sees
-    input  logic        [LINE_W-1:0] i_s1_line,
-    input  logic        [LINE_W-1:0] i_s2_line,
-    output line_state_t              o_state,
+    // lines and line tags of the lookups in S1 and S2, and what S2 sees
+    input  logic        [        LINE_W-1:0] i_s1_line,
+    input  logic        [LINE_TAG_W_MAX-1:0] i_s1_tag,
+    input  logic        [        LINE_W-1:0] i_s2_line,
+    input  logic        [LINE_TAG_W_MAX-1:0] i_s2_tag,
+    output line_state_t                      o_state,
+    output logic                             o_holds,
 
     // write from the effects stage
     input logic                     i_wr_valid,
@@ -96,6 +99,24 @@ module bdz_tag_line
 
   assign o_state = s2_word[STATE_W*i_s2_line[PACK_W-1:0]+:STATE_W];
 
+  // The line tag is compared in S1 and registered. S2 compares again only
+  // against a write of its own line in the same cycle, which an install
+  // makes.
+  // only the valid bit and the line tag are compared
+  /* verilator lint_off UNUSEDSIGNAL */
+  line_state_t s1_state;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        s2_holds_r;
+
+  assign s1_state = s1_word[STATE_W*i_s1_line[PACK_W-1:0]+:STATE_W];
+
+  always_ff @(posedge i_clk) begin
+    s2_holds_r <= s1_state.valid && (s1_state.tag == i_s1_tag);
+  end
+
+  assign o_holds = (i_wr_valid && (i_wr_line == i_s2_line))
+      ? (i_wr_state.valid && (i_wr_state.tag == i_s2_tag)) : s2_holds_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) lastw_valid_r <= 1'b0;
     else lastw_valid_r <= ram_we;
@@ -117,6 +138,18 @@ module bdz_tag_line
 
   a_state_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_valid |-> !$isunknown(i_wr_state));
+
+  // the effects stage writes the line that it read two cycles before
+  logic [LINE_W-1:0] s3_line_r;
+
+  always_ff @(posedge i_clk) s3_line_r <= i_s2_line;
+
+  a_write_own_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_valid |-> (i_wr_line == s3_line_r));
+
+  a_holds_forward :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_holds == (o_state.valid && (o_state.tag == i_s2_tag)));
 `endif
 
 endmodule

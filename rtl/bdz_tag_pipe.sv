@@ -269,11 +269,6 @@ module bdz_tag_pipe
   line_slot_t                              s0_slot;
   line_slot_t                              s1_slot_r;
   line_slot_t                              s2_slot_r;
-  // line counter events, until the slice events carry them
-  logic                                    ev_line_hit;
-  logic                                    ev_line_miss;
-  logic                                    ev_line_wb;
-  logic                                    ev_line_next;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
@@ -359,6 +354,7 @@ module bdz_tag_pipe
   // ===========================================================================
 
   logic inst_maint;
+  logic rd_maint;
   logic probe_take;
   logic line_rd_take;
 
@@ -394,6 +390,7 @@ module bdz_tag_pipe
       .i_line_rd_valid   (i_line_rd_valid),
       .i_line_rd_id      (i_line_rd_id),
       .i_line_rd_set     (i_line_rd_old_set),
+      .i_line_rd_maint   (rd_maint),
       .o_line_rd_take    (line_rd_take),
       .i_probe_valid     (i_probe_valid),
       .i_probe_set       (i_probe_set),
@@ -513,6 +510,7 @@ module bdz_tag_pipe
   logic                          retry_match_all;
   logic        [   NUM_WAYS-1:0] line_match;
   line_state_t                   line_state;
+  logic                          line_holds;
   logic                          line_ok;
 
   bdz_tag_stage #(
@@ -679,6 +677,7 @@ module bdz_tag_pipe
       .o_join_word       (act_join_word),
       .i_line_match      (line_match),
       .i_line_state      (line_state),
+      .i_line_holds      (line_holds),
       .i_line_op         (s2_slot_r.op),
       .i_line_own_hit    (i_line_own_hit),
       .i_line_own_id     (i_line_own_id),
@@ -754,8 +753,10 @@ module bdz_tag_pipe
 
   // An install writes the block's bits in place of a touch.
   logic                   s2_install;
+  logic                   s2_line_read;
 
-  assign s2_install = DRAM_TAGS && (s2_r.kind == LK_LINE) && (s2_slot_r.op == LOP_INSTALL);
+  assign s2_install   = DRAM_TAGS && (s2_r.kind == LK_LINE) && (s2_slot_r.op == LOP_INSTALL);
+  assign s2_line_read = DRAM_TAGS && (s2_r.kind == LK_LINE) && (s2_slot_r.op == LOP_READ);
 
   always_comb begin
     act_plru_we = s2_valid_r && (plru_hit || s2_install);
@@ -773,6 +774,12 @@ module bdz_tag_pipe
     act_event.miss   = s2_valid_r && ev_miss;
     act_event.alloc  = s2_valid_r && ev_alloc;
     act_event.evict  = s2_valid_r && ev_evict;
+    if (DRAM_TAGS) begin
+      act_event.line_hit  = s2_valid_r && (s2_r.kind == LK_REQ) && !cancel && act_line_holds;
+      act_event.line_miss = s2_valid_r && act_line_alloc_valid && !act_line_alloc.next;
+      act_event.line_wb   = s2_valid_r && s2_line_read && !act_line_lost;
+      act_event.line_next = s2_valid_r && act_line_alloc_valid && act_line_alloc.next;
+    end
   end
 
   // ===========================================================================
@@ -937,31 +944,26 @@ module bdz_tag_pipe
   assign o_probe_ready   = probe_take;
 
   if (DRAM_TAGS) begin : g_line
-    localparam int BLOCK_ENTRY_W = 128;
-    localparam int BLOCK_PLRU_LSB = 120;
+
 
     logic [LINE_ID_W-1:0] ret_id;
-    logic                 s2_read;
 
     assign ret_id     = i_blk_ret.id;
     assign inst_maint = i_line_maint_flag[ret_id];
     assign inst_set   = i_line_target[ret_id];
-    assign s2_read    = (s2_r.kind == LK_LINE) && (s2_slot_r.op == LOP_READ);
     assign line_ok    = act_line_holds && !i_line_own_hit;
+    assign rd_maint   = i_line_maint_flag[LINE_ID_W'(i_line_rd_id-MT_W'(LINE_ID0))];
 
-    // home of a set's tag block: way 3 of a reserved set in the other channel
-    function automatic near_addr_t home_of_set(input logic [SET_W_MAX-1:0] set);
-      logic       [SET_W_MAX-1:0] reserved;
-      near_addr_t                 home;
-      reserved = '0;
-      for (int i = 1; i < SET_W - 5; i++) reserved[i] = set[i+5];
-      for (int i = SET_W - 5; i < SET_W; i++) reserved[i] = 1'b1;
-      reserved[0] = ~chan_of(set, SET_W) ^ chan_of(reserved, SET_W);
-      home.ch     = ~chan_of(set, SET_W);
-      home.bank   = bank_of(reserved, WAY_W'(3), SET_W);
-      home.row    = row_of(reserved, WAY_W'(3), SET_W);
-      home.col    = set[5:1];
-      return home;
+    // home of a set's tag block, as the data side addresses it
+    function automatic near_addr_t home_near(input logic [SET_W_MAX-1:0] set);
+      home_t      home;
+      near_addr_t near;
+      home      = home_of(set, 1'(SLICE_ID), SET_W);
+      near.ch   = home.chan[0];
+      near.bank = home.bank;
+      near.row  = home.row;
+      near.col  = home.col;
+      return near;
     endfunction
 
     // Install
@@ -975,7 +977,7 @@ module bdz_tag_pipe
       s0_slot.dirty   = i_blk_ret.ce;
       s0_slot.next    = i_line_next_flag[ret_id];
       for (int w = 0; w < NUM_WAYS; w++) begin
-        inst_word[w] = i_blk_ret_data[BLOCK_ENTRY_W*w+:RAM_W];
+        inst_word[w] = i_blk_ret_data[BLOCK_ENTRY_STRIDE*w+:RAM_W];
         if (i_blk_ret.ue[2*w] || i_blk_ret.ue[2*w+1]) begin
           inst_word[w][DATA_BITS+:CHECK_W] = inst_word[w][DATA_BITS+:CHECK_W] ^ POISON_CHECK;
         end
@@ -985,6 +987,16 @@ module bdz_tag_pipe
     // Line state
     logic        state_wr_valid_r;
     line_state_t state_wr_r;
+    line_state_t install_state;
+
+    always_comb begin
+      install_state        = '0;
+      install_state.valid  = 1'b1;
+      install_state.dirty  = s2_slot_r.dirty;
+      install_state.next   = s2_slot_r.next;
+      install_state.tag    = line_tag_of(s2_r.set, SET_W, LINE_W);
+      install_state.parity = ^install_state.tag;
+    end
 
     bdz_tag_line #(
         .LINES(LINES)
@@ -996,8 +1008,11 @@ module bdz_tag_pipe
         .i_rd_valid  (s0_valid),
         .i_rd_line   (s0_set[LINE_W-1:0]),
         .i_s1_line   (s1_r.set[LINE_W-1:0]),
+        .i_s1_tag    (line_tag_of(s1_r.set, SET_W, LINE_W)),
         .i_s2_line   (s2_r.set[LINE_W-1:0]),
+        .i_s2_tag    (line_tag_of(s2_r.set, SET_W, LINE_W)),
         .o_state     (line_state),
+        .o_holds     (line_holds),
         .i_wr_valid  (state_wr_valid_r),
         .i_wr_line   (e_lk.set[LINE_W-1:0]),
         .i_wr_state  (state_wr_r)
@@ -1005,9 +1020,11 @@ module bdz_tag_pipe
 
     // Block read-out
     // The read slot takes the line as the lookups see it. An entry with a
-    // double error goes out as a double error again, and a gated way as an
-    // invalid entry of the old set.
-    logic [SECTOR_BITS-1:0] block;
+    // double error and a gated way go out as invalid entries of the old set.
+    logic [   NUM_WAYS-1:0][BLOCK_ENTRY_MAX-1:0] block_entries;
+    logic [SECTOR_BITS-1:0]                      block;
+
+    assign block = block_pack(block_entries, plru_bits, RAM_W);
 
     for (genvar w = 0; w < NUM_WAYS; w++) begin : g_block
       logic [DATA_BITS-1:0] data;
@@ -1015,9 +1032,9 @@ module bdz_tag_pipe
 
       always_comb begin
         data = {view[w].tag[TAG_W-1:0], view[w].valid, view[w].present, view[w].dirty};
-        if (!s2_en_r[w]) begin
+        if (!s2_en_r[w] || ue[w]) begin
           data = '0;
-          data[DATA_BITS-1-:LTAG_W] = s2_r.set[SET_W-1:LINE_W];
+          data[DATA_BITS-1-:LTAG_W] = act_line_set[SET_W-1:LINE_W];
         end
       end
 
@@ -1028,9 +1045,7 @@ module bdz_tag_pipe
           .o_check(check)
       );
 
-      assign block[BLOCK_ENTRY_W*w+:BLOCK_ENTRY_W] = BLOCK_ENTRY_W'({
-        ue[w] ? (check ^ POISON_CHECK) : check, data
-      }) | ((w == 0) ? (BLOCK_ENTRY_W'(plru_bits) << BLOCK_PLRU_LSB) : '0);
+      assign block_entries[w] = BLOCK_ENTRY_MAX'({check, data});
     end
 
     // Effects
@@ -1047,10 +1062,6 @@ module bdz_tag_pipe
     logic        [       SB_W-1:0] alloc_sb_r;
     logic                          use_r;
     logic                          waste_r;
-    logic                          ev_line_hit_r;
-    logic                          ev_line_miss_r;
-    logic                          ev_line_wb_r;
-    logic                          ev_line_next_r;
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -1063,37 +1074,27 @@ module bdz_tag_pipe
         host_alloc_r     <= 1'b0;
         use_r            <= 1'b0;
         waste_r          <= 1'b0;
-        ev_line_hit_r    <= 1'b0;
-        ev_line_miss_r   <= 1'b0;
-        ev_line_wb_r     <= 1'b0;
-        ev_line_next_r   <= 1'b0;
       end else begin
-        alloc_valid_r    <= s2_valid_r && act_line_alloc_valid;
+        alloc_valid_r <= s2_valid_r && act_line_alloc_valid;
         state_wr_valid_r <= s2_valid_r && (act_line_wr_valid || s2_install);
-        dirty_valid_r    <= s2_valid_r && act_tw_valid && i_line_own_hit && (s2_r.kind != LK_LINE);
-        rd_done_r        <= s2_valid_r && s2_read;
-        inst_done_r      <= s2_valid_r && s2_install;
-        fetch_valid_r    <= s2_valid_r && s2_read;
-        host_alloc_r     <= s2_valid_r && act_line_alloc_valid && (s2_r.kind == LK_REQ);
-        use_r            <= s2_valid_r && act_line_use;
-        waste_r          <= s2_valid_r && s2_install && line_state.valid && line_state.next;
-        ev_line_hit_r    <= s2_valid_r && (s2_r.kind == LK_REQ) && !cancel && act_line_holds;
-        ev_line_miss_r   <= s2_valid_r && act_line_alloc_valid && !act_line_alloc.next;
-        ev_line_wb_r     <= s2_valid_r && s2_read && !act_line_lost;
-        ev_line_next_r   <= s2_valid_r && act_line_alloc_valid && act_line_alloc.next;
+        dirty_valid_r <= s2_valid_r && act_tw_valid && i_line_own_hit && (s2_r.kind != LK_LINE);
+        rd_done_r <= s2_valid_r && s2_line_read;
+        inst_done_r <= s2_valid_r && s2_install;
+        fetch_valid_r <= s2_valid_r && s2_line_read;
+        host_alloc_r <= s2_valid_r && (s2_r.kind == LK_REQ) && (act_line_alloc_valid || act_line_use);
+        use_r <= s2_valid_r && act_line_use;
+        waste_r <= s2_valid_r && s2_install && line_state.valid && line_state.next;
       end
     end
 
     always_ff @(posedge i_clk) begin
       alloc_r <= act_line_alloc;
-      state_wr_r <= s2_install ?
-      '{valid: 1'b1, dirty: s2_slot_r.dirty, next: s2_slot_r.next}
-      : act_line_wr_state;
+      state_wr_r <= s2_install ? install_state : act_line_wr_state;
       dirty_id_r <= i_line_own_id;
       fetch_r.id <= LINE_ID_W'(s2_r.rp_entry - MT_W'(LINE_ID0));
       fetch_r.wb <= !act_line_lost;
-      fetch_r.old_home <= home_of_set(s2_r.set);
-      fetch_r.new_home <= home_of_set(s2_slot_r.new_set);
+      fetch_r.old_home <= home_near(s2_r.set);
+      fetch_r.new_home <= home_near(s2_slot_r.new_set);
       block_r <= block;
       alloc_sb_r <= s2_r.sb;
     end
@@ -1114,11 +1115,6 @@ module bdz_tag_pipe
     assign o_ln_use             = use_r;
     assign o_ln_waste           = waste_r;
 
-    // Counter events, for the slice counters once the event fields exist
-    assign ev_line_hit          = ev_line_hit_r;
-    assign ev_line_miss         = ev_line_miss_r;
-    assign ev_line_wb           = ev_line_wb_r;
-    assign ev_line_next         = ev_line_next_r;
 
 `ifndef SYNTHESIS
     a_install_line_owned :
@@ -1126,14 +1122,16 @@ module bdz_tag_pipe
 
     a_fetch_id :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (s2_valid_r && s2_read) |-> (s2_r.rp_entry >= MT_W'(LINE_ID0)));
+        (s2_valid_r && s2_line_read) |-> (s2_r.rp_entry >= MT_W'(LINE_ID0)));
 
     a_read_slot_line_tag :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (s2_valid_r && s2_read && !act_line_lost) |-> (act_line_set == s2_r.set));
+        (s2_valid_r && s2_line_read && !act_line_lost) |-> (act_line_set == s2_r.set));
 `endif
   end else begin : g_no_line
     assign inst_maint           = 1'b0;
+    assign rd_maint             = 1'b0;
+    assign line_holds           = 1'b1;
     assign inst_set             = '0;
     assign inst_word            = '0;
     assign s0_slot              = '0;
@@ -1154,10 +1152,6 @@ module bdz_tag_pipe
     assign o_ln_alloc_sb        = '0;
     assign o_ln_use             = 1'b0;
     assign o_ln_waste           = 1'b0;
-    assign ev_line_hit          = 1'b0;
-    assign ev_line_miss         = 1'b0;
-    assign ev_line_wb           = 1'b0;
-    assign ev_line_next         = 1'b0;
   end
 
   // ===========================================================================

@@ -116,9 +116,8 @@ package bdz_tag_pkg;
   localparam int LINE_ENTRIES = 4;
   localparam int LINE_ID_W = $clog2(LINE_ENTRIES);
 
-  // line tag of the held set, at the widest size, with even parity over it
-  localparam int LINE_TAG_W_MAX = SET_W_MAX - 8;
-
+  // line tag of the held set, at the widest size (LINE_TAG_W_MAX of the
+  // shared package), with even parity over it
   typedef struct packed {
     logic                      valid;
     logic                      dirty;
