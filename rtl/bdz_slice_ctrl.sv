@@ -195,7 +195,7 @@ module bdz_slice_ctrl
 
   logic                                           ln_probe_valid;
   logic         [   SET_W_MAX-1:0]                ln_probe_set;
-  // the next-line fetch unit takes these
+  // the next-line fetch unit exists only in a build with DRAM tags
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                           ln_probe_ready;
   logic                                           ln_alloc_valid;
@@ -446,7 +446,7 @@ module bdz_slice_ctrl
 
   // Line owners are not yet kept by the tracker, so it answers that no line
   // has an owner and none is free. No line entry ever asks for a read slot,
-  // an install or a fetch, and no probe is issued.
+  // an install or a fetch, and every probe finds no free line entry.
   always_comb begin
     rp_turn             = 1'b0;
     line_own_hit        = 1'b0;
@@ -464,16 +464,39 @@ module bdz_slice_ctrl
     line_maint_flag     = '0;
     tracker_fetch_valid = 1'b0;
     tracker_fetch       = '0;
-    ln_probe_valid      = 1'b0;
-    ln_probe_set        = '0;
   end
 
   assign o_blk_fetch_valid[1] = tracker_fetch_valid;
   assign o_blk_fetch[1]       = tracker_fetch;
 
   // ===========================================================================
+  // Next-line fetch
+  // ===========================================================================
+
+  if (dram_tags_of(NUM_SETS, TAG_CACHE_SETS)) begin : g_line_next
+    bdz_line_next #(
+        .NUM_SETS(NUM_SETS)
+    ) u_line_next (
+        .i_clk           (i_clk),
+        .i_rst_n         (i_rst_n),
+        .i_pf_threshold  (cfg_r.pf_threshold),
+        .i_ln_alloc_valid(ln_alloc_valid),
+        .i_ln_alloc_sb   (ln_alloc_sb),
+        .i_ln_use        (ln_use),
+        .i_ln_waste      (ln_waste),
+        .o_probe_valid   (ln_probe_valid),
+        .o_probe_set     (ln_probe_set),
+        .i_probe_ready   (ln_probe_ready)
+    );
+  end else begin : g_no_line_next
+    assign ln_probe_valid = 1'b0;
+    assign ln_probe_set   = '0;
+  end
+
+  // ===========================================================================
   // Allocation filter and prefetcher
   // ===========================================================================
+
 
   bdz_alloc_filter #(
       .NUM_SETS(NUM_SETS)
