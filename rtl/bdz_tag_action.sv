@@ -829,7 +829,7 @@ module bdz_tag_action
     o_line_alloc.id = (action == A_LINE_REARM) ? i_lk.rp_entry : i_line_free_id;
     o_line_alloc.rearm = action == A_LINE_REARM;
     o_line_alloc.set = i_lk.set;
-    o_line_alloc.old_valid = i_line_state.valid && clean_any;
+    o_line_alloc.old_valid = i_line_state.valid && (parity_ok || clean_any);
     o_line_alloc.old_set = held_set;
     o_line_alloc.dirty = i_line_state.dirty || ce_fix;
     o_line_alloc.maint = i_lk.kind == LK_MAINT;
