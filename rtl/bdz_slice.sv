@@ -4,140 +4,158 @@
 
 module bdz_slice
   import bdz_pkg::*;
+  import bdz_tag_pkg::*;
   import bdz_dp_pkg::*;
 #(
     parameter int NUM_SETS       = 16384,
     parameter int TAG_CACHE_SETS = 16384,
     parameter int SLICE_ID       = 0
 ) (
-    input  logic                                         i_clk,
-    input  logic                                         i_rst_n,
-    input  slice_cfg_t                                   i_cfg,
+    input logic       i_clk,
+    input logic       i_rst_n,
+    input slice_cfg_t i_cfg,
 
     // admission from the router
-    input  logic                                         i_req_valid,
-    output logic                                         o_req_ready,
-    input  lreq_t                                        i_req,
-    input  logic [SECTOR_BITS-1:0]                       i_req_data,
+    input  logic                    i_req_valid,
+    output logic                    o_req_ready,
+    input  lreq_t                   i_req,
+    input  logic  [SECTOR_BITS-1:0] i_req_data,
 
     // credits, responses and hazard release to the router
-    output logic [CH_PER_SLICE-1:0][1:0]                 o_chq_credit,
-    output logic [1:0]                                   o_farq_credit,
-    output logic [1:0]                                   o_rsp_valid,
-    input  logic [1:0]                                   i_rsp_ready,
-    output rbeat_t [1:0]                                 o_rsp,
-    output logic                                         o_wdone_valid,
-    output wdone_t                                       o_wdone,
-    output logic [WSLOTS-1:0]                            o_rel_mask,
-    output logic                                         o_probe_valid,
-    output logic [SADDR_W-1:0]                           o_probe_saddr,
-    input  logic                                         i_probe_hit,
-    output logic                                         o_init_done,
+    output logic   [CH_PER_SLICE-1:0][1:0] o_chq_credit,
+    output logic   [             1:0]      o_farq_credit,
+    output logic   [             1:0]      o_rsp_valid,
+    input  logic   [             1:0]      i_rsp_ready,
+    output rbeat_t [             1:0]      o_rsp,
+    output logic                           o_wdone_valid,
+    output wdone_t                         o_wdone,
+    output logic   [      WSLOTS-1:0]      o_rel_mask,
+    output logic                           o_probe_valid,
+    output logic   [     SADDR_W-1:0]      o_probe_saddr,
+    input  logic                           i_probe_hit,
+    output logic                           o_init_done,
 
     // channel schedulers
-    output logic [CH_PER_SLICE-1:0]                      o_creq_valid,
-    input  logic [CH_PER_SLICE-1:0]                      i_creq_ready,
+    output logic  [CH_PER_SLICE-1:0]                     o_creq_valid,
+    input  logic  [CH_PER_SLICE-1:0]                     i_creq_ready,
     output creq_t [CH_PER_SLICE-1:0]                     o_creq,
-    output logic [CH_PER_SLICE-1:0][SECTOR_BITS-1:0]     o_creq_data,
-    output logic [CH_PER_SLICE-1:0][SECTOR_CHECK_W-1:0]  o_creq_check,
-    input  logic [CH_PER_SLICE-1:0]                      i_crsp_valid,
-    output logic [CH_PER_SLICE-1:0]                      o_crsp_ready,
+    output logic  [CH_PER_SLICE-1:0][   SECTOR_BITS-1:0] o_creq_data,
+    output logic  [CH_PER_SLICE-1:0][SECTOR_CHECK_W-1:0] o_creq_check,
+    input  logic  [CH_PER_SLICE-1:0]                     i_crsp_valid,
+    output logic  [CH_PER_SLICE-1:0]                     o_crsp_ready,
     input  crsp_t [CH_PER_SLICE-1:0]                     i_crsp,
-    output logic [CH_PER_SLICE-1:0][NUM_BANKS-1:0]       o_row_hold,
+    output logic  [CH_PER_SLICE-1:0][     NUM_BANKS-1:0] o_row_hold,
 
     // far-memory AXI4 manager
-    output logic                                         o_far_awvalid,
-    input  logic                                         i_far_awready,
-    output logic [FAR_ID_W-1:0]                          o_far_awid,
-    output logic [ADDR_W-1:0]                            o_far_awaddr,
-    output logic [LEN_W-1:0]                             o_far_awlen,
-    output logic [2:0]                                   o_far_awsize,
-    output logic [1:0]                                   o_far_awburst,
-    output logic                                         o_far_wvalid,
-    input  logic                                         i_far_wready,
-    output logic [DATA_W-1:0]                            o_far_wdata,
-    output logic [STRB_W-1:0]                            o_far_wstrb,
-    output logic                                         o_far_wlast,
-    output logic                                         o_far_wuser,
-    input  logic                                         i_far_bvalid,
-    output logic                                         o_far_bready,
-    input  logic [FAR_ID_W-1:0]                          i_far_bid,
-    input  logic [1:0]                                   i_far_bresp,
-    output logic                                         o_far_arvalid,
-    input  logic                                         i_far_arready,
-    output logic [FAR_ID_W-1:0]                          o_far_arid,
-    output logic [ADDR_W-1:0]                            o_far_araddr,
-    output logic [LEN_W-1:0]                             o_far_arlen,
-    output logic [2:0]                                   o_far_arsize,
-    output logic [1:0]                                   o_far_arburst,
-    input  logic                                         i_far_rvalid,
-    output logic                                         o_far_rready,
-    input  logic [FAR_ID_W-1:0]                          i_far_rid,
-    input  logic [DATA_W-1:0]                            i_far_rdata,
-    input  logic [1:0]                                   i_far_rresp,
-    input  logic                                         i_far_rlast,
-    input  logic                                         i_far_ruser,
+    output logic                o_far_awvalid,
+    input  logic                i_far_awready,
+    output logic [FAR_ID_W-1:0] o_far_awid,
+    output logic [  ADDR_W-1:0] o_far_awaddr,
+    output logic [   LEN_W-1:0] o_far_awlen,
+    output logic [         2:0] o_far_awsize,
+    output logic [         1:0] o_far_awburst,
+    output logic                o_far_wvalid,
+    input  logic                i_far_wready,
+    output logic [  DATA_W-1:0] o_far_wdata,
+    output logic [  STRB_W-1:0] o_far_wstrb,
+    output logic                o_far_wlast,
+    output logic                o_far_wuser,
+    input  logic                i_far_bvalid,
+    output logic                o_far_bready,
+    input  logic [FAR_ID_W-1:0] i_far_bid,
+    input  logic [         1:0] i_far_bresp,
+    output logic                o_far_arvalid,
+    input  logic                i_far_arready,
+    output logic [FAR_ID_W-1:0] o_far_arid,
+    output logic [  ADDR_W-1:0] o_far_araddr,
+    output logic [   LEN_W-1:0] o_far_arlen,
+    output logic [         2:0] o_far_arsize,
+    output logic [         1:0] o_far_arburst,
+    input  logic                i_far_rvalid,
+    output logic                o_far_rready,
+    input  logic [FAR_ID_W-1:0] i_far_rid,
+    input  logic [  DATA_W-1:0] i_far_rdata,
+    input  logic [         1:0] i_far_rresp,
+    input  logic                i_far_rlast,
+    input  logic                i_far_ruser,
 
     // maintenance and way power
-    input  logic                                         i_maint_valid,
-    output logic                                         o_maint_ready,
-    input  maint_req_t                                   i_maint,
-    output logic                                         o_maint_pending,
-    input  logic                                         i_maint_start,
-    input  logic [NUM_WAYS-1:0]                          i_way_lookup_en,
-    input  logic [NUM_WAYS-1:0]                          i_way_alloc_en,
-    input  logic                                         i_tag_inj_valid,
-    input  logic                                         i_tag_inj_double,
-    output logic                                         o_tag_inj_done,
+    input  logic                      i_maint_valid,
+    output logic                      o_maint_ready,
+    input  maint_req_t                i_maint,
+    output logic                      o_maint_pending,
+    input  logic                      i_maint_start,
+    input  logic       [NUM_WAYS-1:0] i_way_lookup_en,
+    input  logic       [NUM_WAYS-1:0] i_way_alloc_en,
+    input  logic                      i_tag_inj_valid,
+    input  logic                      i_tag_inj_double,
+    output logic                      o_tag_inj_done,
 
     // counter events and error log
-    output slice_event_t                                 o_event,
-    output err_event_t [DATA_ERR_SRC:0]                  o_err_event
+    output slice_event_t                  o_event,
+    output err_event_t   [DATA_ERR_SRC:0] o_err_event
 );
 
   // ===========================================================================
   // Control to data
   // ===========================================================================
 
-  logic                          chq_valid;
-  chq_t                          chq;
-  logic [1:0]                    farq_valid;
-  farq_t [1:0]                   farq;
-  logic                          farq_pf_space;
-  logic                          rowwr_valid;
-  rowwr_t                        rowwr;
-  logic                          evict_valid;
-  evict_t                        evict;
-  logic                          errrsp_valid;
-  errrsp_t                       errrsp;
-  logic [MT_ENTRIES-1:0]         row_ready;
+  logic                         chq_valid;
+  chq_t                         chq;
+  logic       [            1:0] farq_valid;
+  farq_t      [            1:0] farq;
+  logic                         farq_pf_space;
+  logic                         rowwr_valid;
+  rowwr_t                       rowwr;
+  logic                         evict_valid;
+  evict_t                       evict;
+  logic                         errrsp_valid;
+  errrsp_t                      errrsp;
+  logic       [ MT_ENTRIES-1:0] row_ready;
 
   // ===========================================================================
   // Data to control
   // ===========================================================================
 
-  logic [1:0]                    mt_done_valid;
-  mt_done_t [1:0]                mt_done;
-  logic                          evict_readout_valid;
-  logic [MT_W-1:0]               evict_readout_entry;
-  logic                          evict_wb_valid;
-  logic [MT_W-1:0]               evict_wb_entry;
-  logic                          evict_credit;
-  logic                          rowwr_credit;
+  logic       [            1:0] mt_done_valid;
+  mt_done_t   [            1:0] mt_done;
+  logic                         evict_readout_valid;
+  logic       [       MT_W-1:0] evict_readout_entry;
+  logic                         evict_wb_valid;
+  logic       [       MT_W-1:0] evict_wb_entry;
+  logic                         evict_credit;
+  logic                         rowwr_credit;
+
+  // ===========================================================================
+  // Tag blocks
+  // ===========================================================================
+
+  logic       [            1:0] blk_fetch_valid;
+  blk_fetch_t [            1:0] blk_fetch;
+  logic       [SECTOR_BITS-1:0] blk_wb_data;
+  logic                         blk_ret_valid;
+  blk_ret_t                     blk_ret;
+  logic       [SECTOR_BITS-1:0] blk_ret_data;
+  logic                         blk_ret_ready;
+  logic                         ctrl_init_done;
+  logic                         home_init_done;
+
+  // Host ports open once the tag RAMs and every home are initialized
+  assign o_init_done = ctrl_init_done && home_init_done;
 
   // ===========================================================================
   // Credits and release
   // ===========================================================================
 
-  logic [CH_PER_SLICE-1:0]       chq_unused;
-  logic                          farq_unused;
-  logic [CH_PER_SLICE-1:0]       chq_pop;
-  logic                          farq_pop;
-  logic                          drop_valid;
-  logic [WSLOT_W-1:0]            drop_wslot;
-  logic [WSLOTS-1:0]             data_rel_mask;
-  slice_event_t                  ctrl_event;
-  slice_event_t                  data_event;
+  logic         [CH_PER_SLICE-1:0] chq_unused;
+  logic                            farq_unused;
+  logic         [CH_PER_SLICE-1:0] chq_pop;
+  logic                            farq_pop;
+  logic                            drop_valid;
+  logic         [     WSLOT_W-1:0] drop_wslot;
+  logic         [      WSLOTS-1:0] data_rel_mask;
+  slice_event_t                    ctrl_event;
+  slice_event_t                    data_event;
 
   always_comb begin
     for (int ch = 0; ch < CH_PER_SLICE; ch++) begin
@@ -173,7 +191,7 @@ module bdz_slice
       .o_probe_valid        (o_probe_valid),
       .o_probe_saddr        (o_probe_saddr),
       .i_probe_hit          (i_probe_hit),
-      .o_init_done          (o_init_done),
+      .o_init_done          (ctrl_init_done),
       .o_chq_valid          (chq_valid),
       .o_chq                (chq),
       .o_farq_valid         (farq_valid),
@@ -205,6 +223,14 @@ module bdz_slice
       .i_tag_inj_valid      (i_tag_inj_valid),
       .i_tag_inj_double     (i_tag_inj_double),
       .o_tag_inj_done       (o_tag_inj_done),
+      .o_blk_fetch_valid    (blk_fetch_valid),
+      .o_blk_fetch          (blk_fetch),
+      .o_blk_wb_data        (blk_wb_data),
+      .i_blk_ret_valid      (blk_ret_valid),
+      .i_blk_ret            (blk_ret),
+      .i_blk_ret_data       (blk_ret_data),
+      .o_blk_ret_ready      (blk_ret_ready),
+      .i_home_init_done     (home_init_done),
       .o_event              (ctrl_event),
       .o_err_event          (o_err_event[0])
   );
@@ -236,6 +262,14 @@ module bdz_slice
       .i_errrsp_valid       (errrsp_valid),
       .i_errrsp             (errrsp),
       .i_row_ready          (row_ready),
+      .i_blk_fetch_valid    (blk_fetch_valid),
+      .i_blk_fetch          (blk_fetch),
+      .i_blk_wb_data        (blk_wb_data),
+      .o_blk_ret_valid      (blk_ret_valid),
+      .o_blk_ret            (blk_ret),
+      .o_blk_ret_data       (blk_ret_data),
+      .i_blk_ret_ready      (blk_ret_ready),
+      .o_home_init_done     (home_init_done),
       .o_mt_done_valid      (mt_done_valid),
       .o_mt_done            (mt_done),
       .o_evict_readout_valid(evict_readout_valid),

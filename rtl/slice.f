@@ -16,6 +16,7 @@ rtl/bdz_tag_action.sv
 rtl/bdz_tag_effect.sv
 rtl/bdz_tag_arb.sv
 rtl/bdz_tag_stage.sv
+rtl/bdz_tag_line.sv
 rtl/bdz_tag_pipe.sv
 rtl/bdz_onehot_mux.sv
 rtl/bdz_mt_pick.sv
@@ -30,6 +31,8 @@ rtl/bdz_prefetcher.sv
 rtl/bdz_line_next.sv
 rtl/bdz_slice_ctrl.sv
 rtl/bdz_dp_chan.sv
+rtl/bdz_dp_block.sv
+rtl/bdz_home_init.sv
 rtl/bdz_datapath.sv
 rtl/bdz_evict_engine.sv
 rtl/bdz_far_wr.sv
