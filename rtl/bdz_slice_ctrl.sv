@@ -441,30 +441,33 @@ module bdz_slice_ctrl
       .o_row_ready          (o_row_ready),
       .o_row_hold           (o_row_hold),
       .i_maint_mark         (maint_mark),
-      .o_maint_busy         (mt_maint_busy)
+      .o_maint_busy         (mt_maint_busy),
+      .o_line_own_hit       (line_own_hit),
+      .o_line_own_id        (line_own_id),
+      .o_line_own_rearm     (line_own_rearm),
+      .o_line_free_ok       (line_free_ok),
+      .o_line_free_id       (line_free_id),
+      .o_line_free_two      (line_free_two),
+      .i_line_alloc_valid   (line_alloc_valid),
+      .i_line_alloc         (line_alloc),
+      .i_line_dirty_valid   (line_dirty_valid),
+      .i_line_dirty_id      (line_dirty_id),
+      .o_line_rd_valid      (line_rd_valid),
+      .o_line_rd_id         (line_rd_id),
+      .o_line_rd_old_set    (line_rd_old_set),
+      .o_line_rd_new_set    (line_rd_new_set),
+      .i_line_rd_take       (line_rd_take),
+      .i_line_rd_done_valid (line_rd_done_valid),
+      .i_line_rd_done_id    (line_rd_done_id),
+      .o_blk_fetch_valid    (tracker_fetch_valid),
+      .o_blk_fetch          (tracker_fetch),
+      .o_line_target        (line_target),
+      .o_line_next_flag     (line_next_flag),
+      .o_line_maint_flag    (line_maint_flag),
+      .i_line_inst_valid    (line_inst_valid),
+      .i_line_inst_id       (line_inst_id),
+      .o_rp_turn            (rp_turn)
   );
-
-  // Line owners are not yet kept by the tracker, so it answers that no line
-  // has an owner and none is free. No line entry ever asks for a read slot,
-  // an install or a fetch, and every probe finds no free line entry.
-  always_comb begin
-    rp_turn             = 1'b0;
-    line_own_hit        = 1'b0;
-    line_own_id         = '0;
-    line_own_rearm      = 1'b0;
-    line_free_ok        = 1'b0;
-    line_free_id        = '0;
-    line_free_two       = 1'b0;
-    line_rd_valid       = 1'b0;
-    line_rd_id          = '0;
-    line_rd_old_set     = '0;
-    line_rd_new_set     = '0;
-    line_target         = '0;
-    line_next_flag      = '0;
-    line_maint_flag     = '0;
-    tracker_fetch_valid = 1'b0;
-    tracker_fetch       = '0;
-  end
 
   assign o_blk_fetch_valid[1] = tracker_fetch_valid;
   assign o_blk_fetch[1]       = tracker_fetch;

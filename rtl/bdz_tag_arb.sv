@@ -157,7 +157,9 @@ module bdz_tag_arb
     take_inst = s0_open && !take_router && inst_host;
     take_line_rd = s0_open && !take_router && !take_inst && line_rd;
     take_replay = s0_open && !take_router && !take_inst && !take_line_rd && rp_host;
-    line_turn = maint_line && ((maint_pend_r != '0) || maint_due);
+    // With no kept turn the count runs, so maint_due equals maint_due_now
+    // here. Taking it from maint_due would close a loop through maint_slot.
+    line_turn = maint_line && ((maint_pend_r != '0) || maint_due_now);
     take_retry = s0_open && !take_router && !take_inst && !take_line_rd && !take_replay
         && !line_turn && i_retry_head_valid;
     maint_slot = s0_open && !take_router && !take_inst && !take_line_rd && !take_replay
