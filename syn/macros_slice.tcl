@@ -1,5 +1,5 @@
 # =============================================================================
-# macros_slice.tcl : RAM macros of one slice
+# macros_slice.tcl : RAM macros of one slice, in both forms
 # =============================================================================
 # Every macro stands upright in one of three rows, turned so that its pin edge
 # faces a 17 um channel on its right, as in the channel scheduler. Left to the
@@ -34,8 +34,21 @@ foreach way {0 1 2 3} {
     lappend bottom [ram_name "u_ctrl.u_pipe.u_ubuf.g_way\\\[$way\\\].u_ram" $col 256x34]
   }
 }
-lappend bottom [ram_name u_ctrl.u_filter.u_table 0 256x34]
-place_row $bottom 0 9.456
+
+# The filter table is one 256x34 macro at 256 sets. In the DRAM-tag form its
+# 4096 entries take two 2048x39 banks, which are wider and get a wider pitch,
+# and only that form's config reads their view.
+if {[[ord::get_db] findMaster fakeram7_2048x39] == "NULL"} {
+  lappend bottom [ram_name u_ctrl.u_filter.u_table 0 256x34]
+  place_row $bottom 0 9.456
+} else {
+  place_row $bottom 0 9.456
+  foreach bank {0 1} {
+    set name "u_ctrl.u_filter.u_table.g_macro.g_bank\\\[$bank\\\].g_col\\\[0\\\].g_2048x39.u_macro"
+    set x [expr {$first_x + 12 * $pitch + $bank * 38.0}]
+    place_macro -macro_name $name -location [list $x 9.456] -orientation MY
+  }
+}
 
 # =============================================================================
 # Top row: write buffer and tracker store, tops 9.5 um below the die edge
