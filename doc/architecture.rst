@@ -839,3 +839,127 @@ tag pipeline              line next-fetch unit        line allocations of host l
                                                       next-bit uses and wastes
 line next-fetch unit      tag pipeline                probe set, valid/ready
 ========================  ==========================  =================================
+
+4.7 Line-fill schedule
+----------------------
+
+A read whose set's block is not in the tag cache waits for a line fill and is
+then replayed as a hit. The table below gives the cycle in which each step of
+an unloaded fill happens, counted from the AR handshake, at the default
+timings (tRCD of 7 and tRL of 8). The line is clean or invalid, no tracker
+entry owns its old set, and the home bank and the data bank are closed in
+idle, powered-up channels. Each cycle is read from the registers that the
+step passes in the RTL, as for the read hit of section 2.7, and the first R
+beat comes in cycle 61.
+
+=====  ======================  ================================================
+Cycle  Unit                    Step
+=====  ======================  ================================================
+0      host port               AR handshake
+1      host port, router       sector request in the router's output register
+2      tag pipeline            S0, tag RAM and line state read
+3      tag pipeline            S1, line tag compare and line-owner query
+4      tag pipeline            S2, line miss with no owner and a free line
+                               entry
+5      tag pipeline, tracker   S3, line entry allocated with the read as its
+                               first waiter, old-set compare registered
+6      tracker                 WAIT_OLD left, fetch of the clean line
+                               registered
+7      slice data side         fetch at the block buffers
+8      slice data side         RD placed in the home channel's block register
+9      slice data side         RD taken by the channel's issue choice
+10     slice data side         RD to the channel scheduler, past the empty
+                               output queue
+11     channel scheduler       ACT of the home row
+18     channel scheduler       RD (11 + tRCD)
+26     DRAM                    block beat 0 (18 + tRL), beat 1 in cycle 27
+28     slice data side         corrected beat 0 in the block buffer, beat 1 in
+                               cycle 29
+30     slice data side         return register loaded
+31     tag pipeline            corrected block at the tag pipeline, install S0
+                               writes every way RAM
+34     tag pipeline, tracker   install S3, line state and pseudo-LRU word
+                               written, install reported
+35     tracker                 entry in PASS, replay run started
+36     tracker                 head waiter read from the wait store
+37     tag pipeline            first replay S0
+39     tag pipeline            S2, read hit on the installed line
+40     tag pipeline            S3, channel command of the read
+41     slice data side         command to the data channel's scheduler
+42     channel scheduler       ACT of the data row
+49     channel scheduler       RD (42 + tRCD)
+57     DRAM                    first data beat (49 + tRL)
+61     host port               first R beat, four cycles after the beat as
+                               for a read hit
+=====  ======================  ================================================
+
+The read's command leaves from S3, because a replay never takes the short
+path of section 2.3.2. The tracker moves the entry to PASS on the install
+report, starts the run from that state and reads the head waiter before it
+offers the replay, so the first replay enters S0 three cycles after the
+install's S3.
+
+A dirty line adds a read slot and a write-back WR. The tracker offers the read
+slot in cycle 7 instead of sending the fetch, and the steps below replace
+cycles 7 to 18 of the table when the old and the new home lie in different
+channels.
+
+=====  ======================  ================================================
+Cycle  Unit                    Step
+=====  ======================  ================================================
+7      tag pipeline            read slot S0, way RAMs and pseudo-LRU word of
+                               the line read
+10     tag pipeline            S3, old block with the old and new homes to the
+                               block buffers
+11     slice data side         WR placed in the old home channel's block
+                               register
+12     slice data side         WR taken by the issue choice, old block read
+13     slice data side         WR with check bits in the output queue, RD
+                               placed in the new home channel's block register
+14     slice data side         WR to its channel scheduler, RD taken by the
+                               issue choice
+15     slice data side         RD to its channel scheduler
+15     channel scheduler       ACT of the old home row, WR in cycle 22
+16     channel scheduler       ACT of the new home row
+23     channel scheduler       RD (16 + tRCD)
+=====  ======================  ================================================
+
+Every later step then comes five cycles after its place in the clean
+schedule, and the first R beat comes in cycle 66. When both homes lie in one
+channel, the RD cannot take the scheduler's empty-queue path, because the WR
+and its activate are ahead of it, and the cycles of its ACT and RD depend on
+the read-first choice, tRRD and the write-to-read turnaround. They were not
+derived from the RTL.
+
+Both schedules assume a powered-up home channel. The RTL does not yet raise
+the power-down exit hint of section 4.5 from the line allocation, so a home
+channel in power-down issues PDX only when the block command reaches it, and
+its ACT and every later step come at least tXP (4 cycles) later. The exact
+delay was not derived.
+
+K_F of the specification (section 10.6), the fixed cycles of a fill's own
+pipeline, is read from the dirty-line schedule, which is the longer one. The
+waits for lookup slots and the time from a channel request to its column
+command are left out, because T_SLOT and T_CH bound them. The segments are
+listed below, with their cycles in the dirty-line schedule.
+
+==================================================  ===========  ======
+Segment                                             Cycles       Length
+==================================================  ===========  ======
+old set without owner to read-slot offer            5 to 7       2
+read slot S0 to WR request at the scheduler         7 to 14      7
+WR request to RD request                            14 to 15     1
+first RD beat to install offer                      31 to 36     5
+install S0 to first replay offer                    36 to 42     6
+K_F                                                              21
+==================================================  ===========  ======
+
+The RD is requested one cycle after the WR and never waits for the WR's
+column command, so T_FILL, which adds one T_CH for each of them, is
+conservative. A clean line takes five cycles from an old set without owner to
+the RD request, against ten for a dirty line and its read slot.
+
+The test dt4g_fetched_block_hit checks the clean schedule against the target
+of the specification (section 15), a first R beat within 60 cycles of the AR
+handshake. The schedule gives 61 cycles, one more than the target. The test
+has not been run.

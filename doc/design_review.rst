@@ -331,17 +331,21 @@ DT-10  Every request that joins a line     target      A host lookup's first use
        during its fill replays, so a                   next line also starts the next      run
        stream with one line miss per                   fetch, so a stream keeps one line
        superblock reaches about 74% to                 ahead and its lookups do not wait.
-       82% of peak.                                    Holding such requests at the router
-                                                       was not taken, because the fetch
-                                                       ahead removes the waits.
+       82% of peak.                                    Holding such requests at the
+                                                       router was not taken, because the
+                                                       fetch ahead removes the waits.
 DT-11  The read slot has no place in       bound       The read slot ranks with the        dt4g_fetched_block_hit: not yet run
        T_SLOT or in S0, K_F is not                     install above replays and takes
        stated, and a home channel in                   maintenance turns for maintenance
        power-down adds tXP to the                      fills. The S3 of a line allocation
-       fetched-block hit (61 cycles                    wakes the home channel. K_F and
-       against 60).                                    the counting of read slots in
-                                                       T_SLOT wait for the measured fill
-                                                       schedule.
+       fetched-block hit (61 cycles                    wakes the home channel. K_F is 21
+       against 60).                                    cycles, read from the fill
+                                                       schedule (architecture 4.7). I_H
+                                                       counts the read slot and the
+                                                       install of every host fill,
+                                                       next-line fills started by first
+                                                       uses included (specification
+                                                       10.6).
 =====  ==================================  ==========  ==================================  ====================================
 
 2. Budgets rechecked

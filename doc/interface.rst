@@ -1315,12 +1315,12 @@ turn back and no host lookup changes the oldest entry as it is written. Where
 maintenance changes merge into open entries, the walk issues more lookups in
 its turns, up to one in eight cycles.
 
-In a DRAM-tag build the install and the replays of a line fill whose first
-waiter is a maintenance lookup are served only in maintenance turns, as owed
-drains are, so maintenance and its fills keep to one lookup slot in eight
-while host requests wait. The installs of fills started by host lookups and
-next-line fetches take ordinary lookup slots, and T_SLOT counts them (section
-10.2).
+In a DRAM-tag build the read slot, the install and the replays of a line
+fill whose first waiter is a maintenance lookup are served only in
+maintenance turns, as owed drains are, so maintenance and its fills keep to
+one lookup slot in eight while host requests wait. The read slots and
+installs of fills started by host lookups and next-line fetches take ordinary
+lookup slots, and T_SLOT counts them (section 10.6).
 
 8.5 Way power
 -------------
@@ -1761,76 +1761,98 @@ slice with far traffic can wait for any of these, and for earlier reads of
 its port that miss, so only the bound of section 10.4 applies to it. With the
 default registers a burst with K + n at most 128 returns within 16,467
 cycles. In a DRAM-tag build the bound also needs the line of every set that
-the burst reads to hold that set from before the AR handshake, with no line
-fill in progress in the slices that the burst reads. No install then takes a
-lookup slot, and T_HIT is unchanged.
+the burst reads to hold that set from before the AR handshake, with its next
+bit clear, and no line fill in progress in the slices that the burst reads.
+No read slot or install then takes a lookup slot, and T_HIT is unchanged. The
+next bit must be clear because the first host use of a line with the bit set
+starts a next-line fill (section 5.11).
 
 10.6 Line-fill wait
 -------------------
 
 In a DRAM-tag build a lookup can wait on a tag-cache line once per request,
 because the replays and fix-ups that follow are performed on the line
-(section 5.9). The installs of host line fills also take lookup slots.
+(section 5.9). The read slots and installs of host line fills also take
+lookup slots.
 
-T_SLOT of section 10.2 counts I_H installs besides the lookups listed there.
-Every install of a host fill is followed by the replay of at least one waiter
-of the installed set, which is a waiting request (W_S) or one of the four
-router requests. A host lookup that takes a line entry, which is a router
-request or a retry (R_Q), starts at most one next-line fill, whose install
-has no waiter. Up to L_E fills may already be in progress when the request
-reaches the head of its port queue. Installs of fills whose first waiter is
-a maintenance lookup take maintenance turns and are not counted. Each
-install takes one slot.
+T_SLOT of section 10.2 counts I_H read slots and installs besides the lookups
+listed there. Each of them takes one slot and closes no other, because it
+opens no update-buffer entry and sends no filter update. A host fill takes at
+most two of them, the read slot of a dirty line and the install. The host
+fills that can take slots while a request waits at the head of its port queue
+are counted below.
+
+- Every install of a fill with a host waiter is followed by the replay of at
+  least one waiter of the installed set, which is a waiting request (W_S) or
+  one of the four router requests. There are at most W_S + 4 such fills.
+- A next-line fill has no waiter at its install. It is started by a host
+  lookup that takes a line entry or by the first host lookup of a superblock
+  that finds its line with the next bit set (section 5.11). A lookup does at
+  most one of the two, so each of the W_S + R_Q + 4 lookups that T_SLOT
+  counts starts at most one next-line fill.
+- Up to L_E fills may already be in progress when the request reaches the
+  head of its port queue.
+
+The read slots, installs and replays of fills whose first waiter is a
+maintenance lookup take maintenance turns (section 8.4), which T_SLOT already
+counts, so I_H leaves them out.
 
 A line fill first waits for the owners of its old set. These owners and the
 ones that their waiters create serve requests that are already in the slice
 and that never wait on a line, so each of those requests completes within
 the bound of section 10.4 with h = 16, and its last owner is released within
-T_OWN* after. The read slot of the write-back and the install each wait at
-most T_SLOT for a lookup slot, and so does the pass of replays that follows.
-The write-back WR and the block RD each pass one channel within T_CH. K_F
-stands for the fixed cycles of a fill's own pipeline (from the end of the
-wait to the read slot, from the read slot to the WR request, from the WR to
-the RD request, from the last beat of the RD to the install request, and from
-the install to the first replay). It is set by the RTL and stated in the
-microarchitecture. A lookup waits for at most one fill for each set of
-the batches ahead of it in its line's list and one for its own set, at most
-W_S fills in all.
+T_OWN* after. The read slot of a dirty line and the install each wait at most
+T_SLOT for a lookup slot, and so does the pass of replays that follows. The
+write-back WR and the block RD each pass one channel within T_CH. K_F is the
+sum of the fixed cycles of a fill's own pipeline, which are listed below
+(architecture, section 4.7). They do not depend on the register values.
+
+==================================================  ======
+Step                                                Cycles
+==================================================  ======
+end of the wait to the read-slot request            2
+read slot to the WR request at the scheduler        7
+WR request to the RD request at the scheduler       1
+first beat of the RD to the install request         5
+install to the first replay request                 6
+==================================================  ======
+
+The RD is requested one cycle after the WR and does not wait for the WR's
+column command, so counting T_CH for each of them is conservative. A lookup
+waits for at most one fill for each set of the batches ahead of it in its
+line's list and one for its own set, at most W_S fills in all.
 
 The terms are listed below, with the defaults of the 4 GiB build for the
 default registers and L_far = 200. The terms of section 10.4 are taken with
 the T_SLOT of this section, which gives T_OWN* = 18,325, T_FR* = 18,717,
-T_REL* = 59,748, T_ADM* = 63,732, T_0* = 127,877 and T_H* = 123,480.
+T_REL* = 59,748, T_ADM* = 65,836, T_0* = 129,981 and T_H* = 125,584.
 
-=========  ===============================================================  ======================
+=========  ===============================================================  ===========
 Term       Formula                                                          4 GiB build
-=========  ===============================================================  ======================
-I_H        W_S + R_Q + 4 + 4 + L_E                                          204
-T_SLOT     ceil(8 x (2 x (W_S + R_Q + 4) + 3 x R_Q + M + 19 + I_H) / 7)      996
-T_OLD      T_0* + 16 x T_H* + T_OWN*                                        2,121,882
-T_FILL     T_OLD + 3 x T_SLOT + 2 x T_CH + t_rl + K_F                       2,133,632 + K_F
-T_LINE     W_S x T_FILL                                                     273,104,896
-                                                                            + 128 x K_F
-T_REL^     T_REL* + T_LINE                                                  273,164,644
-                                                                            + 128 x K_F
-T_ADM^     Q_PQ x T_SLOT + T_REL^                                           273,168,628
-                                                                            + 128 x K_F
-T_0^       T_ADM^ + T_LINE + 4 + 2 x T_OWN* + T_FR* + 2 x T_CH + t_rl + 12  546,337,669
-                                                                            + 256 x K_F
-T_H^       T_ADM^ + T_REL^                                                  546,333,272
-                                                                            + 256 x K_F
-=========  ===============================================================  ======================
+=========  ===============================================================  ===========
+I_H        2 x (2 x W_S + R_Q + 8 + L_E)                                    664
+T_SLOT     ceil(8 x (2 x (W_S + R_Q + 4) + 3 x R_Q + M + 19 + I_H) / 7)     1,522
+K_F        2 + 7 + 1 + 5 + 6                                                21
+T_OLD      T_0* + 16 x T_H* + T_OWN*                                        2,157,650
+T_FILL     T_OLD + 3 x T_SLOT + 2 x T_CH + t_rl + K_F                       2,170,999
+T_LINE     W_S x T_FILL                                                     277,887,872
+T_REL^     T_REL* + T_LINE                                                  277,947,620
+T_ADM^     Q_PQ x T_SLOT + T_REL^                                           277,953,708
+T_0^       T_ADM^ + T_LINE + 4 + 2 x T_OWN* + T_FR* + 2 x T_CH + t_rl + 12  555,905,725
+T_H^       T_ADM^ + T_REL^                                                  555,901,328
+=========  ===============================================================  ===========
 
-T_REL^ adds one line wait to the release of an admitted write, which may
-wait on its line while it holds a hazard entry and a write-buffer slot.
-T_ADM^, T_0^ and T_H^ keep the structure of section 10.4 with T_REL^ and one
-line wait of the request itself. The bounds of section 10.4 hold in a
-DRAM-tag build with T_0^, T_H^ and T_ADM^ in place of T_0*, T_H* and T_ADM*.
-With the default registers, L_far = 200 and ready counterparts, a one-sector
-read in the 4 GiB build completes within 546,337,925 + 256 x K_F cycles with
-no write ahead, and within 9,287,670,277 + 4352 x K_F cycles with 16 writes
-ahead. A write burst with no write ahead gets its B within
-273,205,314 + 128 x K_F cycles of its last W beat.
+I_H holds two slots for each of the W_S + 4 fills with a waiter, the
+W_S + R_Q + 4 next-line fills and the L_E fills in progress. T_REL^ adds one
+line wait to the release of an admitted write, which may wait on its line
+while it holds a hazard entry and a write-buffer slot. T_ADM^, T_0^ and T_H^
+keep the structure of section 10.4 with T_REL^ and one line wait of the
+request itself. The bounds of section 10.4 hold in a DRAM-tag build with
+T_0^, T_H^ and T_ADM^ in place of T_0*, T_H* and T_ADM*. With the default
+registers, L_far = 200 and ready counterparts, a one-sector read in the 4 GiB
+build completes within 555,905,981 cycles with no write ahead, and within
+9,450,327,229 cycles with 16 writes ahead. A write burst with no write ahead
+gets its B within 277,990,394 cycles of its last W beat.
 
 These bounds are far above what a fill costs in practice. A fill whose old
 set has no owner and whose line is clean takes one block RD and one install,
