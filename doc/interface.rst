@@ -850,8 +850,8 @@ A line entry fills its line in the steps below.
    yet in the RAMs included, and written to the home of the old set as one WR.
 3. The block of the new set is read from its home as one RD and checked with
    the near-data code. The RD is sent only after the data of the write-back
-   has left the slice, and a WR and a later RD of one home keep their order
-   (C21).
+   has left the line entry's block buffer, and a WR and a later RD of one
+   home keep their order (C21).
 4. The block is installed in one lookup slot, which writes every way RAM
    except those of gated ways (section 8.5), the pseudo-LRU bits and the line
    state together. The line becomes valid, dirty
