@@ -443,6 +443,18 @@ package bdz_pkg;
     return set;
   endfunction
 
+  // Set fields are SET_W_MAX wide, and only the build's SET_W bits are kept
+  // where a set enters a register loop, so the bits above fold away.
+  function automatic logic [SET_W_MAX-1:0] set_trim(input logic [SET_W_MAX-1:0] set,
+                                                    input int set_w);
+    logic [SET_W_MAX-1:0] kept;
+    kept = '0;
+    for (int i = 0; i < SET_W_MAX; i++) begin
+      if (i < set_w) kept[i] = set[i];
+    end
+    return kept;
+  endfunction
+
   // tag = SB[32:S+1]
   function automatic logic [TAG_W_MAX-1:0] tag_of(input logic [SB_W-1:0] sb, input int set_w);
     logic [TAG_W_MAX-1:0] tag;

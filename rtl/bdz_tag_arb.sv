@@ -225,16 +225,18 @@ module bdz_tag_arb
       o_lk.way    = i_maint.way;
       o_lk.by_way = !i_maint.by_sb;
     end
-    o_lk.set = o_set;
+    o_lk.set       = o_set;
+    o_lk.maint.set = set_trim(o_lk.maint.set, SET_W);
   end
 
   // The set of each source is formed before the choice, so only an AND-OR of
   // one-hot selects lies between the arbitration and the RAM address.
   always_comb begin
     router_set = set_of(sb_of(i_req.req.saddr), SET_W);
-    replay_set = i_rp.by_way ? i_rp.set : set_of(i_rp.sb, SET_W);
-    retry_set = i_retry_head.by_way ? i_retry_head.set : set_of(i_retry_head.sb, SET_W);
-    maint_set = i_maint.by_sb ? set_of(i_maint.sb, SET_W) : i_maint.set;
+    replay_set = i_rp.by_way ? set_trim(i_rp.set, SET_W) : set_of(i_rp.sb, SET_W);
+    retry_set = i_retry_head.by_way ? set_trim(i_retry_head.set, SET_W) :
+        set_of(i_retry_head.sb, SET_W);
+    maint_set = i_maint.by_sb ? set_of(i_maint.sb, SET_W) : set_trim(i_maint.set, SET_W);
     o_set      = ({SET_W_MAX{take_router}} & router_set)
         | ({SET_W_MAX{take_replay || take_turn}} & replay_set)
         | ({SET_W_MAX{take_retry}} & retry_set)
