@@ -278,6 +278,59 @@ module bdz_miss_tracker
   logic patch_alloc;
   logic patch_victim;
 
+  // The allocation, victim and re-arm flags are S3 flops. Ahead of a
+  // reduction over the entries they would fan out to every entry, so each
+  // match vector is reduced once for every pair of entries that the writes
+  // can take, and the flags only pick one result.
+  localparam int KEPT_CASES = 6;
+
+  // any match left when nothing, the first offered entry, the re-armed
+  // entry, the second offered entry, both offered entries, or the re-armed
+  // and the first offered entry are written
+  function automatic logic [KEPT_CASES-1:0] kept_cases(input logic [ENTRIES-1:0] vec,
+                                                       input logic [ENTRIES-1:0] rearm_vec,
+                                                       input logic [1:0][ENTRIES-1:0] offered);
+    logic [KEPT_CASES-1:0] kept;
+    kept[0] = vec != '0;
+    kept[1] = (vec & ~offered[0]) != '0;
+    kept[2] = (vec & ~rearm_vec) != '0;
+    kept[3] = (vec & ~offered[1]) != '0;
+    kept[4] = (vec & ~offered[0] & ~offered[1]) != '0;
+    kept[5] = (vec & ~rearm_vec & ~offered[0]) != '0;
+    return kept;
+  endfunction
+
+  // writes = {allocation, victim, re-arm}
+  function automatic logic kept_pick(input logic [KEPT_CASES-1:0] kept, input logic [2:0] writes);
+    logic pick;
+    unique case (writes)
+      3'b110:  pick = kept[4];
+      3'b111:  pick = kept[5];
+      3'b100:  pick = kept[1];
+      3'b101:  pick = kept[2];
+      3'b010:  pick = kept[3];
+      3'b011:  pick = kept[1];
+      default: pick = kept[0];
+    endcase
+    return pick;
+  endfunction
+
+  logic [           2:0]                 writes;
+  logic [  NUM_WAYS-1:0][KEPT_CASES-1:0] ways_kept;
+  logic [KEPT_CASES-1:0]                 own_kept;
+  logic                                  alloc_any;
+  logic                                  victim_any;
+
+  always_comb begin
+    writes = {i_alloc_valid, i_victim_valid, i_alloc.rearm};
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      ways_kept[w] = kept_cases(s2_ways_r[w] & valid_r, rearm_vec_r, offered_vec);
+    end
+    own_kept   = kept_cases(s2_vec_r & valid_r, rearm_vec_r, offered_vec);
+    alloc_any  = i_alloc.rearm ? (rearm_vec_r != '0) : (offered_vec[0] != '0);
+    victim_any = i_alloc.rearm ? (offered_vec[0] != '0) : (offered_vec[1] != '0);
+  end
+
   always_comb begin
     if (s2_by_way_r) begin
       patch_alloc  = i_alloc_valid && i_alloc_q_set && (i_alloc.way == s2_way_r);
@@ -287,20 +340,16 @@ module bdz_miss_tracker
       patch_victim = i_victim_valid && i_victim_q_sb;
     end
     for (int w = 0; w < NUM_WAYS; w++) begin
-      o_owned_ways[w] = ((s2_ways_r[w] & valid_r & ~write_vec) != '0)
-          || (i_alloc_valid && i_alloc_q_set && (i_alloc.way == WAY_W'(w)))
-          || (i_victim_valid && i_victim_q_set && (i_victim.way == WAY_W'(w)));
+      o_owned_ways[w] = kept_pick(ways_kept[w], writes) ||
+          (i_alloc_valid && i_alloc_q_set && (i_alloc.way == WAY_W'(w))) ||
+          (i_victim_valid && i_victim_q_set && (i_victim.way == WAY_W'(w)));
     end
   end
 
-  logic [ENTRIES-1:0] own_vec;
-
   always_comb begin
-    own_vec = s2_vec_r & valid_r & ~write_vec;
-    if (patch_alloc) own_vec = own_vec | alloc_vec;
-    if (patch_victim) own_vec = own_vec | victim_vec;
-    o_own_hit = own_vec != '0;
-    o_own_id  = s2_id_r;
+    o_own_hit = kept_pick(own_kept, writes) || (patch_alloc && alloc_any) ||
+        (patch_victim && victim_any);
+    o_own_id = s2_id_r;
     if (patch_alloc) o_own_id = i_alloc.id;
     if (patch_victim) o_own_id = i_victim.id;
   end
@@ -829,6 +878,25 @@ module bdz_miss_tracker
                        && (check_now.has_way == check_state_r.has_way)
                        && (check_now.list_empty == check_state_r.list_empty)
                        && (check_now.list_empty || (check_now.head == check_state_r.head))));
+
+  // owner vector and owned ways as the writes leave them, entry by entry
+  logic [ ENTRIES-1:0] own_vec;
+  logic [NUM_WAYS-1:0] owned_ways_ref;
+
+  always_comb begin
+    own_vec = s2_vec_r & valid_r & ~write_vec;
+    if (patch_alloc) own_vec = own_vec | alloc_vec;
+    if (patch_victim) own_vec = own_vec | victim_vec;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      owned_ways_ref[w] = ((s2_ways_r[w] & valid_r & ~write_vec) != '0)
+          || (i_alloc_valid && i_alloc_q_set && (i_alloc.way == WAY_W'(w)))
+          || (i_victim_valid && i_victim_q_set && (i_victim.way == WAY_W'(w)));
+    end
+  end
+
+  a_own_cases :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_own_hit == (own_vec != '0)) && (o_owned_ways == owned_ways_ref));
 
   a_own_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(s2_vec_r) && $onehot0(own_vec));
