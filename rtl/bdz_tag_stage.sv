@@ -299,9 +299,11 @@ module bdz_tag_stage
       o_view, s2_en_r, s2_tag
   ) & ~o_ce & ~o_ue)));
 
+  // with DRAM tags the RAMs are kept by line, so the write forwards by line
   a_tw_forward :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      s2_valid_r && i_tw_valid |-> (s2_tw_set == (i_tw_set == s2_r.set))
+      s2_valid_r && i_tw_valid |-> (s2_tw_set == (DRAM_TAGS ? (i_tw_set[LINE_W-1:0]
+      == s2_r.set[LINE_W-1:0]) : (i_tw_set == s2_r.set)))
       && (!i_tw_entry.valid || (s2_tw_tag == (i_tw_entry.tag == s2_tag))));
 `endif
 
