@@ -45,6 +45,7 @@ module bdz_slice
     output logic  [CH_PER_SLICE-1:0]                     o_crsp_ready,
     input  crsp_t [CH_PER_SLICE-1:0]                     i_crsp,
     output logic  [CH_PER_SLICE-1:0][     NUM_BANKS-1:0] o_row_hold,
+    output logic  [CH_PER_SLICE-1:0]                     o_home_wake,
 
     // far-memory AXI4 manager
     output logic                o_far_awvalid,
@@ -143,6 +144,15 @@ module bdz_slice
   // Host ports open once the tag RAMs and every home are initialized
   assign o_init_done = ctrl_init_done && home_init_done;
 
+  // home channel of a line fill leaves power-down
+  logic home_wake_valid;
+  logic home_wake_ch;
+
+  always_comb begin
+    o_home_wake = '0;
+    o_home_wake[home_wake_ch] = home_wake_valid;
+  end
+
   // ===========================================================================
   // Credits and release
   // ===========================================================================
@@ -231,6 +241,8 @@ module bdz_slice
       .i_blk_ret_data       (blk_ret_data),
       .o_blk_ret_ready      (blk_ret_ready),
       .i_home_init_done     (home_init_done),
+      .o_home_wake_valid    (home_wake_valid),
+      .o_home_wake_ch       (home_wake_ch),
       .o_event              (ctrl_event),
       .o_err_event          (o_err_event[0])
   );

@@ -75,6 +75,8 @@ module bdz_slice_ctrl
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                                      o_blk_ret_ready,
     input  logic                                      i_home_init_done,
+    output logic                                      o_home_wake_valid,
+    output logic                                      o_home_wake_ch,
 
     // maintenance and way power
     input  logic                      i_maint_valid,
@@ -354,6 +356,8 @@ module bdz_slice_ctrl
       .o_ln_alloc_sb       (ln_alloc_sb),
       .o_ln_use            (ln_use),
       .o_ln_waste          (ln_waste),
+      .o_home_wake_valid   (o_home_wake_valid),
+      .o_home_wake_ch      (o_home_wake_ch),
       .o_touch_rd_valid    (touch_rd_valid),
       .o_touch_rd_sb       (touch_rd_sb),
       .i_touched           (touched),

@@ -149,6 +149,10 @@ module bdz_tag_pipe
     output logic                 o_ln_waste,
     /* verilator lint_on UNUSEDSIGNAL */
 
+    // power-down exit of a line's home channel
+    output logic o_home_wake_valid,
+    output logic o_home_wake_ch,
+
     // allocation filter
     output logic            o_touch_rd_valid,
     output logic [SB_W-1:0] o_touch_rd_sb,
@@ -1114,6 +1118,8 @@ module bdz_tag_pipe
     assign o_ln_alloc_sb        = alloc_sb_r;
     assign o_ln_use             = use_r;
     assign o_ln_waste           = waste_r;
+    assign o_home_wake_valid    = alloc_valid_r;
+    assign o_home_wake_ch       = fetch_r.old_home.ch;
 
 
 `ifndef SYNTHESIS
@@ -1152,6 +1158,8 @@ module bdz_tag_pipe
     assign o_ln_alloc_sb        = '0;
     assign o_ln_use             = 1'b0;
     assign o_ln_waste           = 1'b0;
+    assign o_home_wake_valid    = 1'b0;
+    assign o_home_wake_ch       = 1'b0;
   end
 
   // ===========================================================================

@@ -159,6 +159,7 @@ module bdz_top
   logic   [NUM_SLICES-1:0]                         slc_init_done;
   logic   [NUM_SLICES-1:0][WSLOTS-1:0]             haz_busy;
   logic   [NUM_CHANNELS-1:0]                       chan_wake;
+  logic   [NUM_CHANNELS-1:0]                       home_wake;
   logic                                            init_done;
 
   // ===========================================================================
@@ -352,6 +353,7 @@ module bdz_top
         .o_crsp_ready   (crsp_ready[CH0+:CH_PER_SLICE]),
         .i_crsp         (crsp[CH0+:CH_PER_SLICE]),
         .o_row_hold     (row_hold[CH0+:CH_PER_SLICE]),
+        .o_home_wake    (home_wake[CH0+:CH_PER_SLICE]),
         .o_far_awvalid  (o_far_awvalid[s]),
         .i_far_awready  (i_far_awready[s]),
         .o_far_awid     (o_far_awid[s]),
@@ -418,7 +420,7 @@ module bdz_top
         .o_wr_rel_valid(chan_rel_valid[c]),
         .o_wr_rel_wslot(chan_rel_wslot[c]),
         .i_row_hold    (row_hold[c]),
-        .i_wake        (chan_wake[c]),
+        .i_wake        (chan_wake[c] || home_wake[c]),
         .i_inj_valid   (data_inj_valid[c]),
         .i_inj_double  (data_inj_double),
         .o_event       (chan_event[c]),
