@@ -43,6 +43,7 @@ void ChannelProbe::event(int handle, int kind, unsigned code, unsigned bank, uns
       Request request{cycle_, bound ? bound() : 0, channel.refused, channel.owed};
       if (cycle_ < release_ + init) request.allowance += init;
       channel.queued[key(code & 1, bank, row, col)].push_back(request);
+      if (on_request) on_request(index, code & 1, bank, row, col);
       break;
     }
     case EVENT_REFUSED:

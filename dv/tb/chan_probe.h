@@ -31,6 +31,10 @@ class ChannelProbe {
   // T_CH of the registers in force, asked for at each request and command
   std::function<int64_t()> bound;
 
+  // Requests as they enter a channel queue, for tests that follow one place
+  std::function<void(unsigned channel, bool write, unsigned bank, unsigned row, unsigned col)>
+      on_request;
+
   int attach(const std::string& path);
   void event(int handle, int kind, unsigned code, unsigned bank, unsigned row, unsigned col);
   void forget(int64_t release);
