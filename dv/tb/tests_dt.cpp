@@ -1,0 +1,678 @@
+// =============================================================================
+// tests_dt.cpp : review cases of the tag cache in DRAM-tag builds
+// =============================================================================
+
+#include <algorithm>
+#include <cmath>
+#include <cstdint>
+#include <cstdio>
+#include <map>
+#include <vector>
+
+#include "tb/tag_probe.h"
+#include "tb/tests_dt.h"
+
+namespace bdz {
+
+namespace {
+
+using namespace dram_tags;
+
+// =============================================================================
+// Helpers
+// =============================================================================
+
+void inject_tag(Env& env, unsigned slice, bool two_bits) {
+  env.apb_write(reg::ERR_INJ_TAG, 1u | (slice << 4) | (two_bits ? 0x100u : 0u));
+}
+
+bool wait_injected(Env& env) {
+  const int64_t start = env.cycle();
+  while (env.apb_read(reg::ERR_INJ_TAG) & 1)
+    if (env.cycle() - start > 5000)
+      return env.checker().check(false, "tag injection still armed after 5000 cycles");
+  return true;
+}
+
+bool every_okay(const AxiTxn& txn) {
+  if (txn.rresp.empty()) return false;
+  for (uint8_t value : txn.rresp)
+    if (value != RESP_OKAY) return false;
+  return true;
+}
+
+Sector written_data(const AxiTxn& txn) {
+  Sector data{};
+  for (unsigned beat = 0; beat < 2 && beat < txn.wdata.size(); ++beat)
+    std::copy(txn.wdata[beat].begin(), txn.wdata[beat].end(), data.begin() + 32 * beat);
+  return data;
+}
+
+// Other sets of a line of one slice, reserved sets left out
+std::vector<uint32_t> line_sets(const Geometry& geometry, uint32_t line, uint32_t skip) {
+  std::vector<uint32_t> sets;
+  for (uint32_t line_tag = 0; line_tag < (1u << (geometry.set_w - geometry.line_w)); ++line_tag) {
+    const uint32_t set = geometry.set_of(line, line_tag);
+    if (set != skip && !geometry.reserved(set)) sets.push_back(set);
+  }
+  return sets;
+}
+
+// =============================================================================
+// DT-1: line write-back behind a full write buffer
+// =============================================================================
+
+// The line holds a dirty set whose victim waits for its far B, which the far
+// model holds. Full-sector writes to the other sets of the line then wait on
+// the line fill, each with a hazard entry and a write-buffer slot, until the
+// ports stop taking W data. When the B is released the fill writes the old
+// block back from its own buffer and every write completes.
+int dt1_wb_buffer_full(Env& env) {
+  Geometry geometry;
+  if (!dt_begin(env, geometry)) return env.finish();
+  check_home_example(env);
+  cache_ctrl(env, true, false, false);
+  one_way_partition(env);
+  BlockWatch watch(env, geometry);
+
+  constexpr unsigned SLICE = 0, WRITES = 128;
+  constexpr uint32_t LINE  = 0x2B;
+  constexpr int64_t  HOLD  = 4000;
+  const uint32_t old_set = geometry.set_of(LINE, 1);
+  const std::vector<uint64_t> owners = set_superblocks(env, SLICE, old_set, 2, 0x100);
+
+  // dirty superblock in way 0, then its victim with the far B held
+  perform(env, 0, full_write(env, sector_addr(owners[0], 4), WRITE_ALLOC, ONE_WAY));
+  settle(env);
+  const LineCounters before = line_counters(env);
+  const int64_t counted_from = env.cycle();
+  env.far(SLICE).settings().bvalid_rate = 0.0;
+  perform(env, 0, full_write(env, sector_addr(owners[1], 4), WRITE_ALLOC, ONE_WAY, 2));
+  const bool victim = env.run_until([&] { return env.far(SLICE).open_writes() > 0; }, 5000,
+                                    "the victim's far write");
+  env.step(200);
+  const int64_t hold_start = env.cycle();
+
+  // full-sector writes to every other set of the line, one superblock each
+  std::vector<uint64_t> targets;
+  for (uint32_t set : line_sets(geometry, LINE, old_set))
+    targets.push_back(env.superblock_at(SLICE, set, 0x200 + set));
+  std::vector<TxnPtr> writes;
+  for (unsigned index = 0; index < WRITES; ++index) {
+    const uint64_t sb = targets[index % targets.size()];
+    TxnPtr write = full_write(env, sector_addr(sb, unsigned(index / targets.size())), WRITE_ALLOC,
+                              0, uint8_t(index % 16));
+    env.submit(index % HOST_PORTS, write);
+    writes.push_back(write);
+  }
+
+  auto taken = [&] {
+    unsigned count = 0;
+    for (const TxnPtr& write : writes) count += write->last_w_cycle >= 0;
+    return count;
+  };
+  env.step(HOLD - 1000);
+  const unsigned taken_early = taken();
+  env.step(1000);
+  const unsigned taken_late = taken();
+  unsigned done_in_hold = 0;
+  for (const TxnPtr& write : writes) done_in_hold += write->done;
+  const bool still_held = env.far(SLICE).open_writes() > 0;
+
+  env.far(SLICE).settings().bvalid_rate = 1.0;
+  const int64_t release = env.cycle();
+  const bool all_done = wait_all(env, writes, 200000, "the writes behind the line fill");
+  int64_t longest = 0;
+  for (const TxnPtr& write : writes)
+    if (write->done) longest = std::max(longest, latency(write));
+  const int64_t write_back = watch.first(true, false, SLICE, old_set, hold_start);
+
+  std::printf("dt1_wb_buffer_full: %u of %u writes gave their W data while the victim was held, "
+              "%u before the last 1000 cycles, longest write %lld cycles, old block written back "
+              "%lld cycles after the release\n",
+              taken_late, WRITES, taken_early, static_cast<long long>(longest),
+              static_cast<long long>(write_back - release));
+  env.checker().check(victim && still_held, "the victim's far write was not held open");
+  env.checker().check(taken_late < WRITES && taken_late == taken_early,
+                      "the ports kept taking W data (%u then %u of %u), so the write buffer was "
+                      "never full", taken_early, taken_late, WRITES);
+  env.checker().check(done_in_hold == 0, "%u writes completed while the line fill had to wait",
+                      done_in_hold);
+  env.checker().check(all_done, "writes did not complete after the victim was released");
+  env.checker().check(write_back >= release, "the dirty block of set 0x%x was not written back "
+                      "after the release (cycle %lld, release %lld)", old_set,
+                      static_cast<long long>(write_back), static_cast<long long>(release));
+
+  // the data reads back
+  std::vector<TxnPtr> reads;
+  for (unsigned index = 0; index < WRITES; ++index) {
+    TxnPtr read = sector_read(writes[index]->addr, NO_ALLOC, 0, uint8_t(index % 16));
+    env.submit(index % HOST_PORTS, read);
+    reads.push_back(read);
+  }
+  wait_all(env, reads, 100000, "the reads of the written sectors");
+  settle(env);
+  const LineCounters delta = line_counters(env) - before;
+  env.checker().check(delta.wb[SLICE] >= 1, "no line write-back counted");
+  check_block_counts(env, watch, delta, counted_from, "dt1_wb_buffer_full");
+  env.clean_and_compare();
+  return env.finish();
+}
+
+// =============================================================================
+// DT-2: entry error in a dirty line that replaced a superblock
+// =============================================================================
+
+// X is written into way 0 of set A and the line goes home with it. Y then
+// replaces X, so the line is dirty and the home block still names X. A
+// double flip in Y's entry must not drop the line: it is written back with
+// way 0 invalid, so a later read of X misses and returns far data, not the
+// data of Y that sits in the way-0 row.
+int dt2_entry_error_dirty_line(Env& env) {
+  Geometry geometry;
+  if (!dt_begin(env, geometry)) return env.finish();
+  cache_ctrl(env, true, false, false);
+  one_way_partition(env);
+  BlockWatch watch(env, geometry);
+
+  constexpr unsigned SLICE = 0;
+  constexpr uint32_t LINE  = 0x51;
+  const uint32_t set_a = geometry.set_of(LINE, 2), set_b = geometry.set_of(LINE, 5);
+  const std::vector<uint64_t> pair = set_superblocks(env, SLICE, set_a, 2, 0x300);
+  const uint64_t other = set_superblocks(env, SLICE, set_b, 1, 0x300)[0];
+  const uint64_t x_addr = sector_addr(pair[0], 5), y_addr = sector_addr(pair[1], 5);
+
+  // X dirty in way 0, its line sent home by a lookup of B
+  perform(env, 0, full_write(env, x_addr, WRITE_ALLOC, ONE_WAY));
+  perform(env, 1, sector_read(sector_addr(other, 0), READ_ALLOC, 0, 3));
+  settle(env);
+  env.checker().check(watch.count(true, SLICE, set_a) >= 1, "the line of set 0x%x holding X was "
+                      "never written back", set_a);
+
+  // Y replaces X, whose dirty sector reaches far memory
+  TxnPtr y_write = full_write(env, y_addr, WRITE_ALLOC, ONE_WAY, 4);
+  perform(env, 0, y_write);
+  settle(env);
+  const Sector x_far = env.image().read(x_addr);
+  env.checker().check(x_far == env.ref().latest(x_addr), "X's write-back did not reach far "
+                      "memory");
+
+  // double flip in Y's entry, taken by a write that sets a new dirty bit
+  const uint32_t errors = env.apb_read(reg::ERR_CNT_TAG_UE);
+  inject_tag(env, SLICE, true);
+  perform(env, 0, full_write(env, sector_addr(pair[1], 6), NO_ALLOC, 0, 5));
+  const bool taken = wait_injected(env);
+  env.step(100);
+  const int64_t injected = env.cycle();
+
+  // the next set of the line sends the line home, with Y's entry dropped
+  perform(env, 1, sector_read(sector_addr(other, 1), NO_ALLOC, 0, 6));
+  settle(env);
+  const int64_t write_back = watch.first(true, false, SLICE, set_a, injected);
+  for (unsigned sector : {5u, 6u}) env.ref().lose(sector_addr(pair[1], sector), env.cycle());
+
+  TxnPtr read = sector_read(x_addr, NO_ALLOC, 0, 7);
+  perform(env, 2, read);
+  const Sector seen = sector_data(*read);
+  std::printf("dt2_entry_error_dirty_line: injection taken %d, line written back at %lld, read "
+              "of X %s\n", taken, static_cast<long long>(write_back),
+              seen == x_far ? "returned far data" : "did not return far data");
+  env.checker().check(write_back >= 0, "the dirty line of set 0x%x was dropped, no block write "
+                      "after the injection", set_a);
+  env.checker().check(every_okay(*read), "the read of X was not OKAY");
+  env.checker().check(seen == x_far, "the read of X did not return its far data");
+  env.checker().check(seen != written_data(*y_write), "the read of X returned Y's data");
+  const uint32_t counted = env.apb_read(reg::ERR_CNT_TAG_UE) - errors;
+  env.checker().check(counted == 1, "ERR_CNT_TAG_UE grew by %u, expected 1", counted);
+  const uint32_t info = env.apb_read(reg::ERR_LOG_INFO);
+  const uint32_t logged_set = env.apb_read(reg::ERR_LOG_SET) & 0xFFFF;
+  const uint32_t address = env.apb_read(reg::ERR_LOG_ADDR_LO);
+  env.checker().check((info & 1) && ((info >> 4) & 7) == reg::ERR_TAG &&
+                          ((info >> 8) & 3) == SLICE && ((info >> 12) & 3) == 0 &&
+                          logged_set == set_a && address == 0,
+                      "error log 0x%08x set 0x%x address 0x%x, expected a tag error of slice %u "
+                      "way 0 set 0x%x at address 0", info, logged_set, address, SLICE, set_a);
+  const uint32_t status = env.apb_read(reg::IRQ_STATUS);
+  env.checker().check((status & reg::IRQ_TAG_UE) && !(status & IRQ_LINE_LOST),
+                      "IRQ_STATUS 0x%02x, expected tag_ue and no line_lost", status);
+  env.apb_write(reg::ERR_LOG_INFO, 1);
+  env.apb_write(reg::IRQ_STATUS, status);
+
+  settle(env);
+  env.clean_and_compare();
+  return env.finish();
+}
+
+// =============================================================================
+// DT-3: next-line fetch
+// =============================================================================
+
+// A read stream over fresh superblocks at unit stride. The first burst of
+// each superblock finds its line either filled by a next-line fetch, seen as
+// the block read ahead of its address handshake, or misses it. The first
+// group must wait less.
+int dt3_next_line_stream(Env& env) {
+  Geometry geometry;
+  if (!dt_begin(env, geometry)) return env.finish();
+  fill_bound_setup(env, 100);
+  BlockWatch watch(env, geometry);
+
+  constexpr unsigned SUPERBLOCKS = 192, BURSTS = 8, OUTSTANDING = 8;
+  constexpr uint64_t FIRST = 0x40000;
+  const LineCounters before = line_counters(env);
+  const int64_t start = env.cycle();
+
+  std::vector<TxnPtr> reads;
+  unsigned next = 0;
+  env.on_cycle = [&] {
+    HostPort& port = env.host(0);
+    while (next < SUPERBLOCKS * BURSTS && port.queued() + port.open_reads() < OUTSTANDING) {
+      TxnPtr read = make_read(FIRST * SUPERBLOCK_BYTES + 256ull * next, 7, 5, BURST_INCR,
+                              uint8_t(next % 4), READ_ALLOC);
+      env.submit(0, read);
+      reads.push_back(read);
+      ++next;
+    }
+  };
+  env.run_until([&] { return next == SUPERBLOCKS * BURSTS; }, 2000000, "the read stream");
+  env.on_cycle = nullptr;
+  wait_all(env, reads, 100000, "the read stream");
+  settle(env);
+  const LineCounters delta = line_counters(env) - before;
+  check_block_counts(env, watch, delta, start, "dt3_next_line_stream");
+
+  unsigned fetched = 0, missed = 0, unfilled = 0;
+  double fetched_wait = 0, missed_wait = 0;
+  for (unsigned index = 0; index < SUPERBLOCKS; ++index) {
+    const TxnPtr& first = reads[index * BURSTS];
+    const Placement where = place(FIRST + index, geometry.set_w);
+    const int64_t block = watch.first(false, false, where.slice, where.set, start);
+    if (block < 0) {
+      ++unfilled;
+    } else if (block < first->addr_cycle) {
+      ++fetched;
+      fetched_wait += double(latency(first));
+    } else {
+      ++missed;
+      missed_wait += double(latency(first));
+    }
+  }
+  fetched_wait /= std::max(1u, fetched);
+  missed_wait /= std::max(1u, missed);
+  std::printf("dt3_next_line_stream: %u superblocks, %u lines fetched ahead (first burst %.1f "
+              "cycles on average), %u missed (%.1f cycles), SL_LINE_NEXT %u, SL_LINE_MISS %u, "
+              "measured by make test\n",
+              SUPERBLOCKS, fetched, fetched_wait, missed, missed_wait, delta.all(delta.next),
+              delta.all(delta.miss));
+  env.checker().check(unfilled == 0, "%u sets of the stream were never read from their home",
+                      unfilled);
+  env.checker().check(delta.all(delta.next) > 0, "SL_LINE_NEXT stayed at zero");
+  env.checker().check(fetched >= SUPERBLOCKS / 4, "only %u of %u lines were fetched ahead of the "
+                      "stream", fetched, SUPERBLOCKS);
+  env.checker().check(missed > 0 && fetched_wait < missed_wait, "first bursts waited %.1f cycles "
+                      "in lines fetched ahead and %.1f in lines they missed", fetched_wait,
+                      missed_wait);
+  env.clean_and_compare();
+  return env.finish();
+}
+
+// A pointer chase over four times the stack, one read at a time. The lines
+// fetched ahead are never used, so after the warm-up the throttle lets only
+// every 16th candidate through, and a slice cannot start more next-line
+// fills than one per 16 line misses.
+int dt3_next_line_throttle(Env& env) {
+  Geometry geometry;
+  if (!dt_begin(env, geometry)) return env.finish();
+  fill_bound_setup(env, 60);
+  BlockWatch watch(env, geometry);
+
+  constexpr unsigned WARMUP = 1000, MEASURED = 2000;
+  const uint64_t span = 4ull << geometry.set_w << 3;
+  const LineCounters before = line_counters(env);
+  const int64_t start = env.cycle();
+  auto chase = [&](unsigned count) {
+    for (unsigned index = 0; index < count; ++index) {
+      const uint64_t sb = 0x100000 + env.random()() % span;
+      if (!perform(env, index % HOST_PORTS,
+                   sector_read(sector_addr(sb, unsigned(env.random()() % 32)), READ_ALLOC, 0,
+                               uint8_t(index % 8))))
+        return false;
+    }
+    return true;
+  };
+  chase(WARMUP);
+  const LineCounters warm = line_counters(env);
+  chase(MEASURED);
+  const LineCounters after = line_counters(env);
+  settle(env);
+  check_block_counts(env, watch, line_counters(env) - before, start, "dt3_next_line_throttle");
+
+  const LineCounters warmup = warm - before, measured = after - warm;
+  env.checker().check(warmup.all(warmup.next) > 0, "no next-line fill during the warm-up, so the "
+                      "throttle was not shown to stop them");
+  for (unsigned slice = 0; slice < SLICES; ++slice) {
+    const uint32_t limit = measured.miss[slice] / 16 + 2;
+    std::printf("dt3_next_line_throttle slice %u: warm-up %u line misses and %u next-line fills, "
+                "then %u line misses and %u next-line fills (at most %u), measured by make test\n",
+                slice, warmup.miss[slice], warmup.next[slice], measured.miss[slice],
+                measured.next[slice], limit);
+    env.checker().check(measured.miss[slice] >= MEASURED / 4, "slice %u: only %u line misses in "
+                        "%u random reads", slice, measured.miss[slice], MEASURED);
+    env.checker().check(measured.next[slice] <= limit, "slice %u: %u next-line fills after the "
+                        "warm-up, above %u for one in 16 of %u line misses", slice,
+                        measured.next[slice], limit, measured.miss[slice]);
+  }
+  env.clean_and_compare();
+  return env.finish();
+}
+
+// =============================================================================
+// DT-4: two sets on one line
+// =============================================================================
+
+// Ports 0 and 1 read resident data of two sets that share a line, as fast as
+// they can. After an install every waiter of the installed set is performed
+// before the other set may fill the line, so a read sees at most the fill in
+// progress at its lookup, the other set's fill and its own (three block
+// reads after its address handshake). Read-only lines are never written back.
+int dt4_two_sets_one_line(Env& env) {
+  Geometry geometry;
+  if (!dt_begin(env, geometry)) return env.finish();
+  cache_ctrl(env, true, false, false);
+
+  constexpr unsigned SLICE = 0, REQUESTS = 1500;
+  constexpr uint32_t LINE  = 0x66;
+  const std::array<uint32_t, 2> sets = {geometry.set_of(LINE, 3), geometry.set_of(LINE, 9)};
+  const std::array<uint64_t, 2> sbs  = {env.superblock_at(SLICE, sets[0], 0x400),
+                                        env.superblock_at(SLICE, sets[1], 0x400)};
+  make_resident(env, sbs[0], 0);
+  make_resident(env, sbs[1], 1);
+  settle(env);
+
+  BlockWatch watch(env, geometry);
+  const LineCounters before = line_counters(env);
+  const int64_t start = env.cycle();
+  std::array<std::vector<TxnPtr>, 2> reads;
+  env.on_cycle = [&] {
+    for (unsigned port = 0; port < 2; ++port)
+      while (reads[port].size() < REQUESTS && env.host(port).queued() < 4) {
+        const unsigned index = unsigned(reads[port].size());
+        TxnPtr read = sector_read(sector_addr(sbs[port], index % 32), NO_ALLOC, 0,
+                                  uint8_t(index % 16));
+        env.submit(port, read);
+        reads[port].push_back(read);
+      }
+  };
+  env.run_until([&] { return reads[0].size() == REQUESTS && reads[1].size() == REQUESTS; },
+                2000000, "the two read streams");
+  env.on_cycle = nullptr;
+  wait_all(env, reads[0], 200000, "the stream of the first set");
+  wait_all(env, reads[1], 200000, "the stream of the second set");
+  settle(env);
+  const LineCounters delta = line_counters(env) - before;
+  check_block_counts(env, watch, delta, start, "dt4_two_sets_one_line");
+
+  // fills of the line, in order
+  std::vector<std::pair<int64_t, unsigned>> fills;
+  for (const BlockWatch::Command& command : watch.commands())
+    if (!command.request && !command.write && command.slice == SLICE &&
+        (command.set == sets[0] || command.set == sets[1]))
+      fills.emplace_back(command.cycle, command.set == sets[1]);
+  unsigned switches = 0;
+  for (size_t index = 1; index < fills.size(); ++index)
+    switches += fills[index].second != fills[index - 1].second;
+
+  unsigned most_fills = 0;
+  int64_t  longest    = 0;
+  for (const auto& list : reads)
+    for (const TxnPtr& read : list) {
+      unsigned seen = 0;
+      for (const auto& fill : fills)
+        seen += fill.first > read->addr_cycle && fill.first < read->done_cycle;
+      most_fills = std::max(most_fills, seen);
+      longest    = std::max(longest, latency(read));
+    }
+  std::printf("dt4_two_sets_one_line: %u reads, %zu line fills (%.3f per read), %u switches, at "
+              "most %u fills during one read, longest read %lld cycles, measured by make test\n",
+              2 * REQUESTS, fills.size(), double(fills.size()) / (2 * REQUESTS), switches,
+              most_fills, static_cast<long long>(longest));
+  env.checker().check(switches >= 10, "the line switched sets only %u times", switches);
+  env.checker().check(most_fills <= 3, "a read saw %u fills of its line, at most 3 expected",
+                      most_fills);
+  env.checker().check(watch.count(true, SLICE, sets[0], start) + 
+                          watch.count(true, SLICE, sets[1], start) == 0,
+                      "a line that served only reads was written back");
+  env.clean_and_compare();
+  return env.finish();
+}
+
+// =============================================================================
+// DT-5: host share under a whole-cache clean
+// =============================================================================
+
+// Four ports stream reads over resident superblocks of both slices while a
+// whole-cache clean walks every set, filling the line of nearly every set
+// it visits. Over a window inside the walk each slice must keep 7 host
+// lookups in 16 cycles, less four for the entries at the window's edges.
+int dt5_clean_under_reads(Env& env) {
+  Geometry geometry;
+  if (!dt_begin(env, geometry)) return env.finish();
+  cache_ctrl(env, true, false, false);
+
+  constexpr unsigned RESIDENT = 128;
+  constexpr int64_t  WARMUP = 1000, WINDOW = 4000;
+  std::vector<uint64_t> resident;
+  for (unsigned index = 0; index < RESIDENT; ++index) {
+    resident.push_back(0xB000 + index);
+    make_resident(env, resident.back(), index % HOST_PORTS);
+  }
+  settle(env);
+
+  std::vector<uint64_t> next(HOST_PORTS, 0);
+  env.on_cycle = [&] {
+    for (unsigned port = 0; port < HOST_PORTS; ++port)
+      while (env.host(port).queued() < 4) {
+        const uint64_t sb = resident[(next[port]++ * 7 + port * 16) % resident.size()];
+        env.submit(port, make_read(sb * SUPERBLOCK_BYTES + 512 * (next[port] % 4), 15, 5,
+                                   BURST_INCR, uint8_t(port), NO_ALLOC));
+      }
+  };
+  env.step(WARMUP);
+  std::array<uint32_t, SLICES> quiet_before{}, quiet_after{};
+  for (unsigned slice = 0; slice < SLICES; ++slice)
+    quiet_before[slice] = env.slice_counter(slice, reg::SL_LOOKUP);
+  const int64_t quiet_start = env.cycle();
+  env.step(WINDOW);
+  for (unsigned slice = 0; slice < SLICES; ++slice)
+    quiet_after[slice] = env.slice_counter(slice, reg::SL_LOOKUP);
+  const int64_t quiet_cycles = env.cycle() - quiet_start;
+
+  const int64_t command = env.maint_start(false, false);
+  env.step(WARMUP);
+  std::array<uint32_t, SLICES> lookups_before{}, lookups_after{};
+  std::array<int64_t, SLICES>  cycle_before{}, cycle_after{};
+  const LineCounters lines_before = line_counters(env);
+  for (unsigned slice = 0; slice < SLICES; ++slice) {
+    cycle_before[slice]   = env.cycle();
+    lookups_before[slice] = env.slice_counter(slice, reg::SL_LOOKUP);
+  }
+  env.step(WINDOW);
+  for (unsigned slice = 0; slice < SLICES; ++slice) {
+    cycle_after[slice]   = env.cycle();
+    lookups_after[slice] = env.slice_counter(slice, reg::SL_LOOKUP);
+  }
+  const LineCounters lines = line_counters(env) - lines_before;
+  const bool busy = env.apb_read(reg::MAINT_STATUS) & reg::MAINT_BUSY;
+  const bool done = command >= 0 && env.maint_wait(4000000);
+  const int64_t walk = env.cycle() - command;
+  env.on_cycle = nullptr;
+
+  for (unsigned slice = 0; slice < SLICES; ++slice) {
+    const int64_t n       = cycle_after[slice] - cycle_before[slice];
+    const int64_t lookups = lookups_after[slice] - lookups_before[slice];
+    const int64_t floor   = (7 * n + 15) / 16 - 4;
+    std::printf("dt5_clean_under_reads slice %u: %lld host lookups in %lld cycles of the walk "
+                "against at least %lld, %.3f per cycle without the clean, %u line fills in the "
+                "window, measured by make test\n",
+                slice, static_cast<long long>(lookups), static_cast<long long>(n),
+                static_cast<long long>(floor),
+                double(quiet_after[slice] - quiet_before[slice]) / double(quiet_cycles),
+                lines.miss[slice]);
+    env.checker().check(lookups >= floor, "slice %u: %lld host lookups in %lld cycles, below "
+                        "7/16 less 4 (%lld)", slice, static_cast<long long>(lookups),
+                        static_cast<long long>(n), static_cast<long long>(floor));
+    env.checker().check(lines.miss[slice] >= uint32_t(n / 64), "slice %u: only %u line fills in "
+                        "%lld cycles of the walk", slice, lines.miss[slice],
+                        static_cast<long long>(n));
+  }
+  std::printf("dt5_clean_under_reads: the whole-cache clean took %lld cycles\n",
+              static_cast<long long>(walk));
+  env.checker().check(busy, "the walk ended inside the measured window");
+  env.checker().check(done, "the whole-cache clean did not complete");
+  settle(env);
+  env.clean_and_compare();
+  return env.finish();
+}
+
+// =============================================================================
+// DT-6: initialization time
+// =============================================================================
+
+// An invalid block: four entries with good check bits, valid, present and
+// dirty clear and the set's line tag, pseudo-LRU bits zero, the rest zero
+bool invalid_block(Env& env, const Geometry& geometry, unsigned slice, uint32_t set) {
+  const Home home = home_of(slice, set, geometry.set_w);
+  DramChannel& dram = env.dram(home.channel);
+  if (!dram.written(home.bank, home.row, home.col))
+    return env.checker().check(false, "home of slice %u set 0x%x never written", slice, set);
+  uint64_t words[8];
+  for (unsigned beat = 0; beat < 2; ++beat) {
+    uint8_t check[DRAM_WORDS];
+    dram.peek(home.bank, home.row, home.col, beat, words + 4 * beat, check);
+  }
+  auto field = [&](unsigned low, unsigned width) {
+    uint64_t value = 0;
+    for (unsigned bit = 0; bit < width; ++bit)
+      value |= ((words[(low + bit) / 64] >> ((low + bit) % 64)) & 1) << bit;
+    return value;
+  };
+  const unsigned tag_w = geometry.tag_w(), entry_w = 73 + tag_w;
+  const unsigned line_tag_w = geometry.set_w - geometry.line_w;
+  bool good = true;
+  for (unsigned way = 0; way < WAYS; ++way) {
+    const unsigned base = 128 * way;
+    TagEntry entry;
+    entry.dirty   = uint32_t(field(base, 32));
+    entry.present = uint32_t(field(base + 32, 32));
+    entry.valid   = field(base + 64, 1);
+    entry.tag     = uint32_t(field(base + 65, tag_w));
+    entry.check   = uint8_t(field(base + 65 + tag_w, 8));
+    TagEntry copy = entry;
+    const bool clean = TagProbe::correct(copy, tag_w) == TagCheck::CLEAN;
+    const bool empty = !entry.valid && entry.present == 0 && entry.dirty == 0;
+    const bool tagged = (entry.tag >> (tag_w - line_tag_w)) == geometry.line_tag(set);
+    bool zero = true;
+    for (unsigned bit = base + entry_w; bit < base + 128; bit += 32)
+      zero = zero && field(bit, std::min(32u, base + 128 - bit)) == 0;
+    good = good && clean && empty && tagged && zero;
+    if (!(clean && empty && tagged && zero))
+      env.checker().check(false, "slice %u set 0x%x way %u: block entry tag 0x%x valid %d "
+                          "present 0x%x dirty 0x%x check 0x%02x (%s) is no invalid entry of "
+                          "line tag 0x%x, or bits above it are set", slice, set, way, entry.tag,
+                          entry.valid, entry.present, entry.dirty, entry.check,
+                          clean ? "clean" : "bad code", geometry.line_tag(set));
+  }
+  return good;
+}
+
+// E_TI and T_TI of section 9.2 from the reset values of the timings
+int64_t init_bound(const Geometry& geometry, int64_t* estimate) {
+  const DramTiming t;
+  const int64_t rows = int64_t(1) << (geometry.set_w - 6);
+  const int64_t data = 32 * int64_t(t.t_ccd) * rows * t.t_refi;
+  const int64_t usable = int64_t(t.t_refi) - t.t_rfcpb - t.t_rcd;
+  *estimate = 1 + t.t_init + t.t_rcd + t.t_wl + 2 + t.t_wr + t.t_rp + (data + usable - 1) / usable;
+  return (*estimate * 115 + 99) / 100;
+}
+
+int dt6_init_time(Env& env) {
+  Geometry geometry;
+  if (!dt_begin(env, geometry)) return env.finish();
+  int64_t estimate = 0;
+  const int64_t bound = init_bound(geometry, &estimate);
+  BlockWatch watch(env, geometry);
+
+  // initialization from reset, init polled over APB
+  env.reset(8);
+  const int64_t release = env.last_reset_release();
+  int64_t last_busy = release, first_clear = -1;
+  while (env.cycle() - release < 4 * bound) {
+    const int64_t asked = env.cycle();
+    if (!(env.apb_read(reg::MAINT_STATUS) & reg::MAINT_INIT)) {
+      first_clear = asked;
+      break;
+    }
+    last_busy = asked;
+  }
+  std::printf("dt6_init_time: init last seen set %lld cycles and clear %lld cycles after reset, "
+              "E_TI %lld, T_TI %lld, first host READY %lld, measured by make test\n",
+              static_cast<long long>(last_busy - release),
+              static_cast<long long>(first_clear - release), static_cast<long long>(estimate),
+              static_cast<long long>(bound),
+              static_cast<long long>(env.first_host_ready() - release));
+  env.checker().check(first_clear >= 0, "MAINT_STATUS.init still set %lld cycles after reset",
+                      static_cast<long long>(4 * bound));
+  env.checker().check(last_busy - release < bound, "MAINT_STATUS.init set %lld cycles after "
+                      "reset, T_TI is %lld", static_cast<long long>(last_busy - release),
+                      static_cast<long long>(bound));
+  env.checker().check(env.first_host_ready() < 0 || env.first_host_ready() > last_busy,
+                      "a host READY rose before the initialization ended");
+
+  // every home written exactly once, with an invalid block
+  std::map<uint64_t, unsigned> writes;
+  for (const BlockWatch::Command& command : watch.commands())
+    if (command.write && !command.request && command.cycle >= release)
+      ++writes[(uint64_t(command.slice) << 32) | command.set];
+  unsigned missing = 0, repeated = 0, bad = 0;
+  for (unsigned slice = 0; slice < SLICES; ++slice)
+    for (uint32_t set = 0; set < geometry.sets(); ++set) {
+      const auto found = writes.find((uint64_t(slice) << 32) | set);
+      missing += found == writes.end();
+      repeated += found != writes.end() && found->second > 1;
+      if (bad < 8 && !invalid_block(env, geometry, slice, set)) ++bad;
+    }
+  std::printf("dt6_init_time: %zu homes written, %u missing, %u written more than once\n",
+              writes.size(), missing, repeated);
+  env.checker().check(missing == 0 && repeated == 0, "%u homes not written and %u written more "
+                      "than once by the initialization", missing, repeated);
+  env.checker().check(bad == 0, "%u homes hold no invalid block", bad);
+
+  // the cache works after it
+  const uint64_t sb = env.superblock_at(0, 0x123, 0x77);
+  perform(env, 0, full_write(env, sector_addr(sb, 3), WRITE_ALLOC));
+  perform(env, 1, sector_read(sector_addr(sb, 3), NO_ALLOC, 0, 3));
+  settle(env);
+  env.clean_and_compare();
+  return env.finish();
+}
+
+}  // namespace
+
+// =============================================================================
+// Registry
+// =============================================================================
+
+const std::vector<TestEntry>& dt_review_tests() {
+  static const std::vector<TestEntry> list = {
+      {"dt1_wb_buffer_full", dt1_wb_buffer_full},
+      {"dt2_entry_error_dirty_line", dt2_entry_error_dirty_line},
+      {"dt3_next_line_stream", dt3_next_line_stream},
+      {"dt3_next_line_throttle", dt3_next_line_throttle},
+      {"dt4_two_sets_one_line", dt4_two_sets_one_line},
+      {"dt5_clean_under_reads", dt5_clean_under_reads},
+      {"dt6_init_time", dt6_init_time},
+  };
+  return list;
+}
+
+}  // namespace bdz
