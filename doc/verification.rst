@@ -1148,6 +1148,146 @@ Plusarg         Effect
                 skipped (section 11.2)
 ==============  ===========================================================
 
+3.5 Tag-cache tests
+-------------------
+
+The tests below cover the tag cache of a DRAM-tag build (specification,
+sections 4.6 to 4.9, 5.9 to 5.11 and 9.2). They run on the harness
+top_dt_small, the small tag-cache build (NUM_SETS = 4096, TAG_CACHE_SETS =
+256), in which 16 sets share each line, so line misses come quickly. Each
+test reads CONFIG first and fails at once, with the message that it needs a
+DRAM-tag build, when dram_tags reads 0. Every check of section 2 stays live,
+and every test ends with the whole-cache clean, the far image comparison
+and the tag comparison.
+
+Line fills are seen at the stacked-DRAM pins. A tag row is a way-3 row of a
+reserved set, where no data sector is ever placed, so every column command
+in one is a block command. The testbench computes the home of every set with
+the home function of section 4.8, checked against the worked example of
+section 4.10, and names each block RD and WR by its slice and set. A command
+in a tag row that is no home fails. The channel probe reports when each
+block request enters its channel queue. Where a test counts block commands
+at a quiet point, the block RDs since its start must equal SL_LINE_MISS plus
+SL_LINE_NEXT, and the block WRs SL_LINE_WB, per slice.
+
+The tests, their cases and what shows that each case was reached are listed
+below.
+
+============================  ====================================  ====================================
+Test                          Case                                  Reached when
+============================  ====================================  ====================================
+dt1_wb_buffer_full            a dirty line whose set has a victim   the victim's far write is held open,
+                              waiting for its far B (held by the    the ports stop taking W data short
+                              far model for 4,000 cycles), and 128  of the 128 writes for the last 1,000
+                              full-sector writes to the other 15    cycles, no write completes in the
+                              sets of the line. All writes must     hold, and the old block is written
+                              complete after the release and read   back after the release (DT-1)
+                              back correctly
+dt2_entry_error_dirty_line    a superblock X replaced in way 0 by   the injection is taken, the dirty
+                              Y after X's block went home, then a   line is written back after it,
+                              double tag injection in Y's entry     ERR_CNT_TAG_UE grows by 1 and the
+                              and a lookup of another set of the    log holds a tag error of the set and
+                              line. The read of X must return its   way at address 0 (E11, DT-2)
+                              far data, not Y's, with OKAY
+dt3_next_line_stream          4-sector reads at unit stride over    SL_LINE_NEXT above 0, and at least
+                              192 fresh superblocks, eight          a quarter of the lines read from
+                              outstanding, far latency 100. The     their homes before the stream's
+                              first burst of a line fetched ahead   first address handshake in them
+                              must wait less than one that missed   (DT-3)
+dt3_next_line_throttle        a pointer chase of 3,000 single       next-line fills in the 1,000 reads
+                              reads over four times the stack.      of warm-up, and at least 500 line
+                              After the warm-up each slice may      misses per slice after it (DT-3)
+                              start at most one next-line fill per
+                              16 line misses, plus two
+dt4_two_sets_one_line         two ports reading resident data of    at least ten switches of the line
+                              two sets of one line, 1,500 reads     between the two sets. Line fills
+                              each. A read may see at most three    per read are printed (DT-4)
+                              fills of its line after its address
+                              handshake, and the line, which only
+                              serves reads, is never written back
+dt5_clean_under_reads         four ports reading 128 resident       the walk is still busy at the end of
+                              superblocks while a whole-cache       the window, and each slice fills at
+                              clean walks all sets. Over 4,000      least one line per 64 cycles of it
+                              cycles inside the walk each slice     (DT-5)
+                              must keep 7/16 of the cycles in host
+                              lookups less four (SL_LOOKUP), as in
+                              dr27_maint_share_drains
+dt6_init_time                 initialization after reset, with      every home is written exactly once
+                              MAINT_STATUS.init polled. It must     from reset, and holds an invalid
+                              end before T_TI (5,039 cycles),       block of four entries with good
+                              computed from the reset values of     check bits and the set's line tag
+                              the timings, and no host READY may    (DT-6)
+                              rise before
+dt_line_hit_miss              20 accesses, one at a time, over two  at least three write-backs and one
+                              lines of slice 0 and one of slice 1.  used next line in the model
+                              The four line counters (SL_LINE_HIT,
+                              SL_LINE_MISS, SL_LINE_WB and
+                              SL_LINE_NEXT) must equal a model of
+                              the lines that follows sections 5.9
+                              and 5.11
+dt_dirty_line_refetch         a read hit of set B that sends A's    A's block is read within 400 cycles
+                              dirty line home, and a read of the    of its write-back in at least half
+                              superblock just written into A 0 to   of 12 rounds. Rounds in which the
+                              5 cycles later, with A's home         block RD was asked for while its WR
+                              channel kept busy by reads. The       was still queued are printed
+                              block WR must come before the RD
+                              (C31), and X must hit with no far
+                              read
+dt_fill_waits_old_fill        a demand fill of set A held 3,000     the far read is open when set B is
+                              cycles at far memory, and a lookup    looked up
+                              of set B on the line. A's write-back
+                              and B's block read must follow the
+                              fill's data
+dt_victim_clean_owners        a victim and a clean-invalidated      two far writes held open with the
+                              superblock of set A, both waiting     clean busy, and no block read of B
+                              for their far B, and a lookup of set  during the 3,000-cycle hold
+                              B. B's block must be read after the
+                              release. Checks the clean guarantee
+dt_tracker_full_data_misses   64 demand fills of resident           exactly 60 demand fills go to far
+                              superblocks held 4,000 cycles, and    memory at once, and a block read of
+                              12 reads of present sectors whose     the 12 sets comes with 60 of them
+                              lines hold other sets. All 12 must    open
+                              be answered before any demand fill
+                              returns
+dt_reserved_set_way3          partition 1 allowed only way 3. In a  an ordinary set allocates way 3 for
+                              reserved set its reads are bypassed   partition 1 with one far read
+                              (two far reads for two reads), its
+                              write goes around, and nothing is
+                              allocated. Four allocations of
+                              partition 0 there evict once
+dt_shrink_grow_traffic        random traffic on four ports while    each command fills at least NUM_SETS
+                              the cache shrinks to one way and      less TAG_CACHE_SETS lines per slice
+                              grows to four. From 2,000 cycles
+                              after a shrink no ACT may open a
+                              removed way's row other than a tag
+                              row
+dt_range_clean_inv            48 dirty superblocks, half of whose   the walk fills at least one line per
+                              lines were replaced and sent home,    replaced set
+                              and a range clean-invalidate. Checks
+                              the clean guarantee, and each later
+                              read must go to far memory
+dt_whole_clean_inv            the same with a whole-cache           the walk fills at least NUM_SETS
+                              clean-invalidate                      less TAG_CACHE_SETS lines per slice
+dt_refresh_pd_sr_fills        t_refi 200, power-down after 8 idle   block reads asked for with their
+                              cycles and self-refresh after 300.    channel in power-down and in
+                              Groups of four line misses at gaps    self-refresh, and a refresh of the
+                              of 0, 150 and 1,000 cycles            channel while a block read is queued
+dt_reset_mid_fill             reset when a fill's write-back is     the fill's read is still open at the
+                              asked for, when its block read is     reset
+                              issued and 3 cycles after the read's
+                              address handshake, then a bypass
+                              read and a full write whose
+                              handshakes must fall in the first
+                              ready cycle after the initialization
+============================  ====================================  ====================================
+
+dt4_two_sets_one_line judges the wait on the line by fills rather than by a
+cycle figure, because the line-fill wait of section 10.6 is far above what a
+fill costs. dt_dirty_line_refetch cannot force the block RD to be asked for
+while the WR is still queued, because the RD may wait until the write-back
+data has left the slice (section 5.9, step 3), so that overlap is printed
+and not required.
+
 4. Cover points
 ===============
 

@@ -78,9 +78,9 @@ uint64_t quiet_superblock(Env& env, const Geometry& geometry, unsigned slice, ui
 
 // One access at a time, each done before the next, so the lines follow the
 // rules of the tag cache without any overlap. A line miss starts a fill whose
-// replay is a line hit, and a next-line fetch of the following superblock of
-// the slice unless its line already holds that set or is the line being
-// filled. An entry change makes the line dirty, and a line replaced dirty is
+// replay is a line hit. A line miss, and the first line hit on a line fetched
+// ahead, start a next-line fetch of the following superblock of the slice
+// unless its line already holds that set or is the line being filled. An entry change makes the line dirty, and a line replaced dirty is
 // written back. The throttle stays open, because far fewer than 13 fetched
 // lines are replaced unused.
 class LineModel {
@@ -98,6 +98,7 @@ class LineModel {
       if (line.next) {
         line.next = false;
         ++used;
+        fetch_next(sb, where);
       }
     } else {
       ++expected.miss[where.slice];
