@@ -541,7 +541,7 @@ int dt5_clean_under_reads(Env& env) {
 // An invalid block: four entries with good check bits, valid, present and
 // dirty clear and the set's line tag, pseudo-LRU bits zero, the rest zero
 bool invalid_block(Env& env, const Geometry& geometry, unsigned slice, uint32_t set) {
-  const Home home = home_of(slice, set, geometry.set_w);
+  const Home home = block_home(slice, set, geometry.set_w);
   DramChannel& dram = env.dram(home.channel);
   if (!dram.written(home.bank, home.row, home.col))
     return env.checker().check(false, "home of slice %u set 0x%x never written", slice, set);

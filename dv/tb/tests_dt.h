@@ -94,7 +94,7 @@ struct Home {
 
 // Home of the tag block of a set: way 3 of a reserved set in the other
 // channel of the slice
-inline Home home_of(unsigned slice, uint32_t set, unsigned set_w) {
+inline Home block_home(unsigned slice, uint32_t set, unsigned set_w) {
   const unsigned h = channel_bit(set, set_w) ^ 1;
   uint32_t reserved = (31u << (set_w - 5)) | ((set >> 6) << 1);
   if (channel_bit(reserved, set_w) != h) reserved |= 1;
@@ -108,7 +108,7 @@ inline Home home_of(unsigned slice, uint32_t set, unsigned set_w) {
 
 // The worked example of the 4 GiB build, which keeps home_of honest
 inline bool check_home_example(Env& env) {
-  const Home home = home_of(1, 0x34AA3, 18);
+  const Home home = block_home(1, 0x34AA3, 18);
   return env.checker().check(home.channel == 2 && home.bank == 7 && home.row == 0x7FD2 &&
                                  home.col == 17,
                              "home of set 0x3_4AA3 computed as channel %u bank %u row 0x%x col "
@@ -188,7 +188,7 @@ class BlockWatch {
   BlockWatch(Env& env, const Geometry& geometry) : env_(env), set_w_(geometry.set_w) {
     for (unsigned slice = 0; slice < SLICES; ++slice)
       for (uint32_t set = 0; set < geometry.sets(); ++set)
-        homes_[key(home_of(slice, set, set_w_))] = (uint64_t(slice) << 32) | set;
+        homes_[key(block_home(slice, set, set_w_))] = (uint64_t(slice) << 32) | set;
     for (unsigned channel = 0; channel < CHANNELS; ++channel) {
       saved_[channel] = env_.dram(channel).on_column;
       env_.dram(channel).on_column = [this, channel](bool write, unsigned bank, unsigned row,

@@ -265,7 +265,7 @@ int dt_dirty_line_refetch(Env& env) {
     perform(env, 0, full_write(env, sector_addr(x, 3), WRITE_ALLOC, 0, 2));
     settle(env, 100);
 
-    const unsigned channel = home_of(SLICE, set_a, geometry.set_w).channel;
+    const unsigned channel = block_home(SLICE, set_a, geometry.set_w).channel;
     unsigned next = 0;
     env.on_cycle = [&] {
       for (unsigned port = 2; port < HOST_PORTS; ++port)
@@ -773,7 +773,7 @@ int dt_refresh_pd_sr_fills(Env& env) {
     for (; seen < commands.size(); ++seen) {
       const BlockWatch::Command& command = commands[seen];
       if (command.write) continue;
-      const unsigned channel = home_of(command.slice, command.set, geometry.set_w).channel;
+      const unsigned channel = block_home(command.slice, command.set, geometry.set_w).channel;
       if (command.request) {
         in_power_down += env.dram(channel).power() == DramPower::POWER_DOWN;
         in_self_refresh += env.dram(channel).power() == DramPower::SELF_REFRESH;
