@@ -1218,9 +1218,11 @@ dt6_init_time                 initialization after reset, with      every home i
                               computed from the reset values of     check bits and the set's line tag
                               the timings, and no host READY may    (DT-6)
                               rise before
-dt_line_hit_miss              20 accesses, one at a time, over two  at least three write-backs and one
-                              lines of slice 0 and one of slice 1.  used next line in the model
-                              The four line counters (SL_LINE_HIT,
+dt_line_hit_miss              22 accesses, one at a time, over two  at least three write-backs and two
+                              lines of slice 0 and one of slice 1,  used next lines in the model
+                              and two superblocks that follow one
+                              in the stream. The four line
+                              counters (SL_LINE_HIT,
                               SL_LINE_MISS, SL_LINE_WB and
                               SL_LINE_NEXT) must equal a model of
                               the lines that follows sections 5.9

@@ -161,7 +161,7 @@ class LineModel {
 
 // A fixed pattern over two lines of slice 0 and one of slice 1: misses into
 // clean and dirty lines, hits that change an entry and hits that do not,
-// a bypass, and the next lines that the misses fetch
+// a bypass, and the next lines that the misses fetch, two of them used
 int dt_line_hit_miss(Env& env) {
   Geometry geometry;
   if (!dt_begin(env, geometry)) return env.finish();
@@ -173,6 +173,7 @@ int dt_line_hit_miss(Env& env) {
   const uint64_t b = env.superblock_at(0, geometry.set_of(0x31, 6), 0x500);
   const uint64_t c = env.superblock_at(0, geometry.set_of(0x92, 3), 0x500);
   const uint64_t d = env.superblock_at(1, geometry.set_of(0x31, 2), 0x500);
+  const uint64_t e = next_in_slice(a), f = next_in_slice(e);
   struct Step {
     uint64_t sb;
     unsigned sector;
@@ -180,8 +181,9 @@ int dt_line_hit_miss(Env& env) {
     bool     allocate;
   };
   const std::vector<Step> steps = {
-      {a, 0, false, true},  {a, 0, false, true},  {a, 1, false, true}, {b, 0, false, true},
-      {a, 0, false, true},  {a, 1, false, false}, {b, 0, false, true}, {a, 0, false, false},
+      {a, 0, false, true},  {e, 0, false, true},  {f, 3, true, true},  {a, 0, false, true},
+      {a, 1, false, true},  {b, 0, false, true},  {a, 0, false, true}, {a, 1, false, false},
+      {b, 0, false, true},  {a, 0, false, false},
       {a, 2, true, true},   {c, 0, false, false}, {b, 0, false, true}, {a, 2, false, false},
       {d, 4, true, true},   {c, 0, false, false}, {d, 4, false, false}, {b, 5, true, true},
       {b, 5, true, true},   {a, 2, false, false}, {d, 4, true, true},  {c, 7, false, false},
@@ -215,7 +217,7 @@ int dt_line_hit_miss(Env& env) {
                         delta.next[slice], model.expected.hit[slice], model.expected.miss[slice],
                         model.expected.wb[slice], model.expected.next[slice]);
   }
-  env.checker().check(model.expected.all(model.expected.wb) >= 3 && model.used > 0,
+  env.checker().check(model.expected.all(model.expected.wb) >= 3 && model.used >= 2,
                       "the pattern reached %u write-backs and %u used next lines",
                       model.expected.all(model.expected.wb), model.used);
   env.checker().check(model.wasted < 13, "the model lost track of the throttle");
