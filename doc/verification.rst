@@ -1290,6 +1290,11 @@ while the WR is still queued, because the RD may wait until the write-back
 data has left the slice (section 5.9, step 3), so that overlap is printed
 and not required.
 
+None of these tests has run end to end. The RTL does not yet have the
+TAG_CACHE_SETS parameter, so the harness top_dt_small does not build and
+every test of this section fails at the build. The tests were built in the
+harness top_small, where each one fails at its CONFIG check as intended.
+
 4. Cover points
 ===============
 
