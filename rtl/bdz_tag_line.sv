@@ -23,6 +23,7 @@ module bdz_tag_line
     // lines and line tags of the lookups in S1 and S2, and what S2 sees
     input  logic        [        LINE_W-1:0] i_s1_line,
     input  logic        [LINE_TAG_W_MAX-1:0] i_s1_tag,
+    input  logic                             i_s2_valid,
     input  logic        [        LINE_W-1:0] i_s2_line,
     input  logic        [LINE_TAG_W_MAX-1:0] i_s2_tag,
     output line_state_t                      o_state,
@@ -147,9 +148,11 @@ module bdz_tag_line
   a_write_own_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_valid |-> (i_wr_line == s3_line_r));
 
+  // An empty S2 keeps a stale word, which a write of another line in the
+  // same word can patch, so only a lookup in S2 is checked.
   a_holds_forward :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_holds == (o_state.valid && (o_state.tag == i_s2_tag)));
+      i_s2_valid |-> (o_holds == (o_state.valid && (o_state.tag == i_s2_tag))));
 `endif
 
 endmodule

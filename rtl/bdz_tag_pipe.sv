@@ -1013,6 +1013,7 @@ module bdz_tag_pipe
         .i_rd_line   (s0_set[LINE_W-1:0]),
         .i_s1_line   (s1_r.set[LINE_W-1:0]),
         .i_s1_tag    (line_tag_of(s1_r.set, SET_W, LINE_W)),
+        .i_s2_valid  (s2_valid_r),
         .i_s2_line   (s2_r.set[LINE_W-1:0]),
         .i_s2_tag    (line_tag_of(s2_r.set, SET_W, LINE_W)),
         .o_state     (line_state),
