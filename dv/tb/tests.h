@@ -23,5 +23,6 @@ const std::vector<TestEntry>& model_tests();
 const std::vector<TestEntry>& tag_pipe_tests();
 const std::vector<TestEntry>& dr27_tests();
 const std::vector<TestEntry>& dr32_tests();
+const std::vector<TestEntry>& dt_perf_tests();
 
 }  // namespace bdz
