@@ -1148,6 +1148,131 @@ Plusarg         Effect
                 skipped (section 11.2)
 ==============  ===========================================================
 
+3.5 Builds with tags in DRAM
+----------------------------
+
+Two more harnesses build the top level with tags in DRAM (specification,
+section 1.1), from the same sources and simulator options as top_small and
+top_full. top_dt_small (NUM_SETS = 4096, TAG_CACHE_SETS = 256) serves 4096
+sets per slice from 256 lines, so ordinary traffic often misses its line and
+writes lines back. top_dt4g (NUM_SETS = 262144) is the 4 GiB build, on which
+the targets of tags in DRAM are measured. The tests written for these builds
+read CONFIG after the initialization and fail at once if dram_tags reads 0,
+so they build and fail plainly in the other harnesses.
+
+The released tests run on top_dt_small are listed below. Each run is named
+after its test with the suffix _dtsmall, and the random tests also run as
+_dtsmall_s2 and _dtsmall_s3 on seeds 2 and 3. The feature's own directed
+tests run on top_dt_small as well.
+
+===========================  ======  ==================================================
+Test                         Seeds   Reason
+===========================  ======  ==================================================
+rand_small_mixed             1 to 3  random traffic of section 3 over many lines
+rand_bursts                  1 to 3  the same with narrow, unaligned, WRAP and FIXED
+                                     bursts
+rand_features                1 to 3  maintenance, way power and error injection with
+                                     lines filled and written back under them
+sparse_write_absent_read     1       corner case of the requirements: a sparse-strobe
+                                     write to an absent sector while another port reads
+                                     it (C6)
+evict_prefetch_outstanding   1       corner case: eviction with a prefetch fill
+                                     outstanding (C10)
+tag_ue_dirty_set             1       corner case: an uncorrectable tag error in a set
+                                     with dirty sectors (E2)
+refresh_row_hit_stream       1       corner case: refresh falling due inside a long
+                                     row-hit stream (C19)
+way_shutdown_under_alloc     1       corner case: way shutdown while misses allocate
+                                     into the removed ways
+===========================  ======  ==================================================
+
+The runs of top_dt4g measure the targets below at the DRAM model's default
+timings and the default registers. The released tests keep their names with
+the suffix _dt4g.
+
+============================  ===================================  ==================
+Test                          Case                                 Target
+============================  ===================================  ==================
+lat_open_row_hit              unloaded read hit to an open row,    at most 10 + t_rl
+                              block in the tag cache               (18)
+lat_closed_bank_hit           unloaded read hit to a closed bank,  at most 10 + t_rl
+                              block in the tag cache               + t_rcd (25)
+stream_resident_4port         four ports streaming over resident   at least 85%
+                              data, refresh running
+stream_pow2_spacing           the same at 1 MiB spacing            at least 85%
+dt4g_miss_stream_activates    unit-stride miss streams, blocks in  at most one ACT per
+                              the tag cache                        8 transfers
+pointer_chase_far_bytes       random pointer chase over 1 GiB      at most 1.15
+dt4g_fetched_block_hit        unloaded read hit whose block is     at most 60 cycles
+                              fetched from a closed bank, AR to
+                              first R beat
+dt4g_stream_whole_stack       four ports streaming reads over      at least 85%
+                              resident data over the whole stack,
+                              one line fill per superblock
+dt4g_miss_stream_whole_stack  unit-stride miss streams over dirty  at most one ACT per
+                              lines, tag activates counted         8 transfers
+============================  ===================================  ==================
+
+The released latency and streaming tests apply unchanged. Their prefill
+writes fill the lines of their sets, they use fewer sets than a slice has
+lines, and their sets have line tag 0, so no later fill or next-line fetch
+replaces one of these lines. The pointer chase also runs unchanged. Tag
+blocks are read from the stack and never from far memory, so a line miss
+cannot change its far bytes, and the chase runs with its lines not filled
+first. miss_stream_activates would meet its lines empty, so
+dt4g_miss_stream_activates first runs a range clean over the superblocks of
+each stream, whose lookups fill the lines, and then runs the two streams of
+miss_stream_activates. SL_LINE_MISS must rise during the clean and neither
+SL_LINE_MISS nor SL_LINE_NEXT may rise during a stream.
+
+dt4g_fetched_block_hit makes 16 superblocks X resident with four sectors
+each, 257 superblocks apart. For each X it takes the superblock Y with bits
+L + 1 and 0 of X flipped (L = LINE_W), which lies in the same slice and
+line, with set bit L flipped. A range clean of Y alone puts Y's block in the
+line. After 48 idle cycles every row is closed, and a read of sector 1 of X
+must fetch X's block and then hit. Power-down and self-refresh are off,
+because the channel of X has been idle far longer than that of its home.
+SL_LINE_MISS of the slice must rise by exactly one and SL_HIT by one, with no
+SL_MISS, and the home channel must show an ACT of the home row and a RD of
+the home column (specification, section 4.8) before the first beat. A sample
+is left out by the rules of lat_closed_bank_hit, applied to the bank of way 0
+in the set's channel and to the home bank in the home channel. At least four
+samples must remain.
+
+dt4g_stream_whole_stack writes 16 regions of 64 KiB with allocating
+full-sector bursts. Region k starts k x 2^(L+12) bytes above the base, so
+superblock i of every region falls in one line of one slice with line tag k,
+and the regions cover every line tag. Each line must hold exactly one set of
+each region, and no eviction may be counted. Port p reads the superblocks of
+channel p, region after region, in 512-byte bursts, so every visit finds the
+line holding the set of the region before. The ports first complete one lap,
+after which every line is clean, and then R beats are counted over 30,000
+cycles against four beats per cycle. At least one refresh must fall in the
+window, no lookup may miss, and the line fills (SL_LINE_MISS plus
+SL_LINE_NEXT) must reach 90% of the superblocks read, which shows that the
+lines did not stay resident.
+
+dt4g_miss_stream_whole_stack stands for a stream over the whole stack, which
+replaces every line it meets while the line is dirty. One allocating
+full-sector write to each of 128 superblocks at line tag 0 makes their lines
+dirty. Streams of 4096 sectors with 16 reads outstanding then go through the
+same offsets at line tags 3, 7 and 11, each replacing the lines that the one
+before left dirty, and a stream of 2048 sectors with one read outstanding
+follows at line tag 14. Each stream covers whole groups of 64 sets of a
+slice, which share their tag rows. A monitor of the DRAM pins sorts every
+command by the row that the last ACT of its bank opened. A row whose top
+seven bits are all ones holds tag blocks. Every ACT counts, tag rows
+included, and only RD and WR of data rows count as sector transfers, so the
+tag traffic can only raise the figure. The monitor's totals must equal the
+DRAM models' counts. The RD of tag blocks must equal the line fills started,
+the WR of tag blocks must equal SL_LINE_WB, and the write-backs must reach
+90% of the superblocks streamed.
+
+Every top_dt4g run has a limit of 7,200 processor seconds. The build writes
+its homes for about 300,000 cycles after reset (T_TI, specification section
+9.2), and the final whole-cache clean fills the line of each of the 262,144
+sets of a slice.
+
 4. Cover points
 ===============
 
