@@ -1225,19 +1225,20 @@ each stream, whose lookups fill the lines, and then runs the two streams of
 miss_stream_activates. SL_LINE_MISS must rise during the clean and neither
 SL_LINE_MISS nor SL_LINE_NEXT may rise during a stream.
 
-dt4g_fetched_block_hit makes 16 superblocks X resident with four sectors
+dt4g_fetched_block_hit makes 24 superblocks X resident with four sectors
 each, 257 superblocks apart. For each X it takes the superblock Y with bits
 L + 1 and 0 of X flipped (L = LINE_W), which lies in the same slice and
 line, with set bit L flipped. A range clean of Y alone puts Y's block in the
-line. After 48 idle cycles every row is closed, and a read of sector 1 of X
-must fetch X's block and then hit. Power-down and self-refresh are off,
-because the channel of X has been idle far longer than that of its home.
+line. A read of one sector of X must then fetch X's block and hit, 48 idle
+cycles after the clean in the first 12 samples, when every row is closed,
+and in the other 12 once the channels of X and of its home are both in
+power-down (review DT-11). Self-refresh is off, as in lat_closed_bank_hit.
 SL_LINE_MISS of the slice must rise by exactly one and SL_HIT by one, with no
 SL_MISS, and the home channel must show an ACT of the home row and a RD of
 the home column (specification, section 4.8) before the first beat. A sample
 is left out by the rules of lat_closed_bank_hit, applied to the bank of way 0
 in the set's channel and to the home bank in the home channel. At least four
-samples must remain.
+samples must remain in each case.
 
 dt4g_stream_whole_stack writes 16 regions of 64 KiB with allocating
 full-sector bursts. Region k starts k x 2^(L+12) bytes above the base, so

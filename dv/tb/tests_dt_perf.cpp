@@ -225,23 +225,23 @@ class CommandMonitor {
 // =============================================================================
 
 // Superblock X is made resident, then a range clean of Y, which has the same
-// line and another line tag, puts Y's block in the line. Power-down and
-// self-refresh are off, because X's channel has been idle far longer than
-// that of its home. After 48 idle cycles every row is closed, and a read of X
-// must fetch X's block from its home with an ACT and then hit.
+// line and another line tag, puts Y's block in the line. After 48 idle cycles
+// every row is closed, and a read of X must fetch X's block from its home
+// with an ACT and then hit. The second mode waits until the channels of X
+// and of its home are both in power-down. Self-refresh is off, as in
+// lat_closed_bank_hit.
 int dt4g_fetched_block_hit(Env& env) {
   TagBuild build;
   if (!start_dram_tags(env, &build)) return env.finish();
   const DramTiming& timing = env.dram(0).timing();
   const int64_t bound      = 60;
-  env.checker().check(env.apb_write(reg::PD_CTRL, PD_OFF), "PD_CTRL write refused");
   env.checker().check(env.apb_write(reg::SR_CTRL, SR_OFF), "SR_CTRL write refused");
 
   // samples 257 superblocks apart, so no next-line fetch reaches another's line
-  const unsigned samples = 16;
-  const uint64_t first   = superblock_of(0x91A000000ull);
+  const unsigned per_mode = 12;
+  const uint64_t first    = superblock_of(0x91A000000ull);
   std::vector<uint64_t> resident, partner;
-  for (unsigned index = 0; index < samples; ++index) {
+  for (unsigned index = 0; index < 2 * per_mode; ++index) {
     const uint64_t sb    = first + 257 * index;
     const uint64_t other = sb ^ (uint64_t(1) << (build.line_w + 1)) ^ 1;
     const Placement own = place(sb, build.set_w), theirs = place(other, build.set_w);
@@ -258,85 +258,104 @@ int dt4g_fetched_block_hit(Env& env) {
   settle(env, 500);
   if (env.checker().failed() > 0) return env.finish();
 
-  int64_t best = INT64_MAX, worst = 0;
-  unsigned kept = 0;
-  for (unsigned index = 0; index < samples; ++index) {
-    const uint64_t sb     = resident[index];
-    const Placement where = place(sb, build.set_w);
-    const Home home       = home_of(where.slice, where.set, build.set_w);
+  for (int mode = 0; mode < 2; ++mode) {
+    const char* name = mode == 0 ? "closed banks" : "closed banks in power-down";
+    int64_t best = INT64_MAX, worst = 0;
+    unsigned kept = 0;
+    for (unsigned index = mode * per_mode; index < (mode + 1) * per_mode; ++index) {
+      const uint64_t sb     = resident[index];
+      const Placement where = place(sb, build.set_w);
+      const Home home       = home_of(where.slice, where.set, build.set_w);
 
-    CommandMonitor monitor(env, build.set_w, true);
-    env.maint_range(partner[index], partner[index]);
-    if (env.maint_start(false, true) < 0 || !env.maint_wait(100000)) break;
-    env.step(48);
+      CommandMonitor monitor(env, build.set_w, true);
+      env.maint_range(partner[index], partner[index]);
+      if (env.maint_start(false, true) < 0 || !env.maint_wait(100000)) break;
+      env.step(mode == 0 ? 48 : 400);
 
-    const LineCounts lines_before = line_counts(env, where.slice);
-    const uint32_t hits_before    = env.slice_counter(where.slice, reg::SL_HIT);
-    const uint32_t misses_before  = env.slice_counter(where.slice, reg::SL_MISS);
-    const int64_t issued          = env.cycle();
-    TxnPtr read = sector_read(sb * SUPERBLOCK_BYTES + SECTOR_BYTES, READ_ALLOC, 0, 0x3);
-    if (!perform(env, 0, read, 20000)) break;
-    const int64_t cycles = read->first_cycle - read->addr_cycle;
-    env.step(200);
-    const LineCounts lines = line_counts(env, where.slice) - lines_before;
-    const uint32_t hits    = env.slice_counter(where.slice, reg::SL_HIT) - hits_before;
-    const uint32_t misses  = env.slice_counter(where.slice, reg::SL_MISS) - misses_before;
+      // Refreshes take a channel out of power-down, so the read waits for both
+      const auto asleep = [&](unsigned channel) {
+        return env.dram(channel).power() == DramPower::POWER_DOWN;
+      };
+      if (mode == 1)
+        env.run_until([&] { return asleep(where.channel) && asleep(home.channel); }, 4000,
+                      "power-down of the set's and the home's channels");
+      const bool power_down = asleep(where.channel) && asleep(home.channel);
 
-    // an ACT of the home row and a RD of the home column before the first beat
-    bool opened = false, fetched = false;
-    for (const CommandRecord& command : monitor.log(home.channel)) {
-      if (command.cycle < issued || command.cycle > read->first_cycle) continue;
-      if (command.bank != home.bank) continue;
-      if (command.cmd == DRAM_ACT && command.row == home.row) opened = true;
-      if (command.cmd == DRAM_RD && opened && command.col == home.column) fetched = true;
-    }
+      const LineCounts lines_before = line_counts(env, where.slice);
+      const uint32_t hits_before    = env.slice_counter(where.slice, reg::SL_HIT);
+      const uint32_t misses_before  = env.slice_counter(where.slice, reg::SL_MISS);
+      const int64_t issued          = env.cycle();
+      TxnPtr read = sector_read(sb * SUPERBLOCK_BYTES + SECTOR_BYTES * (1 + mode), READ_ALLOC, 0,
+                                0x3);
+      if (!perform(env, 0, read, 20000)) break;
+      const int64_t cycles = read->first_cycle - read->addr_cycle;
+      env.step(200);
+      const LineCounts lines = line_counts(env, where.slice) - lines_before;
+      const uint32_t hits    = env.slice_counter(where.slice, reg::SL_HIT) - hits_before;
+      const uint32_t misses  = env.slice_counter(where.slice, reg::SL_MISS) - misses_before;
 
-    // A refresh on the set's channel or the home's loads the sample by the
-    // rules of lat_closed_bank_hit, with the bank of way 0 or of the home
-    bool loaded = false;
-    for (const std::pair<unsigned, unsigned>& target :
-         {std::make_pair(where.channel, where.bank(0)), std::make_pair(home.channel, home.bank)}) {
-      for (const CommandRecord& command : monitor.log(target.first)) {
-        if (command.cycle > read->first_cycle) continue;
-        const int64_t age = issued - command.cycle;
-        if (command.cmd == DRAM_REFAB && age <= int64_t(timing.t_rfcab)) loaded = true;
-        if (command.cmd == DRAM_SRX && age <= int64_t(timing.t_xs)) loaded = true;
-        if (command.cmd == DRAM_REFPB && command.bank == target.second &&
-            age <= int64_t(timing.t_rfcpb))
-          loaded = true;
-        if (command.cmd == DRAM_REFPB && age <= int64_t(timing.t_rrd)) loaded = true;
+      // an ACT of the home row and a RD of the home column before the first beat
+      bool opened = false, fetched = false;
+      for (const CommandRecord& command : monitor.log(home.channel)) {
+        if (command.cycle < issued || command.cycle > read->first_cycle) continue;
+        if (command.bank != home.bank) continue;
+        if (command.cmd == DRAM_ACT && command.row == home.row) opened = true;
+        if (command.cmd == DRAM_RD && opened && command.col == home.column) fetched = true;
       }
-    }
 
-    env.checker().check(lines.miss == 1, "superblock 0x%llx: SL_LINE_MISS rose by %u, expected 1",
-                        static_cast<unsigned long long>(sb), lines.miss);
-    env.checker().check(hits == 1 && misses == 0,
-                        "superblock 0x%llx: SL_HIT rose by %u and SL_MISS by %u, expected 1 and 0",
-                        static_cast<unsigned long long>(sb), hits, misses);
-    env.checker().check(opened && fetched,
-                        "superblock 0x%llx: no ACT of row 0x%x and RD of column %u in bank %u of "
-                        "channel %u (the home) before the first beat",
-                        static_cast<unsigned long long>(sb), home.row, home.column, home.bank,
-                        home.channel);
-    if (loaded) {
-      env.checker().note("superblock 0x%llx: refresh during the read, sample left out",
-                         static_cast<unsigned long long>(sb));
-      continue;
+      // A refresh on the set's channel or the home's loads the sample by the
+      // rules of lat_closed_bank_hit, with the bank of way 0 or of the home
+      bool loaded = false;
+      for (const std::pair<unsigned, unsigned>& target :
+           {std::make_pair(where.channel, where.bank(0)), std::make_pair(home.channel, home.bank)}) {
+        for (const CommandRecord& command : monitor.log(target.first)) {
+          if (command.cycle > read->first_cycle) continue;
+          const int64_t age = issued - command.cycle;
+          if (command.cmd == DRAM_REFAB && age <= int64_t(timing.t_rfcab)) loaded = true;
+          if (command.cmd == DRAM_SRX && age <= int64_t(timing.t_xs)) loaded = true;
+          if (command.cmd == DRAM_REFPB && command.bank == target.second &&
+              age <= int64_t(timing.t_rfcpb))
+            loaded = true;
+          if (command.cmd == DRAM_REFPB && age <= int64_t(timing.t_rrd)) loaded = true;
+        }
+      }
+
+      env.checker().check(lines.miss == 1,
+                          "superblock 0x%llx: SL_LINE_MISS rose by %u, expected 1",
+                          static_cast<unsigned long long>(sb), lines.miss);
+      env.checker().check(hits == 1 && misses == 0,
+                          "superblock 0x%llx: SL_HIT rose by %u and SL_MISS by %u, expected 1 "
+                          "and 0",
+                          static_cast<unsigned long long>(sb), hits, misses);
+      env.checker().check(opened && fetched,
+                          "superblock 0x%llx: no ACT of row 0x%x and RD of column %u in bank %u "
+                          "of channel %u (the home) before the first beat",
+                          static_cast<unsigned long long>(sb), home.row, home.column, home.bank,
+                          home.channel);
+      if (loaded) {
+        env.checker().note("superblock 0x%llx: refresh during the read, sample left out",
+                           static_cast<unsigned long long>(sb));
+        continue;
+      }
+      if (mode == 1)
+        env.checker().check(power_down,
+                            "superblock 0x%llx: channels %u and %u not both in power-down",
+                            static_cast<unsigned long long>(sb), where.channel, home.channel);
+      ++kept;
+      best  = std::min(best, cycles);
+      worst = std::max(worst, cycles);
+      env.checker().check(cycles <= bound,
+                          "superblock 0x%llx: read hit with its tag block fetched from %s took "
+                          "%lld cycles, target %lld",
+                          static_cast<unsigned long long>(sb), name,
+                          static_cast<long long>(cycles), static_cast<long long>(bound));
     }
-    ++kept;
-    best  = std::min(best, cycles);
-    worst = std::max(worst, cycles);
-    env.checker().check(cycles <= bound,
-                        "superblock 0x%llx: read hit with its tag block fetched took %lld cycles, "
-                        "target %lld",
-                        static_cast<unsigned long long>(sb), static_cast<long long>(cycles),
-                        static_cast<long long>(bound));
+    env.checker().check(kept >= 4, "%s: only %u samples free of refresh", name, kept);
+    std::printf("read hit with its tag block fetched from %s: %lld to %lld cycles over %u "
+                "samples, target %lld, measured by make test\n",
+                name, static_cast<long long>(best), static_cast<long long>(worst), kept,
+                static_cast<long long>(bound));
   }
-  env.checker().check(kept >= 4, "only %u samples free of refresh", kept);
-  std::printf("read hit with its tag block fetched from a closed bank: %lld to %lld cycles over "
-              "%u samples, target %lld, measured by make test\n",
-              static_cast<long long>(best), static_cast<long long>(worst), kept,
-              static_cast<long long>(bound));
   env.clean_and_compare();
   return env.finish();
 }
