@@ -23,6 +23,7 @@
 #include "tb/far_memory.h"
 #include "tb/hit_bound.h"
 #include "tb/host_port.h"
+#include "tb/line_probe.h"
 #include "tb/tag_probe.h"
 #include "verilated.h"
 
@@ -45,6 +46,13 @@ constexpr int64_t DRAIN_LIMIT     = 72;
 // the first arbitration stage that sees its way allowed (specification
 // section 5.3)
 constexpr int64_t RELEASE_DELAY   = 3;
+
+// Initialization of a build with tags in DRAM, in cycles per set of a
+// slice. Section 9.2 of the specification gives NUM_SETS + 16 only for tags
+// in SRAM. This provisional figure allows one tag block WR per two cycles in
+// each channel, as the design review estimates, plus a quarter for refresh
+// and row changes, and must be replaced by the specification's bound.
+constexpr double  INIT_CYCLES_PER_SET_DRAM_TAGS = 1.25;
 
 // C_ACT, T_REF, T_CH and T_SLOT of specification section 10.2, T_HIT of 10.5
 int64_t c_act_cycles(const DramTiming& t);
@@ -111,6 +119,10 @@ constexpr uint16_t SL_FAR_DMD      = 0x18;
 constexpr uint16_t SL_FAR_PF       = 0x1C;
 constexpr uint16_t SL_FAR_WR       = 0x20;
 constexpr uint16_t SL_PF_DROP      = 0x24;
+constexpr uint16_t SL_LINE_HIT     = 0x28;
+constexpr uint16_t SL_LINE_MISS    = 0x2C;
+constexpr uint16_t SL_LINE_WB      = 0x30;
+constexpr uint16_t SL_LINE_NEXT    = 0x34;
 
 constexpr uint32_t ID_VALUE        = 0x42445A10;
 constexpr uint32_t MAINT_BUSY      = 1u << 0;
@@ -123,6 +135,7 @@ constexpr uint32_t IRQ_NEAR_UE     = 1u << 3;
 constexpr uint32_t IRQ_FAR_RD_ERR  = 1u << 4;
 constexpr uint32_t IRQ_FAR_WR_ERR  = 1u << 5;
 constexpr uint32_t IRQ_CE          = 1u << 6;
+constexpr uint32_t IRQ_LINE_LOST   = 1u << 7;
 constexpr uint32_t WAY_PWR_BUSY    = 1u << 8;
 
 // error log kinds
@@ -130,6 +143,12 @@ constexpr unsigned ERR_TAG         = 1;
 constexpr unsigned ERR_NEAR        = 2;
 constexpr unsigned ERR_FAR_READ    = 3;
 constexpr unsigned ERR_FAR_WRITE   = 4;
+constexpr unsigned ERR_LINE_LOST   = 6;
+
+// CONFIG fields
+constexpr unsigned CONFIG_SET_W     = 0;
+constexpr unsigned CONFIG_LINE_W    = 8;
+constexpr unsigned CONFIG_DRAM_TAGS = 16;
 }  // namespace reg
 
 // =============================================================================
@@ -193,6 +212,23 @@ class Env {
 
   // Tag backdoor
   bool compare_tags(const char* when, bool cleaned);
+
+  // Tags of a set as a lookup finds them: the tag RAMs at the set's line,
+  // and with tags in DRAM the home block when the line holds another set
+  enum class TagSource { RAM, LINE, HOME };
+  struct SetTags {
+    TagEntry    entries[4];
+    TagSource   source  = TagSource::RAM;
+    bool        home_ok = true;
+    std::string home_problem;
+    unsigned    plru    = 0;  // home block only
+  };
+  SetTags   set_tags(unsigned slice, uint32_t set, unsigned ways = 4) const;
+  bool      home_block(unsigned slice, uint32_t set, TagBlock* block,
+                       std::string* why = nullptr) const;
+  LineState line_state(unsigned slice, uint32_t line) const;
+  bool      line_holds(unsigned slice, uint32_t set, unsigned ways = 4) const;
+  static const char* tag_source_name(TagSource source);
   bool wait_idle(int64_t limit);
   uint64_t superblock_at(unsigned slice, uint32_t set, uint32_t tag) const;
 
@@ -212,6 +248,17 @@ class Env {
   int64_t cycle() const { return cycle_; }
   unsigned set_w() const { return set_w_; }
   unsigned num_sets() const { return 1u << set_w_; }
+
+  // Tag cache of the build, from CONFIG: line_w equals set_w with tags in SRAM
+  bool     dram_tags() const { return dram_tags_; }
+  unsigned line_w() const { return line_w_; }
+  unsigned num_lines() const { return 1u << line_w_; }
+  uint32_t line_of_set(uint32_t set) const { return line_of(set, line_w_); }
+  bool     reserved(uint32_t set) const { return reserved_set(set, set_w_, line_w_); }
+  TagHome  home(unsigned slice, uint32_t set) const { return home_of(slice, set, set_w_); }
+  uint32_t next_line_set(uint64_t sb) const {
+    return place(next_superblock_in_slice(sb), set_w_).set;
+  }
   bool expect_errors = false;
 
   // Hooks called every cycle after the edge
@@ -259,6 +306,8 @@ class Env {
   void check_exemptions();
   void check_effects_probe();
   bool compare_tag_rams(const char* when, bool cleaned);
+  bool check_line_probe();
+  void widen_set(TagWrite& write);
   void note_skipped_checks();
   void snoop_register(uint16_t addr, uint32_t data, uint8_t strb);
 
@@ -305,6 +354,8 @@ class Env {
     int64_t  uncorrectable_from = CYCLE_NEVER;
   };
   TagProbe                     probe_;
+  LineProbe                    line_probe_;
+  std::map<uint64_t, uint32_t> ram_sets_;  // set last written at each slice, way and line
   std::map<uint64_t, TagSlot>  slots_;
   int64_t                      longest_drain_ = 0;
   std::array<unsigned, 2>      inject_pending_{};
@@ -365,6 +416,8 @@ class Env {
   int64_t  first_ready_cycle_ = -1;
   unsigned set_w_             = 5;
   bool     set_w_known_       = false;
+  unsigned line_w_            = 5;
+  bool     dram_tags_         = false;
   int64_t  last_progress_     = 0;
   int64_t  far_stall_cycles_  = 0;
   int64_t  max_age_           = 0;
