@@ -23,38 +23,26 @@ using namespace directed;
 // Build and counters
 // =============================================================================
 
-constexpr uint32_t CONFIG_DRAM_TAGS = 1u << 16;
-
-constexpr uint16_t SL_LINE_HIT  = 0x28;
-constexpr uint16_t SL_LINE_MISS = 0x2C;
-constexpr uint16_t SL_LINE_WB   = 0x30;
-constexpr uint16_t SL_LINE_NEXT = 0x34;
-
 struct TagBuild {
   unsigned set_w  = 0;
   unsigned line_w = 0;
 
-  uint32_t line_of(uint32_t set) const { return set & ((1u << line_w) - 1); }
+  uint32_t line_of(uint32_t set) const { return bdz::line_of(set, line_w); }
   unsigned line_tags() const { return 1u << (set_w - line_w); }
 
   // Superblocks this far apart (in bytes) fall in the same line with the next line tag
   uint64_t line_tag_stride() const { return uint64_t(SUPERBLOCK_BYTES) << (line_w + 1); }
 };
 
-// Reset, initialization and CONFIG. A build with tags in SRAM fails here.
+// Reset and initialization. A build with tags in SRAM fails here.
 bool start_dram_tags(Env& env, TagBuild* build) {
   if (!begin(env)) return false;
-  const uint32_t config = env.apb_read(reg::CONFIG);
-  build->set_w  = config & 31;
-  build->line_w = (config >> 8) & 31;
-  if (!env.checker().check(config & CONFIG_DRAM_TAGS,
-                           "CONFIG reads 0x%08x with dram_tags 0: this test needs a build with "
-                           "tags in DRAM (harness top_dt4g)",
-                           config))
-    return false;
-  return env.checker().check(build->set_w >= 12 && build->set_w <= 18 &&
-                                 build->line_w >= 8 && build->line_w < build->set_w,
-                             "CONFIG reads set_w %u and line_w %u", build->set_w, build->line_w);
+  build->set_w  = env.set_w();
+  build->line_w = env.line_w();
+  return env.checker().check(env.dram_tags(),
+                             "CONFIG reads 0x%08x with dram_tags 0: this test needs a build with "
+                             "tags in DRAM (harness top_dt4g)",
+                             env.apb_read(reg::CONFIG));
 }
 
 struct LineCounts {
@@ -71,8 +59,8 @@ struct LineCounts {
 };
 
 LineCounts line_counts(Env& env, unsigned slice) {
-  return {env.slice_counter(slice, SL_LINE_HIT), env.slice_counter(slice, SL_LINE_MISS),
-          env.slice_counter(slice, SL_LINE_WB), env.slice_counter(slice, SL_LINE_NEXT)};
+  return {env.slice_counter(slice, reg::SL_LINE_HIT), env.slice_counter(slice, reg::SL_LINE_MISS),
+          env.slice_counter(slice, reg::SL_LINE_WB), env.slice_counter(slice, reg::SL_LINE_NEXT)};
 }
 
 LineCounts line_counts(Env& env) {
@@ -94,36 +82,15 @@ void fixed_far_latency(Env& env, unsigned low, unsigned high) {
 }
 
 // =============================================================================
-// Tag block placement
+// Tag rows
 // =============================================================================
 
-// The superblock of `slice` whose pair index is `set`, so that its set is `set`
-uint64_t superblock_in(unsigned slice, uint32_t set) {
-  return (uint64_t(set) << 1) | (parity64(set) ^ slice);
+// A row holds tag blocks when some set has its home there
+bool tag_row(unsigned channel, unsigned bank, unsigned row, unsigned set_w) {
+  unsigned slice = 0;
+  uint32_t set   = 0;
+  return set_of_home(channel, bank, row, 0, set_w, &slice, &set);
 }
-
-struct Home {
-  unsigned channel;
-  unsigned bank;
-  unsigned row;
-  unsigned column;
-};
-
-// Way 3 of the reserved set {5'b11111, set[S-1:6], r0} in the other channel
-// of the slice, column set[5:1]
-Home home_of(unsigned slice, uint32_t set, unsigned set_w) {
-  const unsigned own = place(superblock_in(slice, set), set_w).channel & 1;
-  uint32_t reserved  = (0x1Fu << (set_w - 5)) | ((set >> 6) << 1);
-  if ((place(superblock_in(slice, reserved), set_w).channel & 1) == own) reserved |= 1;
-  const Placement where = place(superblock_in(slice, reserved), set_w);
-  return {where.channel, where.bank(3), where.row(3), (set >> 1) & 31};
-}
-
-// Rows whose top seven bits are all ones hold tag blocks. A data row with
-// them would be way 3 of a reserved set, which is never allocated.
-bool tag_row(unsigned row, unsigned set_w) { return ((row >> (set_w - 10)) & 0x7F) == 0x7F; }
-
-bool reserved_set(uint32_t set, unsigned set_w) { return (set >> (set_w - 5)) == 0x1F; }
 
 // =============================================================================
 // DRAM command monitor
@@ -195,9 +162,9 @@ class CommandMonitor {
       if (pins.cmd == DRAM_ACT) {
         open_row_[channel][bank] = pins.row;
         ++counts_.activates;
-        if (tag_row(pins.row, set_w_)) ++counts_.tag_activates;
+        if (tag_row(channel, bank, pins.row, set_w_)) ++counts_.tag_activates;
       } else if (pins.cmd == DRAM_RD || pins.cmd == DRAM_WR) {
-        if (!tag_row(open_row_[channel][bank], set_w_))
+        if (!tag_row(channel, bank, open_row_[channel][bank], set_w_))
           ++counts_.columns;
         else if (pins.cmd == DRAM_RD)
           ++counts_.tag_reads;
@@ -247,7 +214,7 @@ int dt4g_fetched_block_hit(Env& env) {
     const Placement own = place(sb, build.set_w), theirs = place(other, build.set_w);
     env.checker().check(own.slice == theirs.slice &&
                             build.line_of(own.set) == build.line_of(theirs.set) &&
-                            own.set != theirs.set && !reserved_set(own.set, build.set_w),
+                            own.set != theirs.set && !env.reserved(own.set),
                         "superblocks 0x%llx and 0x%llx do not share a line",
                         static_cast<unsigned long long>(sb), static_cast<unsigned long long>(other));
     resident.push_back(sb);
@@ -265,7 +232,7 @@ int dt4g_fetched_block_hit(Env& env) {
     for (unsigned index = mode * per_mode; index < (mode + 1) * per_mode; ++index) {
       const uint64_t sb     = resident[index];
       const Placement where = place(sb, build.set_w);
-      const Home home       = home_of(where.slice, where.set, build.set_w);
+      const TagHome home    = env.home(where.slice, where.set);
 
       CommandMonitor monitor(env, build.set_w, true);
       env.maint_range(partner[index], partner[index]);
