@@ -1148,7 +1148,7 @@ Plusarg         Effect
                 skipped (section 11.2)
 ==============  ===========================================================
 
-3.5 Builds with tags in DRAM
+3.6 Builds with tags in DRAM
 ----------------------------
 
 Two more harnesses build the top level with tags in DRAM (specification,
@@ -1162,8 +1162,8 @@ so they build and fail plainly in the other harnesses.
 
 The released tests run on top_dt_small are listed below. Each run is named
 after its test with the suffix _dtsmall, and the random tests also run as
-_dtsmall_s2 and _dtsmall_s3 on seeds 2 and 3. The feature's own directed
-tests run on top_dt_small as well.
+_dtsmall_s2 and _dtsmall_s3 on seeds 2 and 3. The directed tests of the
+tag cache (section 3.5) run on top_dt_small as well.
 
 ===========================  ======  ==================================================
 Test                         Seeds   Reason
