@@ -1161,8 +1161,8 @@ read CONFIG after the initialization and fail at once if dram_tags reads 0,
 so they build and fail plainly in the other harnesses.
 
 The released tests run on top_dt_small are listed below. Each run is named
-after its test with the suffix _dtsmall, and the random tests also run as
-_dtsmall_s2 and _dtsmall_s3 on seeds 2 and 3. The directed tests of the
+after its test with the suffix _dts, and the random tests also run as
+_dts_s2 and _dts_s3 on seeds 2 and 3. The directed tests of the
 tag cache (section 3.5) run on top_dt_small as well.
 
 ===========================  ======  ==================================================
