@@ -1166,24 +1166,23 @@ _dts_s2 and _dts_s3 on seeds 2 and 3. The directed tests of the
 tag cache (section 3.5) run on top_dt_small as well.
 
 ===========================  ======  ==================================================
-Test                         Seeds   Reason
+Test                         Seeds   Covers
 ===========================  ======  ==================================================
 rand_small_mixed             1 to 3  random traffic of section 3 over many lines
 rand_bursts                  1 to 3  the same with narrow, unaligned, WRAP and FIXED
                                      bursts
 rand_features                1 to 3  maintenance, way power and error injection with
                                      lines filled and written back under them
-sparse_write_absent_read     1       corner case of the requirements: a sparse-strobe
-                                     write to an absent sector while another port reads
-                                     it (C6)
-evict_prefetch_outstanding   1       corner case: eviction with a prefetch fill
-                                     outstanding (C10)
-tag_ue_dirty_set             1       corner case: an uncorrectable tag error in a set
-                                     with dirty sectors (E2)
-refresh_row_hit_stream       1       corner case: refresh falling due inside a long
-                                     row-hit stream (C19)
-way_shutdown_under_alloc     1       corner case: way shutdown while misses allocate
-                                     into the removed ways
+sparse_write_absent_read     1       the corner case of a sparse-strobe write to an
+                                     absent sector while another port reads it (C6)
+evict_prefetch_outstanding   1       the corner case of an eviction with a prefetch
+                                     fill outstanding (C10)
+tag_ue_dirty_set             1       the corner case of an uncorrectable tag error in
+                                     a set with dirty sectors (E2)
+refresh_row_hit_stream       1       the corner case of refresh falling due inside a
+                                     long row-hit stream (C19)
+way_shutdown_under_alloc     1       the corner case of a way shutdown while misses
+                                     allocate into the removed ways
 ===========================  ======  ==================================================
 
 The runs of top_dt4g measure the targets below at the DRAM model's default
