@@ -25,5 +25,6 @@ const std::vector<TestEntry>& dr27_tests();
 const std::vector<TestEntry>& dr32_tests();
 const std::vector<TestEntry>& dt_review_tests();
 const std::vector<TestEntry>& dt_line_tests();
+const std::vector<TestEntry>& dt_perf_tests();
 
 }  // namespace bdz
