@@ -16,7 +16,7 @@ namespace bdz {
 
 namespace {
 
-using namespace dram_tags;
+using namespace tag_cache;
 
 // =============================================================================
 // Helpers
@@ -541,14 +541,14 @@ int dt5_clean_under_reads(Env& env) {
 // An invalid block: four entries with good check bits, valid, present and
 // dirty clear and the set's line tag, pseudo-LRU bits zero, the rest zero
 bool invalid_block(Env& env, const Geometry& geometry, unsigned slice, uint32_t set) {
-  const Home home = block_home(slice, set, geometry.set_w);
+  const TagHome home = home_of(slice, set, geometry.set_w);
   DramChannel& dram = env.dram(home.channel);
-  if (!dram.written(home.bank, home.row, home.col))
+  if (!dram.written(home.bank, home.row, home.column))
     return env.checker().check(false, "home of slice %u set 0x%x never written", slice, set);
   uint64_t words[8];
   for (unsigned beat = 0; beat < 2; ++beat) {
     uint8_t check[DRAM_WORDS];
-    dram.peek(home.bank, home.row, home.col, beat, words + 4 * beat, check);
+    dram.peek(home.bank, home.row, home.column, beat, words + 4 * beat, check);
   }
   auto field = [&](unsigned low, unsigned width) {
     uint64_t value = 0;

@@ -15,7 +15,7 @@
 #include "tb/tests.h"
 
 namespace bdz {
-namespace dram_tags {
+namespace tag_cache {
 
 using namespace directed;
 
@@ -72,48 +72,14 @@ inline bool dt_begin(Env& env, Geometry& geometry) {
                              config, geometry.set_w, geometry.line_w);
 }
 
-// Channel bit and bank base of a set, as place() derives them from a superblock
-inline unsigned channel_bit(uint32_t set, unsigned set_w) {
-  unsigned c = set & 1;
-  for (unsigned bit = 1; bit < set_w; bit += 2) c ^= (set >> bit) & 1;
-  return c;
-}
-
-inline unsigned bank_base(uint32_t set, unsigned set_w) {
-  unsigned fold = 0;
-  for (unsigned bit = 5; bit < set_w; ++bit) fold ^= ((set >> bit) & 1) << ((bit - 5) % 4);
-  return ((set >> 1) & 15) ^ fold;
-}
-
-struct Home {
-  unsigned channel;
-  unsigned bank;
-  unsigned row;
-  unsigned col;
-};
-
-// Home of the tag block of a set: way 3 of a reserved set in the other
-// channel of the slice
-inline Home block_home(unsigned slice, uint32_t set, unsigned set_w) {
-  const unsigned h = channel_bit(set, set_w) ^ 1;
-  uint32_t reserved = (31u << (set_w - 5)) | ((set >> 6) << 1);
-  if (channel_bit(reserved, set_w) != h) reserved |= 1;
-  Home home;
-  home.channel = 2 * slice + h;
-  home.bank    = (bank_base(reserved, set_w) + 12) & 15;
-  home.row     = (3u << (set_w - 5)) | (reserved >> 5);
-  home.col     = (set >> 1) & 31;
-  return home;
-}
-
 // The worked example of the 4 GiB build, which keeps home_of honest
 inline bool check_home_example(Env& env) {
-  const Home home = block_home(1, 0x34AA3, 18);
+  const TagHome home = home_of(1, 0x34AA3, 18);
   return env.checker().check(home.channel == 2 && home.bank == 7 && home.row == 0x7FD2 &&
-                                 home.col == 17,
+                                 home.column == 17,
                              "home of set 0x3_4AA3 computed as channel %u bank %u row 0x%x col "
                              "%u, the worked example gives 2, 7, 0x7FD2, 17",
-                             home.channel, home.bank, home.row, home.col);
+                             home.channel, home.bank, home.row, home.column);
 }
 
 inline bool tag_row(unsigned row, unsigned set_w) {
@@ -127,13 +93,6 @@ inline std::vector<uint64_t> set_superblocks(Env& env, unsigned slice, uint32_t 
   for (uint32_t tag = first_tag; list.size() < count; ++tag)
     list.push_back(env.superblock_at(slice, set, tag));
   return list;
-}
-
-// The superblock that a unit-stride stream visits next in the same slice
-inline uint64_t next_in_slice(uint64_t sb) {
-  const uint64_t pair = (sb >> 1) + 1;
-  const uint64_t even = pair << 1;
-  return parity64(even) == parity64(sb) ? even : even | 1;
 }
 
 // =============================================================================
@@ -188,7 +147,7 @@ class BlockWatch {
   BlockWatch(Env& env, const Geometry& geometry) : env_(env), set_w_(geometry.set_w) {
     for (unsigned slice = 0; slice < SLICES; ++slice)
       for (uint32_t set = 0; set < geometry.sets(); ++set)
-        homes_[key(block_home(slice, set, set_w_))] = (uint64_t(slice) << 32) | set;
+        homes_[key(home_of(slice, set, set_w_))] = (uint64_t(slice) << 32) | set;
     for (unsigned channel = 0; channel < CHANNELS; ++channel) {
       saved_[channel] = env_.dram(channel).on_column;
       env_.dram(channel).on_column = [this, channel](bool write, unsigned bank, unsigned row,
@@ -237,16 +196,16 @@ class BlockWatch {
   }
 
  private:
-  static uint64_t key(const Home& home) {
+  static uint64_t key(const TagHome& home) {
     return (uint64_t(home.channel) << 40) | (uint64_t(home.bank) << 32) |
-           (uint64_t(home.row) << 8) | home.col;
+           (uint64_t(home.row) << 8) | home.column;
   }
 
   void take(unsigned channel, bool write, bool request, unsigned bank, unsigned row,
             unsigned col) {
     if (!tag_row(row, set_w_)) return;
     requests_seen_ = requests_seen_ || request;
-    const auto found = homes_.find(key(Home{channel, bank, row, col}));
+    const auto found = homes_.find(key(TagHome{channel, bank, row, col, 0}));
     if (!env_.checker().check(found != homes_.end(), "channel %u: %s %s in tag row 0x%x bank "
                               "%u col %u, which is no home", channel, write ? "WR" : "RD",
                               request ? "request" : "command", row, bank, col))
@@ -305,5 +264,5 @@ inline bool done_by(const TxnPtr& txn, int64_t cycle) {
 
 inline int64_t latency(const TxnPtr& txn) { return txn->done_cycle - txn->addr_cycle; }
 
-}  // namespace dram_tags
+}  // namespace tag_cache
 }  // namespace bdz

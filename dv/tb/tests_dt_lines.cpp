@@ -18,7 +18,7 @@ namespace bdz {
 
 namespace {
 
-using namespace dram_tags;
+using namespace tag_cache;
 
 // =============================================================================
 // Helpers
@@ -67,7 +67,7 @@ uint64_t quiet_superblock(Env& env, const Geometry& geometry, unsigned slice, ui
                           uint32_t tag, const std::set<uint32_t>& lines) {
   for (;; ++tag) {
     const uint64_t sb = env.superblock_at(slice, set, tag);
-    const uint32_t next = place(next_in_slice(sb), geometry.set_w).set;
+    const uint32_t next = place(next_superblock_in_slice(sb), geometry.set_w).set;
     if (!lines.count(geometry.line_of(next))) return sb;
   }
 }
@@ -146,7 +146,7 @@ class LineModel {
   }
 
   void fetch_next(uint64_t sb, const Placement& where) {
-    const uint32_t set = place(next_in_slice(sb), geometry_.set_w).set;
+    const uint32_t set = place(next_superblock_in_slice(sb), geometry_.set_w).set;
     if (geometry_.line_of(set) == geometry_.line_of(where.set)) return;
     Line& line = lines_[where.slice][geometry_.line_of(set)];
     if (line.valid && line.set == set) return;
@@ -173,7 +173,7 @@ int dt_line_hit_miss(Env& env) {
   const uint64_t b = env.superblock_at(0, geometry.set_of(0x31, 6), 0x500);
   const uint64_t c = env.superblock_at(0, geometry.set_of(0x92, 3), 0x500);
   const uint64_t d = env.superblock_at(1, geometry.set_of(0x31, 2), 0x500);
-  const uint64_t e = next_in_slice(a), f = next_in_slice(e);
+  const uint64_t e = next_superblock_in_slice(a), f = next_superblock_in_slice(e);
   struct Step {
     uint64_t sb;
     unsigned sector;
@@ -267,7 +267,7 @@ int dt_dirty_line_refetch(Env& env) {
     perform(env, 0, full_write(env, sector_addr(x, 3), WRITE_ALLOC, 0, 2));
     settle(env, 100);
 
-    const unsigned channel = block_home(SLICE, set_a, geometry.set_w).channel;
+    const unsigned channel = home_of(SLICE, set_a, geometry.set_w).channel;
     unsigned next = 0;
     env.on_cycle = [&] {
       for (unsigned port = 2; port < HOST_PORTS; ++port)
@@ -775,7 +775,7 @@ int dt_refresh_pd_sr_fills(Env& env) {
     for (; seen < commands.size(); ++seen) {
       const BlockWatch::Command& command = commands[seen];
       if (command.write) continue;
-      const unsigned channel = block_home(command.slice, command.set, geometry.set_w).channel;
+      const unsigned channel = home_of(command.slice, command.set, geometry.set_w).channel;
       if (command.request) {
         in_power_down += env.dram(channel).power() == DramPower::POWER_DOWN;
         in_self_refresh += env.dram(channel).power() == DramPower::SELF_REFRESH;
