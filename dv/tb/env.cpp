@@ -568,12 +568,12 @@ bool Env::wait_ready() {
                  row_port, CHANNELS, set_w_ - 3, DRAM_ROW_W);
   for (DramChannel& dram : drams_) dram.set_rows(num_sets() / 8);
 
-  // initialization is done by cycle NUM_SETS + 16 after reset, later with
-  // tags in DRAM
+  // initialization is done by cycle NUM_SETS + 16 after reset, or by T_TI
+  // with tags in DRAM, at the reset values of the timings
   int64_t init_seen = cycle_;
   const int64_t init_bound =
-      dram_tags_ ? int64_t(INIT_CYCLES_PER_SET_DRAM_TAGS * num_sets()) : int64_t(num_sets());
-  const int64_t deadline = release_cycle_ + init_bound + 16;
+      dram_tags_ ? t_ti_cycles(DramTiming{}, set_w_) : int64_t(num_sets()) + 16;
+  const int64_t deadline = release_cycle_ + init_bound;
   while (true) {
     const int64_t asked = cycle_;
     const uint32_t status = apb_read(reg::MAINT_STATUS);
@@ -588,8 +588,8 @@ bool Env::wait_ready() {
   const int64_t init_cycles = init_seen - release_cycle_;
   checker_.note("initialization: init bit last seen %lld cycles after reset (bound %lld, %s), "
                 "first host READY after %lld",
-                static_cast<long long>(init_cycles), static_cast<long long>(init_bound + 16),
-                dram_tags_ ? "tags in DRAM, provisional" : "section 9.2",
+                static_cast<long long>(init_cycles), static_cast<long long>(init_bound),
+                dram_tags_ ? "T_TI of section 9.2" : "section 9.2",
                 static_cast<long long>(first_ready_cycle_ < 0 ? -1
                                                               : first_ready_cycle_ - release_cycle_));
   checker_.check(first_ready_cycle_ < 0 || first_ready_cycle_ > init_seen,
@@ -939,6 +939,17 @@ void Env::refresh_bounds() {
   compute_bounds(l_far);
   bounds_stale_ = false;
   bound_l_far_  = l_far;
+}
+
+int64_t e_ti_cycles(const DramTiming& t, unsigned set_w) {
+  const int64_t rows   = int64_t(1) << (set_w - 6);
+  const int64_t data   = 32 * int64_t(t.t_ccd) * rows * t.t_refi;
+  const int64_t usable = int64_t(t.t_refi) - t.t_rfcpb - t.t_rcd;
+  return 1 + t.t_init + t.t_rcd + t.t_wl + 2 + t.t_wr + t.t_rp + (data + usable - 1) / usable;
+}
+
+int64_t t_ti_cycles(const DramTiming& t, unsigned set_w) {
+  return (e_ti_cycles(t, set_w) * 115 + 99) / 100;
 }
 
 int64_t c_act_cycles(const DramTiming& t) {

@@ -47,19 +47,16 @@ constexpr int64_t DRAIN_LIMIT     = 72;
 // section 5.3)
 constexpr int64_t RELEASE_DELAY   = 3;
 
-// Initialization of a build with tags in DRAM, in cycles per set of a
-// slice. Section 9.2 of the specification gives NUM_SETS + 16 only for tags
-// in SRAM. This provisional figure allows one tag block WR per two cycles in
-// each channel, as the design review estimates, plus a quarter for refresh
-// and row changes, and must be replaced by the specification's bound.
-constexpr double  INIT_CYCLES_PER_SET_DRAM_TAGS = 1.25;
-
 // C_ACT, T_REF, T_CH and T_SLOT of specification section 10.2, T_HIT of 10.5
 int64_t c_act_cycles(const DramTiming& t);
 int64_t t_ref_cycles(const DramTiming& t);
 int64_t t_ch_cycles(const DramTiming& t, int64_t age_cap, int64_t ref_postpone);
 int64_t t_slot_cycles();
 int64_t t_hit_cycles(const DramTiming& t, int64_t t_ch);
+
+// E_TI and T_TI of section 9.2, set_w = log2(NUM_SETS)
+int64_t e_ti_cycles(const DramTiming& t, unsigned set_w);
+int64_t t_ti_cycles(const DramTiming& t, unsigned set_w);
 
 // A near word that reads back uncorrectable under the code of section 7.1
 bool near_word_uncorrectable(uint64_t word, uint8_t check);

@@ -585,21 +585,11 @@ bool invalid_block(Env& env, const Geometry& geometry, unsigned slice, uint32_t 
   return good;
 }
 
-// E_TI and T_TI of section 9.2 from the reset values of the timings
-int64_t init_bound(const Geometry& geometry, int64_t* estimate) {
-  const DramTiming t;
-  const int64_t rows = int64_t(1) << (geometry.set_w - 6);
-  const int64_t data = 32 * int64_t(t.t_ccd) * rows * t.t_refi;
-  const int64_t usable = int64_t(t.t_refi) - t.t_rfcpb - t.t_rcd;
-  *estimate = 1 + t.t_init + t.t_rcd + t.t_wl + 2 + t.t_wr + t.t_rp + (data + usable - 1) / usable;
-  return (*estimate * 115 + 99) / 100;
-}
-
 int dt6_init_time(Env& env) {
   Geometry geometry;
   if (!dt_begin(env, geometry)) return env.finish();
-  int64_t estimate = 0;
-  const int64_t bound = init_bound(geometry, &estimate);
+  const int64_t estimate = e_ti_cycles(DramTiming{}, geometry.set_w);
+  const int64_t bound    = t_ti_cycles(DramTiming{}, geometry.set_w);
   BlockWatch watch(env, geometry);
 
   // initialization from reset, init polled over APB
