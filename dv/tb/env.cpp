@@ -546,8 +546,7 @@ bool Env::wait_ready() {
   checker_.check(set_w_known_, "CONFIG.set_w reads %u", set_w_);
   if (!set_w_known_) set_w_ = 5;
 
-  // A CONFIG without the tag cache fields reads zero there, which is a
-  // build with tags in SRAM
+  // A build with tags in SRAM reads zero in both tag cache fields
   const unsigned line_field = (config >> reg::CONFIG_LINE_W) & 31;
   dram_tags_                = (config >> reg::CONFIG_DRAM_TAGS) & 1;
   line_w_                   = dram_tags_ ? line_field : set_w_;
@@ -556,8 +555,8 @@ bool Env::wait_ready() {
     checker_.check(legal, "CONFIG reads set_w %u, line_w %u with tags in DRAM", set_w_, line_w_);
     if (!legal) line_w_ = set_w_;
   } else {
-    checker_.check(line_field == 0 || line_field == set_w_,
-                   "CONFIG.line_w reads %u with tags in SRAM and set_w %u", line_field, set_w_);
+    checker_.check(line_field == 0, "CONFIG.line_w reads %u with tags in SRAM, expected 0",
+                   line_field);
   }
 
   // DRAM rows in use, on the low S - 3 bits of each channel's row field
