@@ -304,7 +304,7 @@ class Env {
   void check_effects_probe();
   bool compare_tag_rams(const char* when, bool cleaned);
   bool check_line_probe();
-  void widen_set(TagWrite& write);
+  void widen_set(TagWrite& write, bool effect);
   void note_skipped_checks();
   void snoop_register(uint16_t addr, uint32_t data, uint8_t strb);
 

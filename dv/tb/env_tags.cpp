@@ -114,7 +114,7 @@ void Env::take_tag_writes() {
     due[slice] = cycle_ >= inject_from_ ? inject_pending_[slice] : 0;
 
   for (TagWrite& write : probe_.take()) {
-    widen_set(write);
+    widen_set(write, false);
     take_drain(write, counted);
   }
   for (TagWrite& write : probe_.take_effects()) {
@@ -122,7 +122,7 @@ void Env::take_tag_writes() {
       checker_.check(write.entry.tag >> stored_tag_bits(line_w_) == 0,
                      "slice %u set %u way %u: tag 0x%x is wider than %u bits", write.slice,
                      write.set, write.way, write.entry.tag, stored_tag_bits(line_w_));
-    widen_set(write);
+    widen_set(write, true);
     take_effect(write);
   }
 
@@ -139,12 +139,24 @@ void Env::take_tag_writes() {
 }
 
 // With tags in DRAM, the tag RAMs and the update buffer are addressed by line
-// and the set's top bits are the line tag in the stored tag field
-void Env::widen_set(TagWrite& write) {
+// and the set's top bits are the line tag in the stored tag field. The RAM
+// address is the line alone. The effects stage hands the buffer its set field
+// at the widest size, and the bits above the line may carry the whole set, so
+// those must then match the line tag of the entry.
+void Env::widen_set(TagWrite& write, bool effect) {
   if (!dram_tags_) return;
-  checker_.check(write.set < num_lines(), "slice %u way %u: tag write to line %u of %u",
-                 write.slice, write.way, write.set, num_lines());
-  write.set = set_of_stored(line_of(write.set, line_w_), write.entry.tag, set_w_, line_w_);
+  const uint32_t line = line_of(write.set, line_w_);
+  if (!effect)
+    checker_.check(write.set < num_lines(), "slice %u way %u: tag RAM write to line %u of %u",
+                   write.slice, write.way, write.set, num_lines());
+  else if (write.set >= num_lines())
+    checker_.check(write.set < num_sets() &&
+                       line_tag_of(write.set, line_w_) == write.entry.tag >> (32 - set_w_),
+                   "slice %u way %u: tag write to set %u, whose line tag %u differs from the "
+                   "line tag %u of the entry written",
+                   write.slice, write.way, write.set, line_tag_of(write.set, line_w_),
+                   write.entry.tag >> (32 - set_w_));
+  write.set = set_of_stored(line, write.entry.tag, set_w_, line_w_);
 }
 
 // A drain carries the newest effects-stage entry of its set and way, or the
@@ -165,6 +177,20 @@ void Env::take_drain(TagWrite& write, std::array<unsigned, 2>& counted) {
     }
     ram_sets_[position] = write.set;
   }
+  // An uncorrectable entry of a dirty line goes home as an invalid entry at
+  // the line's write-back (E11), and no effects-stage write records it. The
+  // install that brings the line back is where the RAM first shows it, so the
+  // superblock leaves the model there, its dirty data lost.
+  if (dram_tags_ && slot.known && slot.valid && slot.corrupt == 3 && !write.entry.valid &&
+      !write.entry.present && !write.entry.dirty) {
+    ref_.depart(slot.sb, cycle_, true);
+    slot.left         = slot.sb;
+    slot.left_dropped = true;
+    slot.valid        = false;
+    slot.entry        = write.entry;
+    slot.undrained    = CYCLE_NEVER;
+  }
+
   const unsigned flipped = take_injection(write, init);
   if (!init) ++counted[write.slice];
 
