@@ -1336,6 +1336,10 @@ way_shutdown_under_alloc     1       the corner case of a way shutdown while mis
                                      allocate into the removed ways
 ===========================  ======  ==================================================
 
+The pool of rand_small_mixed fits in the cache of a DRAM-tag build, so in
+such a build the test adds six superblocks in each of eight random sets to
+the pool, and its check that an eviction happened stays in force.
+
 The runs of top_dt4g measure the targets below at the DRAM model's default
 timings and the default registers. The released tests keep their names with
 the suffix _dt4g. smoke_write_read also runs on top_dt4g

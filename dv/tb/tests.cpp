@@ -131,6 +131,17 @@ int rand_small_mixed(Env& env) {
   profile.alloc_hint    = 0.5;
   profile.ids           = 16;
   profile.superblocks   = scattered_pool(env.random(), 384, 6);
+
+  // A DRAM-tag build holds far more superblocks than the pool, so eight sets
+  // get six superblocks each to force evictions there
+  if (env.dram_tags()) {
+    for (unsigned group = 0; group < 8; ++group) {
+      const uint32_t set = uint32_t(env.random()() % env.num_sets());
+      for (uint32_t tag = 0; tag < 6; ++tag)
+        profile.superblocks.push_back(env.superblock_at(group % 2, set, 0x100 + tag));
+    }
+  }
+
   const unsigned txns = env.options().txns ? env.options().txns : 1500;
   run_random(env, profile, txns);
   env.drain();
