@@ -587,10 +587,19 @@ module bdz_tag_action
           o_join_id    = i_lk.rp_entry;
         end
         A_LINE_READ: begin
+          o_err_event.set = held_set;
           if (o_line_lost) begin
             o_err_event.valid = 1'b1;
             o_err_event.kind  = ERR_LINE_LOST;
             o_err_event.set   = SET_W_MAX'(i_lk.set[LINE_W-1:0]);
+          end else if (i_ue != '0) begin
+            o_err_event.valid = 1'b1;
+            o_err_event.kind  = ERR_TAG_UE;
+            o_err_event.way   = ue_way;
+          end else if (i_ce != '0) begin
+            o_err_event.valid = 1'b1;
+            o_err_event.kind  = ERR_TAG_CE;
+            o_err_event.way   = ce_way;
           end
         end
         A_READ_HIT: begin
