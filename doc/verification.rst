@@ -1290,6 +1290,10 @@ while the WR is still queued, because the RD may wait until the write-back
 data has left the slice (section 5.9, step 3), so that overlap is printed
 and not required.
 
+dt4_two_sets_one_line reads one sector of each set before the streams,
+because the allocations that made the data resident leave the line dirty,
+and its write-back would otherwise be charged to the streams.
+
 None of these tests has run end to end. The RTL does not yet have the
 TAG_CACHE_SETS parameter, so the harness top_dt_small does not build and
 every test of this section fails at the build. The tests were built in the

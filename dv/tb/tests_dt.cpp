@@ -389,6 +389,12 @@ int dt4_two_sets_one_line(Env& env) {
   make_resident(env, sbs[1], 1);
   settle(env);
 
+  // The allocations left the line dirty. A read of each set in turn sends it
+  // home once and leaves it clean, so no write-back belongs to the streams.
+  perform(env, 0, sector_read(sector_addr(sbs[0], 0), NO_ALLOC, 0, 1));
+  perform(env, 1, sector_read(sector_addr(sbs[1], 0), NO_ALLOC, 0, 1));
+  settle(env);
+
   BlockWatch watch(env, geometry);
   const LineCounters before = line_counters(env);
   const int64_t start = env.cycle();
