@@ -1294,10 +1294,9 @@ dt4_two_sets_one_line reads one sector of each set before the streams,
 because the allocations that made the data resident leave the line dirty,
 and its write-back would otherwise be charged to the streams.
 
-None of these tests has run end to end. The RTL does not yet have the
-TAG_CACHE_SETS parameter, so the harness top_dt_small does not build and
-every test of this section fails at the build. The tests were built in the
-harness top_small, where each one fails at its CONFIG check as intended.
+The tests of this section were run with seed 1 on top_dt_small. Those that
+fail, and those that were not run to their end, are listed with their reasons
+in the known issues of the README.
 
 3.6 Builds with tags in DRAM
 ----------------------------
@@ -1433,6 +1432,10 @@ Every top_dt4g run has a limit of 7,200 processor seconds. The build writes
 its homes for about 300,000 cycles after reset (T_TI, specification section
 9.2), and the final whole-cache clean fills the line of each of the 262,144
 sets of a slice.
+
+On top_dt_small, smoke_write_read, rand_small_mixed with seeds 1 to 3,
+reset_mid_traffic and rand_bursts with seeds 1 and 2 pass. The other runs of this section are listed in the
+known issues of the README, as failing or as not yet run to their end.
 
 4. Cover points
 ===============
