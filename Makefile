@@ -57,6 +57,11 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 test:
 	$(PYTHON) dv/run_tests.py --build $(BUILD)/test --seed $(SEED) --jobs $(JOBS) --only "$(ONLY)"
 
+# Longer runs of the builds with tags in DRAM (outside CI)
+test-dt:
+	$(PYTHON) dv/run_tests.py --manifest dv/tests_dt.list --build $(BUILD)/test_dt --seed $(SEED) \
+	    --jobs $(JOBS) --only "$(ONLY)"
+
 # Every random test of the list on each seed of SEEDS (outside CI)
 regress:
 	$(PYTHON) dv/run_tests.py --build $(BUILD)/regress --seeds $(SEEDS) --jobs $(JOBS) \

@@ -273,69 +273,74 @@ DR-34  The specification said that every   minor       Specification 8.4 now sta
 The plan of tags in DRAM behind a tag cache was reviewed before its documents
 were written (DT-1 to DT-6), and the architecture and specification written
 from it were reviewed again by working concrete cases through them (DT-7 to
-DT-11). The findings, their fixes and their coverage are listed below. A test
-named with "not yet run" is written for the small tag-cache or the 4 GiB
-build and waits for the feature's RTL.
+DT-11). The findings, their fixes and their coverage are listed below, with
+the result of each test at seed 1 in the small tag-cache build (make test or
+make test-dt) or the 4 GiB build (make test-dt). A failing test is a known
+issue of the README.
 
 =====  ==================================  ==========  ==================================  ====================================
 ID     Failing case                        Severity    Fix                                 Test or run
 =====  ==================================  ==========  ==================================  ====================================
-DT-1   A dirty line whose old set has a    hang        Each line entry has its own         dt1_wb_buffer_full: not yet run
+DT-1   A dirty line whose old set has a    hang        Each line entry has its own         dt1_wb_buffer_full: pass
        victim awaiting its far                         64-byte block buffer, and each
        acknowledgement holds back a fill.              channel queue keeps one place for
        Full-sector writes to the line's                block commands.
        other sets take every write-buffer
        slot while they wait, so the
        fill's write-back finds no slot.
-DT-2   A double error on the only copy of  data        The line tag is kept in every       dt2_entry_error_dirty_line: not yet
-       a dirty line's tag drops the line,  corruption  entry's code word and, after        run
+DT-2   A double error on the only copy of  data        The line tag is kept in every       dt2_entry_error_dirty_line: pass
+       a dirty line's tag drops the line,  corruption  entry's code word and, after
        and the stale home block maps an                DT-9, in the line state with
        old superblock to a way that now                parity. A dirty line is dropped
        holds another one.                              only when its line tag is unknown.
-DT-3   A stream's first sector misses its  target      A line fill also fetches the next   dt3_next_line_stream,
-       line, and about ten more sectors                line of a unit-stride stream,       dt3_next_line_throttle: not yet run
-       wait and replay, so a slice tops                throttled by an accuracy counter.
-       out near 73% of peak.
-DT-4   Two sets that share a line switch   hang        Every waiter of the installed set   dt4_two_sets_one_line: not yet run
-       it once per waiter, and each new    (bound)     replays before another set may
-       fill waits for an owner that the                start a fill, and the line-fill
+DT-3   A stream's first sector misses its  target      A line fill also fetches the next   dt3_next_line_stream: fails on the
+       line, and about ten more sectors                line of a unit-stride stream,       block-write count (home writes after
+       wait and replay, so a slice tops                throttled by an accuracy counter.   the initialization), 96 next-line
+       out near 73% of peak.                                                               fills per slice;
+                                                                                           dt3_next_line_throttle: not run to
+                                                                                           its end
+DT-4   Two sets that share a line switch   hang        Every waiter of the installed set   dt4_two_sets_one_line: fails, a
+       it once per waiter, and each new    (bound)     replays before another set may      read saw four fills of its line
+       fill waits for an owner that the                start a fill, and the line-fill     against three
        previous one created.                           wait is part of the completion
                                                        bound.
-DT-5   A whole-cache clean misses the      target      The install and replays of a        dt5_clean_under_reads: not yet run
-       line at each walk lookup, and the               walk's fill take maintenance
-       install and replay take slots                   turns, and host installs are
+DT-5   A whole-cache clean misses the      target      The install and replays of a        dt5_clean_under_reads: fails, 1,309
+       line at each walk lookup, and the               walk's fill take maintenance        and 1,351 host lookups against a
+       install and replay take slots                   turns, and host installs are        floor of 1,749
        outside the maintenance turns.                  counted in T_SLOT.
-DT-6   Writing every home takes about      minor       Specification 9.2 states the        dt6_init_time: not yet run
-       262,000 cycles in the 4 GiB build,              initialization time of a DRAM-tag
-       past NUM_SETS + 16.                             build.
-DT-7   A whole-cache clean after reset     hang        A turn owed to a read slot,         dt7_walk_fills_all_entries: not yet
-       lets four walk lookups take every               install or replay of a              run
-       line entry. The fifth is parked in              maintenance fill is taken even
-       the retry queue, no turn is taken               while the retry queue is not empty
+DT-6   Writing every home takes about      minor       Specification 9.2 states the        dt6_init_time: fails, 124 homes
+       262,000 cycles in the 4 GiB build,              initialization time of a DRAM-tag   unwritten when init clears (4,155
+       past NUM_SETS + 16.                             build.                              cycles against 5,039); the 4 GiB
+                                                                                           build initializes in 262,647 against
+                                                                                           315,781
+DT-7   A whole-cache clean after reset     hang        A turn owed to a read slot,         none yet: no test starts a walk
+       lets four walk lookups take every               install or replay of a              with every line invalid and checks
+       line entry. The fifth is parked in              maintenance fill is taken even      that it ends (dt_whole_clean_inv
+       the retry queue, no turn is taken               while the retry queue is not empty  passes but was not built for it)
        while it is not empty, and the                  (architecture 4.5).
        installs wait for turns.
-DT-8   The read hit that sends its         data        The short path also needs the line  dt8_fast_hit_owned_line: not yet run
+DT-8   The read hit that sends its         data        The short path also needs the line  none yet
        command from S2 ignores the line    corruption  valid, holding its set and without
        owner, so a read of an owned line               an owner (architecture 4.2).
        is sent from S2 and again from its
        replay in the pass, into a return
        slot that may have been reused.
-DT-9   A double error in a way of line L,  data        The line state keeps the line tag   dt9_double_error_other_set: not yet
-       met first by a lookup of another    corruption  with parity and decides the line    run
+DT-9   A double error in a way of line L,  data        The line state keeps the line tag   none yet
+       met first by a lookup of another    corruption  with parity and decides the line
        set, is charged to that set and                 outcome ahead of the double-error
        leaves L looking as if it held                  row. Only a lookup of the held set
        that set, so both sets' tags are                invalidates a way, and a written
        lost without a report.                          back bad entry carries the known
                                                        line tag (E11, E12).
-DT-10  Every request that joins a line     target      A host lookup's first use of a      dt4g_stream_whole_stack: not yet
-       during its fill replays, so a                   next line also starts the next      run
+DT-10  Every request that joins a line     target      A host lookup's first use of a      dt4g_stream_whole_stack: not run to
+       during its fill replays, so a                   next line also starts the next      its end
        stream with one line miss per                   fetch, so a stream keeps one line
        superblock reaches about 74% to                 ahead and its lookups do not wait.
        82% of peak.                                    Holding such requests at the
                                                        router was not taken, because the
                                                        fetch ahead removes the waits.
-DT-11  The read slot has no place in       bound       The read slot ranks with the        dt4g_fetched_block_hit: not yet run
-       T_SLOT or in S0, K_F is not                     install above replays and takes
+DT-11  The read slot has no place in       bound       The read slot ranks with the        dt4g_fetched_block_hit: not run to
+       T_SLOT or in S0, K_F is not                     install above replays and takes     its end
        stated, and a home channel in                   maintenance turns for maintenance
        power-down adds tXP to the                      fills. The S3 of a line allocation
        fetched-block hit (61 cycles                    wakes the home channel. K_F is 21
