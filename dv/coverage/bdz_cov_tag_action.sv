@@ -5,7 +5,9 @@
 module bdz_cov_tag_action_points
   import bdz_pkg::*;
   import bdz_tag_pkg::*;
-(
+#(
+    parameter bit DRAM_TAGS = 1'b0
+) (
     input logic                  i_clk,
     input logic                  i_rst_n,
     input logic                  i_valid,
@@ -95,10 +97,16 @@ module bdz_cov_tag_action_points
   c_retry_cancel: cover property (@(posedge i_clk) disable iff (!i_rst_n) retry && o_cancel);
 
   // A replay's own entry owns its superblock, so a replay re-arms that entry
-  // and never joins a wait list.
+  // and never joins a wait list. With tags in DRAM a waiter of a line entry
+  // that finds the line holding another set joins that entry's list again.
+  logic line_replay;
+  assign line_replay = DRAM_TAGS && (i_lk.rp_entry >= MT_W'(MT_ENTRIES - LINE_ENTRIES));
+
   a_replay_never_joins: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      replay && !o_cancel |-> !o_join_valid);
+      replay && !line_replay && !o_cancel |-> !o_join_valid);
 
 endmodule
 
-bind bdz_tag_action bdz_cov_tag_action_points u_cov_points (.*);
+bind bdz_tag_action bdz_cov_tag_action_points #(
+    .DRAM_TAGS(NUM_SETS > TAG_CACHE_SETS)
+) u_cov_points (.*);
