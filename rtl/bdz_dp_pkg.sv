@@ -162,8 +162,7 @@ package bdz_dp_pkg;
 
   // Gate of a command first offered in this cycle, with or without the
   // queue's push of the same cycle counted ahead of it
-  function automatic order_gate_t order_snap(input logic [CHQ_CNT_W-1:0] count,
-                                             input logic push,
+  function automatic order_gate_t order_snap(input logic [CHQ_CNT_W-1:0] count, input logic push,
                                              input logic [MERGE_SLOTS-1:0] busy);
     order_gate_t gate;
     gate.ahead  = count + CHQ_CNT_W'(push);
@@ -225,17 +224,6 @@ package bdz_dp_pkg;
   // channel of the set's own ways.
   localparam logic [WAY_W-1:0] HOME_WAY = 2'd3;
 
-  // fold of the reserved set's upper bits, as in bank_of
-  function automatic logic [BANK_W-1:0] home_fold(input logic [ROW_W-1:0] row, input int set_w);
-    logic [BANK_W-1:0] fold;
-    fold = '0;
-    for (int i = 5; i < SET_W_MAX; i++) begin
-      if (i < set_w - RESERVED_SET_BITS) fold[(i-5)%4] = fold[(i-5)%4] ^ row[i-5];
-      else if (i < set_w) fold[(i-5)%4] = ~fold[(i-5)%4];
-    end
-    return fold;
-  endfunction
-
   // tag row r of a channel: bank r[3:0], row {11, 11111, r[S-7:4]}
   function automatic logic [ROW_W-1:0] home_row(input logic [SET_W_MAX-1:0] row_idx,
                                                 input int set_w);
@@ -248,17 +236,20 @@ package bdz_dp_pkg;
     return row;
   endfunction
 
-  // set whose tag block lives at a home of channel ch within the slice
+  // Set whose tag block lives at a home of channel ch within the slice. The
+  // row and bank name the reserved set r, which lies in channel ch, and
+  // r[S-6:1] holds set[S-1:6].
   function automatic logic [SET_W_MAX-1:0] set_of_home(
       input logic ch, input logic [BANK_W-1:0] bank, input logic [ROW_W-1:0] row,
       input logic [COL_W-1:0] col, input int set_w);
+    logic [SET_W_MAX-1:0] reserved;
     logic [SET_W_MAX-1:0] set;
     logic                 parity;
-    set = '0;
-    for (int i = 10; i < SET_W_MAX; i++) begin
-      if (i < set_w) set[i] = row[i-10];
+    reserved = set_of_near(ch, bank, row, set_w);
+    set      = '0;
+    for (int i = 6; i < SET_W_MAX; i++) begin
+      if (i < set_w) set[i] = reserved[i-5];
     end
-    set[9:6] = (bank - BANK_W'({HOME_WAY, 2'b00})) ^ home_fold(row, set_w);
     set[5:1] = col;
     parity   = !ch;
     for (int i = 1; i < SET_W_MAX; i += 2) begin
