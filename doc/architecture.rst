@@ -63,6 +63,10 @@ that holds its tags in DRAM adds ``bdz_tag_line.sv`` to the tag pipeline,
 control side and ``bdz_home_init.sv`` and ``bdz_dp_block.sv`` to the data side
 (section 4).
 
+The file lists also carry ``bdz_skid.sv``, a two-entry register slice for a
+valid-ready channel with its own unit test. No unit instantiates it in this
+release.
+
 2. Request path
 ===============
 

@@ -77,7 +77,8 @@ default           16384     16384           256 MiB  release 1.0, tags in SRAM
 4 GiB             262144    16384           4 GiB    the product build with tags in
                                                      DRAM, performance targets (15)
 small tag cache   4096      256             64 MiB   tests that need many line
-                                                     misses in a short run
+                                                     misses in a short run, no
+                                                     performance target
 ================  ========  ==============  =======  ================================
 
 In a build with tags in SRAM the tag-cache logic is not generated. The
@@ -656,8 +657,8 @@ when the owner is done. Two kinds of read do not wait: a read of a sector
 that is present and has no fill or merge outstanding is served at once (L1),
 and a read of an absent sector of a superblock whose owner is filling it
 adds its sector to that owner's fills (L6). Every other read that meets an
-owned superblock waits like a write. Each hit and each allocation updates the
-pseudo-LRU state of the set for the way used. Maintenance lookups change no
+owned superblock waits like a write. Each lookup that finds its superblock,
+and each allocation, updates the pseudo-LRU state of the set for the way used. Maintenance lookups change no
 pseudo-LRU state.
 
 5.2 Allocation filter
@@ -727,7 +728,8 @@ request, either a read or the fetch of a partial write. The candidate sector
 is chosen as follows.
 
 - Stride. Each slice records the last three sectors accessed by host lookups
-  in each of 16 recent superblocks, replaced oldest first. If these sectors
+  (reads and writes, hits and misses) in each of 16 recent superblocks,
+  replaced in the order in which they entered. If these sectors
   are s0, s1 and s2, in order, with s2 the demand sector and
   s2 - s1 = s1 - s0 = d not zero, and s2 + d lies in 0 to 31, the candidate
   is s2 + d.
@@ -746,8 +748,10 @@ so a dropped candidate is never judged. A prefetch is useful when a host
 lookup hits its sector while it is in the table, and wasted when it leaves
 the table unused. The slice
 keeps the outcomes of the last 16 prefetches judged, all counted useful after
-reset. While fewer than pf_threshold of them are useful, only every 16th
-candidate is fetched, and the others are dropped and counted in SL_PF_DROP.
+reset. While fewer than pf_threshold of them are useful, only the 16th, 32nd
+and later candidates, counted from the start of throttling, are fetched, and
+the others are dropped and counted in SL_PF_DROP. A candidate within a few
+cycles of an outcome may meet the throttle as it was before that outcome.
 
 5.5 Eviction
 ------------
@@ -755,7 +759,7 @@ candidate is fetched, and the others are dropped and counted in SL_PF_DROP.
 When an allocation replaces a valid superblock, the dirty sectors of the
 victim, as they stood at the allocation, are read from DRAM back to back under
 one activate and written to far memory with all strobes set. Runs of
-contiguous dirty sectors are written as bursts of up to four sectors. Clean
+contiguous dirty sectors are written in the fewest bursts of up to four sectors. Clean
 sectors are not written. Each write into the new superblock, whether a fill, a
 full-sector write or a merged write, waits until all of the victim's dirty
 sectors have been read out. The victim superblock stays owned until far memory
@@ -913,8 +917,7 @@ bit is set, which clears the bit. It is wasted when its line is replaced while
 the bit is set. Each slice keeps the outcomes of the last 16 next-line fills
 judged, all counted as used after reset. While fewer than pf_threshold
 (CACHE_CTRL bits 11:8, the threshold of the sector prefetcher in section 5.4)
-of them were used, only every 16th candidate is fetched, and the others are
-dropped. pf_enable does not affect next-line fetches. SL_LINE_NEXT counts the
+of them were used, candidates are fetched and dropped as in section 5.4. pf_enable does not affect next-line fetches. SL_LINE_NEXT counts the
 next-line fills started.
 
 6. Ordering and conflicts
@@ -1013,7 +1016,8 @@ C23   Host holding RREADY or        only that port's responses wait (3.5)
       BREADY low
 C24   Far port holding a READY low  that slice's far requests wait, and when its far request
                                     queue is full the slice stops admitting requests. The
-                                    other slice is not affected
+                                    other slice is not affected. A host port whose requests
+                                    wait for the held slice stops sending to both slices
 C25   Miss tracker or wait store    the slice stops admitting new requests, and lookups in
       full                          flight that need an entry retry ahead of new input, in
                                     order per superblock
@@ -1121,7 +1125,8 @@ E2    Uncorrectable tag error       the way with the error is invalidated withou
                                     writes into the row are lost with the dirty data.
                                     Logged with slice, set and way. ERR_CNT_TAG_UE, tag_ue
 E3    Correctable near-data error   the word is corrected for its user and left unchanged in
-                                    DRAM. ERR_CNT_NEAR_CE, ce
+                                    DRAM. ERR_CNT_NEAR_CE once for each corrected word of each
+                                    read, ce
 E4    Uncorrectable near data on a  the beats of that sector get SLVERR, and the sector stays
       host read                     present and poisoned. Logged. ERR_CNT_NEAR_UE, near_ue
 E5    Uncorrectable near data on    the write is performed and the host gets OKAY. A fully
@@ -1430,6 +1435,9 @@ at most cycle            initialization is done. MAINT_STATUS.init clears,
 NUM_SETS + 16, or T_TI   and the host ports accept transfers
 in a DRAM-tag build
 =======================  ====================================================
+
+The host ports may accept a transfer one cycle before a read of MAINT_STATUS
+returns init 0.
 
 In a DRAM-tag build the writing of the homes sets the time of the
 initialization. Each channel holds R = 2^(S-6) tag rows, and the rows of one
@@ -2035,9 +2043,9 @@ cycles enters self-refresh as soon as the hold ends.
 11.7 DRAM reset and initialization
 ----------------------------------
 
-o_dram_rst_n is low while i_rst_n is low and rises in the first cycle after
-reset (section 9.2). The channel then issues only NOP for t_init cycles, with
-the reset value of T_INIT. The first refresh tick comes t_refi cycles after
+o_dram_rst_n is low while i_rst_n is low and rises in cycle 1 of section
+9.2. The channel then issues only NOP for t_init cycles, with the reset value
+of T_INIT. The first refresh tick comes t_refi cycles after
 that. In a DRAM-tag build the first commands after t_init write the homes
 of the tag blocks (section 9.2).
 
@@ -2149,8 +2157,10 @@ CNT     32-bit counter that wraps, and any write with i_apb_pstrb not zero
 ======  ===================================================================
 
 A counter that is cleared in the same cycle as it would count reads zero
-afterwards, and that event is not counted. Counters are read as one 32-bit
-value and need no snapshot.
+afterwards, and that event is not counted. A channel counter counts a command
+one or two cycles after it is on o_dram_cmd, and a clear in that time may or
+may not remove it. Counters are read as one 32-bit value and need no
+snapshot.
 
 13.3 Register map
 -----------------
@@ -2393,7 +2403,7 @@ SET_W bits, and its upper bits read zero, so the default build uses bits
 13:0 as in release 1.0. The logged address is 64-byte aligned. It is zero
 for kind 6 and for a tag error found at the write-back of a line (E11). For a tag error it is the sector
 address of the access whose lookup found the error, or zero for a
-whole-cache walk. For a near-data error it is the address of the sector that
+maintenance lookup. For a near-data error it is the address of the sector that
 was read, rebuilt from its tag. For a far read error it is the address of the
 sector that was read, and for a far write error the start address of the
 burst. The six error counters at 0x0E0 to 0x0F4 count every event of their
@@ -2415,7 +2425,9 @@ Offset  Name         Counts
 0x0C    CH_REFAB     REFAB commands
 0x10    CH_REFPB     REFPB commands
 0x14    CH_POSTPONE  refresh ticks at which at least one bank already
-                     owed a refresh (section 11.5)
+                     owed a refresh (section 11.5). A tick within two
+                     cycles of a REFAB, REFPB or SRE may be judged by the
+                     debts before or after it
 0x18    CH_IDLE      cycles powered up with no request for the channel
                      queued and no command in flight
 0x1C    CH_PD        cycles in power-down, from the cycle after PDE to the
@@ -2442,7 +2454,7 @@ Offset  Name          Counts
 0x04    SL_HIT        those lookups that found the sector present
 0x08    SL_ROW_HIT    hits whose column command found its row open
 0x0C    SL_MISS       those lookups that found the sector absent,
-                      superblock misses included
+                      superblock and line misses included
 0x10    SL_ALLOC      superblocks allocated
 0x14    SL_EVICT      allocations that replaced a valid superblock
 0x18    SL_FAR_DMD    far sectors read for demand (fills, bypass reads,
@@ -2496,7 +2508,9 @@ DRAM-tag build resets IRQ_ENABLE to 0x0000_00BF.
 
 The block is designed to the targets below, measured with the DRAM model's
 default timings (section 11.3) and the default register values. They are
-targets of the design, not measured results.
+targets of the design, not measured results. A read is unloaded when no other
+request is in the block. Refreshes that may still be postponed are not load.
+The small tag-cache build is for tests and has no performance target.
 
 ====================================  =========================================
 Case                                  Target
