@@ -7,6 +7,8 @@
 #include <cstdint>
 #include <cstdio>
 #include <map>
+#include <string>
+#include <utility>
 #include <vector>
 
 #include "tb/tag_probe.h"
@@ -652,6 +654,395 @@ int dt6_init_time(Env& env) {
   return env.finish();
 }
 
+// =============================================================================
+// DT-7: whole-cache clean right after reset
+// =============================================================================
+
+// Every line is invalid after reset, so each walk lookup misses its line and
+// the first four of a slice take all of its line entries. The walk must still
+// end. The run is stopped as hung when the clean is busy and no block
+// command has been seen for STALL cycles.
+int dt7_clean_after_reset(Env& env) {
+  Geometry geometry;
+  if (!dt_begin(env, geometry)) return env.finish();
+  BlockWatch watch(env, geometry);
+
+  constexpr int64_t STALL = 10000;
+  const int64_t limit = 64 * int64_t(geometry.sets());
+  unsigned valid_lines = 0;
+  for (unsigned slice = 0; slice < SLICES; ++slice)
+    for (uint32_t line = 0; line < geometry.lines(); ++line)
+      valid_lines += env.line_state(slice, line).valid;
+
+  // block reads asked for and not yet installed, per slice
+  std::array<std::vector<uint32_t>, SLICES> open;
+  std::array<std::vector<uint32_t>, SLICES> first_sets;
+  std::array<unsigned, SLICES> before_install{}, most_open{};
+  std::array<bool, SLICES> installed{};
+  size_t seen = 0;
+  int64_t last_block = env.cycle();
+  env.on_cycle = [&] {
+    const std::vector<BlockWatch::Command>& commands = watch.commands();
+    for (; seen < commands.size(); ++seen) {
+      const BlockWatch::Command& command = commands[seen];
+      last_block = command.cycle;
+      if (command.write || !command.request) continue;
+      open[command.slice].push_back(command.set);
+      before_install[command.slice] += !installed[command.slice];
+      if (first_sets[command.slice].size() < 6) first_sets[command.slice].push_back(command.set);
+    }
+    for (unsigned slice = 0; slice < SLICES; ++slice) {
+      std::vector<uint32_t>& list = open[slice];
+      const size_t count = list.size();
+      most_open[slice] = std::max(most_open[slice], unsigned(count));
+      list.erase(std::remove_if(list.begin(), list.end(),
+                                [&](uint32_t set) { return env.line_holds(slice, set); }),
+                 list.end());
+      installed[slice] = installed[slice] || list.size() < count;
+    }
+  };
+
+  // the clean, polled until done or stalled
+  const int64_t command = env.maint_start(false, false);
+  bool done = false, stalled = false;
+  uint32_t status = 0;
+  while (command >= 0 && env.cycle() - command <= limit) {
+    status = env.apb_read(reg::MAINT_STATUS);
+    if (!(status & reg::MAINT_BUSY) && (status & reg::MAINT_DONE)) {
+      done = true;
+      break;
+    }
+    if (env.cycle() - last_block > STALL) {
+      stalled = true;
+      break;
+    }
+  }
+  env.on_cycle = nullptr;
+  const int64_t walk = env.cycle() - command;
+  const LineCounters lines = line_counters(env);
+
+  const bool reached = valid_lines == 0 && before_install[0] >= LINE_ENTRIES &&
+                       before_install[1] >= LINE_ENTRIES;
+  for (unsigned slice = 0; slice < SLICES; ++slice) {
+    std::printf("dt7_clean_after_reset slice %u: %u block reads asked before the first install, "
+                "at most %u open, first sets", slice, before_install[slice], most_open[slice]);
+    for (uint32_t set : first_sets[slice]) std::printf(" 0x%x", set);
+    std::printf(", SL_LINE_MISS %u, block RD %u\n", lines.miss[slice],
+                watch.count(false, int(slice), -1, command));
+  }
+  std::printf("dt7_clean_after_reset: %u lines valid at the command, case reached %d, clean %s "
+              "after %lld cycles\n", valid_lines, reached,
+              done ? "done" : stalled ? "stalled" : "still busy", static_cast<long long>(walk));
+  env.checker().check(watch.requests_seen(), "the channel probe saw no block request");
+  env.checker().check(reached, "the case was not reached: %u lines valid at the command, %u and "
+                      "%u block reads before the first install, %u needed per slice",
+                      valid_lines, before_install[0], before_install[1], LINE_ENTRIES);
+  if (!env.checker().check(done, "the whole-cache clean %s: MAINT_STATUS 0x%x, no block command "
+                           "since cycle %lld, %lld cycles after the command", stalled ?
+                           "hung" : "did not end", status, static_cast<long long>(last_block),
+                           static_cast<long long>(walk)))
+    return env.finish();
+
+  // every set's line filled once, and the completion reported
+  for (unsigned slice = 0; slice < SLICES; ++slice) {
+    env.checker().check(lines.miss[slice] >= geometry.sets(), "slice %u: SL_LINE_MISS %u, every "
+                        "one of the %u sets needs a line fill", slice, lines.miss[slice],
+                        geometry.sets());
+    env.checker().check(watch.count(false, int(slice), -1, command) ==
+                            lines.miss[slice] + lines.next[slice],
+                        "slice %u: %u block reads against SL_LINE_MISS %u plus SL_LINE_NEXT %u",
+                        slice, watch.count(false, int(slice), -1, command), lines.miss[slice],
+                        lines.next[slice]);
+  }
+  const uint32_t irq = env.apb_read(reg::IRQ_STATUS);
+  env.checker().check(irq & reg::IRQ_MAINT_DONE, "IRQ_STATUS 0x%02x without maint_done", irq);
+  env.apb_write(reg::IRQ_STATUS, irq);
+
+  // This clean is the run's final one: no host data was written to compare.
+  env.wait_idle(200000);
+  env.compare_tags("after the clean", true);
+  return env.finish();
+}
+
+// =============================================================================
+// DT-8: read hits of a line with an owner
+// =============================================================================
+
+// Column reads at one row of one channel, with the channel's hook chained
+class ColumnReads {
+ public:
+  ColumnReads(Env& env, unsigned channel, unsigned bank, unsigned row)
+      : env_(env), channel_(channel) {
+    saved_ = env_.dram(channel).on_column;
+    env_.dram(channel).on_column = [this, bank, row](bool write, unsigned at_bank,
+                                                     unsigned at_row, unsigned col) {
+      if (saved_) saved_(write, at_bank, at_row, col);
+      if (!write && at_bank == bank && at_row == row) reads_.emplace_back(env_.cycle(), col);
+    };
+  }
+  ColumnReads(const ColumnReads&) = delete;
+  ColumnReads& operator=(const ColumnReads&) = delete;
+  ~ColumnReads() { env_.dram(channel_).on_column = saved_; }
+
+  unsigned count(unsigned col, int64_t from, int64_t to) const {
+    unsigned total = 0;
+    for (const auto& read : reads_)
+      total += read.second == col && read.first >= from && read.first < to;
+    return total;
+  }
+
+ private:
+  Env&                                                    env_;
+  unsigned                                                channel_;
+  std::vector<std::pair<int64_t, unsigned>>               reads_;
+  std::function<void(bool, unsigned, unsigned, unsigned)> saved_;
+};
+
+// Set A holds X with every sector present, and W, whose demand fill is held
+// at far memory. A read of set B on the line takes a line entry, which waits
+// for W's fill. Reads of X's sectors sent meanwhile are line hits of a line
+// with an owner: they wait on the line and are performed in the pass of A,
+// after B's install and A's refetch. Each sector is read from its row once.
+int dt8_owned_line_read_hit(Env& env) {
+  Geometry geometry;
+  if (!dt_begin(env, geometry)) return env.finish();
+  cache_ctrl(env, true, false, false);
+  BlockWatch watch(env, geometry);
+
+  constexpr unsigned SLICE = 0, READS = 16, HOLD = 3000;
+  constexpr uint32_t LINE  = 0x3A;
+  const uint32_t set_a = geometry.set_of(LINE, 5), set_b = geometry.set_of(LINE, 11);
+  const std::vector<uint64_t> in_a = set_superblocks(env, SLICE, set_a, 2, 0x900);
+  const uint64_t x = in_a[0], w = in_a[1];
+  const uint64_t b = env.superblock_at(SLICE, set_b, 0x900);
+  const uint64_t slow = sector_addr(w, 0);
+
+  // X resident, and its way
+  make_resident(env, x, 0);
+  settle(env);
+  const Placement where = place(x, geometry.set_w);
+  const uint32_t stored = stored_tag_of(set_a, where.tag, geometry.set_w, geometry.line_w);
+  const Env::SetTags tags = env.set_tags(SLICE, set_a);
+  int way = -1;
+  for (unsigned index = 0; index < WAYS; ++index)
+    if (tags.entries[index].valid && tags.entries[index].tag == stored &&
+        tags.entries[index].present == 0xFFFFFFFFu)
+      way = int(index);
+  if (!env.checker().check(way >= 0, "X (superblock 0x%llx) is not resident with every sector "
+                           "present in set 0x%x", static_cast<unsigned long long>(x), set_a))
+    return env.finish();
+  ColumnReads column_reads(env, where.channel, where.bank(unsigned(way)), where.row(unsigned(way)));
+
+  // W's fill held, then B's line miss behind it
+  env.far(SLICE).read_latency = [slow](uint64_t sector) { return sector == slow ? HOLD : 100u; };
+  FarProbe probe(env);
+  probe.arm(slow);
+  TxnPtr fill = sector_read(slow, READ_ALLOC, 0, 1);
+  env.submit(0, fill);
+  env.run_until([&] { return probe.seen(); }, 2000, "W's far read");
+  TxnPtr miss = sector_read(sector_addr(b, 0), NO_ALLOC, 0, 2);
+  const int64_t missed = env.cycle();
+  env.submit(1, miss);
+  env.run_until([&] { return miss->addr_cycle >= 0; }, 2000, "the address handshake of B's read");
+  env.step(40);
+
+  // reads of X while the line has its owner
+  const bool held_a = env.line_holds(SLICE, set_a);
+  const int64_t sent = env.cycle();
+  std::vector<TxnPtr> reads;
+  for (unsigned sector = 0; sector < READS; ++sector) {
+    TxnPtr read = sector_read(sector_addr(x, sector), NO_ALLOC, 0, uint8_t(sector % 8));
+    env.submit(2 + sector % 2, read);
+    reads.push_back(read);
+  }
+  int64_t data_back = -1;
+  env.run_until([&] {
+    if (data_back < 0 && probe.done()) data_back = env.cycle();
+    return data_back >= 0;
+  }, 2 * HOLD, "W's far data");
+  wait_all(env, reads, 20000, "the reads of X");
+  wait_all(env, {fill, miss}, 20000, "W's fill and B's read");
+  probe.remove();
+  env.far(SLICE).read_latency = nullptr;
+  settle(env);
+  const int64_t end = env.cycle();
+
+  // reads whose address handshake fell while B's entry waited for W
+  const int64_t asked_b = watch.first(false, true, SLICE, set_b, missed);
+  const int64_t read_b  = watch.first(false, false, SLICE, set_b, missed);
+  const int64_t again_a = read_b < 0 ? -1 : watch.first(false, false, SLICE, set_a, read_b);
+  const int64_t waited  = std::min(data_back < 0 ? end : data_back, asked_b < 0 ? end : asked_b);
+  unsigned reached = 0, early = 0, not_once = 0;
+  for (unsigned sector = 0; sector < READS; ++sector) {
+    const TxnPtr& read = reads[sector];
+    reached += held_a && read->addr_cycle > miss->addr_cycle + 16 && read->addr_cycle < waited;
+    early += column_reads.count(sector, sent, again_a < 0 ? end : again_a);
+    not_once += column_reads.count(sector, sent, end) != 1;
+  }
+  std::printf("dt8_owned_line_read_hit: %u of %u reads of X sent while B's line entry waited "
+              "for W (far data back %lld cycles after them), B's block read at %lld and A's "
+              "again at %lld, %u column reads of X before A's refetch, %u sectors not read "
+              "exactly once\n", reached, READS, static_cast<long long>(data_back - sent),
+              static_cast<long long>(read_b - sent), static_cast<long long>(again_a - sent),
+              early, not_once);
+  for (unsigned sector = 0; sector < READS; ++sector)
+    if (column_reads.count(sector, sent, end) != 1)
+      std::printf("  sector %u: %u column reads, read done %lld cycles after it was sent\n",
+                  sector, column_reads.count(sector, sent, end),
+                  static_cast<long long>(reads[sector]->done_cycle - sent));
+  env.checker().check(reached > 0, "the case was not reached: no read of X was sent while the "
+                      "line had an owner (line held set A: %d)", held_a);
+  env.checker().check(read_b >= 0 && again_a > read_b, "B's block read (%lld) and A's refetch "
+                      "(%lld) were not both seen", static_cast<long long>(read_b),
+                      static_cast<long long>(again_a));
+  env.checker().check(early == 0, "%u column reads of X came before A's block was read again, "
+                      "so read hits of a line with an owner were performed", early);
+  env.checker().check(not_once == 0, "%u of %u sectors of X were not read from DRAM exactly "
+                      "once", not_once, READS);
+  for (const TxnPtr& read : reads)
+    env.checker().check(read->done && every_okay(*read), "read of 0x%llx %s",
+                        static_cast<unsigned long long>(read->addr),
+                        read->done ? "not OKAY" : "not done");
+  env.clean_and_compare();
+  return env.finish();
+}
+
+// =============================================================================
+// DT-9: double error met by a lookup of another set
+// =============================================================================
+
+// Set A holds X in one way and Z in another, both dirty, and set B's home
+// holds Y. A double flip goes into X's entry, and a read of Y is the first
+// lookup of the line after it. The line must be written back with A's line
+// tag and X's entry invalid, reported once for set A at address zero (E11),
+// and Y and Z must keep their data.
+int dt9_double_error_other_set(Env& env) {
+  Geometry geometry;
+  if (!dt_begin(env, geometry)) return env.finish();
+  cache_ctrl(env, true, false, false);
+  BlockWatch watch(env, geometry);
+
+  constexpr unsigned SLICE = 0;
+  constexpr uint32_t LINE  = 0x6D;
+  const uint32_t set_a = geometry.set_of(LINE, 2), set_b = geometry.set_of(LINE, 6);
+  const std::vector<uint64_t> in_a = set_superblocks(env, SLICE, set_a, 2, 0xA00);
+  const uint64_t x = in_a[0], z = in_a[1];
+  const uint64_t y = env.superblock_at(SLICE, set_b, 0xA00);
+
+  // Y dirty and sent home by A's line miss, then X and Z dirty in A
+  perform(env, 0, full_write(env, sector_addr(y, 3), WRITE_ALLOC));
+  perform(env, 0, full_write(env, sector_addr(x, 4), WRITE_ALLOC, 0, 2));
+  perform(env, 0, full_write(env, sector_addr(z, 4), WRITE_ALLOC, 0, 3));
+  settle(env);
+  auto way_of = [&](const Env::SetTags& tags, uint32_t set, uint64_t sb) {
+    const uint32_t stored =
+        stored_tag_of(set, place(sb, geometry.set_w).tag, geometry.set_w, geometry.line_w);
+    for (unsigned way = 0; way < WAYS; ++way)
+      if (tags.entries[way].valid && tags.entries[way].tag == stored) return int(way);
+    return -1;
+  };
+  const Env::SetTags tags_a = env.set_tags(SLICE, set_a);
+  const int x_way = way_of(tags_a, set_a, x), z_way = way_of(tags_a, set_a, z);
+  const Env::SetTags tags_b = env.set_tags(SLICE, set_b);
+  const int y_way = way_of(tags_b, set_b, y);
+  if (!env.checker().check(x_way >= 0 && z_way >= 0 && y_way >= 0 &&
+                               tags_b.source == Env::TagSource::HOME,
+                           "setup: X in way %d and Z in way %d of set 0x%x, Y in way %d of set "
+                           "0x%x read from %s", x_way, z_way, set_a, y_way, set_b,
+                           Env::tag_source_name(tags_b.source)))
+    return env.finish();
+
+  // double flip in X's entry, taken by a write of a new sector of X
+  env.apb_write(reg::ERR_LOG_INFO, 1);
+  env.apb_write(reg::IRQ_STATUS, 0xFF);
+  const uint32_t errors = env.apb_read(reg::ERR_CNT_TAG_UE);
+  const int64_t armed = env.cycle();
+  inject_tag(env, SLICE, true);
+  perform(env, 0, full_write(env, sector_addr(x, 5), NO_ALLOC, 0, 4));
+  const bool taken = wait_injected(env);
+  env.step(100);
+  const int64_t injected = env.cycle();
+  const LineState state = env.line_state(SLICE, LINE);
+  const bool held_a = env.line_holds(SLICE, set_a);
+  bool quiet = true;
+  for (const bool write : {false, true})
+    for (const uint32_t set : {set_a, set_b})
+      quiet = quiet && watch.first(write, true, SLICE, set, armed) < 0;
+  const bool reached = taken && state.valid && state.dirty && held_a && quiet;
+
+  // the first lookup of the line after the error is of set B
+  TxnPtr y_read = sector_read(sector_addr(y, 3), NO_ALLOC, 0, 5);
+  y_read->may_fail = true;
+  perform(env, 1, y_read);
+  settle(env);
+  const int64_t write_back = watch.first(true, false, SLICE, set_a, injected);
+  const uint32_t counted   = env.apb_read(reg::ERR_CNT_TAG_UE) - errors;
+  const uint32_t info      = env.apb_read(reg::ERR_LOG_INFO);
+  const uint32_t log_set   = env.apb_read(reg::ERR_LOG_SET);
+  const uint32_t log_low   = env.apb_read(reg::ERR_LOG_ADDR_LO);
+  const uint32_t log_high  = env.apb_read(reg::ERR_LOG_ADDR_HI);
+  const uint32_t irq       = env.apb_read(reg::IRQ_STATUS);
+  for (unsigned sector : {4u, 5u}) env.ref().lose(sector_addr(x, sector), env.cycle());
+
+  // A's block at home: X's entry invalid with A's line tag, Z kept
+  TagBlock block;
+  std::string why;
+  const bool home = env.home_block(SLICE, set_a, &block, &why);
+  const TagEntry& x_entry = block.entries[x_way];
+  const TagEntry& z_entry = block.entries[z_way];
+  TagEntry x_copy = x_entry;
+  const bool x_good = home && !x_entry.valid && x_entry.present == 0 && x_entry.dirty == 0 &&
+                      TagProbe::correct(x_copy, geometry.tag_w()) == TagCheck::CLEAN &&
+                      (x_entry.tag >> (geometry.tag_w() - (geometry.set_w - geometry.line_w))) ==
+                          geometry.line_tag(set_a);
+  const bool z_good = home && z_entry.valid && ((z_entry.dirty >> 4) & 1) &&
+                      z_entry.tag == stored_tag_of(set_a, place(z, geometry.set_w).tag,
+                                                   geometry.set_w, geometry.line_w);
+
+  std::printf("dt9_double_error_other_set: case reached %d (line dirty %d, holds A %d), Y's read "
+              "%s, A's block written back %lld cycles after the injection, ERR_CNT_TAG_UE +%u, "
+              "log 0x%08x set 0x%x address 0x%x_%08x, IRQ_STATUS 0x%02x, home of A: X's entry "
+              "%s, Z's entry %s\n", reached, state.dirty, held_a,
+              every_okay(*y_read) ? "OKAY" : "not OKAY",
+              static_cast<long long>(write_back < 0 ? -1 : write_back - injected), counted, info,
+              log_set, log_high, log_low, irq, x_good ? "invalid" : "wrong",
+              z_good ? "kept" : "wrong");
+  env.checker().check(reached, "the case was not reached: injection taken %d, line valid %d "
+                      "dirty %d, holds set A %d, no block request since %d", taken, state.valid,
+                      state.dirty, held_a, quiet);
+  env.checker().check(every_okay(*y_read), "the read of Y in set B was not OKAY");
+  env.checker().check(write_back >= 0, "the dirty line of set 0x%x was not written back", set_a);
+  env.checker().check(counted == 1, "ERR_CNT_TAG_UE grew by %u, expected 1", counted);
+  env.checker().check((info & 1) && ((info >> 4) & 7) == reg::ERR_TAG &&
+                          ((info >> 8) & 3) == SLICE && ((info >> 12) & 3) == unsigned(x_way) &&
+                          log_set == set_a && log_low == 0 && log_high == 0,
+                      "error log 0x%08x set 0x%x address 0x%x_%08x, expected a tag error of "
+                      "slice %u way %d set 0x%x at address 0 (E11)", info, log_set, log_high,
+                      log_low, SLICE, x_way, set_a);
+  env.checker().check((irq & reg::IRQ_TAG_UE) && !(irq & reg::IRQ_LINE_LOST),
+                      "IRQ_STATUS 0x%02x, expected tag_ue and no line_lost", irq);
+  env.checker().check(home, "home block of set 0x%x unreadable: %s", set_a, why.c_str());
+  env.checker().check(x_good, "X's entry at A's home is valid %d present 0x%x dirty 0x%x tag "
+                      "0x%x, expected an invalid entry with line tag 0x%x", x_entry.valid,
+                      x_entry.present, x_entry.dirty, x_entry.tag, geometry.line_tag(set_a));
+  env.checker().check(z_good, "Z's entry at A's home is valid %d dirty 0x%x tag 0x%x",
+                      z_entry.valid, z_entry.dirty, z_entry.tag);
+  env.apb_write(reg::ERR_LOG_INFO, 1);
+  env.apb_write(reg::IRQ_STATUS, irq);
+
+  // both sets keep their data, and X reads from far memory
+  for (const uint64_t addr : {sector_addr(z, 4), sector_addr(y, 3), sector_addr(x, 4)}) {
+    TxnPtr read = sector_read(addr, NO_ALLOC, 0, 6);
+    read->may_fail = true;
+    perform(env, 2, read);
+    env.checker().check(every_okay(*read), "read of 0x%llx after the error not OKAY",
+                        static_cast<unsigned long long>(addr));
+  }
+  settle(env);
+  env.clean_and_compare();
+  return env.finish();
+}
+
 }  // namespace
 
 // =============================================================================
@@ -667,6 +1058,9 @@ const std::vector<TestEntry>& dt_review_tests() {
       {"dt4_two_sets_one_line", dt4_two_sets_one_line},
       {"dt5_clean_under_reads", dt5_clean_under_reads},
       {"dt6_init_time", dt6_init_time},
+      {"dt7_clean_after_reset", dt7_clean_after_reset},
+      {"dt8_owned_line_read_hit", dt8_owned_line_read_hit},
+      {"dt9_double_error_other_set", dt9_double_error_other_set},
   };
   return list;
 }
