@@ -313,24 +313,24 @@ DT-6   Writing every home takes about      minor       Specification 9.2 states 
        past NUM_SETS + 16.                             build.                              cycles against 5,039); the 4 GiB
                                                                                            build initializes in 262,647 against
                                                                                            315,781
-DT-7   A whole-cache clean after reset     hang        A turn owed to a read slot,         none yet: no test starts a walk
-       lets four walk lookups take every               install or replay of a              with every line invalid and checks
-       line entry. The fifth is parked in              maintenance fill is taken even      that it ends (dt_whole_clean_inv
-       the retry queue, no turn is taken               while the retry queue is not empty  passes but was not built for it)
-       while it is not empty, and the                  (architecture 4.5).
+DT-7   A whole-cache clean after reset     hang        A turn owed to a read slot,         dt7_clean_after_reset: pass, four
+       lets four walk lookups take every               install or replay of a              block reads per slice before the
+       line entry. The fifth is parked in              maintenance fill is taken even      first install, and the clean ends
+       the retry queue, no turn is taken               while the retry queue is not empty  in 69,498 cycles with 4,096 line
+       while it is not empty, and the                  (architecture 4.5).                 fills per slice
        installs wait for turns.
-DT-8   The read hit that sends its         data        The short path also needs the line  none yet
-       command from S2 ignores the line    corruption  valid, holding its set and without
-       owner, so a read of an owned line               an owner (architecture 4.2).
-       is sent from S2 and again from its
-       replay in the pass, into a return
+DT-8   The read hit that sends its         data        The short path also needs the line  dt8_owned_line_read_hit: pass, 16
+       command from S2 ignores the line    corruption  valid, holding its set and without  of 16 reads sent while the line
+       owner, so a read of an owned line               an owner (architecture 4.2).        had an owner, none read from DRAM
+       is sent from S2 and again from its                                                  before the pass of its set, each
+       replay in the pass, into a return                                                   sector read once
        slot that may have been reused.
-DT-9   A double error in a way of line L,  data        The line state keeps the line tag   none yet
-       met first by a lookup of another    corruption  with parity and decides the line
-       set, is charged to that set and                 outcome ahead of the double-error
-       leaves L looking as if it held                  row. Only a lookup of the held set
-       that set, so both sets' tags are                invalidates a way, and a written
-       lost without a report.                          back bad entry carries the known
+DT-9   A double error in a way of line L,  data        The line state keeps the line tag   dt9_double_error_other_set: pass,
+       met first by a lookup of another    corruption  with parity and decides the line    one tag error logged for the held
+       set, is charged to that set and                 outcome ahead of the double-error   set at address 0, the entry
+       leaves L looking as if it held                  row. Only a lookup of the held set  written home invalid with its line
+       that set, so both sets' tags are                invalidates a way, and a written    tag, and both sets' data read back
+       lost without a report.                          back bad entry carries the known    (dirty line, E11)
                                                        line tag (E11, E12).
 DT-10  Every request that joins a line     target      A host lookup's first use of a      dt4g_stream_whole_stack: not run to
        during its fill replays, so a                   next line also starts the next      its end

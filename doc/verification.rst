@@ -1218,6 +1218,34 @@ dt6_init_time                 initialization after reset, with      every home i
                               computed from the reset values of     check bits and the set's line tag
                               the timings, and no host READY may    (DT-6)
                               rise before
+dt7_clean_after_reset         a whole-cache clean issued as soon    no line is valid at the command, and
+                              as the initialization ends, so that   each slice asks for four block reads
+                              every walk lookup fills its line. It  before its first install, so all
+                              must complete, and each slice must    line entries hold walk fills (DT-7)
+                              fill at least NUM_SETS lines. The
+                              run is stopped as hung when the
+                              clean is busy and no block command
+                              has been seen for 10,000 cycles
+dt8_owned_line_read_hit       16 reads of present sectors of X in   reads of X whose address handshake
+                              set A while a read of set B waits on  falls after B's and before W's far
+                              the line behind W's demand fill in    data returns, with the line holding
+                              set A, held 3,000 cycles at far       A, are counted and must not be zero
+                              memory. No column read of X may come  (DT-8)
+                              before A's block is read again after
+                              B's install, and each sector of X is
+                              read from its row exactly once
+dt9_double_error_other_set    a double tag injection into X's       the injection is taken, and the line
+                              entry in set A, whose dirty line      is valid, dirty and holds A with no
+                              also holds Z, then a read of Y in     block request of A or B after it
+                              set B as the first lookup of the      (DT-9)
+                              line. Y's read must be OKAY, A's
+                              block written home with X's entry
+                              invalid and A's line tag and Z's
+                              entry kept, ERR_CNT_TAG_UE must grow
+                              by 1 and the log hold a tag error of
+                              set A and X's way at address 0 with
+                              no line_lost (E11). Y, Z and X then
+                              read back OKAY
 dt_line_hit_miss              22 accesses, one at a time, over two  at least three write-backs and two
                               lines of slice 0 and one of slice 1,  used next lines in the model
                               and two superblocks that follow one
@@ -1289,6 +1317,13 @@ fill costs. dt_dirty_line_refetch cannot force the block RD to be asked for
 while the WR is still queued, because the RD may wait until the write-back
 data has left the slice (section 5.9, step 3), so that overlap is printed
 and not required.
+
+dt7_clean_after_reset ends with the tag comparison after its own clean,
+which stands for the final clean, because no host data was written.
+dt9_double_error_other_set covers a dirty line. A double error in a clean
+line can only come from a fetched block (E9), and it is not tested, because
+the tag checks of section 2 take the entry that such an install writes for
+an unexplained tag error.
 
 dt4_two_sets_one_line reads one sector of each set before the streams,
 because the allocations that made the data resident leave the line dirty,
