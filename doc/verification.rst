@@ -414,6 +414,10 @@ lat_open_row_hit       top_full     unloaded read hit to an open row, first beat
 lat_closed_bank_hit    top_full     unloaded read hit after the row idle time, against
                                     10 + t_rl + t_rcd with an ACT, and the same from
                                     power-down
+lat_hit_refresh_owed   top_small    read hits that wake a channel owing refreshes it may
+                                    still postpone, eight to closed banks against
+                                    10 + t_rl + t_rcd and eight to open rows against
+                                    10 + t_rl (see below)
 stream_resident_4port  top_full     four ports reading resident 128 KiB regions in
                                     512-byte bursts, bandwidth against 85% of the four
                                     channels' peak with refresh running
@@ -435,6 +439,30 @@ sample the test waits until the channel is in power-down again, because every
 forced refresh takes it out for a while. At least four samples must remain in
 every case. The streaming tests warm up for 3,000 cycles and measure over
 30,000.
+
+lat_hit_refresh_owed turns self-refresh off and finds the refresh ticks as
+the debt sum of a DRAM model rising by 16. Each round reads sector 0 of one
+resident superblock per channel 300 cycles after a tick, so that every
+channel pays what it owes and powers down again. A closed-bank round then
+lets two ticks pass, so every bank owes one or two refreshes, none forced,
+because no debt falls below -1. An open-row round sets row_idle to 255 and
+reads sector 0 again 140 to 110 cycles before the next tick, while nothing
+is owed, so the row is still open when that tick falls during power-down.
+The measured reads follow the tick by 6 cycles and more, 60 cycles apart
+(30 for open rows), and each must find its channel in power-down since
+before the tick, with a debt of at least one. Eight reads of each kind must
+reach the case. The test prints the DRAM commands from each AR handshake to
+the first R beat. It runs on top_small, because the number of sets changes
+no channel timing, and the initialization and final clean of top_full would
+add about 90 processor seconds.
+
+In a DRAM-tag build lat_hit_refresh_owed adds four rounds of two superblocks
+X, one per slice, whose blocks are taken out of their lines by a range clean
+of a partner Y, as in dt4g_fetched_block_hit. After the reads that pay the
+debts and the clean, a read of X in mid-interval, with nothing owed, gives
+the latency without a tick. The block is taken out again, and a read of X
+after the next tick, with the data and home channels asleep through it and
+owing, may take no longer.
 
 rand_features runs 14 random actions per seed and then one of each kind of
 error, a far error phase and a way power cycle. Bursts stay inside their
@@ -751,6 +779,14 @@ dr13_plru_order                   one set holding four dirty superblocks, 24 tri
                                   Each victim, seen through its far write-back and
                                   through the way of the new superblock in DRAM, must be
                                   the way that a model of the tree of section 5.3 gives
+row_open_refresh_owed             power-down and self-refresh off, row_idle 255. In two
+                                  rounds a fresh full-sector write on each channel opens
+                                  a row about 45 or 15 cycles before a refresh tick, and
+                                  a read hit of the sector follows 150 cycles after the
+                                  WR. The tick must find the row open and its bank
+                                  owing, the hit may issue no ACT, and the row must
+                                  close between row_idle - 16 and row_idle + 64 cycles
+                                  after its last column command (section 11.8)
 age_cap_bank_conflict             three ports streaming row hits to one bank while a
                                   fourth reads another row of it, 16 samples with age_cap
                                   256 and 32. Each read must finish within 4 x T_SLOT +
@@ -911,6 +947,14 @@ regs_counters                     random traffic, one far read error, the error 
                                   which must clear it. Counters that count idle time or
                                   refreshes may read at most the cycles since the clear,
                                   and at least 30 counters must have counted
+row_hit_counter_lookups           four superblocks fill one set of slice 0 with three
+                                  sectors each by full-sector writes, a fifth evicts one
+                                  (SL_EVICT 1, SL_FAR_WR 3), then an allocating read
+                                  misses and two reads hit, the second sent once a
+                                  write's WR is issued to its row. After each step
+                                  SL_ROW_HIT may rise no more than SL_HIT and never
+                                  exceed it, and the last hit must count once when its
+                                  RD found the row open (section 13.10)
 dr25_grow_ubuf                    every way of all 64 sets filled with dirty data, a
                                   shrink to two ways, every superblock written again
                                   without allocation, then a grow to four ways with no
@@ -1337,6 +1381,13 @@ refresh_row_hit_stream       1       the corner case of refresh falling due insi
                                      long row-hit stream (C19)
 way_shutdown_under_alloc     1       the corner case of a way shutdown while misses
                                      allocate into the removed ways
+lat_hit_refresh_owed         1       the read hits of section 3 with their lines in
+                                     the tag cache, and eight reads whose block is
+                                     fetched while the data and home channels sleep
+                                     owing refreshes. Each must be no slower than
+                                     the same read before the tick, with nothing owed
+row_hit_counter_lookups      1       SL_ROW_HIT against SL_HIT, read also before the
+                                     first lookup, after the homes are written
 ===========================  ======  ==================================================
 
 The pool of rand_small_mixed fits in the cache of a DRAM-tag build, so in
