@@ -514,6 +514,7 @@ const std::vector<TestEntry>& test_list() {
     for (const TestEntry& entry : dt_review_tests()) list.push_back(entry);
     for (const TestEntry& entry : dt_line_tests()) list.push_back(entry);
     for (const TestEntry& entry : dt_perf_tests()) list.push_back(entry);
+    for (const TestEntry& entry : dt_order_tests()) list.push_back(entry);
     return true;
   }();
   (void)joined;

@@ -26,5 +26,6 @@ const std::vector<TestEntry>& dr32_tests();
 const std::vector<TestEntry>& dt_review_tests();
 const std::vector<TestEntry>& dt_line_tests();
 const std::vector<TestEntry>& dt_perf_tests();
+const std::vector<TestEntry>& dt_order_tests();
 
 }  // namespace bdz

@@ -1,0 +1,232 @@
+// =============================================================================
+// tests_dt_order.cpp : arrival order on a tag-cache line
+// =============================================================================
+
+#include <algorithm>
+#include <array>
+#include <cstdint>
+#include <cstdio>
+#include <functional>
+#include <set>
+#include <vector>
+
+#include "tb/tests_dt.h"
+
+namespace bdz {
+
+namespace {
+
+using namespace tag_cache;
+
+// =============================================================================
+// Helpers
+// =============================================================================
+
+struct LineFill {
+  int64_t  cycle;
+  uint32_t set;
+};
+
+// Block RDs of the sets of one line, in issue order
+std::vector<LineFill> line_fills(const BlockWatch& watch, const Geometry& geometry,
+                                 unsigned slice, uint32_t line) {
+  std::vector<LineFill> fills;
+  for (const BlockWatch::Command& command : watch.commands())
+    if (!command.request && !command.write && command.slice == slice &&
+        geometry.line_of(command.set) == line)
+      fills.push_back(LineFill{command.cycle, command.set});
+  return fills;
+}
+
+// Fills of a read's line after its address handshake and before its last
+// beat, up to the first fill of its own set. Each set may appear once.
+struct FillWait {
+  unsigned fills    = 0;
+  bool     repeated = false;
+};
+
+FillWait fill_wait(const std::vector<LineFill>& fills, const AxiTxn& read, uint32_t own) {
+  FillWait wait;
+  std::set<uint32_t> seen;
+  for (const LineFill& fill : fills) {
+    if (fill.cycle <= read.addr_cycle || fill.cycle >= read.done_cycle) continue;
+    ++wait.fills;
+    if (!seen.insert(fill.set).second) wait.repeated = true;
+    if (fill.set == own) break;
+  }
+  return wait;
+}
+
+// A superblock of the set whose next superblock in the slice falls in none
+// of the given lines, so its next-line fetch leaves them alone
+uint64_t clear_of_lines(Env& env, const Geometry& geometry, unsigned slice, uint32_t set,
+                        uint32_t tag, const std::set<uint32_t>& lines) {
+  for (;; ++tag) {
+    const uint64_t sb   = env.superblock_at(slice, set, tag);
+    const uint32_t next = place(next_superblock_in_slice(sb), geometry.set_w).set;
+    if (!lines.count(geometry.line_of(next))) return sb;
+  }
+}
+
+// Far reads and far writes of one sector, with the port hooks chained
+class SectorWatch {
+ public:
+  SectorWatch(Env& env, uint64_t sector) : env_(env), sector_(sector) {
+    for (unsigned port = 0; port < FAR_PORTS; ++port) {
+      saved_read_[port]  = env_.far(port).on_read;
+      saved_write_[port] = env_.far(port).on_write;
+      env_.far(port).on_read = [this, port](uint64_t addr) {
+        if (saved_read_[port]) saved_read_[port](addr);
+        if (addr == sector_) reads_.push_back(env_.cycle());
+      };
+      env_.far(port).on_write = [this, port](uint64_t addr, const Sector& data, uint64_t mask,
+                                             uint8_t poison) {
+        if (saved_write_[port]) saved_write_[port](addr, data, mask, poison);
+        if (addr == sector_) writes_.push_back(env_.cycle());
+      };
+    }
+  }
+  SectorWatch(const SectorWatch&) = delete;
+  SectorWatch& operator=(const SectorWatch&) = delete;
+  ~SectorWatch() {
+    for (unsigned port = 0; port < FAR_PORTS; ++port) {
+      env_.far(port).on_read  = saved_read_[port];
+      env_.far(port).on_write = saved_write_[port];
+    }
+  }
+
+  const std::vector<int64_t>& reads() const { return reads_; }
+  const std::vector<int64_t>& writes() const { return writes_; }
+
+ private:
+  Env&                          env_;
+  uint64_t                      sector_;
+  std::vector<int64_t>          reads_;
+  std::vector<int64_t>          writes_;
+  std::function<void(uint64_t)> saved_read_[FAR_PORTS];
+  std::function<void(uint64_t, const Sector&, uint64_t, uint8_t)> saved_write_[FAR_PORTS];
+};
+
+int64_t first_at(const std::vector<int64_t>& cycles, int64_t from) {
+  for (int64_t cycle : cycles)
+    if (cycle >= from) return cycle;
+  return -1;
+}
+
+// =============================================================================
+// Arrival order on a line
+// =============================================================================
+
+// A write of set A starts the fill of a fresh line. Once its block RD is
+// issued, port 1 reads sectors 7 and 8 of superblock X in set B of the same
+// line (ARCACHE 0xF), and port 3 writes sector 7 of X without an allocation
+// hint a few cycles later. Both wait on the line, the read first, so the
+// read must allocate X and the write must then be performed into it. A read
+// after the write's B must return the write's data, and no far write of the
+// sector may come before the final clean. The offset of the write is swept,
+// so that in some trials it reaches the line during the pass of set A.
+int dt_line_arrival_order(Env& env) {
+  Geometry geometry;
+  if (!dt_begin(env, geometry)) return env.finish();
+  cache_ctrl(env, true, false, false);
+  for (unsigned port = 0; port < FAR_PORTS; ++port) {
+    env.far(port).settings().latency_min = 250;
+    env.far(port).settings().latency_max = 300;
+  }
+  BlockWatch watch(env, geometry);
+
+  constexpr unsigned SLICE = 0, FIRST_OFFSET = 4, LAST_OFFSET = 18;
+  constexpr uint8_t  ALL_HINTS = 0xF, NO_HINT = 0x2;
+  const std::vector<std::pair<uint32_t, uint32_t>> line_tags = {{0x3, 0xC}, {0x6, 0x1}};
+  const unsigned trials = unsigned(line_tags.size()) * (LAST_OFFSET - FIRST_OFFSET + 1);
+
+  std::set<uint32_t> lines;
+  for (unsigned trial = 0; trial < trials; ++trial) lines.insert(0x10 + 5 * trial);
+
+  unsigned reached = 0, stale = 0, around = 0, repeated = 0, most_fills = 0;
+  for (unsigned trial = 0; trial < trials; ++trial) {
+    const auto&    tags   = line_tags[trial % line_tags.size()];
+    const unsigned offset = FIRST_OFFSET + trial / unsigned(line_tags.size());
+    const uint32_t line   = 0x10 + 5 * trial;
+    const uint32_t set_a  = geometry.set_of(line, tags.first);
+    const uint32_t set_b  = geometry.set_of(line, tags.second);
+    const uint64_t w = clear_of_lines(env, geometry, SLICE, set_a, 0x300 + trial, lines);
+    const uint64_t x = clear_of_lines(env, geometry, SLICE, set_b, 0x300 + trial, lines);
+    SectorWatch sector(env, sector_addr(x, 7));
+
+    // fill of set A, then the read, then the write
+    const int64_t marked = env.cycle();
+    TxnPtr fill_a = full_write(env, sector_addr(w, 0), WRITE_ALLOC, 0, 1);
+    env.submit(0, fill_a);
+    env.run_until([&] { return watch.first(false, false, SLICE, set_a, marked) >= 0; }, 4000,
+                  "the block RD of set A");
+    const int64_t block_a = watch.first(false, false, SLICE, set_a, marked);
+    TxnPtr read = make_read(sector_addr(x, 7) + 32, 1, 5, BURST_INCR, 2, ALL_HINTS);
+    env.submit(1, read);
+    env.run_until([&] { return read->addr_cycle >= 0; }, 200, "the read's AR");
+    env.step(offset);
+    TxnPtr write = full_write(env, sector_addr(x, 7), NO_HINT, 0, 3);
+    env.submit(3, write);
+    wait_all(env, {fill_a, read, write}, 20000, "the write of set A, the read and the write of X");
+    settle(env, 100);
+    const int64_t written_around = first_at(sector.writes(), write->addr_cycle);
+
+    // a read after the write's B, decided by the reference model
+    const uint64_t failed = env.checker().failed();
+    TxnPtr later = sector_read(sector_addr(x, 7), NO_ALLOC, 0, 4);
+    perform(env, 2, later);
+    settle(env, 100);
+    const bool old_data = env.checker().failed() != failed;
+
+    const int64_t block_b  = watch.first(false, false, SLICE, set_b, marked);
+    const int64_t far_read = first_at(sector.reads(), read->addr_cycle);
+    const bool hit = block_a >= 0 && read->addr_cycle > block_a &&
+                     read->addr_cycle <= block_a + DramTiming().t_rl &&
+                     write->addr_cycle > read->addr_cycle && block_b > write->addr_cycle;
+    const FillWait wait = fill_wait(line_fills(watch, geometry, SLICE, line), *read, set_b);
+    reached += hit;
+    stale += old_data;
+    around += hit && written_around >= 0;
+    repeated += wait.repeated;
+    most_fills = std::max(most_fills, wait.fills);
+    std::printf("trial %2u: sets 0x%03x 0x%03x, from set A's block RD: read AR %lld, write AW "
+                "%lld, B %lld, set B's block RD %lld, far read of X %lld, far write of X %lld, "
+                "%u fills during the read, %s\n", trial, set_a, set_b,
+                static_cast<long long>(read->addr_cycle - block_a),
+                static_cast<long long>(write->addr_cycle - block_a),
+                static_cast<long long>(write->done_cycle - block_a),
+                static_cast<long long>(block_b - block_a),
+                static_cast<long long>(far_read < 0 ? -1 : far_read - block_a),
+                static_cast<long long>(written_around < 0 ? -1 : written_around - block_a),
+                wait.fills, old_data ? "later read returned old data" : "later read correct");
+    env.checker().check(!hit || written_around < 0, "trial %u: the write of X went to far "
+                        "memory at %lld, though the read ahead of it on the line allocated X",
+                        trial, static_cast<long long>(written_around));
+    env.checker().check(!wait.repeated, "trial %u: the read saw one set filled twice before "
+                        "its own", trial);
+  }
+
+  std::printf("dt_line_arrival_order: %u of %u trials reached the line during set A's fill, "
+              "%u stale later reads, %u write-arounds in reached trials, at most %u fills "
+              "during a read, %u reads with a set filled twice\n", reached, trials, stale,
+              around, most_fills, repeated);
+  env.checker().check(reached >= trials / 2, "only %u of %u trials had the read and the write "
+                      "of X wait on set A's fill", reached, trials);
+  env.clean_and_compare();
+  return env.finish();
+}
+
+}  // namespace
+
+// =============================================================================
+// Registry
+// =============================================================================
+
+const std::vector<TestEntry>& dt_order_tests() {
+  static const std::vector<TestEntry> list = {
+      {"dt_line_arrival_order", dt_line_arrival_order},
+  };
+  return list;
+}
+
+}  // namespace bdz
