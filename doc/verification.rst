@@ -1207,12 +1207,17 @@ dt4_two_sets_one_line         two ports reading resident data of    at least ten
                               serves reads, is never written back
 dt_line_arrival_order         a write of set A fills a fresh line.  the read's AR comes before set A's
                               Then port 1 reads sectors 7 and 8 of  block data and the write's AW before
-                              X in set B (ARCACHE 0xF), and port 3  set B's block RD (C26, C27)
-                              writes sector 7 of X with no hint 4
-                              to 18 cycles later, 30 trials. A
+                              X in set B (ARCACHE 0xF), and port 3  set B's block RD (C26, C27). In the
+                              writes sector 7 of X with no hint 4   second sweep the read of set B comes
+                              to 18 cycles later, 30 trials. A      before set A's block RD
                               read after the write's B must return
                               its data, and the write may not go
-                              to far memory before the final clean
+                              to far memory before the final
+                              clean. A second sweep of 12 trials
+                              reads set C in A's pass and set A in
+                              C's pass while a read of set B
+                              waits, which may see each set filled
+                              once before its own (10.6)
 dt5_clean_under_reads         four ports reading 128 resident       the walk is still busy at the end of
                               superblocks while a whole-cache       the window, and each slice fills at
                               clean walks all sets. Over 4,000      least one line per 64 cycles of it

@@ -8,6 +8,7 @@
 #include <cstdio>
 #include <functional>
 #include <set>
+#include <string>
 #include <vector>
 
 #include "tb/tests_dt.h"
@@ -125,6 +126,9 @@ int64_t first_at(const std::vector<int64_t>& cycles, int64_t from) {
 // after the write's B must return the write's data, and no far write of the
 // sector may come before the final clean. The offset of the write is swept,
 // so that in some trials it reaches the line during the pass of set A.
+// A second sweep puts a read of a third set C into the pass of A, and a read
+// of A into the pass of C, while a read of set B waits. That read may see A
+// filled only once.
 int dt_line_arrival_order(Env& env) {
   Geometry geometry;
   if (!dt_begin(env, geometry)) return env.finish();
@@ -140,8 +144,11 @@ int dt_line_arrival_order(Env& env) {
   const std::vector<std::pair<uint32_t, uint32_t>> line_tags = {{0x3, 0xC}, {0x6, 0x1}};
   const unsigned trials = unsigned(line_tags.size()) * (LAST_OFFSET - FIRST_OFFSET + 1);
 
+  constexpr unsigned WAIT_TRIALS = 12;
+  constexpr uint32_t WAIT_LINE   = 0xB0;
   std::set<uint32_t> lines;
   for (unsigned trial = 0; trial < trials; ++trial) lines.insert(0x10 + 5 * trial);
+  for (unsigned trial = 0; trial < WAIT_TRIALS; ++trial) lines.insert(WAIT_LINE + 3 * trial);
 
   unsigned reached = 0, stale = 0, around = 0, repeated = 0, most_fills = 0;
   for (unsigned trial = 0; trial < trials; ++trial) {
@@ -212,6 +219,64 @@ int dt_line_arrival_order(Env& env) {
               around, most_fills, repeated);
   env.checker().check(reached >= trials / 2, "only %u of %u trials had the read and the write "
                       "of X wait on set A's fill", reached, trials);
+
+  // Three sets. A read of set B waits on set A's fill, a read of set C comes
+  // during A's pass and a read of set A during C's pass. The read of set B
+  // may see A filled once before its own set (specification 10.6).
+  unsigned waited = 0;
+  for (unsigned trial = 0; trial < WAIT_TRIALS; ++trial) {
+    const unsigned offset = FIRST_OFFSET + 2 + trial;
+    const uint32_t line   = WAIT_LINE + 3 * trial;
+    const uint32_t set_a = geometry.set_of(line, 4), set_b = geometry.set_of(line, 6);
+    const uint32_t set_c = geometry.set_of(line, 5);
+    const uint64_t w = clear_of_lines(env, geometry, SLICE, set_a, 0x500 + trial, lines);
+    const uint64_t x = clear_of_lines(env, geometry, SLICE, set_b, 0x500 + trial, lines);
+    const uint64_t y = clear_of_lines(env, geometry, SLICE, set_c, 0x500 + trial, lines);
+
+    const int64_t marked = env.cycle();
+    TxnPtr fill_a = full_write(env, sector_addr(w, 0), WRITE_ALLOC, 0, 1);
+    env.submit(0, fill_a);
+    env.run_until([&] { return fill_a->addr_cycle >= 0; }, 200, "the write's AW");
+    env.step(3);
+    TxnPtr read_b = sector_read(sector_addr(x, 2), NO_ALLOC, 0, 2);
+    env.submit(1, read_b);
+    env.run_until([&] { return watch.first(false, false, SLICE, set_a, marked) >= 0; }, 4000,
+                  "the block RD of set A");
+    const int64_t block_a = watch.first(false, false, SLICE, set_a, marked);
+    env.step(offset);
+    TxnPtr read_c = sector_read(sector_addr(y, 2), NO_ALLOC, 0, 3);
+    env.submit(2, read_c);
+    env.run_until([&] { return watch.first(false, false, SLICE, set_c, marked) >= 0; }, 4000,
+                  "the block RD of set C");
+    const int64_t block_c = watch.first(false, false, SLICE, set_c, marked);
+    env.step(offset);
+    TxnPtr read_a = sector_read(sector_addr(w, 0), NO_ALLOC, 0, 4);
+    env.submit(3, read_a);
+    wait_all(env, {fill_a, read_b, read_c, read_a}, 20000, "the three sets' requests");
+    settle(env, 100);
+
+    const std::vector<LineFill> fills = line_fills(watch, geometry, SLICE, line);
+    const FillWait wait = fill_wait(fills, *read_b, set_b);
+    std::string order;
+    for (const LineFill& fill : fills)
+      if (fill.cycle > read_b->addr_cycle && fill.cycle < read_b->done_cycle)
+        order += fill.set == set_a ? " A" : fill.set == set_b ? " B" : fill.set == set_c ? " C" : " ?";
+    waited += block_a > read_b->addr_cycle;
+    repeated += wait.repeated;
+    std::printf("wait trial %u: sets 0x%03x 0x%03x 0x%03x, from set A's block RD: read of B AR "
+                "%lld, read of C AR %lld, set C's block RD %lld, read of A AR %lld, fills "
+                "during the read of B:%s\n", trial, set_a, set_b, set_c,
+                static_cast<long long>(read_b->addr_cycle - block_a),
+                static_cast<long long>(read_c->addr_cycle - block_a),
+                static_cast<long long>(block_c - block_a),
+                static_cast<long long>(read_a->addr_cycle - block_a), order.c_str());
+    env.checker().check(!wait.repeated, "wait trial %u: the read of set 0x%x saw fills%s, one "
+                        "set twice before its own", trial, set_b, order.c_str());
+  }
+  std::printf("dt_line_arrival_order: %u of %u reads of set B waited on set A's fill, %u reads "
+              "in all saw a set filled twice before their own\n", waited, WAIT_TRIALS, repeated);
+  env.checker().check(waited >= WAIT_TRIALS / 2, "only %u of %u reads of set B came before set "
+                      "A's block RD", waited, WAIT_TRIALS);
   env.clean_and_compare();
   return env.finish();
 }
