@@ -1231,6 +1231,12 @@ dt6_init_time                 initialization after reset, with      every home i
                               computed from the reset values of     check bits and the set's line tag
                               the timings, and no host READY may    (DT-6)
                               rise before
+dt_init_end_timings           T_WL 2, T_WR 9 and T_CCD 3 written    the T_WL write completes within 20
+                              as soon as MAINT_STATUS.init reads    cycles of init reading 0, and WRs
+                              0, then 16 writes and reads. Every    are issued on the new timings
+                              home WR must have passed its beats
+                              before init read 0, and no two WRs
+                              may share a write beat (9.2, 13.5)
 dt_line_hit_miss              22 accesses, one at a time, over two  at least three write-backs and two
                               lines of slice 0 and one of slice 1,  used next lines in the model
                               and two superblocks that follow one

@@ -1,5 +1,5 @@
 // =============================================================================
-// tests_dt_order.cpp : arrival order on a tag-cache line
+// tests_dt_order.cpp : tag-cache line order and initialization end
 // =============================================================================
 
 #include <algorithm>
@@ -7,6 +7,7 @@
 #include <cstdint>
 #include <cstdio>
 #include <functional>
+#include <map>
 #include <set>
 #include <string>
 #include <vector>
@@ -281,6 +282,160 @@ int dt_line_arrival_order(Env& env) {
   return env.finish();
 }
 
+// =============================================================================
+// Timings programmed as the initialization ends
+// =============================================================================
+
+constexpr uint16_t T_WL  = reg::T_RCD + 4 * 5;
+constexpr uint16_t T_CCD = reg::T_RCD + 4 * 6;
+constexpr uint16_t T_WR  = reg::T_RCD + 4 * 9;
+
+// Column commands of every channel with the write latency that the DRAM
+// model applies to each, and the write beat edges that two WRs share
+class WriteBeats {
+ public:
+  explicit WriteBeats(Env& env) : env_(env) {
+    for (unsigned channel = 0; channel < CHANNELS; ++channel) {
+      saved_[channel] = env_.dram(channel).on_column;
+      env_.dram(channel).on_column = [this, channel](bool write, unsigned bank, unsigned row,
+                                                     unsigned col) {
+        if (saved_[channel]) saved_[channel](write, bank, row, col);
+        if (write) take(channel);
+      };
+    }
+  }
+  WriteBeats(const WriteBeats&) = delete;
+  WriteBeats& operator=(const WriteBeats&) = delete;
+  ~WriteBeats() {
+    for (unsigned channel = 0; channel < CHANNELS; ++channel)
+      env_.dram(channel).on_column = saved_[channel];
+  }
+
+  unsigned shared() const { return shared_; }
+  int64_t first_shared() const { return first_shared_; }
+  unsigned writes_from(int64_t cycle) const {
+    unsigned total = 0;
+    for (const auto& list : writes_)
+      for (int64_t issued : list) total += issued >= cycle;
+    return total;
+  }
+
+ private:
+  void take(unsigned channel) {
+    const int64_t now   = env_.cycle();
+    const int64_t first = now + env_.dram(channel).timing().t_wl;
+    writes_[channel].push_back(now);
+    std::map<int64_t, unsigned>& due = due_[channel];
+    due.erase(due.begin(), due.lower_bound(now));
+    for (int64_t edge = first; edge < first + DRAM_BEATS; ++edge)
+      if (due[edge]++ > 0) {
+        ++shared_;
+        if (first_shared_ < 0) first_shared_ = now;
+      }
+  }
+
+  Env&                                                      env_;
+  std::array<std::map<int64_t, unsigned>, CHANNELS>         due_;
+  std::array<std::vector<int64_t>, CHANNELS>                writes_;
+  unsigned                                                  shared_       = 0;
+  int64_t                                                   first_shared_ = -1;
+  std::function<void(bool, unsigned, unsigned, unsigned)>   saved_[CHANNELS];
+};
+
+bool write_timing(Env& env, uint16_t addr, uint32_t value, uint32_t DramTiming::*field) {
+  if (!env.checker().check(env.apb_write(addr, value), "timing write at 0x%03x refused", addr))
+    return false;
+  for (unsigned channel = 0; channel < CHANNELS; ++channel) {
+    DramTiming timing = env.dram(channel).timing();
+    timing.*field     = value;
+    env.dram(channel).set_timing(timing);
+  }
+  return true;
+}
+
+// Reset, then MAINT_STATUS polled until init reads 0, and at once T_WL 3 to
+// 2, T_WR 7 to 9 and T_CCD 2 to 3, which the DRAM model takes on at the same
+// cycles. By then every home WR must have been issued and its beats have
+// passed. A little traffic then runs on the new timings.
+int dt_init_end_timings(Env& env) {
+  Geometry geometry;
+  if (!dt_begin(env, geometry)) return env.finish();
+  const int64_t bound = t_ti_cycles(DramTiming{}, geometry.set_w);
+  WriteBeats beats(env);
+  BlockWatch watch(env, geometry);
+
+  env.reset(8);
+  const int64_t release = env.last_reset_release();
+  int64_t cleared = -1;
+  while (env.cycle() - release < 2 * bound) {
+    if (!(env.apb_read(reg::MAINT_STATUS) & reg::MAINT_INIT)) {
+      cleared = env.cycle();
+      break;
+    }
+  }
+  if (!env.checker().check(cleared >= 0, "MAINT_STATUS.init still set %lld cycles after reset",
+                           static_cast<long long>(2 * bound)))
+    return env.finish();
+  unsigned written = 0;
+  for (const BlockWatch::Command& command : watch.commands())
+    written += command.write && !command.request && command.cycle >= release;
+  write_timing(env, T_WL, 2, &DramTiming::t_wl);
+  const int64_t programmed = env.cycle();
+  std::printf("dt_init_end_timings: init read 0 %lld cycles after reset with %u home WRs "
+              "issued, T_WL written %lld cycles later\n", static_cast<long long>(cleared - release),
+              written, static_cast<long long>(programmed - cleared));
+  write_timing(env, T_WR, 9, &DramTiming::t_wr);
+  write_timing(env, T_CCD, 3, &DramTiming::t_ccd);
+
+  // traffic on the new timings
+  const int64_t traffic = env.cycle();
+  std::vector<TxnPtr> writes;
+  for (unsigned index = 0; index < 16; ++index) {
+    const uint64_t sb = env.superblock_at(index % SLICES, 0x40 + 37 * index, 0x200 + index);
+    writes.push_back(full_write(env, sector_addr(sb, index % 32), WRITE_ALLOC, 0,
+                                uint8_t(index % 8)));
+    env.submit(index % HOST_PORTS, writes.back());
+  }
+  wait_all(env, writes, 40000, "the writes after the timing change");
+  for (unsigned index = 0; index < 16; ++index) {
+    const uint64_t sb = env.superblock_at(index % SLICES, 0x40 + 37 * index, 0x200 + index);
+    perform(env, (index + 1) % HOST_PORTS, sector_read(sector_addr(sb, index % 32), NO_ALLOC, 0,
+                                                       uint8_t(index % 8)));
+  }
+  settle(env);
+
+  // The first WR of each home since reset belongs to the initialization.
+  // A later one is a write-back of the traffic.
+  std::map<uint64_t, int64_t> first_write;
+  for (const BlockWatch::Command& command : watch.commands())
+    if (command.write && !command.request && command.cycle >= release)
+      first_write.emplace((uint64_t(command.slice) << 32) | command.set, command.cycle);
+  const unsigned homes = unsigned(first_write.size());
+  unsigned late = 0;
+  int64_t  last_home = -1;
+  for (const auto& home : first_write) {
+    last_home = std::max(last_home, home.second);
+    late += home.second + DramTiming().t_wl + DRAM_BEATS - 1 >= cleared;
+  }
+  const unsigned data_writes = beats.writes_from(traffic);
+  std::printf("dt_init_end_timings: %u homes written (the last %lld cycles after reset), %u "
+              "of them with a beat at or after init read 0, %u write beats shared by two WRs, "
+              "%u WRs on the new timings\n", homes, static_cast<long long>(last_home - release),
+              late, beats.shared(), data_writes);
+  env.checker().check(homes == SLICES * geometry.sets(), "%u homes written since reset, all "
+                      "%u expected", homes, SLICES * geometry.sets());
+  env.checker().check(late == 0, "%u home WRs still had a beat to come when MAINT_STATUS.init "
+                      "read 0", late);
+  env.checker().check(beats.shared() == 0, "%u write beat edges were due for two WRs, the first "
+                      "shared by a WR at %lld", beats.shared(),
+                      static_cast<long long>(beats.first_shared()));
+  env.checker().check(programmed - cleared < 20, "T_WL was written %lld cycles after init read "
+                      "0", static_cast<long long>(programmed - cleared));
+  env.checker().check(data_writes > 0, "no WR was issued on the new timings");
+  env.clean_and_compare();
+  return env.finish();
+}
+
 }  // namespace
 
 // =============================================================================
@@ -290,6 +445,7 @@ int dt_line_arrival_order(Env& env) {
 const std::vector<TestEntry>& dt_order_tests() {
   static const std::vector<TestEntry> list = {
       {"dt_line_arrival_order", dt_line_arrival_order},
+      {"dt_init_end_timings", dt_init_end_timings},
   };
   return list;
 }
