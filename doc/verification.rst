@@ -1282,6 +1282,12 @@ dt_shrink_grow_traffic        random traffic on four ports while    each command
                               after a shrink no ACT may open a
                               removed way's row other than a tag
                               row
+dt_grow_line_tags             a shrink from four ways to two and a  blocks of reserved sets are written
+                              grow back with no traffic. Every      home after the grow starts
+                              block written home, through the
+                              final clean, must hold four invalid
+                              entries with good check bits and the
+                              line tag of its own set (4.6, 4.9)
 dt_range_clean_inv            48 dirty superblocks, half of whose   the walk fills at least one line per
                               lines were replaced and sent home,    replaced set
                               and a range clean-invalidate. Checks

@@ -1,5 +1,5 @@
 // =============================================================================
-// tests_dt_order.cpp : tag-cache line order and initialization end
+// tests_dt_order.cpp : tag-cache line order, initialization end, grown ways
 // =============================================================================
 
 #include <algorithm>
@@ -436,6 +436,99 @@ int dt_init_end_timings(Env& env) {
   return env.finish();
 }
 
+// =============================================================================
+// Line tags of blocks after a shrink and a grow
+// =============================================================================
+
+bool change_ways(Env& env, unsigned target, int64_t limit) {
+  if (!env.checker().check(env.apb_write(reg::WAY_PWR_CMD, target), "WAY_PWR_CMD %u refused",
+                           target))
+    return false;
+  const int64_t start = env.cycle();
+  uint32_t status = 0;
+  do {
+    status = env.apb_read(reg::WAY_PWR_STATUS);
+  } while ((status & reg::WAY_PWR_BUSY) && env.cycle() - start < limit);
+  env.apb_write(reg::IRQ_STATUS, reg::IRQ_PWR_DONE);
+  std::printf("way power to %u took %lld cycles\n", target,
+              static_cast<long long>(env.cycle() - start));
+  return env.checker().check(!(status & reg::WAY_PWR_BUSY) && (status & 7) == target,
+                             "WAY_PWR_STATUS 0x%x after the command for %u ways", status, target);
+}
+
+// Four ways to two and back with no traffic, so every entry of every set
+// stays invalid. Each block written home, through the final clean, is read
+// from the DRAM model once its beats have passed. Every entry must be an
+// invalid entry with good check bits and the line tag of the block's own set.
+int dt_grow_line_tags(Env& env) {
+  Geometry geometry;
+  if (!dt_begin(env, geometry)) return env.finish();
+  BlockWatch watch(env, geometry);
+
+  enum Phase { SHRINK, GROW, CLEAN, PHASES };
+  static const char* const NAMES[PHASES] = {"shrink", "grow", "final clean"};
+  Phase phase = SHRINK;
+  std::array<unsigned, PHASES> checked{}, reserved{}, wrong{};
+  const unsigned tag_bits = stored_tag_bits(geometry.line_w);
+  std::string first_wrong;
+  size_t next = 0;
+  env.on_cycle = [&] {
+    const auto& commands = watch.commands();
+    for (; next < commands.size(); ++next) {
+      const BlockWatch::Command& command = commands[next];
+      if (command.request || !command.write) continue;
+      if (command.cycle + DramTiming().t_wl + DRAM_BEATS >= env.cycle()) break;
+      TagBlock    block;
+      std::string why;
+      ++checked[phase];
+      reserved[phase] += geometry.reserved(command.set);
+      bool good = env.home_block(command.slice, command.set, &block, &why);
+      env.checker().check(good, "slice %u set 0x%x: block written home %s", command.slice,
+                          command.set, why.c_str());
+      for (unsigned way = 0; good && way < WAYS; ++way) {
+        TagEntry entry = block.entries[way];
+        const bool clean = TagProbe::correct(entry, tag_bits) == TagCheck::CLEAN;
+        const uint32_t line_tag = entry.tag >> (tag_bits - (geometry.set_w - geometry.line_w));
+        const bool ok = clean && !entry.valid && entry.present == 0 && entry.dirty == 0 &&
+                        line_tag == geometry.line_tag(command.set);
+        env.checker().check(ok, "%s: slice %u set 0x%x entry %u written home with line tag "
+                            "0x%x valid %d present 0x%x dirty 0x%x (%s), expected an invalid "
+                            "entry of line tag 0x%x", NAMES[phase], command.slice, command.set,
+                            way, line_tag, entry.valid, entry.present, entry.dirty,
+                            clean ? "good check bits" : "bad check bits",
+                            geometry.line_tag(command.set));
+        if (!ok && first_wrong.empty()) {
+          char text[120];
+          std::snprintf(text, sizeof text, "slice %u set 0x%x entry %u with line tag 0x%x in "
+                        "the %s", command.slice, command.set, way, line_tag, NAMES[phase]);
+          first_wrong = text;
+        }
+        good = ok;
+      }
+      wrong[phase] += !good;
+    }
+  };
+
+  change_ways(env, 2, 2000000);
+  env.step(200);
+  phase = GROW;
+  change_ways(env, 4, 2000000);
+  env.step(200);
+  phase = CLEAN;
+  env.clean_and_compare();
+  env.step(200);
+  env.on_cycle = nullptr;
+
+  for (unsigned index = 0; index < PHASES; ++index)
+    std::printf("dt_grow_line_tags: %s wrote %u blocks home, %u of reserved sets, %u wrong\n",
+                NAMES[index], checked[index], reserved[index], wrong[index]);
+  if (!first_wrong.empty()) std::printf("dt_grow_line_tags: first wrong block %s\n",
+                                        first_wrong.c_str());
+  env.checker().check(reserved[GROW] + reserved[CLEAN] > 0, "no block of a reserved set was "
+                      "written home after the grow began");
+  return env.finish();
+}
+
 }  // namespace
 
 // =============================================================================
@@ -446,6 +539,7 @@ const std::vector<TestEntry>& dt_order_tests() {
   static const std::vector<TestEntry> list = {
       {"dt_line_arrival_order", dt_line_arrival_order},
       {"dt_init_end_timings", dt_init_end_timings},
+      {"dt_grow_line_tags", dt_grow_line_tags},
   };
   return list;
 }
