@@ -27,5 +27,6 @@ const std::vector<TestEntry>& dt_review_tests();
 const std::vector<TestEntry>& dt_line_tests();
 const std::vector<TestEntry>& dt_perf_tests();
 const std::vector<TestEntry>& chan_wake_tests();
+const std::vector<TestEntry>& dt_order_tests();
 
 }  // namespace bdz
