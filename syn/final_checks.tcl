@@ -8,9 +8,13 @@ set report [open $report_path w]
 # =============================================================================
 # Worst slack by corner
 # =============================================================================
-proc worst_slack {corner delay} {
+proc worst_slack {corner delay {from {}}} {
+  set start {}
+  if {$from ne ""} {
+    set start [list -from $from]
+  }
   set worst ""
-  foreach path [find_timing_paths -path_delay $delay -corner $corner \
+  foreach path [find_timing_paths {*}$start -path_delay $delay -corner $corner \
                   -group_path_count 1 -sort_by_slack] {
     set slack [get_property $path slack]
     if {$worst eq "" || $slack < $worst} {
@@ -26,6 +30,12 @@ proc worst_slack {corner delay} {
 foreach corner [sta::corners] {
   set name [$corner name]
   puts $report "corner $name setup [worst_slack $name max] hold [worst_slack $name min]"
+}
+
+# Input hold on its own, because the ports launch early at the fast corner
+foreach corner [sta::corners] {
+  set name [$corner name]
+  puts $report "inputs corner $name hold [worst_slack $name min [all_inputs -no_clocks]]"
 }
 
 # =============================================================================
