@@ -133,7 +133,8 @@ $(GLS_NETLIST):
 $(GLS_SMALL_NETLIST):
 	@echo "$@ is missing: run make synth-small first"; exit 1
 
-# From X, with timing checks off, through reset and the cycles after it
+# From X, with timing checks off, through reset, the initialization, register
+# accesses and a few host transfers
 gls-reset:
 	@mkdir -p $(GLS_BUILD)
 	$(SIM_SV) -nospecify --top tb_reset_x rtl/bdz_pkg.sv $(GLS_CELLS) $(GLS_MACROS) \
