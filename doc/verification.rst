@@ -1884,8 +1884,9 @@ reaches its corners, so a proof that holds only because the harness blocks
 the case is caught. The host port limit proof has a bounded stream task in
 its place, which asserts that both limits are reached. make formal fails on any task that does not pass, uses
 more than 600 s of processor time in one process, runs for an hour or cannot
-run. Only a task named in the known issues of the
-README may fail without failing the run, and it must still run to a result.
+run. Only a task waived in the known issues of the
+README may fail without failing the run, and only on the assertions that its
+waiver names.
 The following table lists the results of make formal.
 
 =============================================  ======================  ================  ======  ========
@@ -2246,9 +2247,9 @@ file, which are compiled only without SYNTHESIS, with their shadow state, and
 constant functions evaluated during elaboration. The harnesses are compiled at -O1, and the
 SystemVerilog testbenches at -O0 because they run briefly.
 
-make coverage fails if a testbench does not build, a test fails and is not a
-known issue, a test leaves no data, a file of rtl/ other than a package has
-no data, lcov gives no figure, the lines or the branches are below 90%, or a
+make coverage fails if a testbench does not build, a test fails other than
+as its waiver in the known issues allows, a test leaves no data, a file of
+rtl/ other than a package has no data, lcov gives no figure, the lines or the branches are below 90%, or a
 cover point of section 4 is not reached. The annotated sources are written to
 the build folder (html/index.html).
 

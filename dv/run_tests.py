@@ -4,10 +4,11 @@
 # =============================================================================
 """Runs every test named in dv/tests.list and prints one line per test.
 
-A test listed under "Known issues" in the README may fail without failing the
-run; every other failure, a build error or a time-out fails it. With --seeds,
-each selected test runs once per seed, and every seed that does not pass fails
-the run, known issue or not.
+A test waived in the README's known issues may fail without failing the run,
+but only with the failed checks that its waiver names. Any other failed
+check, an assertion, a crash, a time-out or a build error fails the run. With
+--seeds, each selected test runs once per seed, and every seed that does not
+pass fails the run, waived or not.
 """
 
 import argparse
@@ -59,9 +60,9 @@ def read_manifest(path):
     return harnesses, tests
 
 
-def known_issues():
-    names = set()
-    section = False
+def known_issues_text():
+    """Lines of the README's known-issues section."""
+    lines, section = [], False
     with open(os.path.join(ROOT, "README.rst")) as handle:
         for line in handle:
             if line.strip().lower().endswith("known issues"):
@@ -70,8 +71,72 @@ def known_issues():
             if section and re.match(r"^[0-9]+\.\s", line):
                 break
             if section:
-                names.update(re.findall(r"``([A-Za-z0-9_]+)``", line))
-    return names
+                lines.append(line.rstrip("\n"))
+    return lines
+
+
+# A waiver line holds the test or task and the regular expression of the
+# failures that it covers, each as an inline literal.
+WAIVER = re.compile(r"^``([A-Za-z0-9_]+)``\s+``(.+)``\s*$")
+
+
+def known_issues():
+    """Returns the waived failure pattern of each test or proof task."""
+    lines = known_issues_text()
+    waivers = {}
+    for line in lines:
+        match = WAIVER.match(line)
+        if not match:
+            continue
+        name, pattern = match.groups()
+        if name in waivers:
+            sys.exit(f"README known issues: {name} is waived twice")
+        try:
+            waivers[name] = re.compile(pattern)
+        except re.error as error:
+            sys.exit(f"README known issues: the waiver of {name} is no expression: {error}")
+        # Every waiver also stands as an issue with its reason
+        if sum(text.count(f"``{name}``") for text in lines) < 2:
+            sys.exit(f"README known issues: {name} is waived but names no issue")
+    return waivers
+
+
+# Lines of the C++ harness: each failed check, and the count at the end
+FAILED_CHECK = re.compile(r"^\[\s*-?[0-9]+\] FAIL (.*)$", re.M)
+CHECK_COUNT = re.compile(r"^\S+: [0-9]+ passed, ([0-9]+) failed$", re.M)
+TESTBENCH_LINE = re.compile(r"^\[\s*-?[0-9]+\] ")
+SIMULATOR_ALARM = re.compile(r"error|fatal|assert", re.I)
+
+
+def waived_failure(log, pattern):
+    """Tells whether a failed run failed only as its waiver allows: the run ended
+    with its count of failed checks, every one of them was printed, and each
+    matches the waiver's pattern. A time-out, a crash, a message of the
+    simulator or a check that the pattern does not match is never waived."""
+    with open(log, errors="replace") as handle:
+        text = handle.read()
+    lines = [line for line in text.split("\n") if line.strip()]
+    counts = CHECK_COUNT.findall(text)
+    if len(counts) != 1 or not lines or not CHECK_COUNT.match(lines[-1]):
+        return False
+    checks = FAILED_CHECK.findall(text)
+    if int(counts[0]) == 0 or len(checks) != int(counts[0]):
+        return False
+    for line in lines[1:]:
+        if not TESTBENCH_LINE.match(line) and SIMULATOR_ALARM.search(line):
+            return False
+    return all(pattern.search(check) for check in checks)
+
+
+# Lines by which the proof tool reports a failed assertion
+FAILED_PROOF = re.compile(r"^.*(?:Assert failed|failed assertion).*$", re.M | re.I)
+
+
+def waived_proof(log, pattern):
+    """Tells whether a failed proof failed only on the assertions its waiver names."""
+    with open(log, errors="replace") as handle:
+        found = FAILED_PROOF.findall(handle.read())
+    return bool(found) and all(pattern.search(line) for line in found)
 
 
 # =============================================================================
@@ -455,15 +520,18 @@ def main():
 
     passed = failed = known = 0
     for name, status, seconds, cpu in results:
+        log = os.path.join(build, name + ".log")
         if status == "pass":
             passed += 1
             note = "known issue now passes" if name in waived else ""
-        elif name in waived and status != "crash":
+        elif status == "fail" and name in waived and waived_failure(log, waived[name]):
             known += 1
             note = "known issue"
         else:
             failed += 1
-            note = "see " + os.path.relpath(os.path.join(build, name + ".log"), ROOT)
+            note = "see " + os.path.relpath(log, ROOT)
+            if name in waived:
+                note += ", not the failure its waiver names"
         print(f"{status.upper():8s} {name:40s} {seconds:7.1f} s {cpu:7.1f} s CPU  {note}")
     for name, ok in harness_ok.items():
         if not ok:

@@ -336,8 +336,10 @@ def main():
     for name, status, files, seconds in results:
         note = ""
         if status != "pass":
-            note = "known issue" if name in waived else "see " + name + ".log"
-            if name not in waived:
+            known = status == "fail" and name in waived and \
+                run_tests.waived_failure(os.path.join(build_dir, name + ".log"), waived[name])
+            note = "known issue" if known else "see " + name + ".log"
+            if not known:
                 broken.append(name)
         if not files:
             note += " no coverage data"
@@ -409,8 +411,9 @@ def main():
             if match:
                 label = source_lines[int(match.group(1)) - 1].strip()
                 unreached.append(f"{os.path.basename(current)}:{match.group(1)} {label}")
-    # A cover point named in the README's known issues is listed, not failed.
-    # A point written by a macro is named as the macro names its label.
+    # A cover point waived in the README's known issues for "not reached" is
+    # listed, not failed. A point written by a macro is named as the macro
+    # names its label.
     known_points = []
     for point in unreached:
         text = point.split(" ", 1)[1] if " " in point else ""
@@ -421,7 +424,7 @@ def main():
         else:
             label = re.match(r"(\w+)\s*:", text)
             name = label.group(1) if label else ""
-        if name in waived:
+        if name in waived and waived[name].search("not reached"):
             known_points.append(point)
             print("NOT REACHED (known issue) " + point)
         else:

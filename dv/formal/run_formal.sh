@@ -36,18 +36,18 @@ while read -r sby_file task; do
   echo "${last:-100000} $sby_file $task"
 done <"$list" | sort -s -k1,1nr | cut -d' ' -f2- >"$order"
 
-# A task named in the README's known issues may fail without failing the run
-known=$(awk '
-  tolower($0) ~ /known issues$/ { section = 1; next }
-  section && /^[0-9]+\.[ \t]/ { exit }
-  section {
-    line = $0
-    while (match(line, /``[A-Za-z0-9_]+``/)) {
-      print substr(line, RSTART + 2, RLENGTH - 4)
-      line = substr(line, RSTART + RLENGTH)
-    }
-  }
-' "$root/README.rst")
+# A task waived in the README's known issues may fail without failing the
+# run, but only on the assertions that its waiver names
+waivers=$(python3 -c 'import sys; sys.path.insert(0, sys.argv[1]); import run_tests
+print("\n".join(run_tests.known_issues()))' "$root/dv") || exit 1
+
+waived() {
+  python3 -c 'import sys; sys.path.insert(0, sys.argv[1]); import run_tests
+name, log = sys.argv[2], sys.argv[3]
+waivers = run_tests.known_issues()
+sys.exit(0 if name in waivers and run_tests.waived_proof(log, waivers[name]) else 1)' \
+    "$root/dv" "$1" "$2"
+}
 
 # =============================================================================
 # Runs
@@ -92,15 +92,11 @@ while read -r sby_file task; do
     *) kind="unknown mode" ;;
   esac
   note=""
-  if grep -qx "$name" <<<"$known"; then
-    if [ "$result" = "FAIL" ]; then
-      note="known issue"
-    elif [ "$result" = "PASS" ]; then
-      note="known issue now passes"
-    else
-      status=1
-    fi
-  elif [ "$result" != "PASS" ]; then
+  if [ "$result" = "PASS" ]; then
+    grep -qx "$name" <<<"$waivers" && note="known issue now passes"
+  elif [ "$result" = "FAIL" ] && waived "$name" "$out/$name.log"; then
+    note="known issue"
+  else
     status=1
     note="see ${name}.log"
     failed+=("$name")
