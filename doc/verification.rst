@@ -175,6 +175,16 @@ slice. The initialization after reset (a drain with no effects-stage write
 since reset) and the writes of a grow (flagged by the effects stage) take no
 injection and must not be corrupted.
 
+In a DRAM-tag build a line fill writes every way of the set it installs. A way
+with a bit in an uncorrectable word of the home block, which only a near
+injection can leave there, must be installed as an entry that does not
+decode (specification, E9), and such an entry needs no tag injection. Its set
+is named by its own line tag or by a way of the same install that decodes.
+The superblock stays in the model until a lookup of the set first writes the
+way, and that write must invalidate it with no write-back owed (E2). A clean
+line that is replaced takes the entry away unread, so the home keeps the bad
+word and the next install repeats the case.
+
 1.5 Exemptions
 --------------
 
@@ -295,7 +305,8 @@ DRAM                   zero DramChannel violations, and no read of a location th
                        first word of the WR that an armed near injection falls on
                        carries the check bits of its unflipped data, and it must
                        (section 13.8). A WR in the cycle after PREADY may take the
-                       earlier setting, the new one or none
+                       earlier setting, the new one or none. No word of a tag row
+                       is written poisoned
 Reset                  from the second reset cycle every host READY and VALID, every far
                        VALID and READY, PREADY and o_irq are low, and every channel
                        holds o_dram_rst_n low with NOP and no write data (section 9.1).
@@ -330,8 +341,11 @@ Tag backdoor           once the ports are idle, before and after the final clean
                        residency, present and dirty sectors equal the model. Each entry
                        is compared after SECDED correction, a corrected entry is counted
                        and must hold the single flip of an injection, and an
-                       uncorrectable one must hold a double flip. After the clean no
-                       sector is dirty
+                       uncorrectable one must hold a double flip or come from an E9
+                       install (1.4). A home block is read with its single-bit words
+                       corrected (E10), and a way with a bit in an uncorrectable word
+                       of it is left out while its superblock stays placed. After the
+                       clean no sector is dirty
 Exemptions             the count of each kind of 1.5 is printed, and it must be zero in
                        the directed eviction, clean and way power tests
 Progress               a run in which no host response arrives for 100,000 cycles while

@@ -5,6 +5,7 @@
 #include <algorithm>
 #include <map>
 #include <regex>
+#include <vector>
 
 #include "tb/env.h"
 
@@ -53,6 +54,79 @@ bool same_entry(const TagEntry& left, const TagEntry& right, unsigned tag_bits) 
          left.dirty == right.dirty && (left.tag & mask) == (right.tag & mask);
 }
 
+// =============================================================================
+// Home words
+// =============================================================================
+
+struct HomeWords {
+  bool     written       = false;
+  uint64_t words[TAG_BLOCK_WORDS] = {};
+  unsigned uncorrectable = 0;  // one bit per word
+};
+
+// The near code has the first 64 columns of the tag-entry code (section 7.1),
+// so a word is checked as the dirty and present fields of an empty entry
+HomeWords read_home(const DramChannel& dram, const TagHome& home) {
+  HomeWords block;
+  if (home.row >= dram.rows() || dram.written_words(home.bank, home.row, home.column) != 0xff)
+    return block;
+  block.written = true;
+  for (unsigned beat = 0; beat < DRAM_BEATS; ++beat) {
+    uint64_t data[DRAM_WORDS];
+    uint8_t  check[DRAM_WORDS];
+    dram.peek(home.bank, home.row, home.column, beat, data, check);
+    for (unsigned index = 0; index < DRAM_WORDS; ++index) {
+      const unsigned word = DRAM_WORDS * beat + index;
+      block.words[word]   = data[index];
+      if (near_word_uncorrectable(data[index], check[index])) {
+        block.uncorrectable |= 1u << word;
+        continue;
+      }
+      TagEntry code;
+      code.dirty   = uint32_t(data[index]);
+      code.present = uint32_t(data[index] >> 32);
+      code.check   = check[index];
+      if (TagProbe::correct(code, 0) == TagCheck::CORRECTED)
+        block.words[word] = (uint64_t(code.present) << 32) | code.dirty;
+    }
+  }
+  return block;
+}
+
+// Ways whose code word has a bit in one of the words (section 4.9)
+unsigned ways_in_words(unsigned words) {
+  unsigned ways = 0;
+  for (unsigned way = 0; way < TagProbe::WAYS; ++way)
+    if ((words >> (2 * way)) & 3) ways |= 1u << way;
+  return ways;
+}
+
+// An install writes a way with an uncorrectable word in the fetched block as
+// an entry that does not decode (E9). Its own line tag may be unreadable, so
+// the set may also be named by a way that the same install wrote and that
+// still decodes.
+bool fetched_error(const TagProbe& probe, const std::array<DramChannel, CHANNELS>& drams,
+                   unsigned set_w, unsigned line_w, TagWrite& write) {
+  TagEntry entry = write.entry;
+  if (TagProbe::correct(entry, probe.tag_bits()) != TagCheck::UNCORRECTABLE) return false;
+  const uint32_t line = line_of(write.set, line_w);
+  std::vector<uint32_t> sets{write.set};
+  for (unsigned way = 0; way < TagProbe::WAYS; ++way) {
+    TagEntry other = probe.entry(write.slice, way, line);
+    if (way != write.way && other.written &&
+        TagProbe::correct(other, probe.tag_bits()) != TagCheck::UNCORRECTABLE)
+      sets.push_back(set_of_stored(line, other.tag, set_w, line_w));
+  }
+  for (const uint32_t set : sets) {
+    const TagHome home = home_of(write.slice, set, set_w);
+    if ((ways_in_words(read_home(drams[home.channel], home).uncorrectable) >> write.way) & 1) {
+      write.set = set;
+      return true;
+    }
+  }
+  return false;
+}
+
 }  // namespace
 
 const char* Env::tag_source_name(TagSource source) {
@@ -82,6 +156,10 @@ bool Env::poison_allowed(unsigned channel, unsigned bank, unsigned row, unsigned
   uint32_t set = 0;
   unsigned way = 0;
   if (!set_of_row(channel, bank, row, set_w_, &set, &way)) return false;
+
+  // A tag block is never written poisoned, because a bad entry goes home as an
+  // invalid one (E11). An uncorrectable word in a home is an injection's.
+  if (way == 3 && reserved(set)) return false;
   auto found = slots_.find(slot_key(channel / 2, way, set));
   if (found == slots_.end() || !found->second.known || !found->second.valid) {
     ++poison_unplaced_;
@@ -163,20 +241,44 @@ void Env::widen_set(TagWrite& write, bool effect) {
 // cleared entry of the initialization when there is none since reset. The
 // initialization after reset and the writes of a grow take no injection.
 void Env::take_drain(TagWrite& write, std::array<unsigned, 2>& counted) {
+  const bool fetched = dram_tags_ && fetched_error(probe_, drams_, set_w_, line_w_, write);
   TagSlot& slot = slots_[slot_key(write.slice, write.way, write.set)];
   const bool init = !slot.known || slot.init;
 
   // A line fill writes the RAMs with another set. The entries of the set it
   // replaces left through the line's write-back, so none is owed a drain.
+  bool installed = false;
   if (dram_tags_) {
     const uint64_t position = slot_key(write.slice, write.way, line_of(write.set, line_w_));
     auto before = ram_sets_.find(position);
+    installed   = before == ram_sets_.end() || before->second != write.set;
     if (before != ram_sets_.end() && before->second != write.set) {
       auto left = slots_.find(slot_key(write.slice, write.way, before->second));
       if (left != slots_.end()) left->second.undrained = CYCLE_NEVER;
     }
     ram_sets_[position] = write.set;
   }
+
+  // The model keeps the superblock of an E9 entry until the first lookup of
+  // its set invalidates it (E2). Only a lookup of the new set can write the
+  // slot, so that rule holds from the next cycle.
+  if (fetched) {
+    slot.corrupt            = 3;
+    slot.uncorrectable_from = cycle_ + 1;
+    return;
+  }
+
+  // every way of an uncorrectable word is installed so
+  if (installed) {
+    const TagHome  home = home_of(write.slice, write.set, set_w_);
+    const unsigned ways = ways_in_words(read_home(drams_[home.channel], home).uncorrectable);
+    checker_.check(!((ways >> write.way) & 1),
+                   "slice %u set %u way %u: installed as %s from a home block whose words of "
+                   "that way hold an uncorrectable one, where E9 installs an entry that does "
+                   "not decode", write.slice, write.set, write.way,
+                   entry_text(write.entry).c_str());
+  }
+
   // An uncorrectable entry of a dirty line goes home as an invalid entry at
   // the line's write-back (E11), and no effects-stage write records it. The
   // install that brings the line back is where the RAM first shows it, so the
@@ -226,8 +328,9 @@ void Env::take_drain(TagWrite& write, std::array<unsigned, 2>& counted) {
 
 // Every effects-stage write moves the model's residency: a new tag is an
 // allocation, and the superblock it replaces departs with its dirty sectors
-// owed to far memory. After an injected double flip, the first write by a
-// lookup that read the stored word invalidates it, and nothing is owed (E2).
+// owed to far memory. After an injected double flip or an E9 install, the
+// first write by a lookup that read the stored word invalidates it, and
+// nothing is owed (E2).
 void Env::take_effect(const TagWrite& write) {
   ++tag_writes_;
   TagSlot& slot = slots_[slot_key(write.slice, write.way, write.set)];
@@ -243,7 +346,7 @@ void Env::take_effect(const TagWrite& write) {
 
   bool dropped = false;
   if (slot.uncorrectable_from != CYCLE_NEVER && cycle_ >= slot.uncorrectable_from) {
-    checker_.check(!entry.valid, "slice %u set %u way %u: a lookup that read the injected "
+    checker_.check(!entry.valid, "slice %u set %u way %u: a lookup that read the "
                    "uncorrectable entry wrote %s instead of invalidating it (E2)", write.slice,
                    write.set, write.way, entry_text(entry).c_str());
     dropped = true;
@@ -458,30 +561,23 @@ bool Env::line_holds(unsigned slice, uint32_t set, unsigned ways) const {
   return false;
 }
 
-// The home sector as the DRAM model holds it, every word written and none
-// uncorrectable under the near code
+// The home sector as the DRAM model holds it, every word written, single-bit
+// errors corrected as an install corrects them (E10), and none uncorrectable
 bool Env::home_block(unsigned slice, uint32_t set, TagBlock* block, std::string* why) const {
-  const TagHome      home = home_of(slice, set, set_w_);
-  const DramChannel& dram = drams_[home.channel];
-  char               text[160];
+  const TagHome   home  = home_of(slice, set, set_w_);
+  const HomeWords words = read_home(drams_[home.channel], home);
+  char            text[160];
   std::snprintf(text, sizeof text, "at channel %u bank %u row 0x%x column %u", home.channel,
                 home.bank, home.row, home.column);
-  if (home.row >= dram.rows() ||
-      dram.written_words(home.bank, home.row, home.column) != 0xff) {
+  if (!words.written) {
     if (why) *why = std::string(text) + " not written since reset";
     return false;
   }
-  uint64_t words[TAG_BLOCK_WORDS];
-  for (unsigned beat = 0; beat < DRAM_BEATS; ++beat) {
-    uint8_t check[DRAM_WORDS];
-    dram.peek(home.bank, home.row, home.column, beat, words + DRAM_WORDS * beat, check);
-    for (unsigned word = 0; word < DRAM_WORDS; ++word) {
-      if (!near_word_uncorrectable(words[DRAM_WORDS * beat + word], check[word])) continue;
-      if (why) *why = std::string(text) + " holds an uncorrectable word";
-      return false;
-    }
+  if (words.uncorrectable) {
+    if (why) *why = std::string(text) + " holds an uncorrectable word";
+    return false;
   }
-  *block = decode_tag_block(words, stored_tag_bits(line_w_));
+  *block = decode_tag_block(words.words, stored_tag_bits(line_w_));
   if (!block->spare_zero) {
     if (why) *why = std::string(text) + " has bits set outside its entries and pseudo-LRU";
     return false;
@@ -559,9 +655,22 @@ bool Env::compare_tags(const char* when, bool cleaned) {
   char place_text[96];
   for (unsigned slice = 0; slice < TagProbe::SLICES; ++slice) {
     for (uint32_t set = 0; set < num_sets(); ++set) {
-      const SetTags tags = set_tags(slice, set, ways);
+      SetTags  tags       = set_tags(slice, set, ways);
+      unsigned unreadable = 0;
       if (tags.source == TagSource::HOME) {
         ++from_home;
+
+        // A near injection may leave an uncorrectable word in a home (section
+        // 13.8). Its ways are installed as tag errors (E9), so they are left
+        // out and the others compared.
+        const TagHome   home  = home_of(slice, set, set_w_);
+        const HomeWords words = read_home(drams_[home.channel], home);
+        if (!tags.home_ok && words.written && words.uncorrectable) {
+          const TagBlock block = decode_tag_block(words.words, stored_tag_bits(line_w_));
+          unreadable           = ways_in_words(words.uncorrectable);
+          tags.home_ok         = block.spare_zero;
+          std::copy(block.entries, block.entries + TagProbe::WAYS, tags.entries);
+        }
         if (!checker_.check(tags.home_ok, "%s: slice %u set %u: home block %s", when, slice, set,
                             tags.home_problem.c_str())) {
           ++wrong;
@@ -577,19 +686,26 @@ bool Env::compare_tags(const char* when, bool cleaned) {
           ++wrong;
           continue;
         }
+        auto slot = slots_.find(slot_key(slice, way, set));
+        if ((unreadable >> way) & 1) {
+          if (slot != slots_.end() && slot->second.known && slot->second.valid)
+            seen.emplace(slot->second.sb, place_text);
+          checker_.note("%s: %s lies in an uncorrectable word of the home block, not compared "
+                        "(E9)", when, place_text);
+          continue;
+        }
 
         // stored entry through SECDED (section 7.1)
-        auto slot = slots_.find(slot_key(slice, way, set));
         const unsigned injected = slot != slots_.end() ? slot->second.corrupt : 0;
         const TagCheck outcome = TagProbe::correct(entry, probe_.tag_bits());
         if (outcome == TagCheck::UNCORRECTABLE) {
           if (injected == 3) {
             if (slot->second.valid) seen.emplace(slot->second.sb, place_text);
-            checker_.note("%s: %s holds an injected double-bit tag error, not compared", when,
-                          place_text);
+            checker_.note("%s: %s holds an injected or fetched double-bit tag error, not "
+                          "compared", when, place_text);
           } else {
-            checker_.check(false, "%s: %s holds an uncorrectable tag entry that no injection "
-                           "explains", when, place_text);
+            checker_.check(false, "%s: %s holds an uncorrectable tag entry that neither an "
+                           "injection nor a fetched block explains", when, place_text);
             ++wrong;
           }
           continue;
