@@ -330,8 +330,14 @@ DT-9   A double error in a way of line L,  data        The line state keeps the 
        set, is charged to that set and                 outcome ahead of the double-error   set at address 0, the entry
        leaves L looking as if it held                  row. Only a lookup of the held set  written home invalid with its line
        that set, so both sets' tags are                invalidates a way, and a written    tag, and both sets' data read back
-       lost without a report.                          back bad entry carries the known    (dirty line, E11)
-                                                       line tag (E11, E12).
+       lost without a report.                          back bad entry carries the known    (dirty line, E11);
+                                                       line tag (E11, E12).                dt9_double_error_clean_line: pass,
+                                                                                           the clean line fetched ahead with
+                                                                                           the bad entry (E9) dropped with no
+                                                                                           write-back or report, then one tag
+                                                                                           error logged for the next lookup of
+                                                                                           the held set, and both sets' data
+                                                                                           read back
 DT-10  Every request that joins a line     target      A host lookup's first use of a      dt4g_stream_whole_stack: not run to
        during its fill replays, so a                   next line also starts the next      its end
        stream with one line miss per                   fetch, so a stream keeps one line

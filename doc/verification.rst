@@ -1260,6 +1260,24 @@ dt9_double_error_other_set    a double tag injection into X's       the injectio
                               set A and X's way at address 0 with
                               no line_lost (E11). Y, Z and X then
                               read back OKAY
+dt9_double_error_clean_line   a double near injection into word 0   the injection is taken, A's block
+                              of A's block as a read of Y in set B  goes home with word 0 alone
+                              sends the line home, with X dirty in  uncorrectable, the read before X
+                              way 0 and Z dirty in another way of   misses its line and reads A's block,
+                              A. A read of the superblock before X  and the line then holds A valid,
+                              then fetches A's block ahead (5.11),  clean and next with X's entry in
+                              and a read of Y is the next lookup    error, counted as one install (E9,
+                              of the line. Y's read must be OKAY    DT-9)
+                              with Y's data, the line dropped with
+                              no block write, A's home unchanged,
+                              and no count, log or interrupt. The
+                              next read of X must get SLVERR,
+                              ERR_CNT_TAG_UE must grow by 1, and
+                              the log hold a tag error of set A,
+                              way 0 and X's address with tag_ue
+                              alone (E2). Z, X and Y then read
+                              back OKAY, X from far memory, and
+                              A's home holds X's way invalid
 dt_line_hit_miss              22 accesses, one at a time, over two  at least three write-backs and two
                               lines of slice 0 and one of slice 1,  used next lines in the model
                               and two superblocks that follow one
@@ -1335,9 +1353,13 @@ and not required.
 dt7_clean_after_reset ends with the tag comparison after its own clean,
 which stands for the final clean, because no host data was written.
 dt9_double_error_other_set covers a dirty line. A double error in a clean
-line can only come from a fetched block (E9), and it is not tested, because
-the tag checks of section 2 take the entry that such an install writes for
-an unexplained tag error.
+line can only come from a fetched block (E9), so dt9_double_error_clean_line
+makes one with a near injection into a line write-back and has the block
+fetched ahead, because a line fill for a lookup of A would let that lookup
+meet the entry first. Only word 0 of a block can take a near injection, so
+the bad entry is in way 0 with its line tag readable, and the checks of 1.4
+never need another way to name its set. The pseudo-LRU bits that E9 installs
+as zero are not checked, because no probe reads them from the line.
 
 dt4_two_sets_one_line reads one sector of each set before the streams,
 because the allocations that made the data resident leave the line dirty,

@@ -1043,6 +1043,284 @@ int dt9_double_error_other_set(Env& env) {
   return env.finish();
 }
 
+// =============================================================================
+// DT-9: double error in a clean line
+// =============================================================================
+
+// A home sector as the DRAM model holds it, check bits included
+struct HomeSector {
+  uint64_t data[TAG_BLOCK_WORDS]  = {};
+  uint8_t  check[TAG_BLOCK_WORDS] = {};
+
+  bool operator==(const HomeSector& other) const {
+    return std::equal(data, data + TAG_BLOCK_WORDS, other.data) &&
+           std::equal(check, check + TAG_BLOCK_WORDS, other.check);
+  }
+  unsigned uncorrectable() const {
+    unsigned words = 0;
+    for (unsigned word = 0; word < TAG_BLOCK_WORDS; ++word)
+      if (near_word_uncorrectable(data[word], check[word])) words |= 1u << word;
+    return words;
+  }
+};
+
+HomeSector home_sector(Env& env, unsigned slice, uint32_t set) {
+  const TagHome home = env.home(slice, set);
+  HomeSector    sector;
+  for (unsigned beat = 0; beat < DRAM_BEATS; ++beat)
+    env.dram(home.channel).peek(home.bank, home.row, home.column, beat,
+                                sector.data + DRAM_WORDS * beat, sector.check + DRAM_WORDS * beat);
+  return sector;
+}
+
+struct ErrorCounts {
+  uint32_t tag_ce = 0, tag_ue = 0, near_ce = 0, near_ue = 0;
+
+  bool operator==(const ErrorCounts& other) const {
+    return tag_ce == other.tag_ce && tag_ue == other.tag_ue && near_ce == other.near_ce &&
+           near_ue == other.near_ue;
+  }
+};
+
+ErrorCounts error_counts(Env& env) {
+  return ErrorCounts{env.apb_read(reg::ERR_CNT_TAG_CE), env.apb_read(reg::ERR_CNT_TAG_UE),
+                     env.apb_read(reg::ERR_CNT_NEAR_CE), env.apb_read(reg::ERR_CNT_NEAR_UE)};
+}
+
+bool every_slverr(const AxiTxn& txn) {
+  if (txn.rresp.empty()) return false;
+  for (uint8_t value : txn.rresp)
+    if (value != RESP_SLVERR) return false;
+  return true;
+}
+
+// Set A holds X in way 0 and Z in way 1, both dirty, and set B holds Y. A
+// double near injection hits word 0 of A's block, which holds X's dirty and
+// present fields, as a read of Y sends the line home. A read of the
+// superblock before X then fetches A's block ahead of a stream (section
+// 5.11), so the line holds A clean with X's entry in error (E9) and no lookup
+// of A has read it. A read of Y is the next lookup of the line. It must drop
+// the line without a write-back or a report and leave A's home as it was.
+// The next lookup of A fetches the block again and meets the error as E2, so
+// X's read gets SLVERR and X's dirty data is lost, while Y and Z keep theirs.
+int dt9_double_error_clean_line(Env& env) {
+  Geometry geometry;
+  if (!dt_begin(env, geometry)) return env.finish();
+  cache_ctrl(env, true, false, false);
+  BlockWatch watch(env, geometry);
+
+  constexpr unsigned SLICE = 0;
+  constexpr uint32_t LINE  = 0x5B;
+  const uint32_t set_a = geometry.set_of(LINE, 3), set_b = geometry.set_of(LINE, 9);
+  const std::vector<uint64_t> in_a = set_superblocks(env, SLICE, set_a, 2, 0xB00);
+  const uint64_t x = in_a[0], z = in_a[1];
+  const uint64_t y = env.superblock_at(SLICE, set_b, 0xB00);
+  const uint64_t pair_before = (x >> 1) - 1;
+  const uint64_t before_x    = (pair_before << 1) | (SLICE ^ parity64(pair_before));
+  const uint32_t set_before  = place(before_x, geometry.set_w).set;
+  if (!env.checker().check(place(before_x, geometry.set_w).slice == SLICE &&
+                               next_superblock_in_slice(before_x) == x &&
+                               env.next_line_set(before_x) == set_a &&
+                               geometry.line_of(set_before) != LINE,
+                           "setup: superblock 0x%llx before X (0x%llx) is in set 0x%x, and its "
+                           "next-line set is 0x%x, not 0x%x",
+                           static_cast<unsigned long long>(before_x),
+                           static_cast<unsigned long long>(x), set_before,
+                           env.next_line_set(before_x), set_a))
+    return env.finish();
+
+  // Y dirty in B, then X and Z dirty in A, which sends B home
+  const TxnPtr y_write = full_write(env, sector_addr(y, 3), WRITE_ALLOC, 0, 1);
+  perform(env, 0, y_write);
+  const TxnPtr x_write = full_write(env, sector_addr(x, 4), WRITE_ALLOC, 0, 2);
+  perform(env, 0, x_write);
+  const TxnPtr z_write = full_write(env, sector_addr(z, 4), WRITE_ALLOC, 0, 3);
+  perform(env, 0, z_write);
+  settle(env);
+  auto way_of = [&](const Env::SetTags& tags, uint32_t set, uint64_t sb) {
+    const uint32_t stored =
+        stored_tag_of(set, place(sb, geometry.set_w).tag, geometry.set_w, geometry.line_w);
+    for (unsigned way = 0; way < WAYS; ++way)
+      if (tags.entries[way].valid && tags.entries[way].tag == stored) return int(way);
+    return -1;
+  };
+  const Env::SetTags tags_a = env.set_tags(SLICE, set_a);
+  const int x_way = way_of(tags_a, set_a, x), z_way = way_of(tags_a, set_a, z);
+  if (!env.checker().check(x_way == 0 && z_way > 0 && tags_a.source == Env::TagSource::LINE &&
+                               env.line_state(SLICE, LINE).dirty,
+                           "setup: X in way %d and Z in way %d of set 0x%x read from%s, where "
+                           "the injection reaches only way 0 of a dirty line", x_way, z_way,
+                           set_a, Env::tag_source_name(tags_a.source)))
+    return env.finish();
+
+  // E9 installs of A's block, counted as the line comes to hold A with X's
+  // entry in error
+  unsigned bad_installs = 0;
+  bool     bad_held     = false;
+  env.on_cycle = [&] {
+    bool bad = false;
+    if (env.line_holds(SLICE, set_a)) {
+      TagEntry entry = env.set_tags(SLICE, set_a).entries[0];
+      bad = TagProbe::correct(entry, geometry.tag_w()) == TagCheck::UNCORRECTABLE;
+    }
+    bad_installs += bad && !bad_held;
+    bad_held = bad;
+  };
+
+  // A's block goes home with a double flip in word 0
+  const TagHome home_a = env.home(SLICE, set_a);
+  env.apb_write(reg::ERR_INJ_NEAR, 1u | (home_a.channel << 4) | 0x100u);
+  const int64_t armed = env.cycle();
+  perform(env, 1, sector_read(sector_addr(y, 3), NO_ALLOC, 0, 4));
+  settle(env);
+  const bool     taken     = !(env.apb_read(reg::ERR_INJ_NEAR) & 1);
+  const int64_t  sent_home = watch.first(true, false, SLICE, set_a, armed);
+  const HomeSector bad_home = home_sector(env, SLICE, set_a);
+
+  // A's block fetched ahead of the read of the superblock before X
+  env.apb_write(reg::ERR_LOG_INFO, 1);
+  env.apb_write(reg::IRQ_STATUS, 0xFF);
+  const ErrorCounts  counts_before = error_counts(env);
+  const LineCounters lines_before  = line_counters(env);
+  const bool         before_missed = !env.line_holds(SLICE, set_before);
+  const int64_t      fetch_from    = env.cycle();
+  perform(env, 2, sector_read(sector_addr(before_x, 0), NO_ALLOC, 0, 5));
+  settle(env);
+  const LineState    fetched    = env.line_state(SLICE, LINE);
+  const bool         fetched_a  = watch.first(false, false, SLICE, set_a, fetch_from) >= 0;
+  const LineCounters lines_next = line_counters(env) - lines_before;
+  const bool compared_line = env.compare_tags("with X's entry fetched in error", false);
+  const bool reached = taken && sent_home >= 0 && bad_home.uncorrectable() == 1 &&
+                       before_missed && fetched_a && lines_next.next[SLICE] >= 1 &&
+                       fetched.valid && fetched.next && !fetched.dirty && bad_held &&
+                       bad_installs == 1;
+
+  // the next lookup of the line is of set B
+  const int64_t drop_from = env.cycle();
+  TxnPtr y_read = sector_read(sector_addr(y, 3), NO_ALLOC, 0, 6);
+  y_read->may_fail = true;
+  perform(env, 1, y_read);
+  settle(env);
+  const unsigned     a_written = watch.count(true, int(SLICE), set_a, drop_from);
+  const LineCounters lines_drop = line_counters(env) - lines_before;
+  const bool         holds_b    = env.line_holds(SLICE, set_b);
+  const bool         home_kept  = home_sector(env, SLICE, set_a) == bad_home;
+  const ErrorCounts  counts_drop = error_counts(env);
+  const uint32_t     info_drop   = env.apb_read(reg::ERR_LOG_INFO);
+  const uint32_t     irq_drop    = env.apb_read(reg::IRQ_STATUS);
+  const uint32_t     reported    = reg::IRQ_TAG_UE | reg::IRQ_NEAR_UE | reg::IRQ_CE | IRQ_LINE_LOST;
+  const bool compared_home = env.compare_tags("with A's home holding the bad word", false);
+
+  // the next lookup of A meets X's entry
+  TxnPtr x_read = sector_read(sector_addr(x, 4), NO_ALLOC, 0, 7);
+  x_read->may_fail = true;
+  perform(env, 2, x_read);
+  settle(env);
+  env.ref().lose(sector_addr(x, 4), env.cycle());
+  const ErrorCounts counts_e2 = error_counts(env);
+  const uint32_t    info      = env.apb_read(reg::ERR_LOG_INFO);
+  const uint32_t    log_set   = env.apb_read(reg::ERR_LOG_SET);
+  const uint32_t    log_low   = env.apb_read(reg::ERR_LOG_ADDR_LO);
+  const uint32_t    log_high  = env.apb_read(reg::ERR_LOG_ADDR_HI);
+  const uint32_t    irq       = env.apb_read(reg::IRQ_STATUS);
+  const uint64_t    x_addr    = sector_addr(x, 4);
+
+  std::printf("dt9_double_error_clean_line: case reached %d (near injection taken %d, A's block "
+              "home %lld cycles after arming with uncorrectable words 0x%02x, line fetched "
+              "ahead valid %d next %d dirty %d), installs of A with X's entry in error %u, "
+              "Y's read %s, A's block written %u times and home %s, SL_LINE_WB +%u, counts "
+              "tag %u/%u near %u/%u, log 0x%08x, IRQ_STATUS 0x%02x, tag compares with the "
+              "entry in the line %s and in the home %s\n",
+              reached, taken, static_cast<long long>(sent_home < 0 ? -1 : sent_home - armed),
+              bad_home.uncorrectable(), fetched.valid, fetched.next, fetched.dirty, bad_installs,
+              every_okay(*y_read) ? "OKAY" : "not OKAY", a_written,
+              home_kept ? "kept" : "changed", lines_drop.wb[SLICE], counts_drop.tag_ce,
+              counts_drop.tag_ue, counts_drop.near_ce, counts_drop.near_ue, info_drop, irq_drop,
+              compared_line ? "pass" : "fail", compared_home ? "pass" : "fail");
+  std::printf("dt9_double_error_clean_line: X's read %s, ERR_CNT_TAG_UE +%u, log 0x%08x set "
+              "0x%x address 0x%x_%08x, IRQ_STATUS 0x%02x\n",
+              every_slverr(*x_read) ? "SLVERR" : "not SLVERR",
+              counts_e2.tag_ue - counts_before.tag_ue, info, log_set, log_high, log_low, irq);
+
+  // the clean line was dropped with nothing reported (E9)
+  env.checker().check(reached, "the case was not reached: injection taken %d, A's block home "
+                      "at %lld with uncorrectable words 0x%02x, the read before X missed its "
+                      "line %d, A's block read %d, %u next-line fills, line valid %d next %d "
+                      "dirty %d, %u installs with X's entry in error", taken,
+                      static_cast<long long>(sent_home), bad_home.uncorrectable(), before_missed,
+                      fetched_a, lines_next.next[SLICE], fetched.valid, fetched.next,
+                      fetched.dirty, bad_installs);
+  env.checker().check(every_okay(*y_read) && sector_data(*y_read) == written_data(*y_write),
+                      "the read of Y in set B was %s", every_okay(*y_read) ? "OKAY with other "
+                      "data than Y's write" : "not OKAY");
+  env.checker().check(holds_b, "the line does not hold set B after Y's read");
+  env.checker().check(a_written == 0 && lines_drop.wb[SLICE] == 0, "the clean line holding A "
+                      "was written back: %u block writes of A, SL_LINE_WB +%u", a_written,
+                      lines_drop.wb[SLICE]);
+  env.checker().check(home_kept, "A's home no longer holds the block as it was installed");
+  env.checker().check(counts_drop == counts_before, "error counts changed before any lookup of "
+                      "A: tag %u/%u near %u/%u, before %u/%u and %u/%u", counts_drop.tag_ce,
+                      counts_drop.tag_ue, counts_drop.near_ce, counts_drop.near_ue,
+                      counts_before.tag_ce, counts_before.tag_ue, counts_before.near_ce,
+                      counts_before.near_ue);
+  env.checker().check(!(info_drop & 1) && !(irq_drop & reported), "an error was reported before "
+                      "any lookup of A: log 0x%08x, IRQ_STATUS 0x%02x", info_drop, irq_drop);
+
+  // the first lookup of A handles X's entry as E2
+  env.checker().check(bad_installs == 2, "%u installs of A with X's entry in error, expected 2",
+                      bad_installs);
+  env.checker().check(every_slverr(*x_read), "the read of X that met its entry was not SLVERR");
+  env.checker().check(counts_e2.tag_ue == counts_before.tag_ue + 1 &&
+                          counts_e2.tag_ce == counts_before.tag_ce &&
+                          counts_e2.near_ue == counts_before.near_ue &&
+                          counts_e2.near_ce == counts_before.near_ce,
+                      "error counts tag %u/%u near %u/%u, expected one more tag UE than %u/%u "
+                      "and %u/%u", counts_e2.tag_ce, counts_e2.tag_ue, counts_e2.near_ce,
+                      counts_e2.near_ue, counts_before.tag_ce, counts_before.tag_ue,
+                      counts_before.near_ce, counts_before.near_ue);
+  env.checker().check(info == (1u | (reg::ERR_TAG << 4) | (SLICE << 8)) && log_set == set_a &&
+                          log_low == uint32_t(x_addr) && log_high == uint32_t(x_addr >> 32),
+                      "error log 0x%08x set 0x%x address 0x%x_%08x, expected a tag error of "
+                      "slice %u way 0 set 0x%x at 0x%llx (E2)", info, log_set, log_high,
+                      log_low, SLICE, set_a, static_cast<unsigned long long>(x_addr));
+  env.checker().check((irq & reported) == reg::IRQ_TAG_UE, "IRQ_STATUS 0x%02x, expected tag_ue "
+                      "alone of the error bits", irq);
+  env.apb_write(reg::ERR_LOG_INFO, 1);
+  env.apb_write(reg::IRQ_STATUS, irq);
+  env.on_cycle = nullptr;
+
+  // Z and Y keep their data, X reads from far memory, and A's block goes
+  // home clean with X's way invalid
+  const std::vector<std::pair<uint64_t, Sector>> expected = {
+      {sector_addr(z, 4), written_data(*z_write)},
+      {x_addr, env.ref().latest(x_addr)},
+      {sector_addr(y, 3), written_data(*y_write)}};
+  for (const auto& [addr, data] : expected) {
+    TxnPtr read = sector_read(addr, NO_ALLOC, 0, 8);
+    read->may_fail = true;
+    perform(env, 3, read);
+    env.checker().check(every_okay(*read) && sector_data(*read) == data, "read of 0x%llx after "
+                        "the error %s", static_cast<unsigned long long>(addr),
+                        every_okay(*read) ? "returned other data" : "not OKAY");
+  }
+  settle(env);
+  TagBlock    block;
+  std::string why;
+  const bool home = env.home_block(SLICE, set_a, &block, &why);
+  const TagEntry& x_entry = block.entries[0];
+  const TagEntry& z_entry = block.entries[z_way];
+  env.checker().check(home && !x_entry.valid && !x_entry.present && !x_entry.dirty &&
+                          z_entry.valid && ((z_entry.dirty >> 4) & 1),
+                      "A's home after the error: %s, X's way valid %d present 0x%x dirty 0x%x, "
+                      "Z's way valid %d dirty 0x%x", home ? "readable" : why.c_str(),
+                      x_entry.valid, x_entry.present, x_entry.dirty, z_entry.valid,
+                      z_entry.dirty);
+  env.checker().check(error_counts(env).tag_ue == counts_e2.tag_ue, "ERR_CNT_TAG_UE grew again "
+                      "after the error was handled");
+  env.clean_and_compare();
+  return env.finish();
+}
+
 }  // namespace
 
 // =============================================================================
@@ -1061,6 +1339,7 @@ const std::vector<TestEntry>& dt_review_tests() {
       {"dt7_clean_after_reset", dt7_clean_after_reset},
       {"dt8_owned_line_read_hit", dt8_owned_line_read_hit},
       {"dt9_double_error_other_set", dt9_double_error_other_set},
+      {"dt9_double_error_clean_line", dt9_double_error_clean_line},
   };
   return list;
 }
