@@ -175,6 +175,16 @@ slice. The initialization after reset (a drain with no effects-stage write
 since reset) and the writes of a grow (flagged by the effects stage) take no
 injection and must not be corrupted.
 
+In a DRAM-tag build a line fill writes every way of the set it installs. A way
+with a bit in an uncorrectable word of the home block, which only a near
+injection can leave there, must be installed as an entry that does not
+decode (specification, E9), and such an entry needs no tag injection. Its set
+is named by its own line tag or by a way of the same install that decodes.
+The superblock stays in the model until a lookup of the set first writes the
+way, and that write must invalidate it with no write-back owed (E2). A clean
+line that is replaced takes the entry away unread, so the home keeps the bad
+word and the next install repeats the case.
+
 1.5 Exemptions
 --------------
 
@@ -295,7 +305,8 @@ DRAM                   zero DramChannel violations, and no read of a location th
                        first word of the WR that an armed near injection falls on
                        carries the check bits of its unflipped data, and it must
                        (section 13.8). A WR in the cycle after PREADY may take the
-                       earlier setting, the new one or none
+                       earlier setting, the new one or none. No word of a tag row
+                       is written poisoned
 Reset                  from the second reset cycle every host READY and VALID, every far
                        VALID and READY, PREADY and o_irq are low, and every channel
                        holds o_dram_rst_n low with NOP and no write data (section 9.1).
@@ -330,8 +341,11 @@ Tag backdoor           once the ports are idle, before and after the final clean
                        residency, present and dirty sectors equal the model. Each entry
                        is compared after SECDED correction, a corrected entry is counted
                        and must hold the single flip of an injection, and an
-                       uncorrectable one must hold a double flip. After the clean no
-                       sector is dirty
+                       uncorrectable one must hold a double flip or come from an E9
+                       install (1.4). A home block is read with its single-bit words
+                       corrected (E10), and a way with a bit in an uncorrectable word
+                       of it is left out while its superblock stays placed. After the
+                       clean no sector is dirty
 Exemptions             the count of each kind of 1.5 is printed, and it must be zero in
                        the directed eviction, clean and way power tests
 Progress               a run in which no host response arrives for 100,000 cycles while
@@ -1309,6 +1323,24 @@ dt_init_end_timings           T_WL 2, T_WR 9 and T_CCD 3 written    the T_WL wri
                               home WR must have passed its beats
                               before init read 0, and no two WRs
                               may share a write beat (9.2, 13.5)
+dt9_double_error_clean_line   a double near injection into word 0   the injection is taken, A's block
+                              of A's block as a read of Y in set B  goes home with word 0 alone
+                              sends the line home, with X dirty in  uncorrectable, the read before X
+                              way 0 and Z dirty in another way of   misses its line and reads A's block,
+                              A. A read of the superblock before X  and the line then holds A valid,
+                              then fetches A's block ahead (5.11),  clean and next with X's entry in
+                              and a read of Y is the next lookup    error, counted as one install (E9,
+                              of the line. Y's read must be OKAY    DT-9)
+                              with Y's data, the line dropped with
+                              no block write, A's home unchanged,
+                              and no count, log or interrupt. The
+                              next read of X must get SLVERR,
+                              ERR_CNT_TAG_UE must grow by 1, and
+                              the log hold a tag error of set A,
+                              way 0 and X's address with tag_ue
+                              alone (E2). Z, X and Y then read
+                              back OKAY, X from far memory, and
+                              A's home holds X's way invalid
 dt_line_hit_miss              22 accesses, one at a time, over two  at least three write-backs and two
                               lines of slice 0 and one of slice 1,  used next lines in the model
                               and two superblocks that follow one
@@ -1390,9 +1422,13 @@ and not required.
 dt7_clean_after_reset ends with the tag comparison after its own clean,
 which stands for the final clean, because no host data was written.
 dt9_double_error_other_set covers a dirty line. A double error in a clean
-line can only come from a fetched block (E9), and it is not tested, because
-the tag checks of section 2 take the entry that such an install writes for
-an unexplained tag error.
+line can only come from a fetched block (E9), so dt9_double_error_clean_line
+makes one with a near injection into a line write-back and has the block
+fetched ahead, because a line fill for a lookup of A would let that lookup
+meet the entry first. Only word 0 of a block can take a near injection, so
+the bad entry is in way 0 with its line tag readable, and the checks of 1.4
+never need another way to name its set. The pseudo-LRU bits that E9 installs
+as zero are not checked, because no probe reads them from the line.
 
 dt4_two_sets_one_line reads one sector of each set before the streams,
 because the allocations that made the data resident leave the line dirty,
