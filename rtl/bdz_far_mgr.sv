@@ -340,9 +340,11 @@ module bdz_far_mgr
           ga_count_r[p]                               <= ga_count_r[p] + 1'b1;
           ga_wslot_r[p][ga_count_r[p][RUN_IDX_W-1:0]] <= dq_head.wslot;
         end else begin
-          ga_saddr_r[p]    <= dq_head.saddr;
-          ga_count_r[p]    <= BURST_N_W'(1);
-          ga_wslot_r[p][0] <= dq_head.wslot;
+          // Lanes past the count are cleared so the burst queue never holds
+          // unknown bits after reset.
+          ga_saddr_r[p] <= dq_head.saddr;
+          ga_count_r[p] <= BURST_N_W'(1);
+          ga_wslot_r[p] <= {{((FAR_BURST_MAX - 1) * WSLOT_W) {1'b0}}, dq_head.wslot};
         end
       end
     end
