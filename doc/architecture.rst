@@ -794,7 +794,9 @@ home of its two channels (``bdz_home_init``, one walker per channel). Each
 walker goes through its tag rows bank by bank, so the activate of the next row
 overlaps the writes of the current one, and issues the 32 WRs of a row
 through the channel queue back to back. The slice reports initialization done
-when both walkers and the tag RAM initialization have finished.
+once the tag RAM initialization has finished and the slice has counted the
+write beats of all its homes on the DRAM buses of both channels. A timing
+written as soon as MAINT_STATUS.init clears therefore applies to no home write.
 
 Maintenance walks cover all NUM_SETS sets. A walk lookup that misses its line
 fills it like a host lookup. The read slot, the install slot and the replays
@@ -838,6 +840,8 @@ slice data                tag pipeline                returned block (id, block,
 tag pipeline              line next-fetch unit        line allocations of host lookups,
                                                       next-bit uses and wastes
 line next-fetch unit      tag pipeline                probe set, valid/ready
+channel scheduler         slice data                  write beat on the DRAM bus, for
+                                                      the end of initialization
 ========================  ==========================  =================================
 
 4.7 Line-fill schedule

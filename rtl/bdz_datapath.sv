@@ -66,14 +66,15 @@ module bdz_datapath
     output ev_beat_t o_evb,
 
     // tag block transfers and home initialization
-    input  logic       [            1:0] i_blk_fetch_valid,
-    input  blk_fetch_t [            1:0] i_blk_fetch,
-    input  logic       [SECTOR_BITS-1:0] i_blk_wb_data,
-    output logic                         o_blk_ret_valid,
-    output blk_ret_t                     o_blk_ret,
-    output logic       [SECTOR_BITS-1:0] o_blk_ret_data,
-    input  logic                         i_blk_ret_ready,
-    output logic                         o_home_init_done,
+    input  logic       [             1:0] i_blk_fetch_valid,
+    input  blk_fetch_t [             1:0] i_blk_fetch,
+    input  logic       [ SECTOR_BITS-1:0] i_blk_wb_data,
+    output logic                          o_blk_ret_valid,
+    output blk_ret_t                      o_blk_ret,
+    output logic       [ SECTOR_BITS-1:0] o_blk_ret_data,
+    input  logic                          i_blk_ret_ready,
+    input  logic       [CH_PER_SLICE-1:0] i_dram_wvalid,
+    output logic                          o_home_init_done,
 
     // channel schedulers
     output logic  [CH_PER_SLICE-1:0]                     o_creq_valid,
@@ -420,6 +421,7 @@ module bdz_datapath
     blk_cmd_t [CH_PER_SLICE-1:0]                  init_cmd;
     logic     [CH_PER_SLICE-1:0]                  init_take;
     logic     [CH_PER_SLICE-1:0][SECTOR_BITS-1:0] init_data;
+    logic                                         init_walk_done;
     logic                                         init_done;
     logic                                         init_build_r;
 
@@ -452,6 +454,8 @@ module bdz_datapath
         .o_cmd      (init_cmd),
         .i_cmd_take (init_take),
         .o_data     (init_data),
+        .o_walk_done(init_walk_done),
+        .i_wr_beat  (i_dram_wvalid),
         .o_done     (init_done)
     );
 
@@ -461,14 +465,14 @@ module bdz_datapath
       if (!i_rst_n) begin
         init_build_r <= 1'b1;
       end else begin
-        init_build_r <= !init_done;
+        init_build_r <= !init_walk_done;
       end
     end
 
-    assign ch_blk_valid      = init_done ? place_valid : init_valid;
-    assign ch_blk            = init_done ? place : init_cmd;
-    assign place_take        = init_done ? ch_blk_take : '0;
-    assign init_take         = init_done ? '0 : ch_blk_take;
+    assign ch_blk_valid      = init_walk_done ? place_valid : init_valid;
+    assign ch_blk            = init_walk_done ? place : init_cmd;
+    assign place_take        = init_walk_done ? ch_blk_take : '0;
+    assign init_take         = init_walk_done ? '0 : ch_blk_take;
     assign ch_blk_build_data = init_build_r ? init_data : place_data;
     assign o_home_init_done  = init_done;
 
@@ -492,6 +496,7 @@ module bdz_datapath
       i_blk_fetch,
       i_blk_wb_data,
       i_blk_ret_ready,
+      i_dram_wvalid,
       ch_blk_take,
       ch_blk_build_id,
       ch_blkb_valid,

@@ -18,8 +18,11 @@ module bdz_home_init
     input  logic     [CH_PER_SLICE-1:0]                  i_cmd_take,
     // block of the command taken in the previous cycle
     output logic     [CH_PER_SLICE-1:0][SECTOR_BITS-1:0] o_data,
+    output logic                                         o_walk_done,
 
-    output logic o_done
+    // write beat on the DRAM bus of each channel
+    input  logic [CH_PER_SLICE-1:0] i_wr_beat,
+    output logic                    o_done
 );
 
   localparam int SET_W = $clog2(NUM_SETS);
@@ -31,6 +34,7 @@ module bdz_home_init
   localparam int ENTRY_W = ENTRY_DATA_W + ENTRY_CHECK_W;
   localparam int TROW_W = SET_W - 6;
   localparam int COLS = 1 << COL_W;
+  localparam int HOME_BEATS_W = TROW_W + COL_W + $clog2(BEATS);
 
   // ===========================================================================
   // Walkers
@@ -60,7 +64,39 @@ module bdz_home_init
     end
   end
 
-  assign o_done = !(|busy_r);
+  assign o_walk_done = !(|busy_r);
+
+  // ===========================================================================
+  // Beats on the DRAM bus
+  // ===========================================================================
+
+  // Initialization ends with the last home beat on the DRAM bus, because a
+  // timing register written as soon as init clears must not reach home WRs
+  // still queued in the channel. Only home writes use these channels before.
+  logic [CH_PER_SLICE-1:0]                 wr_beat_r;
+  logic [CH_PER_SLICE-1:0][HOME_BEATS_W:0] beats_r;
+  logic [CH_PER_SLICE-1:0]                 beats_done;
+  logic                                    done_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_beat_r <= '0;
+      beats_r   <= '0;
+      done_r    <= 1'b0;
+    end else begin
+      wr_beat_r <= i_wr_beat;
+      for (int c = 0; c < CH_PER_SLICE; c++) begin
+        if (wr_beat_r[c] && !beats_done[c]) beats_r[c] <= beats_r[c] + (HOME_BEATS_W + 1)'(1);
+      end
+      done_r <= &beats_done;
+    end
+  end
+
+  for (genvar c = 0; c < CH_PER_SLICE; c++) begin : g_beats
+    assign beats_done[c] = beats_r[c][HOME_BEATS_W];
+  end
+
+  assign o_done = done_r;
 
   // ===========================================================================
   // Commands
@@ -143,7 +179,22 @@ module bdz_home_init
 
     a_done_stays :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !busy_r[c] |=> !busy_r[c]);
+
+    // no beat without a home WR taken for it
+    int taken;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) taken <= 0;
+      else if (i_cmd_take[c]) taken <= taken + 1;
+    end
+
+    a_beat_of_home :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !beats_done[c] |-> (int'(beats_r[c]) <= BEATS * taken));
   end
+
+  a_done_after_walk :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |-> o_walk_done);
 `endif
 
 endmodule

@@ -46,6 +46,7 @@ module bdz_slice
     input  crsp_t [CH_PER_SLICE-1:0]                     i_crsp,
     output logic  [CH_PER_SLICE-1:0][     NUM_BANKS-1:0] o_row_hold,
     output logic  [CH_PER_SLICE-1:0]                     o_home_wake,
+    input  logic  [CH_PER_SLICE-1:0]                     i_dram_wvalid,
 
     // far-memory AXI4 manager
     output logic                o_far_awvalid,
@@ -281,6 +282,7 @@ module bdz_slice
       .o_blk_ret            (blk_ret),
       .o_blk_ret_data       (blk_ret_data),
       .i_blk_ret_ready      (blk_ret_ready),
+      .i_dram_wvalid        (i_dram_wvalid),
       .o_home_init_done     (home_init_done),
       .o_mt_done_valid      (mt_done_valid),
       .o_mt_done            (mt_done),

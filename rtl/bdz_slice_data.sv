@@ -37,14 +37,15 @@ module bdz_slice_data
     input  logic    [MT_ENTRIES-1:0] i_row_ready,
 
     // tag block transfers
-    input  logic       [            1:0] i_blk_fetch_valid,
-    input  blk_fetch_t [            1:0] i_blk_fetch,
-    input  logic       [SECTOR_BITS-1:0] i_blk_wb_data,
-    output logic                         o_blk_ret_valid,
-    output blk_ret_t                     o_blk_ret,
-    output logic       [SECTOR_BITS-1:0] o_blk_ret_data,
-    input  logic                         i_blk_ret_ready,
-    output logic                         o_home_init_done,
+    input  logic       [             1:0] i_blk_fetch_valid,
+    input  blk_fetch_t [             1:0] i_blk_fetch,
+    input  logic       [ SECTOR_BITS-1:0] i_blk_wb_data,
+    output logic                          o_blk_ret_valid,
+    output blk_ret_t                      o_blk_ret,
+    output logic       [ SECTOR_BITS-1:0] o_blk_ret_data,
+    input  logic                          i_blk_ret_ready,
+    input  logic       [CH_PER_SLICE-1:0] i_dram_wvalid,
+    output logic                          o_home_init_done,
 
     // to the control side
     output logic     [     1:0] o_mt_done_valid,
@@ -218,6 +219,7 @@ module bdz_slice_data
       .o_blk_ret        (o_blk_ret),
       .o_blk_ret_data   (o_blk_ret_data),
       .i_blk_ret_ready  (i_blk_ret_ready),
+      .i_dram_wvalid    (i_dram_wvalid),
       .o_home_init_done (o_home_init_done),
       .o_creq_valid     (o_creq_valid),
       .i_creq_ready     (i_creq_ready),

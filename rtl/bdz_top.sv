@@ -354,6 +354,7 @@ module bdz_top
         .i_crsp         (crsp[CH0+:CH_PER_SLICE]),
         .o_row_hold     (row_hold[CH0+:CH_PER_SLICE]),
         .o_home_wake    (home_wake[CH0+:CH_PER_SLICE]),
+        .i_dram_wvalid  (o_dram_wvalid[CH0+:CH_PER_SLICE]),
         .o_far_awvalid  (o_far_awvalid[s]),
         .i_far_awready  (i_far_awready[s]),
         .o_far_awid     (o_far_awid[s]),

@@ -174,6 +174,7 @@ module tb_dp_block;
   logic       [  SECTOR_BITS-1:0]                  ret_data;
   logic                                            ret_ready;
   logic                                            init_done;
+  logic       [ CH_PER_SLICE-1:0]                  dram_wvalid;
   logic       [ CH_PER_SLICE-1:0]                  creq_valid;
   logic       [ CH_PER_SLICE-1:0]                  creq_ready;
   creq_t      [ CH_PER_SLICE-1:0]                  creq;
@@ -258,6 +259,7 @@ module tb_dp_block;
       .o_blk_ret        (ret),
       .o_blk_ret_data   (ret_data),
       .i_blk_ret_ready  (ret_ready),
+      .i_dram_wvalid    (dram_wvalid),
       .o_home_init_done (init_done),
       .o_creq_valid     (creq_valid),
       .i_creq_ready     (creq_ready),
@@ -300,6 +302,9 @@ module tb_dp_block;
   int      group_bank        [CH_PER_SLICE];
   int      group_count       [CH_PER_SLICE];
   int      written           [int];
+  longint  beat_due          [CH_PER_SLICE] [$];
+  longint  last_due          [CH_PER_SLICE];
+  int      init_beats        [CH_PER_SLICE];
   longint  done_cycle;
   int      total_init_writes;
 
@@ -375,6 +380,7 @@ module tb_dp_block;
     creq_ready  = '0;
     crsp_valid  = '0;
     crsp        = '0;
+    dram_wvalid = '0;
   endfunction
 
   // A line fill reads a set that is not in the tag cache and writes back
@@ -453,6 +459,11 @@ module tb_dp_block;
         hit("channel stall");
       end
       creq_ready[c] = stall_left[c] == 0 && chance(80);
+      if (beat_due[c].size() != 0 && beat_due[c][0] <= cycle_count) begin
+        dram_wvalid[c] = 1'b1;
+        void'(beat_due[c].pop_front());
+        if (done_cycle < 0) init_beats[c]++;
+      end
       if (beat_r[c] == 1) begin
         crsp_valid[c] = 1'b1;
         crsp[c].rtag  = reply_q[c][0].rtag;
@@ -626,6 +637,16 @@ module tb_dp_block;
     returns++;
   endfunction
 
+  // The two beats of a WR reach the bus in order, after the queue and tWL
+  function automatic void queue_beats(int c);
+    longint due;
+    due = cycle_count + 4 + longint'(rand32() % 40);
+    if (due <= last_due[c]) due = last_due[c] + 1;
+    beat_due[c].push_back(due);
+    beat_due[c].push_back(due + 1);
+    last_due[c] = due + 1;
+  endfunction
+
   function automatic void sample ();
     for (int c = 0; c < CH_PER_SLICE; c++) begin
       if (creq_valid[c] && creq_ready[c]) begin
@@ -636,6 +657,7 @@ module tb_dp_block;
           check(!creq[c].hz_valid, "block or init WR releases a hazard");
           check(creq_check[c] == near_code(creq_data[c]), "near-data check bits of a WR");
           mem[key] = '{data: creq_data[c], check: creq_check[c]};
+          queue_beats(c);
         end
         if (done_cycle < 0 || (creq[c].write && set_at_home.exists(
                 key
@@ -667,9 +689,16 @@ module tb_dp_block;
     end
     if (done_cycle < 0 && init_done) begin
       done_cycle = cycle_count;
-      // the last WRs may still sit in the build stage and output queue
-      check(total_init_writes >= NUM_SETS - 6, $sformatf(
+      check(total_init_writes == NUM_SETS, $sformatf(
             "init done with %0d of %0d homes handed to the channels", total_init_writes, NUM_SETS));
+      for (int c = 0; c < CH_PER_SLICE; c++) begin
+        check(init_beats[c] == 2 * HOMES_PER_CHANNEL && beat_due[c].size() == 0, $sformatf(
+              "init done with %0d of %0d write beats of channel %0d on the bus",
+              init_beats[c],
+              2 * HOMES_PER_CHANNEL,
+              c
+              ));
+      end
     end
     check_return();
   endfunction
@@ -723,6 +752,9 @@ module tb_dp_block;
       group_bank[c]  = -1;
       group_count[c] = 0;
       group_key[c]   = -1;
+      beat_due[c].delete();
+      last_due[c]   = 0;
+      init_beats[c] = 0;
     end
     for (int e = 0; e < LINE_ENTRIES; e++) ent[e] = idle_entry();
     done_cycle        = -1;
