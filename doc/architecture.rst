@@ -766,11 +766,11 @@ entry id.
 The read slot is a lookup of kind line read, ranked in S0 with the install,
 above replays. S0 reads every way RAM and the pseudo-LRU word of the line, S1
 and S2 apply the forwarding of every lookup (update buffer, S3 writes), and S3
-sends the block to the data side. An entry with a double error is written
-back as an invalid entry carrying the line tag of the line state. Only when
-the line state's parity fails and no entry checks clean is the line dropped
-(no write-back), and the error lane reports a line lost with the line index.
-The fetch goes ahead in either case.
+sends the block to the data side. An entry with a double error, a gated way
+and way 3 of a reserved set are written back as invalid entries carrying the
+line tag of the line state. Only when the line state's parity fails and no
+entry checks clean is the line dropped (no write-back), and the error lane
+reports a line lost with the line index. The fetch goes ahead in either case.
 
 The install is a slot of its own in S0, above replays. It writes every way RAM
 that is powered at the line in that cycle, so no lookup reads the RAMs in it,
@@ -784,7 +784,9 @@ the RAM words from before the install, and the tracker offers the first replay
 of the pass only after the install's S3. An entry whose word was reported
 uncorrectable is written with its check bits inverted in two fixed positions,
 so it decodes as a double error at its first lookup and is handled as case E2.
-Gated ways are neither read by the read slot nor written by the install.
+Gated ways are neither read by the read slot nor written by the install. The
+ways that a grow is adding are written by the install from the grow's start,
+so a set filled again after its grow lookup keeps its initialization.
 
 4.5 Initialization, maintenance and way power
 ---------------------------------------------
@@ -842,6 +844,8 @@ tag pipeline              line next-fetch unit        line allocations of host l
 line next-fetch unit      tag pipeline                probe set, valid/ready
 channel scheduler         slice data                  write beat on the DRAM bus, for
                                                       the end of initialization
+maintenance unit          tag pipeline                ways written by installs, which
+                                                      include those a grow is adding
 ========================  ==========================  =================================
 
 4.7 Line-fill schedule

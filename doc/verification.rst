@@ -1263,6 +1263,12 @@ dt_shrink_grow_traffic        random traffic on four ports while    each command
                               after a shrink no ACT may open a
                               removed way's row other than a tag
                               row
+dt_grow_refill_added_way      a shrink to one way, then reads of    reads of the line tag 0 sets fill
+                              the line tag 0 set of every line in   their lines again after the walk's
+                              both slices during the grow to two.   last visit
+                              At the final compare every entry of
+                              a line, way 1 included, must carry
+                              its own set's line tag
 dt_range_clean_inv            48 dirty superblocks, half of whose   the walk fills at least one line per
                               lines were replaced and sent home,    replaced set
                               and a range clean-invalidate. Checks

@@ -36,6 +36,7 @@ module bdz_maint_pwr
     input  logic       [NUM_SLICES-1:0] i_maint_pending,
     output logic       [  NUM_WAYS-1:0] o_way_lookup_en,
     output logic       [  NUM_WAYS-1:0] o_way_alloc_en,
+    output logic       [  NUM_WAYS-1:0] o_way_inst_en,
 
     // hazard occupancy for the start snapshot
     input logic [NUM_SLICES-1:0][WSLOTS-1:0] i_haz_busy
@@ -72,6 +73,7 @@ module bdz_maint_pwr
   logic      [     WAY_W-1:0]             way_last_r;
   logic      [  NUM_WAYS-1:0]             lookup_en_r;
   logic      [  NUM_WAYS-1:0]             alloc_en_r;
+  logic      [  NUM_WAYS-1:0]             inst_en_r;
   logic      [NUM_SLICES-1:0][WSLOTS-1:0] snap_r;
   logic      [  SETTLE_W-1:0]             settle_r;
 
@@ -118,6 +120,7 @@ module bdz_maint_pwr
       way_last_r  <= '0;
       lookup_en_r <= '1;
       alloc_en_r  <= '1;
+      inst_en_r   <= '1;
       snap_r      <= '0;
       settle_r    <= '0;
     end else begin
@@ -150,8 +153,11 @@ module bdz_maint_pwr
               alloc_en_r <= i_way_target;
               state_r    <= ST_WALK;
             end else begin
-              op_r    <= MOP_INIT;
-              state_r <= ST_WALK;
+              // grow: installs write the added ways from here on, so a set
+              // filled again after its walk lookup keeps its initialization
+              op_r      <= MOP_INIT;
+              inst_en_r <= i_way_target;
+              state_r   <= ST_WALK;
             end
           end
         end
@@ -178,6 +184,7 @@ module bdz_maint_pwr
           if (job_way_r) begin
             lookup_en_r <= target_r;
             alloc_en_r  <= target_r;
+            inst_en_r   <= target_r;
           end
           state_r <= ST_IDLE;
         end
@@ -275,10 +282,12 @@ module bdz_maint_pwr
     assign last_set = set_r[s] == SET_W'(NUM_SETS - 1);
     assign set_take[s] = set_walk && set_left_r[s] && slot_free[s];
 
-    // way 3 of a reserved set holds tag blocks and is passed over
+    // Way 3 of a reserved set holds tag blocks and is passed over by cleans.
+    // A grow still writes it, because its RAM word may hold an entry of
+    // another set of the line from installs made while it was gated.
     assign set_skip[s] = reserved_set(
         SET_W_MAX'(set_r[s]), SET_W, LINE_W
-    ) && (way_r[s] == WAY_W'(NUM_WAYS - 1));
+    ) && (way_r[s] == WAY_W'(NUM_WAYS - 1)) && (op_r != MOP_INIT);
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -335,6 +344,7 @@ module bdz_maint_pwr
   assign o_ways_enabled  = lookup_en_r;
   assign o_way_lookup_en = lookup_en_r;
   assign o_way_alloc_en  = alloc_en_r;
+  assign o_way_inst_en   = inst_en_r;
 
   // ===========================================================================
   // Assertions
@@ -367,6 +377,9 @@ module bdz_maint_pwr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       lookup_en_r inside {4'b0001, 4'b0011, 4'b1111});
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (alloc_en_r & ~lookup_en_r) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (lookup_en_r & ~inst_en_r) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (inst_en_r != lookup_en_r) |-> job_way_r && (op_r == MOP_INIT) && (state_r != ST_IDLE));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_maint_valid[0] && !o_maint[0].by_sb && (o_maint[0].op != MOP_INIT)
       |-> lookup_en_r[o_maint[0].way]);

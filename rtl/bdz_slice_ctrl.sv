@@ -86,6 +86,7 @@ module bdz_slice_ctrl
     input  logic                      i_maint_start,
     input  logic       [NUM_WAYS-1:0] i_way_lookup_en,
     input  logic       [NUM_WAYS-1:0] i_way_alloc_en,
+    input  logic       [NUM_WAYS-1:0] i_way_inst_en,
 
     // tag error injection
     input  logic i_tag_inj_valid,
@@ -273,6 +274,7 @@ module bdz_slice_ctrl
       .o_maint_busy        (pipe_maint_busy),
       .i_way_lookup_en     (i_way_lookup_en),
       .i_way_alloc_en      (i_way_alloc_en),
+      .i_way_inst_en       (i_way_inst_en),
       .i_tag_inj_valid     (i_tag_inj_valid),
       .i_tag_inj_double    (i_tag_inj_double),
       .o_tag_inj_done      (o_tag_inj_done),

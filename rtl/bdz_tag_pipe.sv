@@ -51,6 +51,7 @@ module bdz_tag_pipe
     output logic                      o_maint_busy,
     input  logic       [NUM_WAYS-1:0] i_way_lookup_en,
     input  logic       [NUM_WAYS-1:0] i_way_alloc_en,
+    input  logic       [NUM_WAYS-1:0] i_way_inst_en,
     input  logic                      i_tag_inj_valid,
     input  logic                      i_tag_inj_double,
     output logic                      o_tag_inj_done,
@@ -311,7 +312,7 @@ module bdz_tag_pipe
       .i_maint_drain(maint_drain),
       .i_inst_valid (inst_take),
       .i_inst_set   (inst_set),
-      .i_inst_en    (i_way_lookup_en),
+      .i_inst_en    (i_way_inst_en),
       .i_inst_word  (inst_word),
       .o_stall      (ub_stall),
       .o_stall_nxt  (ub_stall_nxt),
@@ -1025,7 +1026,8 @@ module bdz_tag_pipe
 
     // Block read-out
     // The read slot takes the line as the lookups see it. An entry with a
-    // double error and a gated way go out as invalid entries of the old set.
+    // double error, a gated way and way 3 of a reserved set go out as invalid
+    // entries of the old set.
     logic [   NUM_WAYS-1:0][BLOCK_ENTRY_MAX-1:0] block_entries;
     logic [SECTOR_BITS-1:0]                      block;
 

@@ -95,11 +95,13 @@ module bdz_tag_stage
     return tag;
   endfunction
 
-  // Way 3 of a reserved set holds tag blocks, so lookups never see it.
-  function automatic logic [NUM_WAYS-1:0] lookup_ways(input lk_kind_e kind, input logic [4:0] top);
+  // Way 3 of a reserved set holds tag blocks, so no lookup sees it. The read
+  // slot too writes it home as an invalid entry of the set's line tag, as for
+  // a gated way, and not as its RAM word stands.
+  function automatic logic [NUM_WAYS-1:0] lookup_ways(input logic [4:0] top);
     logic [NUM_WAYS-1:0] ways;
     ways = '1;
-    if (DRAM_TAGS && (kind != LK_LINE) && (top == 5'b11111)) ways[3] = 1'b0;
+    if (DRAM_TAGS && (top == 5'b11111)) ways[3] = 1'b0;
     return ways;
   endfunction
 
@@ -121,7 +123,7 @@ module bdz_tag_stage
 
   always_ff @(posedge i_clk) begin
     s1_r    <= i_s0;
-    s1_en_r <= i_way_en & lookup_ways(i_s0.kind, i_s0.set[SET_W-1-:5]);
+    s1_en_r <= i_way_en & lookup_ways(i_s0.set[SET_W-1-:5]);
   end
 
   assign o_s1_valid = s1_valid_r;

@@ -203,6 +203,7 @@ module bdz_top
   logic   [NUM_SLICES-1:0]                         maint_pending;
   logic   [NUM_WAYS-1:0]                           way_lookup_en;
   logic   [NUM_WAYS-1:0]                           way_alloc_en;
+  logic   [NUM_WAYS-1:0]                           way_inst_en;
   logic   [NUM_SLICES-1:0]                         tag_inj_valid;
   logic                                            tag_inj_double;
   logic   [NUM_SLICES-1:0]                         tag_inj_done;
@@ -393,6 +394,7 @@ module bdz_top
         .i_maint_start  (maint_start),
         .i_way_lookup_en(way_lookup_en),
         .i_way_alloc_en (way_alloc_en),
+        .i_way_inst_en  (way_inst_en),
         .i_tag_inj_valid(tag_inj_valid[s]),
         .i_tag_inj_double(tag_inj_double),
         .o_tag_inj_done (tag_inj_done[s]),
@@ -470,6 +472,7 @@ module bdz_top
       .i_maint_pending (maint_pending),
       .o_way_lookup_en (way_lookup_en),
       .o_way_alloc_en  (way_alloc_en),
+      .o_way_inst_en   (way_inst_en),
       .i_haz_busy      (haz_busy)
   );
 

@@ -672,6 +672,42 @@ int dt_shrink_grow_traffic(Env& env) {
   return env.finish();
 }
 
+// Reads of the line tag 0 set of every line in both slices while the cache
+// grows from one way to two. The grow walk visits each line for the last time
+// at line tag 15, so a read after that visit fills the line again with a set
+// whose way 1 the walk had already initialized. The install must write way 1
+// from the block (specification 8.5), so that the entry carries its own set's
+// line tag once lookups read the way, as the final tag compare checks.
+int dt_grow_refill_added_way(Env& env) {
+  Geometry geometry;
+  if (!dt_begin(env, geometry)) return env.finish();
+  if (!way_power(env, 1, 3000000)) return env.finish();
+
+  std::vector<uint64_t> superblocks;
+  for (unsigned slice = 0; slice < SLICES; ++slice)
+    for (uint32_t line = 0; line < geometry.lines(); ++line)
+      superblocks.push_back(env.superblock_at(slice, geometry.set_of(line, 0), 1));
+
+  unsigned submitted = 0;
+  env.on_cycle = [&] {
+    for (unsigned port = 0; port < HOST_PORTS; ++port) {
+      if (env.host(port).queued() >= 2) continue;
+      const uint64_t sb = superblocks[env.random()() % superblocks.size()];
+      env.submit(port, sector_read(sector_addr(sb, env.random()() % 32), NO_ALLOC, 0,
+                                   uint8_t(4 + port)));
+      ++submitted;
+    }
+  };
+  const bool grown = way_power(env, 2, 3000000);
+  env.on_cycle = nullptr;
+  std::printf("dt_grow_refill_added_way: %u reads of line tag 0 sets during the grow\n",
+              submitted);
+  settle(env);
+  if (!grown) return env.finish();
+  env.clean_and_compare();
+  return env.finish();
+}
+
 // Dirty superblocks whose lines, for every second one, were replaced by other
 // sets and written home. A clean-invalidate of the range must fill the lines
 // of those sets, write every dirty sector to far memory and leave them
@@ -898,6 +934,7 @@ const std::vector<TestEntry>& dt_line_tests() {
       {"dt_tracker_full_data_misses", dt_tracker_full_data_misses},
       {"dt_reserved_set_way3", dt_reserved_set_way3},
       {"dt_shrink_grow_traffic", dt_shrink_grow_traffic},
+      {"dt_grow_refill_added_way", dt_grow_refill_added_way},
       {"dt_range_clean_inv", dt_range_clean_inv},
       {"dt_whole_clean_inv", dt_whole_clean_inv},
       {"dt_refresh_pd_sr_fills", dt_refresh_pd_sr_fills},

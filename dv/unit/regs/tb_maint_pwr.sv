@@ -50,6 +50,7 @@ module tb_maint_pwr;
   logic       [NUM_SLICES-1:0]             maint_pending;
   logic       [  NUM_WAYS-1:0]             way_lookup_en;
   logic       [  NUM_WAYS-1:0]             way_alloc_en;
+  logic       [  NUM_WAYS-1:0]             way_inst_en;
   logic       [NUM_SLICES-1:0][WSLOTS-1:0] haz_busy;
 
   bdz_maint_pwr #(
@@ -76,6 +77,7 @@ module tb_maint_pwr;
       .i_maint_pending (maint_pending),
       .o_way_lookup_en (way_lookup_en),
       .o_way_alloc_en  (way_alloc_en),
+      .o_way_inst_en   (way_inst_en),
       .i_haz_busy      (haz_busy)
   );
 
@@ -192,13 +194,26 @@ module tb_maint_pwr;
     cycles = 0;
     while (!way_done && cycles < TIMEOUT) begin
       check(way_lookup_en == previous, "lookup ways changed before completion");
+      // installs write the ways that a grow adds (specification 8.5)
+      check(way_inst_en == (previous | target), $sformatf(
+            "installs write ways %b during the command from %b to %b", way_inst_en, previous, target
+            ));
       @(negedge clk);
       cycles++;
     end
     check(cycles < TIMEOUT, "way command did not complete");
     @(negedge clk);
-    check(way_lookup_en == target && way_alloc_en == target && ways_enabled == target, $sformatf(
-          "ways %b/%b/%b after command to %b", way_lookup_en, way_alloc_en, ways_enabled, target));
+    check(
+        way_lookup_en == target && way_alloc_en == target && ways_enabled == target &&
+            way_inst_en == target,
+        $sformatf(
+        "ways %b/%b/%b/%b after command to %b",
+        way_lookup_en,
+        way_alloc_en,
+        ways_enabled,
+        way_inst_en,
+        target
+        ));
     check(!way_busy, "way busy after completion");
   endtask
 
@@ -282,7 +297,7 @@ module tb_maint_pwr;
     // both busy outputs show initialization until both slices are done
     repeat (5) @(negedge clk);
     check(busy && way_busy && !done && !way_done, "busy during initialization");
-    check(way_lookup_en == 4'hF && way_alloc_en == 4'hF, "ways after reset");
+    check(way_lookup_en == 4'hF && way_alloc_en == 4'hF && way_inst_en == 4'hF, "ways after reset");
     init_done[0] = 1'b1;
     repeat (3) @(negedge clk);
     check(busy && way_busy, "busy with one slice initialized");
