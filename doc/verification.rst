@@ -1205,6 +1205,19 @@ dt4_two_sets_one_line         two ports reading resident data of    at least ten
                               fills of its line after its address
                               handshake, and the line, which only
                               serves reads, is never written back
+dt_line_arrival_order         a write of set A fills a fresh line.  the read's AR comes before set A's
+                              Then port 1 reads sectors 7 and 8 of  block data and the write's AW before
+                              X in set B (ARCACHE 0xF), and port 3  set B's block RD (C26, C27). In the
+                              writes sector 7 of X with no hint 4   second sweep the read of set B comes
+                              to 18 cycles later, 30 trials. A      before set A's block RD
+                              read after the write's B must return
+                              its data, and the write may not go
+                              to far memory before the final
+                              clean. A second sweep of 12 trials
+                              reads set C in A's pass and set A in
+                              C's pass while a read of set B
+                              waits, which may see each set filled
+                              once before its own (10.6)
 dt5_clean_under_reads         four ports reading 128 resident       the walk is still busy at the end of
                               superblocks while a whole-cache       the window, and each slice fills at
                               clean walks all sets. Over 4,000      least one line per 64 cycles of it
@@ -1218,6 +1231,12 @@ dt6_init_time                 initialization after reset, with      every home i
                               computed from the reset values of     check bits and the set's line tag
                               the timings, and no host READY may    (DT-6)
                               rise before
+dt_init_end_timings           T_WL 2, T_WR 9 and T_CCD 3 written    the T_WL write completes within 20
+                              as soon as MAINT_STATUS.init reads    cycles of init reading 0, and WRs
+                              0, then 16 writes and reads. Every    are issued on the new timings
+                              home WR must have passed its beats
+                              before init read 0, and no two WRs
+                              may share a write beat (9.2, 13.5)
 dt_line_hit_miss              22 accesses, one at a time, over two  at least three write-backs and two
                               lines of slice 0 and one of slice 1,  used next lines in the model
                               and two superblocks that follow one
@@ -1269,6 +1288,12 @@ dt_grow_refill_added_way      a shrink to one way, then reads of    reads of the
                               At the final compare every entry of
                               a line, way 1 included, must carry
                               its own set's line tag
+dt_grow_line_tags             a shrink from four ways to two and a  blocks of reserved sets are written
+                              grow back with no traffic. Every      home after the grow starts
+                              block written home, through the
+                              final clean, must hold four invalid
+                              entries with good check bits and the
+                              line tag of its own set (4.6, 4.9)
 dt_range_clean_inv            48 dirty superblocks, half of whose   the walk fills at least one line per
                               lines were replaced and sent home,    replaced set
                               and a range clean-invalidate. Checks
