@@ -290,8 +290,20 @@ cycles. While maintenance requests a lookup, router admission is closed in
 every cycle that stops the count, and maintenance cannot be served in it, so
 the stop gives no slot to new host requests at the expense of maintenance.
 Under host traffic, maintenance takes at most ceil(n / 8) + 2 turns in any n
-consecutive cycles. A maintenance lookup that is parked is re-issued from
-the retry queue like any other, outside its turns.
+consecutive cycles.
+
+A maintenance lookup that is short of a tracker entry, a wait node, an
+eviction credit or a line entry is not parked in the retry queue. S3 places
+it in the maintenance park, a four-entry queue beside the retry queue, and S0
+issues it again in a later maintenance turn, ahead of the lookups of the
+maintenance unit. Those are taken only while the park is empty, so the park
+never holds more than the four maintenance lookups that S0 to S3 can carry.
+The park head is issued one at a time and stays parked until it passes.
+While it is in flight maintenance has no lookup to offer, so no turn falls
+due and kept turns leave admission open. A clean that waits for write-backs
+therefore takes only maintenance turns, and router admission stays open
+while it waits. Host lookups are not matched against the park, because the
+order of a clean and an access to the same superblock is free.
 
 The update buffer counts the entries taken by tag writes of maintenance
 lookups (clean, invalidate or way initialization). A maintenance write that
@@ -337,8 +349,9 @@ read-merge-writes and cleans also one set and way. A victim entry owns the old
 superblock until far memory has acknowledged its write-backs. Requests that
 meet an owned superblock join the entry's list in a shared wait store of 128
 requests and replay in arrival order when the entry is done. When the tracker,
-the wait store or an output credit is short, a lookup in flight is parked in
-the retry queue, which is served ahead of new requests. A lookup to a
+the wait store or an output credit is short, a host lookup in flight is
+parked in the retry queue, which is served ahead of new requests, and a
+maintenance lookup in the maintenance park (section 2.3.5). A lookup to a
 superblock already in the retry queue joins the queue behind it.
 
 The ownership query is issued in S1 from the S1 registers (superblock, set,
@@ -802,8 +815,9 @@ of a line entry whose first waiter is a maintenance lookup are served only in
 maintenance turns, as owed drains are (section 2.3.5), so maintenance and its
 fills keep to one lookup slot in eight. A turn owed to one of them is taken
 even while the retry queue is not empty. Otherwise four maintenance fills
-could hold every line entry while a fifth walk lookup, parked for want of a
-line entry, keeps the retry queue busy and no turn is ever taken. Host read
+could hold every line entry while a host lookup, parked for want of a line
+entry, keeps the retry queue busy and no turn is ever taken. A walk lookup
+short of a line entry waits in the maintenance park (section 2.3.5). Host read
 slots and installs take ordinary S0 slots and are counted in T_SLOT of the
 specification.
 
