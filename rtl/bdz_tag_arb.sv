@@ -36,6 +36,10 @@ module bdz_tag_arb
     input  maint_req_t i_maint,
     input  logic       i_maint_owed,
     output logic       o_maint_drain,
+    input  logic       i_park_valid,
+    input  lookup_t    i_park_head,
+    input  logic       i_park_empty,
+    output logic       o_park_issue,
 
     // tag-cache slots: install, read of a dirty line, next-line probe
     input  logic                     i_inst_valid,
@@ -77,6 +81,7 @@ module bdz_tag_arb
   logic                    take_replay;
   logic                    take_retry;
   logic                    take_maint;
+  logic                    take_park;
   logic                    take_inst;
   logic                    take_line_rd;
   logic                    take_probe;
@@ -91,6 +96,7 @@ module bdz_tag_arb
   logic                    take_mread;
   logic                    rp_host;
   logic                    rp_turn;
+  logic                    maint_lookup;
   logic                    maint_want;
   logic                    home_ok;
   logic                    maint_slot;
@@ -109,13 +115,15 @@ module bdz_tag_arb
   logic [   SET_W_MAX-1:0] replay_set;
   logic [   SET_W_MAX-1:0] retry_set;
   logic [   SET_W_MAX-1:0] maint_set;
+  logic [   SET_W_MAX-1:0] park_set;
 
   assign o_req_ready = ready_r;
 
   // The read slots and installs of maintenance fills and the replays of their
   // waiters count as maintenance and take its turns. A turn owed to one of
-  // them is taken past a busy retry queue, because a walk lookup parked for
-  // want of a line entry may wait in that queue for this very fill.
+  // them is taken past a busy retry queue, because a host lookup parked for
+  // want of a line entry may wait in that queue for this very fill. Parked
+  // maintenance lookups go ahead of new ones from the maintenance unit.
   always_comb begin
     inst_host  = DRAM_TAGS && i_inst_valid && !i_inst_maint;
     inst_maint = DRAM_TAGS && i_inst_valid && i_inst_maint;
@@ -124,7 +132,8 @@ module bdz_tag_arb
     rp_turn    = DRAM_TAGS && i_rp_valid && i_rp_turn;
     rp_host    = i_rp_valid && !rp_turn;
     maint_line = inst_maint || line_rd_maint || rp_turn;
-    maint_want = i_maint_valid || maint_line;
+    maint_lookup = i_park_valid || (i_maint_valid && i_park_empty);
+    maint_want = maint_lookup || maint_line;
     home_ok    = !DRAM_TAGS || i_home_init_done;
   end
 
@@ -168,7 +177,8 @@ module bdz_tag_arb
     take_minst = maint_slot && !i_maint_owed && inst_maint;
     take_mread = maint_slot && !i_maint_owed && !inst_maint && line_rd_maint;
     take_turn = maint_slot && !i_maint_owed && !inst_maint && !line_rd_maint && rp_turn;
-    take_maint = maint_slot && !i_maint_owed && !maint_line;
+    take_park = maint_slot && !i_maint_owed && !maint_line && i_park_valid;
+    take_maint = maint_slot && !i_maint_owed && !maint_line && !i_park_valid;
     take_probe = DRAM_TAGS && s0_open && !take_router && !take_inst && !take_line_rd
         && !take_replay && !take_retry && !maint_slot && i_probe_valid;
     maint_served = maint_slot && ((maint_pend_r != '0) || maint_due);
@@ -189,11 +199,12 @@ module bdz_tag_arb
   assign o_rp_take = take_replay || take_turn;
   assign o_retry_issue = take_retry;
   assign o_maint_ready = take_maint;
+  assign o_park_issue = take_park;
   assign o_inst_take = take_inst || take_minst;
   assign o_line_rd_take = take_line_rd || take_mread;
   assign o_probe_take = take_probe;
-  assign o_valid        = take_router || take_replay || take_retry || take_maint || take_inst
-            || take_line_rd || take_minst || take_mread || take_turn || take_probe;
+  assign o_valid        = take_router || take_replay || take_retry || take_maint || take_park
+            || take_inst || take_line_rd || take_minst || take_mread || take_turn || take_probe;
 
   always_comb begin
     o_line_op = LOP_PROBE;
@@ -219,6 +230,8 @@ module bdz_tag_arb
       o_lk = i_rp;
     end else if (take_retry) begin
       o_lk = i_retry_head;
+    end else if (take_park) begin
+      o_lk = i_park_head;
     end else begin
       o_lk.kind   = LK_MAINT;
       o_lk.maint  = i_maint;
@@ -239,14 +252,18 @@ module bdz_tag_arb
     retry_set = i_retry_head.by_way ? set_trim(i_retry_head.set, SET_W) :
         set_of(i_retry_head.sb, SET_W);
     maint_set = i_maint.by_sb ? set_of(i_maint.sb, SET_W) : set_trim(i_maint.set, SET_W);
+    park_set = i_park_head.by_way ? set_trim(i_park_head.set, SET_W) :
+        set_of(i_park_head.sb, SET_W);
     o_set      = ({SET_W_MAX{take_router}} & router_set)
         | ({SET_W_MAX{take_replay || take_turn}} & replay_set)
         | ({SET_W_MAX{take_retry}} & retry_set)
+        | ({SET_W_MAX{take_park}} & park_set)
         | ({SET_W_MAX{take_inst || take_minst}} & i_inst_set)
                 | ({SET_W_MAX{take_line_rd || take_mread}} & i_line_rd_set)
         | ({SET_W_MAX{take_probe}} & i_probe_set)
-        | ({SET_W_MAX{!take_router && !take_replay && !take_retry && !take_inst && !take_minst
-                        && !take_line_rd && !take_mread && !take_turn && !take_probe}} & maint_set);
+        | ({SET_W_MAX{!take_router && !take_replay && !take_retry && !take_park && !take_inst
+                        && !take_minst && !take_line_rd && !take_mread && !take_turn
+                        && !take_probe}} & maint_set);
   end
 
   // ===========================================================================
@@ -286,6 +303,7 @@ module bdz_tag_arb
         take_replay,
         take_retry,
         take_maint,
+        take_park,
         take_inst,
         take_line_rd,
         take_minst,
@@ -309,6 +327,14 @@ module bdz_tag_arb
 
   a_maint_drain_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_maint_drain |-> !o_valid);
+
+  // parked maintenance lookups go first, and only in maintenance slots
+  a_park_in_maint_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_park |-> maint_slot);
+
+  a_maint_after_park :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      take_maint |-> i_maint_valid && i_park_empty);
 
   // A pending turn keeps the router out and is served in the first free
   // slot. Turns kept while maintenance offered nothing close admission from

@@ -112,6 +112,8 @@ module bdz_tag_effect
     output logic                         o_retry_push,
     output logic                         o_retry_retire,
     output logic                         o_retry_retire_pop,
+    output logic                         o_park_push,
+    output logic                         o_park_retire,
 
     // resources for the outcome in S2
     output logic o_evict_ok,
@@ -348,10 +350,14 @@ module bdz_tag_effect
   assign o_evict_ok = evict_cred_r > EVICT_CRED_W'(o_evict_valid);
   assign o_rowwr_ok = rowwr_cred_r > ROWWR_CRED_W'(o_rowwr_valid);
 
+  // parked host lookups go to the retry queue, maintenance ones to the park
   assign o_retry_push = o_valid && o_cancel && !o_lk.from_replay && !o_lk.from_retry
-      && (o_lk.kind != LK_FIXUP);
-  assign o_retry_retire = o_valid && o_lk.from_retry;
+      && (o_lk.kind != LK_FIXUP) && (o_lk.kind != LK_MAINT);
+  assign o_retry_retire = o_valid && o_lk.from_retry && (o_lk.kind != LK_MAINT);
   assign o_retry_retire_pop = !o_cancel;
+  assign o_park_push = o_valid && o_cancel && !o_lk.from_replay && !o_lk.from_retry
+      && (o_lk.kind == LK_MAINT);
+  assign o_park_retire = o_valid && o_lk.from_retry && (o_lk.kind == LK_MAINT);
 
   assign o_retire_valid = o_valid && o_lk.from_replay;
   // a replay that re-arms its line entry stays at the head of the list

@@ -249,6 +249,8 @@ module bdz_tag_pipe
   logic                                    e_retry_push;
   logic                                    e_retry_retire;
   logic                                    e_retry_retire_pop;
+  logic                                    e_park_push;
+  logic                                    e_park_retire;
   logic                                    e_evict_ok;
   logic                                    e_alloc_valid;
   mt_alloc_t                               e_alloc;
@@ -335,6 +337,10 @@ module bdz_tag_pipe
   logic    retry_empty;
   logic    retry_empty_nxt;
   logic    retry_has_maint;
+  logic    park_valid;
+  lookup_t park_head;
+  logic    park_issue;
+  logic    park_empty;
 
   bdz_tag_retry u_retry (
       .i_clk        (i_clk),
@@ -350,6 +356,12 @@ module bdz_tag_pipe
       .o_match      (retry_match),
       .o_empty      (retry_empty),
       .o_empty_nxt  (retry_empty_nxt),
+      .i_park       (e_park_push),
+      .o_park_valid (park_valid),
+      .o_park_head  (park_head),
+      .i_park_issue (park_issue),
+      .i_park_retire(e_park_retire),
+      .o_park_empty (park_empty),
       .o_has_maint  (retry_has_maint)
   );
 
@@ -386,6 +398,10 @@ module bdz_tag_pipe
       .i_maint           (i_maint),
       .i_maint_owed      (ub_maint_drain),
       .o_maint_drain     (maint_drain),
+      .i_park_valid      (park_valid),
+      .i_park_head       (park_head),
+      .i_park_empty      (park_empty),
+      .o_park_issue      (park_issue),
       .i_inst_valid      (i_blk_ret_valid),
       .i_inst_maint      (inst_maint),
       .i_inst_set        (inst_set),
@@ -890,6 +906,8 @@ module bdz_tag_pipe
       .o_retry_push      (e_retry_push),
       .o_retry_retire    (e_retry_retire),
       .o_retry_retire_pop(e_retry_retire_pop),
+      .o_park_push       (e_park_push),
+      .o_park_retire     (e_park_retire),
       .o_evict_ok        (e_evict_ok),
       .o_rowwr_ok        (e_rowwr_ok),
       .o_pf_slot_ok      (e_pf_slot_ok),

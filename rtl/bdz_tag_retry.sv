@@ -25,7 +25,15 @@ module bdz_tag_retry
 
     output logic o_empty,
     output logic o_empty_nxt,
-    output logic o_has_maint
+
+    // maintenance park, issued again only in maintenance turns
+    input  logic    i_park,
+    output logic    o_park_valid,
+    output lookup_t o_park_head,
+    input  logic    i_park_issue,
+    input  logic    i_park_retire,
+    output logic    o_park_empty,
+    output logic    o_has_maint
 );
 
   localparam int IDX_W = $clog2(RETRY_DEPTH);
@@ -83,11 +91,9 @@ module bdz_tag_retry
   logic                   push_same_r;
 
   always_comb begin
-    o_has_maint = 1'b0;
     for (int i = 0; i < RETRY_DEPTH; i++) begin
       live[i] = (IDX_W'(i - int'(head_r)) < count_r[IDX_W-1:0]) || (count_r == COUNT_W'(RETRY_DEPTH));
       match_vec[i] = live[i] && !entry_r[i].by_way && (entry_r[i].sb == i_match_sb);
-      if (live[i] && (entry_r[i].kind == LK_MAINT)) o_has_maint = 1'b1;
     end
   end
 
@@ -108,6 +114,54 @@ module bdz_tag_retry
   assign o_match = ((match_vec_r & live) != '0) || (push_r && push_same_r);
 
   // ===========================================================================
+  // Maintenance park
+  // ===========================================================================
+
+  // Four places cover S0 to S3, because the maintenance unit's lookups are
+  // taken only while the park is empty. Host lookups are not matched against
+  // it, since a clean and an access to one superblock may go in either order.
+  localparam int PARK_DEPTH = 4;
+  localparam int PARK_IDX_W = $clog2(PARK_DEPTH);
+  localparam int PARK_COUNT_W = $clog2(PARK_DEPTH + 1);
+
+  lookup_t [  PARK_DEPTH-1:0] park_r;
+  logic    [  PARK_IDX_W-1:0] park_head_r;
+  logic    [  PARK_IDX_W-1:0] park_tail_r;
+  logic    [PARK_COUNT_W-1:0] park_count_r;
+  logic                       park_inflight_r;
+  logic                       park_pop;
+
+  assign park_pop = i_park_retire && i_retire_pop;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      park_head_r     <= '0;
+      park_tail_r     <= '0;
+      park_count_r    <= '0;
+      park_inflight_r <= 1'b0;
+    end else begin
+      park_count_r <= park_count_r + PARK_COUNT_W'(i_park) - PARK_COUNT_W'(park_pop);
+      if (i_park) park_tail_r <= park_tail_r + PARK_IDX_W'(1);
+      if (park_pop) park_head_r <= park_head_r + PARK_IDX_W'(1);
+      if (i_park_issue) park_inflight_r <= 1'b1;
+      else if (i_park_retire) park_inflight_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_park) begin
+      park_r[park_tail_r]             <= i_push_lookup;
+      park_r[park_tail_r].from_replay <= 1'b0;
+      park_r[park_tail_r].from_retry  <= 1'b1;
+    end
+  end
+
+  assign o_park_valid = (park_count_r != '0) && !park_inflight_r;
+  assign o_park_head  = park_r[park_head_r];
+  assign o_park_empty = (park_count_r == '0);
+  assign o_has_maint  = (park_count_r != '0);
+
+  // ===========================================================================
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
@@ -120,6 +174,25 @@ module bdz_tag_retry
 
   a_retire_inflight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_retire |-> inflight_r);
+
+  // the park takes only maintenance lookups, and never more than it holds
+  a_park_maint :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_park |-> (i_push_lookup.kind == LK_MAINT) && !i_push);
+
+  a_park_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_park |-> (int'(park_count_r) < PARK_DEPTH));
+
+  a_park_issue_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_park_issue |-> o_park_valid);
+
+  a_park_retire_inflight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_park_retire |-> park_inflight_r);
+
+  a_queue_no_maint :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_push |-> (i_push_lookup.kind != LK_MAINT));
 `endif
 
 endmodule
