@@ -511,6 +511,7 @@ const std::vector<TestEntry>& test_list() {
     for (const TestEntry& entry : tag_pipe_tests()) list.push_back(entry);
     for (const TestEntry& entry : dr27_tests()) list.push_back(entry);
     for (const TestEntry& entry : dr32_tests()) list.push_back(entry);
+    for (const TestEntry& entry : clean_share_tests()) list.push_back(entry);
     for (const TestEntry& entry : dt_review_tests()) list.push_back(entry);
     for (const TestEntry& entry : dt_line_tests()) list.push_back(entry);
     for (const TestEntry& entry : dt_perf_tests()) list.push_back(entry);

@@ -23,6 +23,7 @@ const std::vector<TestEntry>& model_tests();
 const std::vector<TestEntry>& tag_pipe_tests();
 const std::vector<TestEntry>& dr27_tests();
 const std::vector<TestEntry>& dr32_tests();
+const std::vector<TestEntry>& clean_share_tests();
 const std::vector<TestEntry>& dt_review_tests();
 const std::vector<TestEntry>& dt_line_tests();
 const std::vector<TestEntry>& dt_perf_tests();
