@@ -681,7 +681,7 @@ Case                        Action
 line owned, lookup is not   join the owner's list (any set, hit or not)
 a replay or fix-up
 line not holding the set,   take a free line entry as owner and join its list
-no owner                    first, or park in the retry queue if none is free
+no owner                    first, or be parked if none is free
 replay of a line entry's    performed as usual when the line now holds its set,
 waiter                      otherwise popped and joined again behind the pass
 ==========================  ====================================================

@@ -837,8 +837,9 @@ the owner of the line and becomes the first waiter in its list. Every later
 lookup of a line that has an owner joins the owner's list in arrival order,
 whether it is a line hit or not. Only the replays and fix-up lookups of the
 tracker entries that own a superblock, set or way of the set that the line
-holds are performed on the line instead. A lookup that needs a line entry or
-a wait node when none is free is parked in the retry queue (C25).
+holds are performed on the line instead. A host lookup that needs a line
+entry or a wait node when none is free is parked in the retry queue (C25),
+and a maintenance lookup waits for a later turn (section 8.4).
 
 A line entry fills its line in the steps below.
 
@@ -1014,9 +1015,10 @@ C23   Host holding RREADY or        only that port's responses wait (3.5)
 C24   Far port holding a READY low  that slice's far requests wait, and when its far request
                                     queue is full the slice stops admitting requests. The
                                     other slice is not affected
-C25   Miss tracker or wait store    the slice stops admitting new requests, and lookups in
-      full                          flight that need an entry retry ahead of new input, in
-                                    order per superblock
+C25   Miss tracker or wait store    the slice stops admitting new requests, and host lookups
+      full                          in flight that need an entry retry ahead of new input, in
+                                    order per superblock. Maintenance lookups wait for a
+                                    later turn (8.4)
 C26   Requests to two sets that     each request waits on the line in arrival order and is
       share one tag-cache line      performed in the pass of its own set (5.9). The order
                                     between the two sets is free, and after each install
@@ -1295,8 +1297,9 @@ to issue, and a kept turn then leaves the slice open. Kept turns are not
 dropped when a command ends, and the first lookups of the next command serve
 them. Maintenance therefore takes at most ceil(n / 8) + 2 turns in any n
 consecutive cycles while host requests wait. A maintenance lookup that is
-short of a tracker entry, a wait node or an eviction credit is parked and
-re-issued like a host lookup (section 10.2), outside its turns.
+short of a tracker entry, a wait node, an eviction credit or a line entry is
+kept by its slice and issued again in a later turn, so it takes no slot
+outside the turns, and host requests are admitted while it waits.
 
 Each entry of the tag update buffer that a maintenance lookup opens must later
 be written to the tag RAM, and maintenance pays for that write with a turn
@@ -1590,11 +1593,11 @@ The terms are derived as follows.
   maintenance turns with rounding add 19. Besides those two, maintenance and
   its owed drains take at most one cycle in eight of the wait (section 8.4),
   so under lookups that each need a drain, host lookups get seven slots in 16
-  cycles. T_SLOT does not count a retry re-issued while it waits for a
-  resource, a maintenance lookup parked during the wait, a replay cancelled
-  behind another and replayed again, a fix-up lookup after a far-memory
-  error, or the second cycle of a bypass that also writes back a corrected
-  tag entry.
+  cycles. Retries are host lookups only, because maintenance keeps a lookup
+  that is short of a resource for a later turn. T_SLOT does not count a retry
+  re-issued while it waits for a resource, a replay cancelled behind another
+  and replayed again, a fix-up lookup after a far-memory error, or the second
+  cycle of a bypass that also writes back a corrected tag entry.
 - T_REL bounds the release of an admitted write. The longest case is a
   partial write of an absent sector that waits for two owners, a far fetch and
   its WR.

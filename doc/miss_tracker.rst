@@ -643,7 +643,7 @@ is cancelled and retried as above.
 A VICTIM entry is marked when it is valid and not done in a cycle in which
 ``i_maint_mark`` is high, and the mark is seen from the next cycle. The slice
 holds ``i_maint_mark`` high while a maintenance lookup is being handed over
-or is in its pipeline or retry queue. The mark makes a command wait for
+or is in its pipeline or maintenance park. The mark makes a command wait for
 victims whose write-backs may hold data written before the command, because
 a walk no longer finds such a superblock in the tags. The mark is cleared
 when the victim is done.

@@ -613,6 +613,14 @@ clean_dirty_read_share            ports 0 to 3 read sector 1 of clean superblock
                                   n - ceil(n / 8) - 2 lookups and their rate without the
                                   clean less four per walk lookup. Prints RD and ACT per
                                   cycle of the slice's channels
+clean_dirty_slice_share           default build, power-down and self-refresh off. Ports 0
+                                  to 3 keep 32 one-sector read hits open over resident
+                                  superblocks of slice 0, which runs f lookups per cycle
+                                  alone, while a range clean walks 1,200 superblocks, one
+                                  dirty sector in each of those in slice 0. From the
+                                  command until the tag RAMs hold no cleaned entry dirty,
+                                  the reads must keep f x (n - ceil(n / 8) - 2) lookups
+                                  (8.4), and none may miss
 dr19_tag_ue_write_release         double-bit tag injection, a write whose lookup finds it
                                   (BRESP SLVERR, dirty data of the way lost), then a write
                                   and reads of the sector, which must complete. Checks
@@ -882,9 +890,9 @@ cov_retry_hit                     two range cleans with far writes held, each ov
                                   superblocks of 32 dirty sectors, two of one dirty sector
                                   and a superblock X with four dirty sectors, while every
                                   port reads the sectors of X. The clean of X finds no
-                                  eviction place and is parked, and the reads behind it
-                                  are re-issued as hits (c_retry_hit). Each clean must
-                                  complete and cover the writes acknowledged before it
+                                  eviction place and waits for a later turn while the
+                                  reads of X hit. Each clean must complete and cover the
+                                  writes acknowledged before it
 regs_fields                       the reset value of every register of section 13.3 and
                                   of the timings of section 11.3, every read-write field
                                   written with four patterns, all 16 strobe patterns on
@@ -1506,10 +1514,8 @@ hit never is, or when a lookup of its superblock is already parked there.
 Router admission closes while fewer than 10 entries or 6 wait nodes are free,
 and while the queue holds a lookup. A re-issued hit (c_retry_hit) therefore
 needs a host access to a superblock in the three cycles after a lookup of
-that superblock is parked. No test set this up, and the run of make coverage
-on this release did not reach it. cov_retry_hit parks the clean lookup of a
-superblock for want of an eviction queue place, with reads of that
-superblock behind it.
+that superblock is parked. No test sets this up, and c_retry_hit is not
+reached (12.8).
 
 The corner cases of the requirements have the directed tests of section 3.1,
 except refresh falling due inside a long row-hit stream, which only the
@@ -2741,26 +2747,7 @@ now keeps its border. A run without timing does not use the slack.
 The README lists each known issue in one line. This section gives the
 longer account of each.
 
-12.1 Host share under a clean of dirty superblocks
---------------------------------------------------
-
-A clean lookup of a dirty superblock needs a tracker entry and one of the two
-places of the eviction queue. A lookup that finds neither is parked in the
-retry queue, and router admission stays closed while the retry queue holds
-an entry, so the parked lookup is re-issued every four cycles outside the
-maintenance turns until write-backs free a place. clean_dirty_read_share
-reads clean superblocks in ways 1 to 3 from four ports while a range clean
-walks 32 dirty superblocks of way 0 per slice. The host's read hits fall from
-0.675 and 0.721 per cycle to 0.251 and 0.330, against a floor of 418 hits in
-809 cycles from the slot share of specification section 8.4.
-dr34_clean_merge_host_entries fails on the same effect. T_SLOT (specification
-10.2) does not count a maintenance lookup parked during the wait, so the
-completion bound of section 10 is not shown for a request that meets such a
-clean. The lookup completes once far memory acknowledges the write-backs
-ahead of it. A fix would keep a clean lookup that is short of an eviction
-place with the maintenance unit, to be issued again in a later turn.
-
-12.2 Maintenance turns held past eight cycles
+12.1 Maintenance turns held past eight cycles
 ---------------------------------------------
 
 dr27_turn_pending_full_s0 was written to keep every S0 slot busy with host
@@ -2773,19 +2760,18 @@ count while two turns are kept is checked by the tag pipeline's assertions
 protocol model reaches two kept turns but never a third turn falling due,
 so turning its MAINT_COUNT_STOPS switch off reports nothing.
 
-12.3 Slot bound
+12.2 Slot bound
 ---------------
 
 T_SLOT of specification section 10.2 was derived again from the design's
 retry, replay, drain and turn rates after review finding DR-33 (763 cycles).
 No test fills the wait store and the retry queue behind one port-queue head,
 so the figure is derived and not measured. The bound leaves out a retry
-re-issued while it waits for a resource, a maintenance lookup parked during
-the wait (12.1), replays cancelled behind a re-arm, fix-ups after far-memory
-errors and the second cycle of a bypass that also writes back a corrected
-tag.
+re-issued while it waits for a resource, replays cancelled behind a re-arm,
+fix-ups after far-memory errors and the second cycle of a bypass that also
+writes back a corrected tag.
 
-12.4 Fill write bound
+12.3 Fill write bound
 ---------------------
 
 The 64-cycle bound of the fill write (specification section 5.7) has two
@@ -2802,7 +2788,7 @@ instead of 18.3 (miss_stream_activates). The rule that PREA and SRE come
 only after two cycles without a hold (specification 11.6) is checked by the
 channel bench (chan_hold_rise_sre), not by the top-level testbench.
 
-12.5 Completion bounds
+12.4 Completion bounds
 ----------------------
 
 The joint bound of specification section 10.4 is 35 to 100 times the longest
@@ -2818,7 +2804,7 @@ none of their read hits is held to T_HIT. The watchdog also stops a run after
 100,000 cycles with no host response while requests are open, a limit of its
 own.
 
-12.6 Proofs
+12.5 Proofs
 -----------
 
 The proofs of the miss tracker, host order table, far manager, far write
@@ -2833,7 +2819,7 @@ write behind an earlier far read of its sector is exercised only by
 model_m6_far_write_hold, and the far write proof takes the list of open
 reads as free inputs.
 
-12.7 Reference model
+12.6 Reference model
 --------------------
 
 Four exemptions remain (section 1.5): late_request, ways_changed,
@@ -2848,7 +2834,7 @@ with an earlier AW holds it poisoned. The testbench does not pass writes of
 the timing registers to the DRAM models, so a test that changes timings sets
 the models itself.
 
-12.8 Gate-level runs
+12.7 Gate-level runs
 --------------------
 
 The full-size netlist of make synth is flat, so it has no tag update buffer
@@ -2860,22 +2846,27 @@ synth-small, which keeps the RAM wrappers and the update buffers as modules.
 That netlist keeps no channel scheduler either, so gls-rand prints the T_CH
 check as skipped too. The gate-level runs are without timing.
 
-12.9 Coverage, models and runners
+12.8 Coverage, models and runners
 ---------------------------------
 
 Coverage is measured with shorter runs of three long tests
 (dv/coverage/short_runs.txt), and continuous assignments are not measured by
-the tool. cov_retry_hit reaches c_retry_hit only through the sizes of the
-eviction queue and buffer. The pipeline protocol model cannot reach review
-finding DR-21 at four requests, so that rule is covered by its directed test
-only. Of the protocol models' faults run by make model-faults, DR-02, DR-03,
+the tool. No test reaches c_retry_hit, a host lookup re-issued from the
+retry queue that hits (section 4). Maintenance lookups wait for a later turn
+instead of the retry queue, so the reads of cov_retry_hit are not held behind
+its parked clean, and a host lookup of a resident superblock is parked only
+when the tracker or the wait store runs short inside the admission margins.
+The pipeline protocol model parks a maintenance lookup that is short of a
+tracker entry in its retry queue, unlike the design, which keeps it for a
+later turn. The pipeline protocol model cannot reach review finding DR-21 at
+four requests, so that rule is covered by its directed test only. Of the protocol models' faults run by make model-faults, DR-02, DR-03,
 P3 and P4 are caught by an assertion, the far-port check or the watchdog,
 not by the data check of their case. A test's limit counts the processor
 time of its process tree, sampled every 5 s, so a run that ends between two
 samples can pass over its limit.
 
-12.10 Design limits
--------------------
+12.9 Design limits
+------------------
 
 The read return buffers of the channel schedulers are not clock-gated in
 power-down and self-refresh, because elaboration treats the clock-gate
