@@ -257,11 +257,11 @@ DR-33  T_SLOT (448) assumed one host slot  bound       T_SLOT is derived again f
        turns add slots, so a head behind               testbench's bounds use the new      top-level test uses the new T_SLOT
        W_S + R_Q + 3 write-hit lookups                 formula.
        waits 450 cycles or more.
-DR-34  The specification said that every   minor       Specification 8.4 now states the    dr34_clean_merge_host_entries: fails
-       tag entry a maintenance lookup                  design's rule: only entries that a  (README known issues). The merge
-       changes is paid for by an empty                 maintenance lookup opens are owed,  case is reached once per slice, and
-       turn. The design counts only                    and merges make the walk faster,    the host share is lost to parked
-       update-buffer entries that                      up to one lookup in eight.          clean lookups
+DR-34  The specification said that every   minor       Specification 8.4 now states the    dr34_clean_merge_host_entries:
+       tag entry a maintenance lookup                  design's rule: only entries that a  passes. The merge case is reached
+       changes is paid for by an empty                 maintenance lookup opens are owed,  once in slice 0 and four times in
+       turn. The design counts only                    and merges make the walk faster,    slice 1
+       update-buffer entries that                      up to one lookup in eight.
        maintenance opens, so a clean that
        merges into a host entry gets two
        lookups in 16 slots.
@@ -304,8 +304,8 @@ DT-4   Two sets that share a line switch   hang        Every waiter of the insta
        fill waits for an owner that the                start a fill, and the line-fill     against three
        previous one created.                           wait is part of the completion
                                                        bound.
-DT-5   A whole-cache clean misses the      target      The install and replays of a        dt5_clean_under_reads: fails, 1,309
-       line at each walk lookup, and the               walk's fill take maintenance        and 1,351 host lookups against a
+DT-5   A whole-cache clean misses the      target      The install and replays of a        dt5_clean_under_reads: passes, 1,812
+       line at each walk lookup, and the               walk's fill take maintenance        and 1,975 host lookups against a
        install and replay take slots                   turns, and host installs are        floor of 1,749
        outside the maintenance turns.                  counted in T_SLOT.
 DT-6   Writing every home takes about      minor       Specification 9.2 states the        dt6_init_time: fails, 124 homes
