@@ -3,9 +3,11 @@
 // =============================================================================
 
 #include <algorithm>
+#include <array>
 #include <cmath>
 #include <cstdint>
 #include <cstdio>
+#include <deque>
 #include <map>
 #include <string>
 #include <utility>
@@ -373,10 +375,12 @@ int dt3_next_line_throttle(Env& env) {
 // =============================================================================
 
 // Ports 0 and 1 read resident data of two sets that share a line, as fast as
-// they can. After an install every waiter of the installed set is performed
-// before the other set may fill the line, so a read sees at most the fill in
-// progress at its lookup, the other set's fill and its own (three block
-// reads after its address handshake). Read-only lines are never written back.
+// they can. A read waits for at most the other set's fill and its own once it
+// has joined the line's list. Its lookup is not seen, so the count starts at
+// its address handshake and allows one more fill, begun before the lookup.
+// It ends at the block RD of the last fill of the read's own set that comes
+// before the read's data request, and a later fill of the other set is not
+// waited for. Read-only lines are never written back.
 int dt4_two_sets_one_line(Env& env) {
   Geometry geometry;
   if (!dt_begin(env, geometry)) return env.finish();
@@ -398,6 +402,32 @@ int dt4_two_sets_one_line(Env& env) {
   settle(env);
 
   BlockWatch watch(env, geometry);
+  if (!env.checker().check(ChannelProbe::active != nullptr, "no channel probe, so the data "
+                           "requests of the reads are not seen"))
+    return env.finish();
+
+  // data request of each read, taken in order per sector
+  const std::array<Placement, 2> places = {place(sbs[0], env.set_w()),
+                                           place(sbs[1], env.set_w())};
+  std::array<std::vector<int64_t>, 2> requested;
+  std::array<std::array<std::deque<unsigned>, SECTORS_PER_SB>, 2> unmatched;
+  auto saved_request = ChannelProbe::active->on_request;
+  ChannelProbe::active->on_request = [&](unsigned channel, bool write, unsigned bank,
+                                         unsigned row, unsigned col) {
+    if (saved_request) saved_request(channel, write, bank, row, col);
+    for (unsigned port = 0; port < 2 && !write; ++port) {
+      const Placement& where = places[port];
+      bool ours = channel == where.channel && col < SECTORS_PER_SB;
+      bool in_way = false;
+      for (unsigned way = 0; way < WAYS; ++way)
+        in_way = in_way || (bank == where.bank(way) && row == where.row(way));
+      ours = ours && in_way && !unmatched[port][col].empty();
+      if (!ours) continue;
+      requested[port][unmatched[port][col].front()] = env.cycle();
+      unmatched[port][col].pop_front();
+    }
+  };
+
   const LineCounters before = line_counters(env);
   const int64_t start = env.cycle();
   std::array<std::vector<TxnPtr>, 2> reads;
@@ -409,6 +439,8 @@ int dt4_two_sets_one_line(Env& env) {
                                   uint8_t(index % 16));
         env.submit(port, read);
         reads[port].push_back(read);
+        requested[port].push_back(-1);
+        unmatched[port][index % 32].push_back(index);
       }
   };
   env.run_until([&] { return reads[0].size() == REQUESTS && reads[1].size() == REQUESTS; },
@@ -417,36 +449,55 @@ int dt4_two_sets_one_line(Env& env) {
   wait_all(env, reads[0], 200000, "the stream of the first set");
   wait_all(env, reads[1], 200000, "the stream of the second set");
   settle(env);
+  ChannelProbe::active->on_request = saved_request;
   const LineCounters delta = line_counters(env) - before;
   check_block_counts(env, watch, delta, start, "dt4_two_sets_one_line");
 
-  // fills of the line, in order
+  // fills of the line in order, by block RD request
   std::vector<std::pair<int64_t, unsigned>> fills;
   for (const BlockWatch::Command& command : watch.commands())
-    if (!command.request && !command.write && command.slice == SLICE &&
+    if (command.request && !command.write && command.slice == SLICE &&
         (command.set == sets[0] || command.set == sets[1]))
       fills.emplace_back(command.cycle, command.set == sets[1]);
+  env.checker().check(watch.requests_seen() && !fills.empty(), "no block RD request of the "
+                      "line was seen");
   unsigned switches = 0;
   for (size_t index = 1; index < fills.size(); ++index)
     switches += fills[index].second != fills[index - 1].second;
 
-  unsigned most_fills = 0;
+  // fills waited for by each read
+  std::array<unsigned, 5> spread{};
+  unsigned most_fills = 0, lost = 0;
   int64_t  longest    = 0;
-  for (const auto& list : reads)
-    for (const TxnPtr& read : list) {
+  for (unsigned port = 0; port < 2; ++port)
+    for (unsigned index = 0; index < REQUESTS; ++index) {
+      const TxnPtr& read = reads[port][index];
+      const int64_t data = requested[port][index];
+      longest = std::max(longest, latency(read));
+      if (data < read->addr_cycle) {
+        ++lost;
+        continue;
+      }
+      int64_t own = -1;
+      for (const auto& fill : fills)
+        if (fill.second == port && fill.first <= data) own = fill.first;
       unsigned seen = 0;
       for (const auto& fill : fills)
-        seen += fill.first > read->addr_cycle && fill.first < read->done_cycle;
+        seen += fill.first > read->addr_cycle && fill.first <= own;
+      ++spread[std::min<unsigned>(seen, 4)];
       most_fills = std::max(most_fills, seen);
-      longest    = std::max(longest, latency(read));
     }
-  std::printf("dt4_two_sets_one_line: %u reads, %zu line fills (%.3f per read), %u switches, at "
-              "most %u fills during one read, longest read %lld cycles, measured by make test\n",
+  std::printf("dt4_two_sets_one_line: %u reads, %zu line fills (%.3f per read), %u switches, "
+              "reads that waited for 0, 1, 2, 3 and 4 or more fills: %u, %u, %u, %u, %u, "
+              "longest read %lld cycles, measured by make test\n",
               2 * REQUESTS, fills.size(), double(fills.size()) / (2 * REQUESTS), switches,
-              most_fills, static_cast<long long>(longest));
+              spread[0], spread[1], spread[2], spread[3], spread[4],
+              static_cast<long long>(longest));
+  env.checker().check(lost == 0, "%u reads had no data request seen after their address "
+                      "handshake", lost);
   env.checker().check(switches >= 10, "the line switched sets only %u times", switches);
-  env.checker().check(most_fills <= 3, "a read saw %u fills of its line, at most 3 expected",
-                      most_fills);
+  env.checker().check(most_fills <= 3, "a read waited for %u fills of its line, at most 3 "
+                      "expected", most_fills);
   env.checker().check(watch.count(true, SLICE, sets[0], start) + 
                           watch.count(true, SLICE, sets[1], start) == 0,
                       "a line that served only reads was written back");
