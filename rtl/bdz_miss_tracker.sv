@@ -169,6 +169,8 @@ module bdz_miss_tracker
   logic     [  NODES-1:0][   NODE_W-1:0] link;
   logic     [  NODES-1:0]                node_free;
   logic     [ NODE_W-1:0]                join_node;
+  logic     [ NODE_W-1:0]                rejoin_after;
+  logic                                  rejoin_head;
   logic                                  maint_waiting;
 
   logic     [ENTRIES-1:0]                free_now;
@@ -454,6 +456,7 @@ module bdz_miss_tracker
       .i_join_node     (join_node),
       .i_pop_valid     (i_pop_valid),
       .i_pop_id        (i_pop_id),
+      .i_rejoin_head   (rejoin_head),
       .i_rearm_valid   (i_line_alloc_valid && i_line_alloc.rearm),
       .i_rearm_id      (i_line_alloc.id),
       .o_sel           (o_sel),
@@ -628,6 +631,8 @@ module bdz_miss_tracker
       .i_pop_id       (i_pop_id),
       .i_pop_node     (i_pop_node),
       .i_pop_maint    (i_pop_maint),
+      .i_rejoin_after (rejoin_after),
+      .i_rejoin_head  (rejoin_head),
       .o_join_vec     (join_vec),
       .o_pop_vec      (pop_vec),
       .o_listed       (listed),
@@ -719,6 +724,8 @@ module bdz_miss_tracker
         .i_join_node        (join_node),
         .i_pop_all          (pop_vec),
         .i_pop_node         (i_pop_node),
+        .o_rejoin_after     (rejoin_after),
+        .o_rejoin_head      (rejoin_head),
         .i_sel_hold         ((s2_valid_r && s2_replay_r) ? s2_sel_r[ENTRIES-1:LINE_BASE] : '0),
         .i_data_valid       (valid_r),
         .i_data_set         (set_r),
@@ -750,9 +757,11 @@ module bdz_miss_tracker
 
     assign o_rp_turn = o_rp_valid && line_turn;
   end else begin : g_no_line
-    assign table_state = entry_state;
-    assign live        = '0;
-    assign run_tail    = tail;
+    assign table_state  = entry_state;
+    assign live         = '0;
+    assign run_tail     = tail;
+    assign rejoin_after = '0;
+    assign rejoin_head  = 1'b0;
     logic unused_line;
     assign unused_line = ^{i_line_alloc, i_line_dirty_valid, i_line_dirty_id, i_line_rd_take,
                            i_line_rd_done_valid, i_line_rd_done_id, i_line_inst_valid,

@@ -40,6 +40,10 @@ module bdz_mt_line
     // line entries that the outcome stage selects for a replay
     input logic        [  LINES-1:0] i_sel_hold,
 
+    // place of a waiter of the pass that is joined again
+    output logic [NODE_W-1:0] o_rejoin_after,
+    output logic              o_rejoin_head,
+
     // data entries and their allocations of this cycle
     input logic [  ENTRIES-1:0]                i_data_valid,
     input logic [  ENTRIES-1:0][SET_W_MAX-1:0] i_data_set,
@@ -150,6 +154,7 @@ module bdz_mt_line
   logic       [LINES-1:0]                rd_taken_r;
   logic       [LINES-1:0]                old_owned_r;
   logic       [LINES-1:0][   NODE_W-1:0] pass_end_r;
+  logic       [LINES-1:0][   NODE_W-1:0] rejoin_at_r;
   logic       [LINES-1:0]                pass_over_r;
 
   logic       [LINES-1:0]                alloc_vec;
@@ -398,6 +403,30 @@ module bdz_mt_line
   assign o_fetch       = fetch_r;
 
   // ===========================================================================
+  // Waiters of the pass joined again
+  // ===========================================================================
+
+  // A waiter of the pass that finds the line holding another set is linked
+  // in behind the pass end, or behind the pass waiter placed there last,
+  // rather than at the tail. Lookups that joined during the pass are already
+  // at the tail, and the pass must stay ahead of them to keep each set in
+  // arrival order.
+  logic [LINES-1:0] rejoin_vec;
+  logic [LINES-1:0] rejoin_at_pop;
+
+  always_comb begin
+    rejoin_vec     = join_vec & pop_vec;
+    o_rejoin_after = '0;
+    for (int b = 0; b < LINES; b++) begin
+      if (pop_vec[b]) o_rejoin_after = o_rejoin_after | rejoin_at_r[b];
+      rejoin_at_pop[b] = pop_vec[b] && (rejoin_at_r[b] == i_pop_node);
+    end
+  end
+
+  // the popped head is the place, so the joined node becomes the head
+  assign o_rejoin_head = rejoin_at_pop != '0;
+
+  // ===========================================================================
   // Steps
   // ===========================================================================
 
@@ -453,6 +482,8 @@ module bdz_mt_line
   always_ff @(posedge i_clk) begin
     for (int b = 0; b < LINES; b++) begin
       if (inst_vec[b]) pass_end_r[b] <= join_vec[b] ? i_join_node : tail[b];
+      if (inst_vec[b]) rejoin_at_r[b] <= join_vec[b] ? i_join_node : tail[b];
+      if (rejoin_vec[b]) rejoin_at_r[b] <= i_join_node;
       if (new_vec[b]) line_r[b] <= line_index(i_alloc.set);
       if (alloc_vec[b]) begin
         target_r[b]    <= i_alloc.set;
@@ -529,10 +560,12 @@ module bdz_mt_line
   logic [LINES-1:0] fill_open;
   logic [LINES-1:0] old_held;
   logic [LINES-1:0] fetching;
+  logic [LINES-1:0] in_pass;
 
   always_comb begin
     for (int b = 0; b < LINES; b++) begin
       fetching[b] = step_r[b] == LN_FETCH;
+      in_pass[b] = step_r[b] == LN_PASS;
       fill_open[b] = valid_r[b] && old_valid_r[b] && ((step_r[b] == LN_READ)
           || (step_r[b] == LN_FETCH));
       old_held[b] = set_owned(i_data_valid, i_data_set, old_set_r[b]) ||
@@ -629,6 +662,10 @@ module bdz_mt_line
   a_line_rejoin :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_join_all[BASE-1:0] & i_pop_all[BASE-1:0]) == '0);
+
+  a_line_rejoin_in_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (rejoin_vec & ~(valid_r & in_pass & ~pass_over_r)) == '0);
 
   a_line_free_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_listed & ~valid_r) == '0);

@@ -45,6 +45,7 @@ module bdz_mt_sel
     input logic      [ NODE_W-1:0] i_join_node,
     input logic                    i_pop_valid,
     input logic      [   MT_W-1:0] i_pop_id,
+    input logic                    i_rejoin_head,
     input logic                    i_rearm_valid,
     input logic      [   MT_W-1:0] i_rearm_id,
 
@@ -177,7 +178,7 @@ module bdz_mt_sel
       end
       // a line waiter of another set popped and joined again
       if (LINES_ON && joined && popped) begin
-        cand_fwd[c].head       = cand_single[c] ? i_join_node : cand_head_next[c];
+        cand_fwd[c].head       = i_rejoin_head ? i_join_node : cand_head_next[c];
         cand_fwd[c].list_empty = 1'b0;
       end
     end

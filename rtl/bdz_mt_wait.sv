@@ -22,6 +22,9 @@ module bdz_mt_wait
     input logic       [  MT_W-1:0] i_pop_id,
     input logic       [NODE_W-1:0] i_pop_node,
     input logic                    i_pop_maint,
+    // place of a line waiter joined again, and whether it is the popped head
+    input logic       [NODE_W-1:0] i_rejoin_after,
+    input logic                    i_rejoin_head,
 
     // entries that this cycle's join and pop name
     output logic [ENTRIES-1:0] o_join_vec,
@@ -62,7 +65,6 @@ module bdz_mt_wait
   logic [  NODES-1:0]              node_free_r;
   logic [ENTRIES-1:0]              listed;
   logic [ENTRIES-1:0]              single;
-  logic [ENTRIES-1:0]              two_listed;
 
   // entries of the join and the pop
   logic [ENTRIES-1:0]              join_dec;
@@ -161,6 +163,17 @@ module bdz_mt_wait
 
   assign join_listed = (join_dec & listed) != '0;
 
+  // A line waiter popped and joined again in one cycle is linked in behind
+  // i_rejoin_after, which need not be the tail.
+  logic              rejoin;
+  logic              rejoin_tail;
+  logic              rejoin_second;
+  logic [NODE_W-1:0] join_link;
+
+  assign rejoin      = REJOIN && ((join_vec & pop_vec) != '0);
+  assign rejoin_tail = i_rejoin_after == join_tail;
+  assign join_link   = rejoin ? i_rejoin_after : join_tail;
+
   bdz_onehot_mux #(
       .N(ENTRIES),
       .W(NODE_W)
@@ -203,7 +216,6 @@ module bdz_mt_wait
       count_down[e] = count_r[e] - COUNT_W'(1);
       listed[e]     = count_r[e] != '0;
       single[e]     = count_r[e] == COUNT_W'(1);
-      two_listed[e] = count_r[e] == COUNT_W'(2);
     end
   end
 
@@ -242,22 +254,27 @@ module bdz_mt_wait
       .o_data (pop_head_next)
   );
 
-  assign pop_third = next_r[pop_head_next];
+  assign pop_third     = next_r[pop_head_next];
+  assign rejoin_second = i_rejoin_after == pop_head_next;
 
   always_ff @(posedge i_clk) begin
     for (int e = 0; e < ENTRIES; e++) begin
-      if (join_vec[e]) tail_r[e] <= join_node;
+      if (join_vec[e] && (!rejoin || rejoin_tail)) tail_r[e] <= join_node;
       if (join_vec[e] && !listed[e]) head_r[e] <= join_node;
       if (join_vec[e] && single[e]) head_next_r[e] <= join_node;
       if (pop_vec[e]) head_r[e] <= pop_head_next;
       if (pop_vec[e]) head_next_r[e] <= pop_third;
-      // A pop and a join of one list in one cycle: the joined node becomes
-      // the head of a single list, or the successor of the head of two,
-      // because its link is written only at this edge.
-      if (REJOIN && join_vec[e] && pop_vec[e] && single[e]) head_r[e] <= join_node;
-      if (REJOIN && join_vec[e] && pop_vec[e] && two_listed[e]) head_next_r[e] <= join_node;
+      // A node joined behind the new head becomes its successor, and one
+      // joined behind the popped head becomes the head itself, because the
+      // links are written only at this edge.
+      if (rejoin && pop_vec[e] && rejoin_second) head_next_r[e] <= join_node;
+      if (rejoin && pop_vec[e] && i_rejoin_head) begin
+        head_r[e]      <= join_node;
+        head_next_r[e] <= pop_head_next;
+      end
     end
-    if (i_join_valid && join_listed) next_r[join_tail] <= join_node;
+    if (i_join_valid && join_listed) next_r[join_link] <= join_node;
+    if (rejoin) next_r[join_node] <= next_r[i_rejoin_after];
   end
 
   // ===========================================================================
@@ -318,6 +335,12 @@ module bdz_mt_wait
   a_pop_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_pop_valid |-> (i_pop_node == head_r[i_pop_id]));
+
+  // a single list can only take the node back as its head
+  a_rejoin_place :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rejoin |-> ((i_rejoin_head == (i_rejoin_after == i_pop_node))
+                  && (!single[i_pop_id] || i_rejoin_head)));
 
   if (!REJOIN) begin : g_apart
     a_join_pop_apart :

@@ -249,6 +249,11 @@ module bdz_miss_tracker_line_formal
       .line_r      (u_dut.g_line.u_line.line_r),
       .old_valid_r (u_dut.g_line.u_line.old_valid_r),
       .old_set_r   (u_dut.g_line.u_line.old_set_r),
+      .join_vec    (u_dut.g_line.u_line.join_vec),
+      .i_join_node (u_dut.g_line.u_line.i_join_node),
+      .pop_vec     (u_dut.g_line.u_line.pop_vec),
+      .i_pop_node  (u_dut.g_line.u_line.i_pop_node),
+      .i_state     (u_dut.g_line.u_line.i_state),
       .i_data_valid(u_dut.valid_r),
       .i_data_set  (u_dut.set_r),
       .i_inst_valid(inst_valid),
@@ -450,6 +455,7 @@ module bdz_miss_tracker_line_formal
     if (past_valid && i_rst_n) begin
       cover (inst_valid);
       cover (rp_rejoin);
+      cover ((u_props.rejoin_vec & u_props.late_r) != '0);
       cover (rp_rearm);
       cover (u_props.left_wait != '0 && (u_dut.valid_r != '0));
       cover ((u_props.waiting_q & u_props.old_owned) != '0);
