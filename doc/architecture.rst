@@ -670,7 +670,8 @@ a replay or fix-up
 line not holding the set,   take a free line entry as owner and join its list
 no owner                    first, or park in the retry queue if none is free
 replay of a line entry's    performed as usual when the line now holds its set,
-waiter                      otherwise popped and joined again behind the pass
+waiter                      otherwise popped and joined again behind the pass,
+                            ahead of the lookups that joined during the pass
 ==========================  ====================================================
 
 A replay or fix-up of a data entry always finds its line holding its set,
@@ -720,14 +721,17 @@ so the wait cannot close a cycle.
 
 At the install the tracker records the tail node of the entry's list as the
 end of the pass. A waiter of the installed set is performed, and a waiter of
-another set is popped and joined again behind the tail in the same S3 (pop and
-join to one entry in one cycle). New lookups of the line join behind the tail
-too. When the pass-end node is popped, the entry is released if its list is
-empty. Otherwise its next replay finds the line holding another set and
-re-arms the entry as the owner of the line for that set, with the installed
-set as the old set. Two sets that share a line therefore switch once per pass,
-and a lookup waits at most for one fill per set that stands ahead of it in the
-list (specification, section 10).
+another set is popped and joined again in the same S3 (pop and join to one
+entry in one cycle). Its new node is linked in behind the pass end, or behind
+the waiter of the pass joined again last, and not at the tail. New lookups
+of the line join at the tail, so the waiters of the pass stay ahead of every
+lookup that arrived during it, and each set keeps its arrival order. When
+the pass-end node is popped, the entry is released if its list is empty.
+Otherwise its next replay finds the line holding another set and re-arms the
+entry as the owner of the line for that set, with the installed set as the
+old set. Two sets that share a line therefore switch once per pass, and a
+lookup waits at most for one fill per set that stands ahead of it in the list
+(specification, section 10).
 
 The next-line fetch is issued by ``bdz_line_next``. A line allocation by a host
 lookup of superblock SB, and the first host lookup of SB that finds its line

@@ -860,12 +860,14 @@ A line entry fills its line in the steps below.
    are dropped, because the write-back of step 2 already holds them.
 5. The waiters present at the install form a pass and are taken in arrival
    order. A waiter of the installed set is replayed and performed. A waiter of
-   another set is replayed too, finds the line holding another set and joins
-   the tail of the list again. Lookups that arrive during the pass join at
-   the tail. When the pass ends and the
-   list is not empty, the entry starts again at step 1 for the set of the new
-   head, with the installed set as the old set. When the list is empty, the
-   entry is released.
+   another set is replayed too, finds the line holding another set and is
+   placed back in the list, behind the waiters of the pass placed back before
+   it and ahead of every lookup that arrived during the pass. Lookups that
+   arrive during the pass join at the tail. The list therefore stays in
+   arrival order within each set. When the pass ends and the list is not
+   empty, the entry starts again at step 1 for the set of the new head, with
+   the installed set as the old set. When the list is empty, the entry is
+   released.
 
 Two sets that share a line therefore take turns once per batch of waiters,
 and neither can starve the other. A line entry has its own 64-byte block

@@ -489,8 +489,11 @@ becomes the end of the pass. If the list is empty the pass has already
 ended. The replay engine treats the entry as done while it is in PASS, and
 a run of it stops after the pass's last node, so waiters that joined behind
 the pass, again or new, are replayed in a later run. A replay that finds the
-line holding another set is popped and joined again in the same cycle, which
-keeps it in order behind the pass.
+line holding another set is popped and joined again in the same cycle. Its
+new node is linked in behind the end of the pass, or behind the waiter of the
+pass joined again last, and not at the tail. The waiters of the pass
+therefore keep their order and stay ahead of every lookup that joined during
+the pass.
 
 Once the pass has ended, o_line_own_rearm is high for the entry. Its next
 replay that finds the line holding another set re-arms it with
@@ -546,8 +549,10 @@ applies that cycle's updates to the selected state field by field.
 
 A join presented in cycle t writes ``i_join_word`` into a free node,
 appends the node to the tail of the entry's list and takes effect from cycle
-t+1. The slice joins a lookup that meets an owned superblock and cannot be
-served at once (MT-2 in section 13 lists the reads that are served). A lookup
+t+1. A line waiter joined again in the cycle of its pop (rule 8 of section
+11) is linked in at the place given in section 3.6 instead. The slice joins
+a lookup that meets an owned superblock and cannot be served at once (MT-2
+in section 13 lists the reads that are served). A lookup
 that finds its owner done, while older waiters are still replaying, also
 joins, so a new request lands behind the waiters already in the list.
 Replays do not join.
@@ -691,6 +696,9 @@ following.
   top-level verification document lists).
 - A line entry's waiters are replayed only after its install, and a
   released line entry has an empty list (asserted).
+- A lookup that joins a line entry's list during a pass never heads the list
+  while a waiter of that pass is still listed (asserted, and checked by the
+  bounded proof of the line owners at small sizes).
 
 - An ownership answer is exact as defined in section 4.
 - An entry named by ``o_own_id`` or selected for ``o_sel`` in the cycle after
