@@ -696,9 +696,10 @@ following.
   top-level verification document lists).
 - A line entry's waiters are replayed only after its install, and a
   released line entry has an empty list (asserted).
-- A lookup that joins a line entry's list during a pass never heads the list
-  while a waiter of that pass is still listed (asserted, and checked by the
-  bounded proof of the line owners at small sizes).
+- A waiter of a pass that is joined again is placed ahead of every lookup
+  that joined the list during the pass, so such a lookup never heads the
+  list while a waiter of the pass is still listed (asserted, and checked by
+  the bounded proof of the line owners at small sizes).
 
 - An ownership answer is exact as defined in section 4.
 - An entry named by ``o_own_id`` or selected for ``o_sel`` in the cycle after

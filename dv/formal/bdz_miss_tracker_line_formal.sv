@@ -250,10 +250,8 @@ module bdz_miss_tracker_line_formal
       .old_valid_r (u_dut.g_line.u_line.old_valid_r),
       .old_set_r   (u_dut.g_line.u_line.old_set_r),
       .join_vec    (u_dut.g_line.u_line.join_vec),
-      .i_join_node (u_dut.g_line.u_line.i_join_node),
       .pop_vec     (u_dut.g_line.u_line.pop_vec),
-      .i_pop_node  (u_dut.g_line.u_line.i_pop_node),
-      .i_state     (u_dut.g_line.u_line.i_state),
+      .i_tail_all  (u_dut.g_line.u_line.i_tail_all),
       .i_data_valid(u_dut.valid_r),
       .i_data_set  (u_dut.set_r),
       .i_inst_valid(inst_valid),
@@ -321,7 +319,7 @@ module bdz_miss_tracker_line_formal
   assign s2_rp_line = s2_rp_r.rp_entry >= MT_W'(BASE);
   assign rp_perform = s2_pass && (!s2_rp_line || s2_line_holds);
   assign rp_rearm   = s2_pass && s2_rp_line && !s2_line_holds && line_own_rearm;
-  assign rp_rejoin  = s2_pass && s2_rp_line && !s2_line_holds && !line_own_rearm;
+  assign rp_rejoin  = s2_pass && s2_rp_line && !s2_line_holds && !line_own_rearm && node_ok;
 
   always_comb begin
     line_alloc_next           = '0;

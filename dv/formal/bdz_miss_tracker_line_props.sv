@@ -20,12 +20,10 @@ module bdz_miss_tracker_line_props
     input logic [LINES-1:0]                old_valid_r,
     input logic [LINES-1:0][SET_W_MAX-1:0] old_set_r,
 
-    // joins, pops and heads of the line entries' lists
-    input logic      [  LINES-1:0] join_vec,
-    input logic      [ NODE_W-1:0] i_join_node,
-    input logic      [  LINES-1:0] pop_vec,
-    input logic      [ NODE_W-1:0] i_pop_node,
-    input mt_state_t [ENTRIES-1:0] i_state,
+    // joins, pops and tails of the wait lists
+    input logic [  LINES-1:0]             join_vec,
+    input logic [  LINES-1:0]             pop_vec,
+    input logic [ENTRIES-1:0][NODE_W-1:0] i_tail_all,
 
     // data entries
     input logic [ENTRIES-1:0]                i_data_valid,
@@ -75,48 +73,32 @@ module bdz_miss_tracker_line_props
   // Order of each line list
   // ===========================================================================
 
-  // The waiters listed at an install are counted as early, and the count
-  // drops as the pass performs them. The first lookup that joins after the
-  // install is recorded. Joins are appended, so that lookup is the oldest
-  // late waiter, and it must not head the list while early waiters remain.
-  localparam int COUNT_W = NODE_W + 1;
-
-  logic [LINES-1:0][COUNT_W-1:0] listed_r;
-  logic [LINES-1:0][COUNT_W-1:0] early_r;
-  logic [LINES-1:0]              late_r;
-  logic [LINES-1:0][ NODE_W-1:0] first_late_r;
-  logic [LINES-1:0]              rejoin_vec;
-  logic [LINES-1:0]              head_late;
+  // Lookups that join after an install are appended at the tail, and they
+  // stay listed until the pass ends, because only the waiters of the pass
+  // are replayed in it. A waiter of the pass joined again while such a
+  // lookup is listed must therefore leave the tail where it is.
+  logic [LINES-1:0]             late_r;
+  logic [LINES-1:0]             rejoin_vec;
+  logic [LINES-1:0]             rejoin_late_q;
+  logic [LINES-1:0][NODE_W-1:0] tail_q;
 
   assign rejoin_vec = join_vec & pop_vec;
 
-  always_comb begin
-    for (int b = 0; b < LINES; b++) begin
-      head_late[b] = late_r[b] && !i_state[BASE+b].list_empty
-          && (i_state[BASE+b].head == first_late_r[b]);
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      late_r        <= '0;
+      rejoin_late_q <= '0;
+    end else begin
+      for (int b = 0; b < LINES; b++) begin
+        if (installing[b]) late_r[b] <= 1'b0;
+        else if (join_vec[b] && !pop_vec[b]) late_r[b] <= 1'b1;
+        rejoin_late_q[b] <= rejoin_vec[b] && late_r[b];
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      listed_r <= '0;
-      early_r  <= '0;
-      late_r   <= '0;
-    end else begin
-      for (int b = 0; b < LINES; b++) begin
-        listed_r[b] <= listed_r[b] + COUNT_W'(join_vec[b]) - COUNT_W'(pop_vec[b]);
-        if (installing[b]) begin
-          early_r[b] <= listed_r[b] + COUNT_W'(join_vec[b]);
-          late_r[b]  <= 1'b0;
-        end else if (join_vec[b] && !pop_vec[b] && !late_r[b]) begin
-          late_r[b]       <= 1'b1;
-          first_late_r[b] <= i_join_node;
-        end else if (pop_vec[b] && !join_vec[b]) begin
-          if (early_r[b] != '0) early_r[b] <= early_r[b] - COUNT_W'(1);
-          if (i_pop_node == first_late_r[b]) late_r[b] <= 1'b0;
-        end
-      end
-    end
+    for (int b = 0; b < LINES; b++) tail_q[b] <= i_tail_all[BASE+b];
   end
 
   // ===========================================================================
@@ -142,12 +124,12 @@ module bdz_miss_tracker_line_props
   assign wait_kept    = (left_wait & old_owned_q) == '0;
   assign install_free = (installing & old_owned) == '0;
 
-  // A lookup that joined during a pass never heads the list while a waiter
-  // of that pass is still listed.
+  // A waiter of a pass joined again never lands behind a lookup that joined
+  // during the pass.
   always_comb begin
     pass_ahead = 1'b1;
     for (int b = 0; b < LINES; b++) begin
-      if (head_late[b] && (early_r[b] != '0)) pass_ahead = 1'b0;
+      if (rejoin_late_q[b] && (i_tail_all[BASE+b] != tail_q[b])) pass_ahead = 1'b0;
     end
   end
 
