@@ -698,8 +698,8 @@ following.
   released line entry has an empty list (asserted).
 - A waiter of a pass that is joined again is placed ahead of every lookup
   that joined the list during the pass, so such a lookup never heads the
-  list while a waiter of the pass is still listed (asserted, and checked by
-  the bounded proof of the line owners at small sizes).
+  list while a waiter of the pass is still listed (asserted, and checked at
+  small sizes by a bounded proof of depth 20).
 
 - An ownership answer is exact as defined in section 4.
 - An entry named by ``o_own_id`` or selected for ``o_sel`` in the cycle after

@@ -138,12 +138,18 @@ module bdz_miss_tracker_line_props
 
   always_ff @(posedge i_clk) past_valid <= 1'b1;
 
+  // The order check brings the wait store into the proof, which makes each
+  // step several times slower, so it runs as a task of its own and to a
+  // smaller depth.
   always_comb begin
     if (past_valid && i_rst_n) begin
+`ifdef LINE_ORDER
+      assert (pass_ahead);
+`else
       assert (line_single);
       assert (wait_kept);
       assert (install_free);
-      assert (pass_ahead);
+`endif
     end
   end
 `else
