@@ -63,6 +63,10 @@ that holds its tags in DRAM adds ``bdz_tag_line.sv`` to the tag pipeline,
 control side and ``bdz_home_init.sv`` and ``bdz_dp_block.sv`` to the data side
 (section 4).
 
+The file lists also carry ``bdz_skid.sv``, a two-entry register slice for a
+valid-ready channel with its own unit test. No unit instantiates it in this
+release.
+
 2. Request path
 ===============
 
@@ -770,11 +774,11 @@ entry id.
 The read slot is a lookup of kind line read, ranked in S0 with the install,
 above replays. S0 reads every way RAM and the pseudo-LRU word of the line, S1
 and S2 apply the forwarding of every lookup (update buffer, S3 writes), and S3
-sends the block to the data side. An entry with a double error is written
-back as an invalid entry carrying the line tag of the line state. Only when
-the line state's parity fails and no entry checks clean is the line dropped
-(no write-back), and the error lane reports a line lost with the line index.
-The fetch goes ahead in either case.
+sends the block to the data side. An entry with a double error, a gated way
+and way 3 of a reserved set are written back as invalid entries carrying the
+line tag of the line state. Only when the line state's parity fails and no
+entry checks clean is the line dropped (no write-back), and the error lane
+reports a line lost with the line index. The fetch goes ahead in either case.
 
 The install is a slot of its own in S0, above replays. It writes every way RAM
 that is powered at the line in that cycle, so no lookup reads the RAMs in it,
@@ -788,7 +792,9 @@ the RAM words from before the install, and the tracker offers the first replay
 of the pass only after the install's S3. An entry whose word was reported
 uncorrectable is written with its check bits inverted in two fixed positions,
 so it decodes as a double error at its first lookup and is handled as case E2.
-Gated ways are neither read by the read slot nor written by the install.
+Gated ways are neither read by the read slot nor written by the install. The
+ways that a grow is adding are written by the install from the grow's start,
+so a set filled again after its grow lookup keeps its initialization.
 
 4.5 Initialization, maintenance and way power
 ---------------------------------------------
@@ -798,7 +804,9 @@ home of its two channels (``bdz_home_init``, one walker per channel). Each
 walker goes through its tag rows bank by bank, so the activate of the next row
 overlaps the writes of the current one, and issues the 32 WRs of a row
 through the channel queue back to back. The slice reports initialization done
-when both walkers and the tag RAM initialization have finished.
+once the tag RAM initialization has finished and the slice has counted the
+write beats of all its homes on the DRAM buses of both channels. A timing
+written as soon as MAINT_STATUS.init clears therefore applies to no home write.
 
 Maintenance walks cover all NUM_SETS sets. A walk lookup that misses its line
 fills it like a host lookup. The read slot, the install slot and the replays
@@ -842,6 +850,10 @@ slice data                tag pipeline                returned block (id, block,
 tag pipeline              line next-fetch unit        line allocations of host lookups,
                                                       next-bit uses and wastes
 line next-fetch unit      tag pipeline                probe set, valid/ready
+channel scheduler         slice data                  write beat on the DRAM bus, for
+                                                      the end of initialization
+maintenance unit          tag pipeline                ways written by installs, which
+                                                      include those a grow is adding
 ========================  ==========================  =================================
 
 4.7 Line-fill schedule

@@ -175,6 +175,16 @@ slice. The initialization after reset (a drain with no effects-stage write
 since reset) and the writes of a grow (flagged by the effects stage) take no
 injection and must not be corrupted.
 
+In a DRAM-tag build a line fill writes every way of the set it installs. A way
+with a bit in an uncorrectable word of the home block, which only a near
+injection can leave there, must be installed as an entry that does not
+decode (specification, E9), and such an entry needs no tag injection. Its set
+is named by its own line tag or by a way of the same install that decodes.
+The superblock stays in the model until a lookup of the set first writes the
+way, and that write must invalidate it with no write-back owed (E2). A clean
+line that is replaced takes the entry away unread, so the home keeps the bad
+word and the next install repeats the case.
+
 1.5 Exemptions
 --------------
 
@@ -295,7 +305,8 @@ DRAM                   zero DramChannel violations, and no read of a location th
                        first word of the WR that an armed near injection falls on
                        carries the check bits of its unflipped data, and it must
                        (section 13.8). A WR in the cycle after PREADY may take the
-                       earlier setting, the new one or none
+                       earlier setting, the new one or none. No word of a tag row
+                       is written poisoned
 Reset                  from the second reset cycle every host READY and VALID, every far
                        VALID and READY, PREADY and o_irq are low, and every channel
                        holds o_dram_rst_n low with NOP and no write data (section 9.1).
@@ -330,8 +341,11 @@ Tag backdoor           once the ports are idle, before and after the final clean
                        residency, present and dirty sectors equal the model. Each entry
                        is compared after SECDED correction, a corrected entry is counted
                        and must hold the single flip of an injection, and an
-                       uncorrectable one must hold a double flip. After the clean no
-                       sector is dirty
+                       uncorrectable one must hold a double flip or come from an E9
+                       install (1.4). A home block is read with its single-bit words
+                       corrected (E10), and a way with a bit in an uncorrectable word
+                       of it is left out while its superblock stays placed. After the
+                       clean no sector is dirty
 Exemptions             the count of each kind of 1.5 is printed, and it must be zero in
                        the directed eviction, clean and way power tests
 Progress               a run in which no host response arrives for 100,000 cycles while
@@ -414,6 +428,10 @@ lat_open_row_hit       top_full     unloaded read hit to an open row, first beat
 lat_closed_bank_hit    top_full     unloaded read hit after the row idle time, against
                                     10 + t_rl + t_rcd with an ACT, and the same from
                                     power-down
+lat_hit_refresh_owed   top_small    read hits that wake a channel owing refreshes it may
+                                    still postpone, eight to closed banks against
+                                    10 + t_rl + t_rcd and eight to open rows against
+                                    10 + t_rl (see below)
 stream_resident_4port  top_full     four ports reading resident 128 KiB regions in
                                     512-byte bursts, bandwidth against 85% of the four
                                     channels' peak with refresh running
@@ -435,6 +453,30 @@ sample the test waits until the channel is in power-down again, because every
 forced refresh takes it out for a while. At least four samples must remain in
 every case. The streaming tests warm up for 3,000 cycles and measure over
 30,000.
+
+lat_hit_refresh_owed turns self-refresh off and finds the refresh ticks as
+the debt sum of a DRAM model rising by 16. Each round reads sector 0 of one
+resident superblock per channel 300 cycles after a tick, so that every
+channel pays what it owes and powers down again. A closed-bank round then
+lets two ticks pass, so every bank owes one or two refreshes, none forced,
+because no debt falls below -1. An open-row round sets row_idle to 255 and
+reads sector 0 again 140 to 110 cycles before the next tick, while nothing
+is owed, so the row is still open when that tick falls during power-down.
+The measured reads follow the tick by 6 cycles and more, 60 cycles apart
+(30 for open rows), and each must find its channel in power-down since
+before the tick, with a debt of at least one. Eight reads of each kind must
+reach the case. The test prints the DRAM commands from each AR handshake to
+the first R beat. It runs on top_small, because the number of sets changes
+no channel timing, and the initialization and final clean of top_full would
+add about 90 processor seconds.
+
+In a DRAM-tag build lat_hit_refresh_owed adds four rounds of two superblocks
+X, one per slice, whose blocks are taken out of their lines by a range clean
+of a partner Y, as in dt4g_fetched_block_hit. After the reads that pay the
+debts and the clean, a read of X in mid-interval, with nothing owed, gives
+the latency without a tick. The block is taken out again, and a read of X
+after the next tick, with the data and home channels asleep through it and
+owing, may take no longer.
 
 rand_features runs 14 random actions per seed and then one of each kind of
 error, a far error phase and a way power cycle. Bursts stay inside their
@@ -751,6 +793,14 @@ dr13_plru_order                   one set holding four dirty superblocks, 24 tri
                                   Each victim, seen through its far write-back and
                                   through the way of the new superblock in DRAM, must be
                                   the way that a model of the tree of section 5.3 gives
+row_open_refresh_owed             power-down and self-refresh off, row_idle 255. In two
+                                  rounds a fresh full-sector write on each channel opens
+                                  a row about 45 or 15 cycles before a refresh tick, and
+                                  a read hit of the sector follows 150 cycles after the
+                                  WR. The tick must find the row open and its bank
+                                  owing, the hit may issue no ACT, and the row must
+                                  close between row_idle - 16 and row_idle + 64 cycles
+                                  after its last column command (section 11.8)
 age_cap_bank_conflict             three ports streaming row hits to one bank while a
                                   fourth reads another row of it, 16 samples with age_cap
                                   256 and 32. Each read must finish within 4 x T_SLOT +
@@ -911,6 +961,14 @@ regs_counters                     random traffic, one far read error, the error 
                                   which must clear it. Counters that count idle time or
                                   refreshes may read at most the cycles since the clear,
                                   and at least 30 counters must have counted
+row_hit_counter_lookups           four superblocks fill one set of slice 0 with three
+                                  sectors each by full-sector writes, a fifth evicts one
+                                  (SL_EVICT 1, SL_FAR_WR 3), then an allocating read
+                                  misses and two reads hit, the second sent once a
+                                  write's WR is issued to its row. After each step
+                                  SL_ROW_HIT may rise no more than SL_HIT and never
+                                  exceed it, and the last hit must count once when its
+                                  RD found the row open (section 13.10)
 dr25_grow_ubuf                    every way of all 64 sets filled with dirty data, a
                                   shrink to two ways, every superblock written again
                                   without allocation, then a grow to four ways with no
@@ -1231,12 +1289,58 @@ dt6_init_time                 initialization after reset, with      every home i
                               computed from the reset values of     check bits and the set's line tag
                               the timings, and no host READY may    (DT-6)
                               rise before
+dt7_clean_after_reset         a whole-cache clean issued as soon    no line is valid at the command, and
+                              as the initialization ends, so that   each slice asks for four block reads
+                              every walk lookup fills its line. It  before its first install, so all
+                              must complete, and each slice must    line entries hold walk fills (DT-7)
+                              fill at least NUM_SETS lines. The
+                              run is stopped as hung when the
+                              clean is busy and no block command
+                              has been seen for 10,000 cycles
+dt8_owned_line_read_hit       16 reads of present sectors of X in   reads of X whose address handshake
+                              set A while a read of set B waits on  falls after B's and before W's far
+                              the line behind W's demand fill in    data returns, with the line holding
+                              set A, held 3,000 cycles at far       A, are counted and must not be zero
+                              memory. No column read of X may come  (DT-8)
+                              before A's block is read again after
+                              B's install, and each sector of X is
+                              read from its row exactly once
+dt9_double_error_other_set    a double tag injection into X's       the injection is taken, and the line
+                              entry in set A, whose dirty line      is valid, dirty and holds A with no
+                              also holds Z, then a read of Y in     block request of A or B after it
+                              set B as the first lookup of the      (DT-9)
+                              line. Y's read must be OKAY, A's
+                              block written home with X's entry
+                              invalid and A's line tag and Z's
+                              entry kept, ERR_CNT_TAG_UE must grow
+                              by 1 and the log hold a tag error of
+                              set A and X's way at address 0 with
+                              no line_lost (E11). Y, Z and X then
+                              read back OKAY
 dt_init_end_timings           T_WL 2, T_WR 9 and T_CCD 3 written    the T_WL write completes within 20
                               as soon as MAINT_STATUS.init reads    cycles of init reading 0, and WRs
                               0, then 16 writes and reads. Every    are issued on the new timings
                               home WR must have passed its beats
                               before init read 0, and no two WRs
                               may share a write beat (9.2, 13.5)
+dt9_double_error_clean_line   a double near injection into word 0   the injection is taken, A's block
+                              of A's block as a read of Y in set B  goes home with word 0 alone
+                              sends the line home, with X dirty in  uncorrectable, the read before X
+                              way 0 and Z dirty in another way of   misses its line and reads A's block,
+                              A. A read of the superblock before X  and the line then holds A valid,
+                              then fetches A's block ahead (5.11),  clean and next with X's entry in
+                              and a read of Y is the next lookup    error, counted as one install (E9,
+                              of the line. Y's read must be OKAY    DT-9)
+                              with Y's data, the line dropped with
+                              no block write, A's home unchanged,
+                              and no count, log or interrupt. The
+                              next read of X must get SLVERR,
+                              ERR_CNT_TAG_UE must grow by 1, and
+                              the log hold a tag error of set A,
+                              way 0 and X's address with tag_ue
+                              alone (E2). Z, X and Y then read
+                              back OKAY, X from far memory, and
+                              A's home holds X's way invalid
 dt_line_hit_miss              22 accesses, one at a time, over two  at least three write-backs and two
                               lines of slice 0 and one of slice 1,  used next lines in the model
                               and two superblocks that follow one
@@ -1282,6 +1386,18 @@ dt_shrink_grow_traffic        random traffic on four ports while    each command
                               after a shrink no ACT may open a
                               removed way's row other than a tag
                               row
+dt_grow_refill_added_way      a shrink to one way, then reads of    reads of the line tag 0 sets fill
+                              the line tag 0 set of every line in   their lines again after the walk's
+                              both slices during the grow to two.   last visit
+                              At the final compare every entry of
+                              a line, way 1 included, must carry
+                              its own set's line tag
+dt_grow_line_tags             a shrink from four ways to two and a  blocks of reserved sets are written
+                              grow back with no traffic. Every      home after the grow starts
+                              block written home, through the
+                              final clean, must hold four invalid
+                              entries with good check bits and the
+                              line tag of its own set (4.6, 4.9)
 dt_range_clean_inv            48 dirty superblocks, half of whose   the walk fills at least one line per
                               lines were replaced and sent home,    replaced set
                               and a range clean-invalidate. Checks
@@ -1308,6 +1424,17 @@ fill costs. dt_dirty_line_refetch cannot force the block RD to be asked for
 while the WR is still queued, because the RD may wait until the write-back
 data has left the slice (section 5.9, step 3), so that overlap is printed
 and not required.
+
+dt7_clean_after_reset ends with the tag comparison after its own clean,
+which stands for the final clean, because no host data was written.
+dt9_double_error_other_set covers a dirty line. A double error in a clean
+line can only come from a fetched block (E9), so dt9_double_error_clean_line
+makes one with a near injection into a line write-back and has the block
+fetched ahead, because a line fill for a lookup of A would let that lookup
+meet the entry first. Only word 0 of a block can take a near injection, so
+the bad entry is in way 0 with its line tag readable, and the checks of 1.4
+never need another way to name its set. The pseudo-LRU bits that E9 installs
+as zero are not checked, because no probe reads them from the line.
 
 dt4_two_sets_one_line reads one sector of each set before the streams,
 because the allocations that made the data resident leave the line dirty,
@@ -1356,6 +1483,13 @@ refresh_row_hit_stream       1       the corner case of refresh falling due insi
                                      long row-hit stream (C19)
 way_shutdown_under_alloc     1       the corner case of a way shutdown while misses
                                      allocate into the removed ways
+lat_hit_refresh_owed         1       the read hits of section 3 with their lines in
+                                     the tag cache, and eight reads whose block is
+                                     fetched while the data and home channels sleep
+                                     owing refreshes. Each must be no slower than
+                                     the same read before the tick, with nothing owed
+row_hit_counter_lookups      1       SL_ROW_HIT against SL_HIT, read also before the
+                                     first lookup, after the homes are written
 ===========================  ======  ==================================================
 
 The pool of rand_small_mixed fits in the cache of a DRAM-tag build, so in
@@ -1903,8 +2037,9 @@ reaches its corners, so a proof that holds only because the harness blocks
 the case is caught. The host port limit proof has a bounded stream task in
 its place, which asserts that both limits are reached. make formal fails on any task that does not pass, uses
 more than 600 s of processor time in one process, runs for an hour or cannot
-run. Only a task named in the known issues of the
-README may fail without failing the run, and it must still run to a result.
+run. Only a task waived in the known issues of the
+README may fail without failing the run, and only on the assertions that its
+waiver names.
 The following table lists the results of make formal.
 
 =============================================  ======================  ================  ======  ========
@@ -2265,9 +2400,9 @@ file, which are compiled only without SYNTHESIS, with their shadow state, and
 constant functions evaluated during elaboration. The harnesses are compiled at -O1, and the
 SystemVerilog testbenches at -O0 because they run briefly.
 
-make coverage fails if a testbench does not build, a test fails and is not a
-known issue, a test leaves no data, a file of rtl/ other than a package has
-no data, lcov gives no figure, the lines or the branches are below 90%, or a
+make coverage fails if a testbench does not build, a test fails other than
+as its waiver in the known issues allows, a test leaves no data, a file of
+rtl/ other than a package has no data, lcov gives no figure, the lines or the branches are below 90%, or a
 cover point of section 4 is not reached. The annotated sources are written to
 the build folder (html/index.html).
 
