@@ -299,9 +299,9 @@ DT-3   A stream's first sector misses its  target      A line fill also fetches 
        out near 73% of peak.                                                               fills per slice;
                                                                                            dt3_next_line_throttle: not run to
                                                                                            its end
-DT-4   Two sets that share a line switch   hang        Every waiter of the installed set   dt4_two_sets_one_line: fails, a
-       it once per waiter, and each new    (bound)     replays before another set may      read saw four fills of its line
-       fill waits for an owner that the                start a fill, and the line-fill     against three
+DT-4   Two sets that share a line switch   hang        Every waiter of the installed set   dt4_two_sets_one_line: pass, 273
+       it once per waiter, and each new    (bound)     replays before another set may      switches, and no read waited for
+       fill waits for an owner that the                start a fill, and the line-fill     more than three fills of its line
        previous one created.                           wait is part of the completion
                                                        bound.
 DT-5   A whole-cache clean misses the      target      The install and replays of a        dt5_clean_under_reads: fails, 1,309

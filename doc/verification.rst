@@ -1258,11 +1258,11 @@ dt3_next_line_throttle        a pointer chase of 3,000 single       next-line fi
                               start at most one next-line fill per
                               16 line misses, plus two
 dt4_two_sets_one_line         two ports reading resident data of    at least ten switches of the line
-                              two sets of one line, 1,500 reads     between the two sets. Line fills
-                              each. A read may see at most three    per read are printed (DT-4)
-                              fills of its line after its address
-                              handshake, and the line, which only
-                              serves reads, is never written back
+                              two sets of one line, 1,500 reads     between the two sets. The number of
+                              each. A read may wait for at most     reads that waited for each number
+                              three fills of its line, and the      of fills is printed (DT-4)
+                              line, which only serves reads, is
+                              never written back
 dt_line_arrival_order         a write of set A fills a fresh line.  the read's AR comes before set A's
                               Then port 1 reads sectors 7 and 8 of  block data and the write's AW before
                               X in set B (ARCACHE 0xF), and port 3  set B's block RD (C26, C27). In the
@@ -1420,10 +1420,17 @@ dt_reset_mid_fill             reset when a fill's write-back is     the fill's r
 
 dt4_two_sets_one_line judges the wait on the line by fills rather than by a
 cycle figure, because the line-fill wait of section 10.6 is far above what a
-fill costs. dt_dirty_line_refetch cannot force the block RD to be asked for
-while the WR is still queued, because the RD may wait until the write-back
-data has left the slice (section 5.9, step 3), so that overlap is printed
-and not required.
+fill costs. Section 10.6 allows a read two fills with two sets on the line,
+counted from its joining the list to its being performed. The lookup is not
+seen by the testbench, so the count starts at the read's address handshake and
+allows a third fill, begun before the lookup. It ends at the block RD request
+of the last fill of the read's own set that comes before the read's data
+request, as the channel probe reports them, because a fill of the other set
+that starts after the read was performed is not waited for. A read whose data
+request is not seen fails the test. dt_dirty_line_refetch cannot force the
+block RD to be asked for while the WR is still queued, because the RD may wait
+until the write-back data has left the slice (section 5.9, step 3), so that
+overlap is printed and not required.
 
 dt7_clean_after_reset ends with the tag comparison after its own clean,
 which stands for the final clean, because no host data was written.
