@@ -38,8 +38,6 @@ module bdz_chan_choice
     input logic [BANK_W-1:0] i_force_ref_bank,
     input logic              i_opp_ref_valid,
     input logic [BANK_W-1:0] i_opp_ref_bank,
-    input logic              i_opp_pre_valid,
-    input logic [BANK_W-1:0] i_opp_pre_bank,
     input logic              i_refab_ok,
     input logic              i_refresh_forced,
 
@@ -87,7 +85,6 @@ module bdz_chan_choice
   logic quiet_sre;
   logic quiet_refab;
   logic quiet_opp_ref;
-  logic quiet_opp_pre;
   logic quiet_idle_pre;
   logic quiet_pde;
   logic pick_col;
@@ -99,7 +96,6 @@ module bdz_chan_choice
   logic pick_sre;
   logic pick_refab;
   logic pick_opp_ref;
-  logic pick_opp_pre;
   logic pick_idle_pre;
   logic pick_pde;
   logic pick_pdx;
@@ -116,7 +112,6 @@ module bdz_chan_choice
     quiet_sre      = 1'b0;
     quiet_refab    = 1'b0;
     quiet_opp_ref  = 1'b0;
-    quiet_opp_pre  = 1'b0;
     quiet_idle_pre = 1'b0;
     quiet_pde      = 1'b0;
     if (i_sr_want && !i_all_closed) begin
@@ -130,8 +125,6 @@ module bdz_chan_choice
       // at once. Per-bank refresh serves a held row, and banks that owe more
       // than the rest, which REFAB would take below zero.
       quiet_opp_ref = 1'b1;
-    end else if (i_opp_pre_valid) begin
-      quiet_opp_pre = 1'b1;
     end else if (i_idle_close_found) begin
       quiet_idle_pre = 1'b1;
     end else begin
@@ -151,7 +144,6 @@ module bdz_chan_choice
   assign pick_sre = awake && row_quiet && quiet_sre;
   assign pick_refab = awake && row_quiet && quiet_refab;
   assign pick_opp_ref = awake && row_quiet && quiet_opp_ref;
-  assign pick_opp_pre = awake && row_quiet && quiet_opp_pre;
   assign pick_idle_pre = awake && row_quiet && quiet_idle_pre;
   assign pick_pde = awake && row_quiet && quiet_pde;
   assign pick_pdx       = i_init_done && (power_r == PWR_PD) && i_cke_ok &&
@@ -193,9 +185,6 @@ module bdz_chan_choice
     end else if (pick_opp_ref) begin
       o_issue.cmd  = CMD_REFPB;
       o_issue.bank = i_opp_ref_bank;
-    end else if (pick_opp_pre) begin
-      o_issue.cmd  = CMD_PRE;
-      o_issue.bank = i_opp_pre_bank;
     end else if (pick_idle_pre) begin
       o_issue.cmd  = CMD_PRE;
       o_issue.bank = i_idle_close_bank;
@@ -221,7 +210,6 @@ module bdz_chan_choice
     o_decoded.wr = (pick_col && i_col_write) ? i_col_banks : '0;
     o_decoded.pre = (pick_force_pre ? (NUM_BANKS'(1) << i_force_pre_bank) : '0) |
         (pick_pre ? (NUM_BANKS'(1) << i_pre_bank) : '0) |
-        (pick_opp_pre ? (NUM_BANKS'(1) << i_opp_pre_bank) : '0) |
         (pick_idle_pre ? (NUM_BANKS'(1) << i_idle_close_bank) : '0) | (pick_prea ? '1 : '0);
     o_decoded.refpb = (pick_force_ref ? (NUM_BANKS'(1) << i_force_ref_bank) : '0) |
         (pick_opp_ref ? (NUM_BANKS'(1) << i_opp_ref_bank) : '0);
@@ -288,7 +276,6 @@ module bdz_chan_choice
         pick_sre,
         pick_refab,
         pick_opp_ref,
-        pick_opp_pre,
         pick_idle_pre,
         pick_pde,
         pick_pdx,

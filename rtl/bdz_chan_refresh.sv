@@ -33,8 +33,6 @@ module bdz_chan_refresh
     output logic [   BANK_W-1:0] o_force_ref_bank,
     output logic                 o_opp_ref_valid,
     output logic [   BANK_W-1:0] o_opp_ref_bank,
-    output logic                 o_opp_pre_valid,
-    output logic [   BANK_W-1:0] o_opp_pre_bank,
     output logic                 o_refab_ok,
     output logic                 o_needed,
     output logic                 o_postpone
@@ -137,21 +135,19 @@ module bdz_chan_refresh
   logic [NUM_BANKS-1:0] force_pre;
   logic [NUM_BANKS-1:0] force_ref;
   logic [NUM_BANKS-1:0] opp_ref;
-  logic [NUM_BANKS-1:0] opp_pre;
 
   // A held bank is passed over until its refresh is forced, because a REFPB
-  // started just before the fill's data would hold its WR for t_rfcpb.
+  // started just before the fill's data would hold its WR for t_rfcpb. Only a
+  // forced refresh closes a row, so an open bank postpones until its row
+  // closes by itself or the limit is reached.
   assign force_pre         = o_forced & i_bank_open & i_bank_pre_ok;
   assign force_ref         = o_forced & i_bank_act_ok;
   assign opp_ref           = owes & i_bank_act_ok & ~i_bank_busy & ~i_row_hold;
-  assign opp_pre           = owes & i_bank_pre_ok & ~i_bank_busy & ~i_row_hold;
 
   assign o_force_pre_valid = (force_pre != '0);
   assign o_force_pre_bank  = lowest_bank(force_pre);
   assign o_force_ref_valid = (force_ref != '0);
   assign o_force_ref_bank  = lowest_bank(force_ref);
-  assign o_opp_pre_valid   = (opp_pre != '0);
-  assign o_opp_pre_bank    = lowest_bank(opp_pre);
 
   // Refreshes under traffic rotate through the banks
   logic [BANK_W-1:0] rotate_r;

@@ -194,8 +194,6 @@ module bdz_chan_sched
   logic          [     BANK_W-1:0]            force_ref_bank;
   logic                                       opp_ref_valid;
   logic          [     BANK_W-1:0]            opp_ref_bank;
-  logic                                       opp_pre_valid;
-  logic          [     BANK_W-1:0]            opp_pre_bank;
   logic                                       refab_ok;
   logic                                       refresh_needed;
   logic                                       refresh_forced;
@@ -303,8 +301,6 @@ module bdz_chan_sched
       .o_force_ref_bank (force_ref_bank),
       .o_opp_ref_valid  (opp_ref_valid),
       .o_opp_ref_bank   (opp_ref_bank),
-      .o_opp_pre_valid  (opp_pre_valid),
-      .o_opp_pre_bank   (opp_pre_bank),
       .o_refab_ok       (refab_ok),
       .o_needed         (refresh_needed),
       .o_postpone       (postpone)
@@ -410,7 +406,7 @@ module bdz_chan_sched
   // ACT the same way and is queued as usual. The choice below stays NOP in
   // such a cycle, since the window holds only when it has nothing to send.
   assign bypass_window = queue_empty && !late_r && init_done_r && (power == PWR_UP) && nop_ok &&
-      !force_pre_valid && !force_ref_valid && !opp_ref_valid && !opp_pre_valid &&
+      !force_pre_valid && !force_ref_valid && !opp_ref_valid &&
       !idle_close_found;
 
   // Bank conditions are formed for every bank ahead of the request's bank,
@@ -481,8 +477,6 @@ module bdz_chan_sched
       .i_force_ref_bank  (force_ref_bank),
       .i_opp_ref_valid   (opp_ref_valid),
       .i_opp_ref_bank    (opp_ref_bank),
-      .i_opp_pre_valid   (opp_pre_valid),
-      .i_opp_pre_bank    (opp_pre_bank),
       .i_refab_ok        (refab_ok),
       .i_refresh_forced  (refresh_forced),
       .i_activity        (activity),

@@ -69,8 +69,6 @@ module bdz_chan_refresh_formal
   logic [   BANK_W-1:0] force_ref_bank;
   logic                 opp_ref_valid;
   logic [   BANK_W-1:0] opp_ref_bank;
-  logic                 opp_pre_valid;
-  logic [   BANK_W-1:0] opp_pre_bank;
   logic                 refab_ok;
   logic                 needed;
   logic                 postpone;
@@ -97,8 +95,6 @@ module bdz_chan_refresh_formal
       .o_force_ref_bank (force_ref_bank),
       .o_opp_ref_valid  (opp_ref_valid),
       .o_opp_ref_bank   (opp_ref_bank),
-      .o_opp_pre_valid  (opp_pre_valid),
-      .o_opp_pre_bank   (opp_pre_bank),
       .o_refab_ok       (refab_ok),
       .o_needed         (needed),
       .o_postpone       (postpone)
