@@ -40,6 +40,7 @@ module bdz_chan_choice
     input logic [BANK_W-1:0] i_opp_ref_bank,
     input logic              i_refab_ok,
     input logic              i_refresh_forced,
+    input logic              i_refresh_yield,
 
     // idle state, and the row hold a cycle late
     input logic              i_activity,
@@ -118,9 +119,10 @@ module bdz_chan_choice
       quiet_prea = i_all_pre_ok && !i_hold_any;
     end else if (i_sr_want) begin
       quiet_sre = (i_bank_act_ok == '1) && i_refpb_ok && !i_hold_any;
-    end else if (!i_activity && i_all_closed && i_refab_ok && !i_hold_any) begin
+    end else if (!i_activity && !i_refresh_yield && i_all_closed && i_refab_ok && !i_hold_any) begin
       quiet_refab = (i_bank_act_ok == '1) && i_refpb_ok;
-    end else if (i_opp_ref_valid && (i_activity || i_held_open || i_all_closed)) begin
+    end else if (i_opp_ref_valid && !i_refresh_yield &&
+                 (i_activity || i_held_open || i_all_closed)) begin
       // An idle channel lets its rows close and then refreshes every bank
       // at once. Per-bank refresh serves a held row, and banks that owe more
       // than the rest, which REFAB would take below zero.
@@ -302,6 +304,10 @@ module bdz_chan_choice
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_refresh_cmd == ((o_issue.cmd inside {CMD_REFAB, CMD_REFPB, CMD_SRX}) ? o_issue.cmd : CMD_NOP)) &&
       ((o_refresh_cmd != CMD_REFPB) || (o_refresh_bank == o_issue.bank)));
+
+  a_unforced_refresh_yields :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (pick_refab || pick_opp_ref) |-> !i_refresh_yield);
 
   a_act_row_view :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

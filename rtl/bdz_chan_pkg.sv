@@ -37,6 +37,12 @@ package bdz_chan_pkg;
   // at every edge, and SRX can clear them alike.
   localparam int REFI_LEAD = 2;
 
+  // A refresh that could still be postponed waits this long after a wake
+  // hint. A read hit in a DRAM-tag build reaches its data channel about 50
+  // cycles after its hint when the tag block must be fetched first.
+  localparam int WAKE_HOLD = 64;
+  localparam int WAKE_W = 7;
+
   // ===========================================================================
   // Types
   // ===========================================================================

@@ -54,6 +54,7 @@ module bdz_chan_queue
     output logic                        o_pre_valid,
     output logic        [   BANK_W-1:0] o_pre_bank,
     output logic        [NUM_BANKS-1:0] o_bank_busy,
+    output logic                        o_row_wanted,
     output logic                        o_empty
 );
 
@@ -353,6 +354,23 @@ module bdz_chan_queue
       end
     end
   end
+
+  // Some request needs an ACT, counting the one taken this cycle. The hit
+  // bits lag the row commands, which only errs towards an ACT still wanted,
+  // except after a PRE of a row that has hits. Such a PRE either serves a
+  // conflict, whose request already wants an ACT, or a forced refresh, whose
+  // bank's requests wait for that refresh in any case.
+  logic row_wanted_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      row_wanted_r <= 1'b0;
+    end else begin
+      row_wanted_r <= (|(valid_r & ~hit_r)) || (taken && !new_hit);
+    end
+  end
+
+  assign o_row_wanted = row_wanted_r;
 
   // Payload, not reset. The bank is also kept one-hot, so the bank state
   // reaches each entry through an AND-OR rather than a decoder on the

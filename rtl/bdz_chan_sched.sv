@@ -162,6 +162,7 @@ module bdz_chan_sched
   logic          [     BANK_W-1:0]            pre_bank;
   logic          [  NUM_BANKS-1:0]            bank_busy;
   logic                                       queue_empty;
+  logic                                       row_wanted;
   logic                                       new_hit;
   logic                                       bypass_read;
   logic                                       bypass_act;
@@ -245,6 +246,7 @@ module bdz_chan_sched
       .o_pre_valid     (pre_valid),
       .o_pre_bank      (pre_bank),
       .o_bank_busy     (bank_busy),
+      .o_row_wanted    (row_wanted),
       .o_empty         (queue_empty)
   );
 
@@ -395,6 +397,39 @@ module bdz_chan_sched
       (idle_r >= IDLE_W'(cfg_r.pd_idle));
 
   // ===========================================================================
+  // Refresh yield
+  // ===========================================================================
+
+  logic [WAKE_W-1:0] wake_left_r;
+  logic              wake_held_r;
+  logic              refresh_yield;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wake_left_r <= '0;
+    end else if (i_wake) begin
+      wake_left_r <= WAKE_W'(WAKE_HOLD);
+    end else if (wake_left_r != '0) begin
+      wake_left_r <= wake_left_r - WAKE_W'(1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wake_held_r <= 1'b0;
+    end else begin
+      wake_held_r <= i_wake || (wake_left_r > WAKE_W'(1));
+    end
+  end
+
+  // A refresh that may still be postponed waits while a request is on its
+  // way or needs an ACT, because REFAB would hold it for t_rfcab and REFPB
+  // holds every ACT for t_rrd. Column commands and ACTs already rank above
+  // unforced refresh in the choice. The hint itself also counts in its own
+  // cycle, ahead of its flop.
+  assign refresh_yield = i_wake || wake_held_r || row_wanted;
+
+  // ===========================================================================
   // Empty-queue bypass
   // ===========================================================================
 
@@ -406,7 +441,7 @@ module bdz_chan_sched
   // ACT the same way and is queued as usual. The choice below stays NOP in
   // such a cycle, since the window holds only when it has nothing to send.
   assign bypass_window = queue_empty && !late_r && init_done_r && (power == PWR_UP) && nop_ok &&
-      !force_pre_valid && !force_ref_valid && !opp_ref_valid &&
+      !force_pre_valid && !force_ref_valid && !(opp_ref_valid && !refresh_yield) &&
       !idle_close_found;
 
   // Bank conditions are formed for every bank ahead of the request's bank,
@@ -479,6 +514,7 @@ module bdz_chan_sched
       .i_opp_ref_bank    (opp_ref_bank),
       .i_refab_ok        (refab_ok),
       .i_refresh_forced  (refresh_forced),
+      .i_refresh_yield   (refresh_yield),
       .i_activity        (activity),
       .i_sr_want         (sr_want),
       .i_pd_want         (pd_want),
