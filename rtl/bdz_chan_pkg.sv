@@ -65,6 +65,7 @@ package bdz_chan_pkg;
     logic [CH_RTAG_W-1:0]   rtag;
     logic [WBUF_SLOT_W-1:0] slot;
     logic                   opened;
+    logic                   lookup_hit;
   } chan_entry_t;
 
   // command chosen this cycle, seen by every part of the scheduler

@@ -140,17 +140,18 @@ module bdz_chan_queue
   assign o_new_hit = new_hit;
 
   always_comb begin
-    new_entry          = '0;
-    new_entry.write    = i_req.write;
-    new_entry.bank     = i_req.bank;
-    new_entry.row      = i_req.row;
-    new_entry.col      = i_req.col;
-    new_entry.wmask    = i_req.wmask;
-    new_entry.hz_valid = i_req.write && i_req.hz_valid;
-    new_entry.wslot    = i_req.wslot;
-    new_entry.rtag     = i_req.rtag;
-    new_entry.slot     = i_alloc_slot;
-    new_entry.opened   = new_hit;
+    new_entry            = '0;
+    new_entry.write      = i_req.write;
+    new_entry.bank       = i_req.bank;
+    new_entry.row        = i_req.row;
+    new_entry.col        = i_req.col;
+    new_entry.wmask      = i_req.wmask;
+    new_entry.hz_valid   = i_req.write && i_req.hz_valid;
+    new_entry.wslot      = i_req.wslot;
+    new_entry.rtag       = i_req.rtag;
+    new_entry.slot       = i_alloc_slot;
+    new_entry.opened     = new_hit;
+    new_entry.lookup_hit = i_req.lookup_hit;
   end
 
   // Same column as the new request

@@ -169,6 +169,7 @@ module bdz_chan_sched
   logic                                       late_r;
   chan_issue_t                                late_issue_r;
   logic          [  CH_RTAG_W-1:0]            late_rtag_r;
+  logic                                       late_lookup_hit_r;
   logic          [      ROW_W-1:0]            issue_act_row;
   logic                                       late_rd;
   dram_cmd_e                                  refresh_cmd;
@@ -466,9 +467,10 @@ module bdz_chan_sched
   assign waits = late_r ? waits_late_r : waits_r;
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      late_r       <= 1'b0;
-      late_issue_r <= '0;
-      late_rtag_r  <= '0;
+      late_r            <= 1'b0;
+      late_issue_r      <= '0;
+      late_rtag_r       <= '0;
+      late_lookup_hit_r <= 1'b0;
     end else begin
       late_r            <= bypass_read || bypass_act;
       late_issue_r.cmd  <= bypass_read ? CMD_RD : CMD_ACT;
@@ -476,6 +478,7 @@ module bdz_chan_sched
       late_issue_r.row  <= i_req.row;
       late_issue_r.col  <= i_req.col;
       late_rtag_r       <= i_req.rtag;
+      late_lookup_hit_r <= i_req.lookup_hit;
     end
   end
 
@@ -547,6 +550,11 @@ module bdz_chan_sched
   logic                      rel_valid_r;
   logic        [WSLOT_W-1:0] rel_wslot_r;
   chan_event_t               event_r;
+  logic                      lookup_row_hit;
+
+  // Only a lookup hit counts, by the row state it met on entry
+  assign lookup_row_hit = (col_take && col_entry.opened && col_entry.lookup_hit) ||
+      (late_rd && late_lookup_hit_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -583,7 +591,7 @@ module bdz_chan_sched
       event_r.idle_up  <= init_done_r && (power == PWR_UP) && !activity && !late_r;
       event_r.pd       <= (power == PWR_PD);
       event_r.sr       <= (power == PWR_SR);
-      event_r.row_hit  <= (col_take && col_entry.opened) || (late_r && (issue.cmd == CMD_RD));
+      event_r.row_hit  <= lookup_row_hit;
     end
   end
 

@@ -362,6 +362,7 @@ module bdz_dp_chan
         end else begin
           issue_creq.rtag = rtag_host(chq_head.port, chq_head.rslot, rd_free_idx);
         end
+        issue_creq.lookup_hit = chq_head.lookup_hit;
       end
       SRC_MERGE: begin
         issue_creq.write    = 1'b1;
@@ -414,11 +415,12 @@ module bdz_dp_chan
   end
 
   always_comb begin
-    fast_creq      = '0;
-    fast_creq.bank = i_chq.near.bank;
-    fast_creq.row  = i_chq.near.row;
-    fast_creq.col  = i_chq.near.col;
-    fast_creq.rtag = rtag_host(i_chq.port, i_chq.rslot, rd_free_idx);
+    fast_creq            = '0;
+    fast_creq.bank       = i_chq.near.bank;
+    fast_creq.row        = i_chq.near.row;
+    fast_creq.col        = i_chq.near.col;
+    fast_creq.rtag       = rtag_host(i_chq.port, i_chq.rslot, rd_free_idx);
+    fast_creq.lookup_hit = i_chq.lookup_hit;
   end
 
   // ===========================================================================

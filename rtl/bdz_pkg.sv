@@ -269,6 +269,7 @@ package bdz_pkg;
     logic [RSLOT_W-1:0] rslot;
     logic [MT_W-1:0]    mt_entry;
     logic [SADDR_W-1:0] saddr;
+    logic               lookup_hit;
   } chq_t;
 
   typedef enum logic [1:0] {
@@ -333,6 +334,7 @@ package bdz_pkg;
     logic                 hz_valid;
     logic [WSLOT_W-1:0]   wslot;
     logic [CH_RTAG_W-1:0] rtag;
+    logic                 lookup_hit;
   } creq_t;
 
   typedef struct packed {

@@ -603,27 +603,30 @@ module bdz_tag_action
           end
         end
         A_READ_HIT: begin
-          o_chq_valid = 1'b1;
-          o_used_chq  = 1'b1;
-          o_plru_hit  = 1'b1;
+          o_chq_valid      = 1'b1;
+          o_chq.lookup_hit = 1'b1;
+          o_used_chq       = 1'b1;
+          o_plru_hit       = 1'b1;
         end
         A_WRITE_HIT: begin
-          o_chq_valid = 1'b1;
-          o_chq.write = 1'b1;
-          o_used_chq  = 1'b1;
-          o_plru_hit  = 1'b1;
-          o_wdone     = 1'b1;
+          o_chq_valid      = 1'b1;
+          o_chq.write      = 1'b1;
+          o_chq.lookup_hit = 1'b1;
+          o_used_chq       = 1'b1;
+          o_plru_hit       = 1'b1;
+          o_wdone          = 1'b1;
         end
         A_RMW: begin
-          o_chq_valid     = 1'b1;
-          o_chq.dest      = DEST_MERGE;
-          o_chq.mt_entry  = new_id;
-          o_used_chq      = 1'b1;
-          o_alloc_valid   = 1'b1;
-          o_alloc.kind    = MT_RMW;
-          o_alloc.pending = sector_bit;
-          o_plru_hit      = 1'b1;
-          o_wdone         = 1'b1;
+          o_chq_valid      = 1'b1;
+          o_chq.dest       = DEST_MERGE;
+          o_chq.lookup_hit = 1'b1;
+          o_chq.mt_entry   = new_id;
+          o_used_chq       = 1'b1;
+          o_alloc_valid    = 1'b1;
+          o_alloc.kind     = MT_RMW;
+          o_alloc.pending  = sector_bit;
+          o_plru_hit       = 1'b1;
+          o_wdone          = 1'b1;
         end
         A_WRITE_DIRECT: begin
           o_chq_valid = 1'b1;

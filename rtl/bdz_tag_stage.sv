@@ -263,6 +263,7 @@ module bdz_tag_stage
     o_early_chq.rslot = s2_r.req.req.rslot;
     o_early_chq.dest = DEST_HOST;
     o_early_chq.saddr = s2_r.req.req.saddr;
+    o_early_chq.lookup_hit = 1'b1;
   end
 
   // ===========================================================================
