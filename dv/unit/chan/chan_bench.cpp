@@ -82,6 +82,7 @@ ChanBench::ChanBench(Checker& checker, int64_t* clock, uint64_t seed, const Chan
       dram_(settings.timing),
       channel_bound_(settings.channel_bound()) {
   open_row_.fill(-1);
+  row_changed_.fill(-1);
   dut_->i_clk   = 0;
   dut_->i_rst_n = 0;
   apply_settings();
@@ -218,6 +219,7 @@ void ChanBench::drive_inputs() {
     noise.hz_valid = rng_() & 1;
     noise.wslot    = rng_() % CHAN_WSLOTS;
     fill_random(noise);
+    noise.lookup_hit = noise.wmask & 1;
   }
   const ChanRequest& shown = valid ? present_ : noise;
   dut_->i_req_valid        = valid;
@@ -228,6 +230,7 @@ void ChanBench::drive_inputs() {
   dut_->i_req_wmask        = shown.wmask;
   dut_->i_req_hz_valid     = shown.hz_valid;
   dut_->i_req_wslot        = shown.wslot;
+  dut_->i_req_lookup_hit   = shown.lookup_hit;
   dut_->i_req_rtag         = valid ? present_rtag_ : static_cast<uint32_t>(rng_() & 0xffffff);
   uint64_t check_bits      = 0;
   for (unsigned word = 0; word < SECTOR_WORDS; ++word) {
@@ -315,6 +318,7 @@ void ChanBench::sample_edge() {
     seen_reset_   = true;
     events_.fill(0);
     commands_.fill(0);
+    row_hit_expected_  = 0;
     postpone_low_      = 0;
     postpone_high_     = 0;
     tick_edges_.clear();
@@ -360,6 +364,7 @@ void ChanBench::sample_edge() {
 
     count_tick(power_before, pins);
     if (pins.rst_n) on_command(pins);
+    check_row_hit();
     on_write_beat(pins);
     if (read_beat_due_) last_activity_ = cycle_;
 
@@ -435,18 +440,21 @@ void ChanBench::on_command(const DramPins& pins) {
     case DRAM_NOP:
       return;
     case DRAM_ACT:
-      open_row_[bank] = pins.row;
+      open_row_[bank]    = pins.row;
+      row_changed_[bank] = cycle_;
       ++commands_[0];
       ++stats_.acts[bank];
       last_activity_ = cycle_;
       return;
     case DRAM_PRE:
-      open_row_[bank] = -1;
+      open_row_[bank]    = -1;
+      row_changed_[bank] = cycle_;
       return;
     case DRAM_PREA:
       check_.check((hold_picked_ | hold_before_) == 0, "PREA with banks %04x held",
                    hold_picked_ | hold_before_);
       open_row_.fill(-1);
+      row_changed_.fill(cycle_);
       last_refresh_ = cycle_;
       return;
     case DRAM_REFAB:
@@ -501,7 +509,49 @@ void ChanBench::on_command(const DramPins& pins) {
       return;
   }
   const uint64_t served = serve_column(pins);
+  expect_row_hit(pins, served);
   if (observer_) observer_->command(pins, served, cycle_);
+}
+
+// A row-hit event marks the column command of a lookup hit whose row was
+// open when the request was taken. The scheduler reads the bank state of
+// the cycle of the handshake, which lags a row command sent from the
+// empty-queue path by a cycle, so a row that changed in that cycle, or
+// between the handshake and the column command, is left unchecked except
+// for the mark.
+void ChanBench::expect_row_hit(const DramPins& pins, uint64_t served) {
+  last_column_         = ColumnSeen();
+  last_column_.waiting = true;
+  last_column_.cycle   = cycle_;
+  if (served == 0) return;
+  const Open&    open = open_.at(served);
+  const unsigned bank = pins.bank % DRAM_BANKS;
+  const bool     kept = open.row_found && row_changed_[bank] < open.accepted;
+  if (!open.request.lookup_hit || !open.row_found) {
+    last_column_.rule = RowHit::NEVER;
+  } else if (kept) {
+    last_column_.rule = RowHit::MUST;
+    ++row_hit_expected_;
+  }
+}
+
+// The event of a queued column command comes with it, and that of a read
+// sent from the empty-queue path a cycle after it. Column commands are at
+// least two cycles apart, so each event has one candidate.
+void ChanBench::check_row_hit() {
+  bool right = true;
+  if (dut_->o_ev_row_hit) {
+    right = last_column_.waiting && !last_column_.matched && cycle_ - last_column_.cycle <= 1;
+    if (right) last_column_.matched = true;
+  }
+  if (last_column_.waiting && cycle_ - last_column_.cycle >= 1) {
+    last_column_.waiting = false;
+    if (last_column_.rule == RowHit::NEVER && last_column_.matched) right = false;
+    if (last_column_.rule == RowHit::MUST && !last_column_.matched) right = false;
+  }
+  if (right) return;
+  if (row_hit_wrong_ == 0) row_hit_wrong_first_ = cycle_;
+  ++row_hit_wrong_;
 }
 
 // Column command: oldest request queued to this column, which must be of
@@ -720,6 +770,7 @@ void ChanBench::on_accept() {
   open.accepted        = cycle_;
   open.stall_at_accept = stall_total_;
   open.owed_at_accept  = owed_beats_;
+  open.row_found       = open_row_[r.bank] == static_cast<int>(r.row);
   ++unissued_;
   ++stats_.accepted;
   stats_.max_queued = std::max<uint64_t>(stats_.max_queued, unissued_);
@@ -826,6 +877,7 @@ void ChanBench::abandon_all() {
   rsp_held_     = false;
   inject_state_ = 0;
   open_row_.fill(-1);
+  last_column_ = ColumnSeen();
   wslot_busy_.fill(false);
 }
 
@@ -1042,6 +1094,10 @@ void ChanBench::finish() {
                "REFPB of a held bank that was not forced %" PRIu64 " times, first at cycle %" PRId64
                ", banks %04x",
                held_refresh_, held_refresh_first_, held_refresh_banks_);
+  check_.check(row_hit_wrong_ == 0,
+               "row-hit event against the lookup-hit mark and the row found %" PRIu64
+               " times, first at cycle %" PRId64,
+               row_hit_wrong_, row_hit_wrong_first_);
   check_.check(overdue_ == 0,
                "refresh debt above P + 1 = %u %" PRIu64 " times, first at cycle %" PRId64
                ", banks %04x",
@@ -1064,9 +1120,10 @@ void ChanBench::print_summary(const char* label) const {
               stats_.max_queued);
   std::printf("%s: ACT %" PRIu64 " RD %" PRIu64 " WR %" PRIu64 " REFAB %" PRIu64 " REFPB %" PRIu64
               " PDE %" PRIu64 " SRE %" PRIu64 ", idle-up events %" PRIu64
-              ", row-hit events %" PRIu64 "\n",
+              ", row-hit events %" PRIu64 " (%" PRIu64 " required)\n",
               label, dram.activates, dram.reads, dram.writes, dram.refreshes_all_bank,
-              dram.refreshes_per_bank, stats_.pde, stats_.sre, events_[6], events_[9]);
+              dram.refreshes_per_bank, stats_.pde, stats_.sre, events_[6], events_[9],
+              row_hit_expected_);
   std::printf("%s: postpone events %" PRIu64 " for %" PRIu64 " to %" PRIu64
               " owing ticks, lowest debt %d\n",
               label, events_[5], postpone_low_, postpone_high_, debt_lowest_);

@@ -59,6 +59,7 @@ struct ChanRequest {
   uint8_t  wmask               = 0;
   bool     hz_valid            = false;
   unsigned wslot               = 0;
+  bool     lookup_hit          = false;
   uint64_t data[SECTOR_WORDS]  = {};
   uint8_t  check[SECTOR_WORDS] = {};
 };
@@ -117,6 +118,7 @@ class ChanBench {
   bool                dram_started() const { return dram_started_; }
   int64_t             next_refresh_tick() const { return next_tick(cycle_); }
   uint64_t            refused_beats() const { return stall_total_; }
+  uint64_t            row_hit_events() const { return events_[9]; }
 
   // Results
   struct Stats {
@@ -151,6 +153,7 @@ class ChanBench {
     int64_t     issued                     = -1;
     uint8_t     beats                      = 0;
     bool        released                   = false;
+    bool        row_found                  = false;
     uint64_t    expect[SECTOR_WORDS]       = {};
     uint8_t     expect_check[SECTOR_WORDS] = {};
   };
@@ -184,6 +187,8 @@ class ChanBench {
   void     sample_edge();
   void     apply_read();
   void     on_command(const DramPins& pins);
+  void     expect_row_hit(const DramPins& pins, uint64_t served);
+  void     check_row_hit();
   uint64_t serve_column(const DramPins& pins);
   void     on_write_beat(const DramPins& pins);
   void     on_response();
@@ -263,6 +268,7 @@ class ChanBench {
   uint64_t                                           owed_beats_  = 0;
   uint64_t                                           stall_total_ = 0;
   std::array<int, DRAM_BANKS>                        open_row_{};
+  std::array<int64_t, DRAM_BANKS>                    row_changed_{};
 
   // response stability
   bool     rsp_held_     = false;
@@ -309,6 +315,19 @@ class ChanBench {
   uint64_t                 postpone_high_     = 0;
   uint64_t                 pd_cycles_         = 0;
   uint64_t                 sr_cycles_         = 0;
+  uint64_t                 row_hit_expected_  = 0;
+  uint64_t                 row_hit_wrong_     = 0;
+  int64_t                  row_hit_wrong_first_ = 0;
+
+  // Last column command, waiting for its row-hit event
+  enum class RowHit { NEVER, EITHER, MUST };
+  struct ColumnSeen {
+    bool    waiting = false;
+    bool    matched = false;
+    RowHit  rule    = RowHit::EITHER;
+    int64_t cycle   = 0;
+  };
+  ColumnSeen last_column_;
 
   Stats         stats_;
   ChanObserver* observer_ = nullptr;

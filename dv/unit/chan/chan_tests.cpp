@@ -56,10 +56,11 @@ unsigned row_of(unsigned bank, unsigned index) {
 ChanRequest random_request(ChanBench& bench, const Traffic& traffic) {
   std::mt19937_64& rng = bench.rng();
   ChanRequest      request;
-  request.bank  = traffic.banks[rng() % traffic.banks.size()];
-  request.row   = row_of(request.bank, rng() % traffic.rows);
-  request.col   = rng() % traffic.cols;
-  request.write = rng() % 100 < traffic.write_pct;
+  request.bank       = traffic.banks[rng() % traffic.banks.size()];
+  request.row        = row_of(request.bank, rng() % traffic.rows);
+  request.col        = rng() % traffic.cols;
+  request.write      = rng() % 100 < traffic.write_pct;
+  request.lookup_hit = ((request.bank ^ request.col) & 1) != 0;
   if (request.write) {
     if (rng() % 100 < traffic.mask_pct) {
       request.wmask = static_cast<uint8_t>(rng());
@@ -1238,6 +1239,249 @@ void chan_hold_rise_sre(Context& context) {
 // =============================================================================
 // Table
 // =============================================================================
+// Refresh against waiting requests
+// =============================================================================
+
+// Every command with its bank, and the request that a column command serves
+class CommandLog : public ChanObserver {
+ public:
+  struct Event {
+    uint8_t  cmd;
+    unsigned bank;
+    uint64_t id;
+    int64_t  cycle;
+  };
+
+  void accepted(uint64_t id, const ChanRequest&, int64_t cycle) override {
+    taken.push_back({DRAM_NOP, 0, id, cycle});
+  }
+  void command(const DramPins& pins, uint64_t id, int64_t cycle) override {
+    events.push_back({pins.cmd, unsigned(pins.bank % DRAM_BANKS), id, cycle});
+  }
+  void edge_done(int64_t) override {}
+  void abandoned() override {}
+
+  void clear() {
+    events.clear();
+    taken.clear();
+  }
+
+  std::vector<Event> events;
+  std::vector<Event> taken;
+};
+
+// Steps until the DRAM's next refresh tick is exactly ahead cycles away
+void run_to_tick(ChanBench& bench, int64_t ahead) {
+  while (bench.next_refresh_tick() - static_cast<int64_t>(bench.cycle()) != ahead) bench.step();
+}
+
+// A read that wakes a channel from power-down, after a tick in power-down
+// left every bank owing one refresh. Its ACT or RD is the first command after
+// PDX, at the first legal cycle, and no refresh comes before its RD.
+void chan_wake_refresh(Context& context) {
+  ChanSettings settings;
+  settings.sr_enable      = false;
+  settings.pd_idle        = 20;
+  settings.row_idle       = 255;
+  auto              bench = context.bench(settings);
+  const DramTiming& t     = settings.timing;
+  Checker&          check = *context.checker;
+  CommandLog        log;
+  bench->set_observer(&log);
+  bench->run(t.t_init + 20);
+
+  // The request reaches the channel 3 to 5 cycles after its wake, so it
+  // comes before, at or after the first cycle that t_xp allows
+  const unsigned open_bank = 3;
+  const unsigned open_row  = 77;
+  const unsigned leads[]   = {4, 4, 3, 3, 5, 5};
+  for (unsigned round = 0; round < 6; ++round) {
+    const bool closed = round % 2 == 1;
+    char       label[48];
+    std::snprintf(label, sizeof label, "chan_wake_refresh round %u (%s)", round,
+                  closed ? "closed bank" : "open row");
+
+    // A write opens the row, and the channel powers down before the tick
+    run_to_tick(*bench, 100);
+    const int64_t tick = bench->next_refresh_tick();
+    ChanRequest   write;
+    write.write      = true;
+    write.bank       = open_bank;
+    write.row        = open_row;
+    write.col        = round;
+    write.lookup_hit = true;
+    bench->fill_random(write);
+    bench->push(write, 3);
+    while (static_cast<int64_t>(bench->cycle()) < tick + 40) bench->step();
+    bool owing = bench->dram().power() == DramPower::POWER_DOWN;
+    for (unsigned bank = 0; bank < DRAM_BANKS; ++bank)
+      owing = owing && bench->dram().refresh_debt(bank) == 1;
+    if (!check.check(owing && bench->dram().bank_open(open_bank),
+                     "%s: not in power-down with the row open and one refresh owed per bank",
+                     label))
+      break;
+
+    // The read
+    log.clear();
+    ChanRequest read;
+    read.bank       = closed ? 9 : open_bank;
+    read.row        = closed ? 500 : open_row;
+    read.col        = round;
+    read.lookup_hit = true;
+    bench->push(read, leads[round]);
+    if (!check.check(bench->drain(settings.channel_bound()), "%s: read not done", label)) break;
+
+    int64_t pdx = -1, first = -1, act = -1, rd = -1, refresh = -1;
+    uint8_t first_cmd = DRAM_NOP;
+    for (const auto& event : log.events) {
+      if (event.cmd == DRAM_PDX && pdx < 0) pdx = event.cycle;
+      if (pdx >= 0 && event.cycle > pdx && first < 0) {
+        first     = event.cycle;
+        first_cmd = event.cmd;
+      }
+      if (event.cmd == DRAM_ACT && act < 0) act = event.cycle;
+      if (event.cmd == DRAM_RD && rd < 0) rd = event.cycle;
+      if ((event.cmd == DRAM_REFAB || event.cmd == DRAM_REFPB) && refresh < 0)
+        refresh = event.cycle;
+    }
+    const int64_t taken = log.taken.empty() ? -1 : log.taken.front().cycle;
+    std::printf("%s: taken %" PRId64 ", PDX %" PRId64 ", ACT %" PRId64 ", RD %" PRId64
+                ", first refresh %" PRId64 "\n",
+                label, taken, pdx, act, rd, refresh);
+    if (!check.check(pdx >= 0 && rd > pdx && taken >= 0, "%s: no PDX before the RD", label))
+      break;
+    const int64_t earliest = std::max<int64_t>(pdx + t.t_xp, taken + 1);
+    check.check(first_cmd == (closed ? DRAM_ACT : DRAM_RD),
+                "%s: first command after PDX is %u, not the read's own", label, first_cmd);
+    check.check(first == earliest, "%s: first command at %" PRId64 ", earliest legal %" PRId64,
+                label, first, earliest);
+    if (closed)
+      check.check(rd == act + std::max<int64_t>(t.t_rcd, 3),
+                  "%s: RD %" PRId64 " cycles after its ACT, tRCD %u", label, rd - act, t.t_rcd);
+    check.check(refresh < 0 || refresh > rd, "%s: refresh at %" PRId64 " ahead of the RD at %" PRId64,
+                label, refresh, rd);
+
+    // The owed refreshes are paid once the channel is idle again
+    bench->run(t.t_refi / 2);
+    int most = 0;
+    for (unsigned bank = 0; bank < DRAM_BANKS; ++bank)
+      most = std::max(most, bench->dram().refresh_debt(bank));
+    check.check(most <= 0, "%s: a bank still owes %d refreshes half an interval later", label,
+                most);
+  }
+  bench->set_observer(nullptr);
+  close(*bench, "chan_wake_refresh");
+}
+
+// An idle channel leaves an open row alone at a refresh tick: the bank
+// postpones until row_idle has passed, and a hit in that time finds its row.
+void chan_idle_open_row(Context& context) {
+  ChanSettings settings;
+  settings.pd_enable      = false;
+  settings.sr_enable      = false;
+  settings.row_idle       = 255;
+  auto              bench = context.bench(settings);
+  const DramTiming& t     = settings.timing;
+  Checker&          check = *context.checker;
+  CommandLog        log;
+  bench->set_observer(&log);
+  bench->run(t.t_init + 20);
+
+  const unsigned bank = 6;
+  const unsigned row  = 321;
+  for (unsigned round = 0; round < 4; ++round) {
+    const bool with_read = round % 2 == 1;
+    char       label[48];
+    std::snprintf(label, sizeof label, "chan_idle_open_row round %u", round);
+
+    run_to_tick(*bench, 30);
+    log.clear();
+    ChanRequest write;
+    write.write = true;
+    write.bank  = bank;
+    write.row   = row;
+    write.col   = round;
+    bench->fill_random(write);
+    bench->push(write, 3);
+    bench->run(100);
+    if (with_read) {
+      ChanRequest read;
+      read.bank       = bank;
+      read.row        = row;
+      read.col        = round;
+      read.lookup_hit = true;
+      bench->push(read, 3);
+    }
+    bench->run(t.t_refi / 2);
+
+    int64_t  wr = -1, rd = -1, pre = -1, bank_ref = -1;
+    unsigned acts = 0;
+    for (const auto& event : log.events) {
+      if (event.cmd == DRAM_WR && wr < 0) wr = event.cycle;
+      if (event.cmd == DRAM_RD && rd < 0) rd = event.cycle;
+      if (event.cmd == DRAM_ACT && event.bank == bank) ++acts;
+      if (event.cmd == DRAM_PRE && event.bank == bank && pre < 0) pre = event.cycle;
+      if ((event.cmd == DRAM_REFAB || (event.cmd == DRAM_REFPB && event.bank == bank)) &&
+          bank_ref < 0)
+        bank_ref = event.cycle;
+    }
+    const int64_t last_use = with_read ? rd : wr;
+    std::printf("%s: WR %" PRId64 ", RD %" PRId64 ", PRE %" PRId64 ", refresh of the bank %" PRId64
+                "\n",
+                label, wr, rd, pre, bank_ref);
+    if (!check.check(wr >= 0 && (!with_read || rd > wr), "%s: the requests were not served",
+                     label))
+      break;
+    check.check(acts == 1, "%s: %u ACT to the bank, the hit lost its row", label, acts);
+    check.check(pre >= last_use + static_cast<int64_t>(settings.row_idle),
+                "%s: row closed %" PRId64 " cycles after its last use, row_idle %u", label,
+                pre - last_use, settings.row_idle);
+    check.check(bank_ref > pre, "%s: the bank was not refreshed after its row closed", label);
+  }
+  bench->set_observer(nullptr);
+  close(*bench, "chan_idle_open_row");
+}
+
+// Row-hit events come only from column commands of lookup hits
+void chan_row_hit_mark(Context& context) {
+  ChanSettings settings;
+  settings.pd_enable = false;
+  settings.sr_enable = false;
+  auto     bench     = context.bench(settings);
+  Checker& check     = *context.checker;
+  bench->run(settings.timing.t_init + 20);
+
+  // Fills, write-backs and writes to absent sectors, then hits, to one row
+  for (const bool mark : {false, true}) {
+    const uint64_t before = bench->row_hit_events();
+    unsigned       count  = 0;
+    for (unsigned col = 0; col < 24; ++col) {
+      ChanRequest request;
+      request.bank       = 2;
+      request.row        = 40;
+      request.col        = col;
+      request.write      = col % 3 == 0;
+      request.lookup_hit = mark;
+      bench->fill_random(request);
+      bench->push(request, 3);
+      bench->run(2);
+      ++count;
+    }
+    bench->drain(settings.channel_bound());
+    const uint64_t events = bench->row_hit_events() - before;
+    std::printf("chan_row_hit_mark: %s: %u requests, %" PRIu64 " row-hit events\n",
+                mark ? "lookup hits" : "no lookup hits", count, events);
+    // the first request of the unmarked pass opens the row
+    if (mark)
+      check.check(events == count, "lookup hits to an open row: %" PRIu64 " row-hit events of %u",
+                  events, count);
+    else
+      check.check(events == 0, "no lookup hit: %" PRIu64 " row-hit events", events);
+  }
+  close(*bench, "chan_row_hit_mark");
+}
+
+// =============================================================================
 
 struct TestEntry {
   const char* name;
@@ -1260,6 +1504,9 @@ const TestEntry TESTS[] = {
     {"chan_fill_hold_self_refresh", chan_fill_hold_self_refresh},
     {"cov_prea_sre", cov_prea_sre},
     {"chan_hold_rise_sre", chan_hold_rise_sre},
+    {"chan_wake_refresh", chan_wake_refresh},
+    {"chan_idle_open_row", chan_idle_open_row},
+    {"chan_row_hit_mark", chan_row_hit_mark},
 };
 
 }  // namespace

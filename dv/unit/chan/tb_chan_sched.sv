@@ -52,6 +52,7 @@ module tb_chan_sched
     input  logic                      i_req_hz_valid,
     input  logic [       WSLOT_W-1:0] i_req_wslot,
     input  logic [     CH_RTAG_W-1:0] i_req_rtag,
+    input  logic                      i_req_lookup_hit,
     input  logic [   SECTOR_BITS-1:0] i_req_data,
     input  logic [SECTOR_CHECK_W-1:0] i_req_check,
 
@@ -142,14 +143,15 @@ module tb_chan_sched
   end
 
   always_comb begin
-    req.write    = i_req_write;
-    req.bank     = i_req_bank;
-    req.row      = i_req_row;
-    req.col      = i_req_col;
-    req.wmask    = i_req_wmask;
-    req.hz_valid = i_req_hz_valid;
-    req.wslot    = i_req_wslot;
-    req.rtag     = i_req_rtag;
+    req.write      = i_req_write;
+    req.bank       = i_req_bank;
+    req.row        = i_req_row;
+    req.col        = i_req_col;
+    req.wmask      = i_req_wmask;
+    req.hz_valid   = i_req_hz_valid;
+    req.wslot      = i_req_wslot;
+    req.rtag       = i_req_rtag;
+    req.lookup_hit = i_req_lookup_hit;
   end
 
   assign o_rsp_rtag    = rsp.rtag;
