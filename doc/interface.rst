@@ -1996,9 +1996,14 @@ The channel refreshes as follows.
 - Otherwise it issues REFPB to the next bank in rotation order (bank 0 to
   bank 15) that owes a refresh, is precharged, is not held and has no queued
   request.
+- A refresh that may still be postponed never delays a command of a request
+  that is queued for the channel or that the slice announced to the channel
+  in the last 64 cycles. The slice announces each request that it admits for
+  the channel and each tag-block read of a line fill.
 - A bank may postpone up to P = min(ref_postpone, 8) refreshes. Before a tick
   would take a bank's debt above P + 1, the channel closes the bank's row and
-  refreshes it ahead of any request.
+  refreshes it ahead of any request. No other refresh closes a row, so a bank
+  with an open row postpones until the row is closed as section 11.8 allows.
 - The channel's count of each bank follows the DRAM's debt one cycle ahead,
   with the lag of any command. A held bank keeps postponing until it is
   forced, whether its row is open or closed, and while the hold lasts each
@@ -2061,12 +2066,14 @@ the rules below.
   and write preference.
 - Two commands to the same column of a bank are issued in the order in which
   they were queued.
-- A row is closed after row_idle cycles with no request for it, or when a
-  request to another row of the bank is to be served. A row whose superblock
-  has fills outstanding stays open past row_idle, but not against a conflict.
-  The hold is per bank (i_row_hold), so it keeps whichever row of the bank is
-  open. It is also raised for pending read-merge-writes and for full-sector
-  writes into new rows.
+- A row is closed after row_idle cycles with no request for it, when a
+  request to another row of the bank is to be served, when the bank's refresh
+  is forced (section 11.5) or by the PREA ahead of self-refresh (section
+  11.6), and at no other time. A row whose superblock has fills outstanding
+  stays open past row_idle, but not against a conflict. The hold is per bank
+  (i_row_hold), so it keeps whichever row of the bank is open. It is also
+  raised for pending read-merge-writes and for full-sector writes into new
+  rows.
 
 12. Far-memory interface
 ========================
