@@ -33,6 +33,7 @@ module bdz_chan_queue
     input logic [NUM_BANKS-1:0]            i_bank_col_ready,
     input logic [NUM_BANKS-1:0]            i_bank_act_ready,
     input logic [NUM_BANKS-1:0]            i_bank_pre_ready,
+    input logic [NUM_BANKS-1:0]            i_bank_closing,
     input logic                            i_rd_ready,
     input logic                            i_wr_ready,
 
@@ -76,6 +77,7 @@ module bdz_chan_queue
   logic        [       N-1:0] valid_nxt;
   logic        [       N-1:0] hit_r;
   logic        [       N-1:0] hit_nxt;
+  logic        [       N-1:0] hit_now;
   chan_entry_t                entry_r         [N];
   logic        [       N-1:0] older_r         [N];
   logic        [       N-1:0] older_nxt       [N];
@@ -274,6 +276,7 @@ module bdz_chan_queue
       end else if ((pre_banks_r & bank_hot_r[i]) != '0) begin
         hit = 1'b0;
       end
+      hit_now[i] = hit;
       hit_nxt[i] = is_slot ? new_hit : hit;
 
       // age order, dependencies and age counter
@@ -356,18 +359,21 @@ module bdz_chan_queue
     end
   end
 
-  // Some request needs an ACT, counting the one taken this cycle. The hit
-  // bits lag the row commands, which only errs towards an ACT still wanted,
-  // except after a PRE of a row that has hits. Such a PRE either serves a
-  // conflict, whose request already wants an ACT, or a forced refresh, whose
-  // bank's requests wait for that refresh in any case.
+  // Some request needs an ACT, counting the one taken this cycle. The row
+  // commands of this cycle are not seen, which only errs towards an ACT
+  // still wanted, except after a PRE of a row that has hits. A conflict PRE
+  // leaves a request that wants its row anyway, and the requests of a bank
+  // with a forced PRE wait for its refresh. An idle PRE can meet a new request
+  // for its bank, so a request taken for a bank whose row may close now is
+  // counted as well.
   logic row_wanted_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       row_wanted_r <= 1'b0;
     end else begin
-      row_wanted_r <= (|(valid_r & ~hit_r)) || (taken && !new_hit);
+      row_wanted_r <= (|(valid_r & ~hit_now)) ||
+          (taken && (!new_hit || i_bank_closing[i_req.bank]));
     end
   end
 
