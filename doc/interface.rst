@@ -1997,9 +1997,10 @@ The channel refreshes as follows.
   bank 15) that owes a refresh, is precharged, is not held and has no queued
   request.
 - A refresh that may still be postponed never delays a command of a request
-  that is queued for the channel or that the slice announced to the channel
-  in the last 64 cycles. The slice announces each request that it admits for
-  the channel and each tag-block read of a line fill.
+  that is queued for the channel. While no request is queued, no such
+  refresh is issued within 64 cycles of the slice announcing a request to the
+  channel, as it does for each request that it admits for the channel and for
+  each tag-block read of a line fill.
 - A bank may postpone up to P = min(ref_postpone, 8) refreshes. Before a tick
   would take a bank's debt above P + 1, the channel closes the bank's row and
   refreshes it ahead of any request. No other refresh closes a row, so a bank

@@ -424,12 +424,14 @@ module bdz_chan_sched
     end
   end
 
-  // A refresh that may still be postponed waits while a request is on its
-  // way or needs an ACT, because REFAB would hold it for t_rfcab and REFPB
-  // holds every ACT for t_rrd. Column commands and ACTs already rank above
-  // unforced refresh in the choice. The hint itself also counts in its own
-  // cycle, ahead of its flop.
-  assign refresh_yield = i_wake || wake_held_r || row_wanted;
+  // A refresh that may still be postponed waits while a queued request needs
+  // an ACT, because REFPB holds every ACT for t_rrd, and while an empty queue
+  // expects a request, because REFAB would hold it for t_rfcab and REFPB for
+  // t_rfcpb. Column commands and ACTs already rank above unforced refresh in
+  // the choice. The hint counts in its own cycle too, ahead of its flop.
+  // Hints are not followed under traffic, where they come every few cycles
+  // and would leave every refresh to be forced.
+  assign refresh_yield = row_wanted || (queue_empty && (i_wake || wake_held_r));
 
   // ===========================================================================
   // Empty-queue bypass
