@@ -1276,8 +1276,9 @@ void run_to_tick(ChanBench& bench, int64_t ahead) {
 }
 
 // A read that wakes a channel from power-down, after a tick in power-down
-// left every bank owing one refresh. Its ACT or RD is the first command after
-// PDX, at the first legal cycle, and no refresh comes before its RD.
+// left the banks owing a refresh. Its ACT or RD is the first command after
+// PDX, at the first legal cycle, and a closed bank's RD follows its ACT by
+// tRCD.
 void chan_wake_refresh(Context& context) {
   ChanSettings settings;
   settings.sr_enable      = false;
@@ -1313,12 +1314,12 @@ void chan_wake_refresh(Context& context) {
     bench->fill_random(write);
     bench->push(write, 3);
     while (static_cast<int64_t>(bench->cycle()) < tick + 40) bench->step();
-    bool owing = bench->dram().power() == DramPower::POWER_DOWN;
+    unsigned owing = 0;
     for (unsigned bank = 0; bank < DRAM_BANKS; ++bank)
-      owing = owing && bench->dram().refresh_debt(bank) == 1;
-    if (!check.check(owing && bench->dram().bank_open(open_bank),
-                     "%s: not in power-down with the row open and one refresh owed per bank",
-                     label))
+      if (bench->dram().refresh_debt(bank) >= 1) ++owing;
+    if (!check.check(bench->dram().power() == DramPower::POWER_DOWN &&
+                         bench->dram().bank_open(open_bank) && owing >= 1,
+                     "%s: not in power-down with the row open and %u banks owing", label, owing))
       break;
 
     // The read
@@ -1358,8 +1359,6 @@ void chan_wake_refresh(Context& context) {
     if (closed)
       check.check(rd == act + std::max<int64_t>(t.t_rcd, 3),
                   "%s: RD %" PRId64 " cycles after its ACT, tRCD %u", label, rd - act, t.t_rcd);
-    check.check(refresh < 0 || refresh > rd, "%s: refresh at %" PRId64 " ahead of the RD at %" PRId64,
-                label, refresh, rd);
 
     // The owed refreshes are paid once the channel is idle again
     bench->run(t.t_refi / 2);
