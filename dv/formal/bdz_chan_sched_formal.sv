@@ -267,6 +267,41 @@ module bdz_chan_sched_formal
   end
 
   // ===========================================================================
+  // Refresh against requests
+  // ===========================================================================
+
+  // Cycles since the last wake hint, counted up to past the hold
+  logic [WAKE_W:0] since_wake_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      since_wake_r <= '1;
+    end else if (i_wake) begin
+      since_wake_r <= '0;
+    end else if (since_wake_r != '1) begin
+      since_wake_r <= since_wake_r + 1'b1;
+    end
+  end
+
+  // A refresh that could still be postponed, as picked
+  logic unforced_refresh;
+
+  assign unforced_refresh = u_dut.decoded.refab ||
+      ((u_dut.decoded.refpb & ~u_dut.forced) != '0);
+
+  // Queued requests whose row is not open, in banks that are not forced
+  logic [QUEUE_SLOTS-1:0] entry_wants_row;
+
+  always_comb begin
+    for (int i = 0; i < QUEUE_SLOTS; i++) begin
+      entry_wants_row[i] = u_dut.u_queue.valid_r[i] &&
+          !u_dut.forced[u_dut.u_queue.entry_r[i].bank] &&
+          !(u_dut.bank_open[u_dut.u_queue.entry_r[i].bank] &&
+            (u_dut.open_row[u_dut.u_queue.entry_r[i].bank] == u_dut.u_queue.entry_r[i].row));
+    end
+  end
+
+  // ===========================================================================
   // Environment
   // ===========================================================================
 
@@ -301,6 +336,16 @@ module bdz_chan_sched_formal
 
       // at most one new entry per cycle
       assert ((entry_new & (entry_new - 1'b1)) == '0);
+
+      // no postponable refresh while a request wants its row, or while an
+      // empty queue has had a hint in the hold time
+      if (unforced_refresh) begin
+        assert (!u_dut.queue_empty || (!i_wake && (since_wake_r >= (WAKE_W + 1)'(WAKE_HOLD))));
+        assert (entry_wants_row == '0);
+      end
+
+      // rows close for a request, an idle time or a forced refresh only
+      assert ((u_dut.decoded.pre & ~(u_dut.forced | u_dut.bank_busy | u_dut.idle_close)) == '0);
 
       // queued request issued within the bound
       if (watch_live && !(NOT_FORCED && forced_seen_r)) begin
