@@ -286,8 +286,7 @@ module bdz_chan_sched_formal
   // A refresh that could still be postponed, as picked
   logic unforced_refresh;
 
-  assign unforced_refresh = u_dut.decoded.refab ||
-      ((u_dut.decoded.refpb & ~u_dut.forced) != '0);
+  assign unforced_refresh = u_dut.decoded.refab || ((u_dut.decoded.refpb & ~u_dut.forced) != '0);
 
   // Queued requests whose row is not open, in banks that are not forced
   logic [QUEUE_SLOTS-1:0] entry_wants_row;
