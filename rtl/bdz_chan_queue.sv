@@ -33,6 +33,7 @@ module bdz_chan_queue
     input logic [NUM_BANKS-1:0]            i_bank_col_ready,
     input logic [NUM_BANKS-1:0]            i_bank_act_ready,
     input logic [NUM_BANKS-1:0]            i_bank_pre_ready,
+    input logic [NUM_BANKS-1:0]            i_bank_closing,
     input logic                            i_rd_ready,
     input logic                            i_wr_ready,
 
@@ -54,6 +55,7 @@ module bdz_chan_queue
     output logic                        o_pre_valid,
     output logic        [   BANK_W-1:0] o_pre_bank,
     output logic        [NUM_BANKS-1:0] o_bank_busy,
+    output logic                        o_row_wanted,
     output logic                        o_empty
 );
 
@@ -75,6 +77,7 @@ module bdz_chan_queue
   logic        [       N-1:0] valid_nxt;
   logic        [       N-1:0] hit_r;
   logic        [       N-1:0] hit_nxt;
+  logic        [       N-1:0] hit_now;
   chan_entry_t                entry_r         [N];
   logic        [       N-1:0] older_r         [N];
   logic        [       N-1:0] older_nxt       [N];
@@ -139,17 +142,18 @@ module bdz_chan_queue
   assign o_new_hit = new_hit;
 
   always_comb begin
-    new_entry          = '0;
-    new_entry.write    = i_req.write;
-    new_entry.bank     = i_req.bank;
-    new_entry.row      = i_req.row;
-    new_entry.col      = i_req.col;
-    new_entry.wmask    = i_req.wmask;
-    new_entry.hz_valid = i_req.write && i_req.hz_valid;
-    new_entry.wslot    = i_req.wslot;
-    new_entry.rtag     = i_req.rtag;
-    new_entry.slot     = i_alloc_slot;
-    new_entry.opened   = new_hit;
+    new_entry            = '0;
+    new_entry.write      = i_req.write;
+    new_entry.bank       = i_req.bank;
+    new_entry.row        = i_req.row;
+    new_entry.col        = i_req.col;
+    new_entry.wmask      = i_req.wmask;
+    new_entry.hz_valid   = i_req.write && i_req.hz_valid;
+    new_entry.wslot      = i_req.wslot;
+    new_entry.rtag       = i_req.rtag;
+    new_entry.slot       = i_alloc_slot;
+    new_entry.opened     = new_hit;
+    new_entry.lookup_hit = i_req.lookup_hit;
   end
 
   // Same column as the new request
@@ -272,6 +276,7 @@ module bdz_chan_queue
       end else if ((pre_banks_r & bank_hot_r[i]) != '0) begin
         hit = 1'b0;
       end
+      hit_now[i] = hit;
       hit_nxt[i] = is_slot ? new_hit : hit;
 
       // age order, dependencies and age counter
@@ -353,6 +358,26 @@ module bdz_chan_queue
       end
     end
   end
+
+  // Some request needs an ACT, counting the one taken this cycle. The row
+  // commands of this cycle are not seen, which only errs towards an ACT
+  // still wanted, except after a PRE of a row that has hits. A conflict PRE
+  // leaves a request that wants its row anyway, and the requests of a bank
+  // with a forced PRE wait for its refresh. An idle PRE can meet a new request
+  // for its bank, so a request taken for a bank whose row may close now is
+  // counted as well.
+  logic row_wanted_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      row_wanted_r <= 1'b0;
+    end else begin
+      row_wanted_r <= (|(valid_r & ~hit_now)) ||
+          (taken && (!new_hit || i_bank_closing[i_req.bank]));
+    end
+  end
+
+  assign o_row_wanted = row_wanted_r;
 
   // Payload, not reset. The bank is also kept one-hot, so the bank state
   // reaches each entry through an AND-OR rather than a decoder on the

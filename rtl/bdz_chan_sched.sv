@@ -162,12 +162,14 @@ module bdz_chan_sched
   logic          [     BANK_W-1:0]            pre_bank;
   logic          [  NUM_BANKS-1:0]            bank_busy;
   logic                                       queue_empty;
+  logic                                       row_wanted;
   logic                                       new_hit;
   logic                                       bypass_read;
   logic                                       bypass_act;
   logic                                       late_r;
   chan_issue_t                                late_issue_r;
   logic          [  CH_RTAG_W-1:0]            late_rtag_r;
+  logic                                       late_lookup_hit_r;
   logic          [      ROW_W-1:0]            issue_act_row;
   logic                                       late_rd;
   dram_cmd_e                                  refresh_cmd;
@@ -194,8 +196,6 @@ module bdz_chan_sched
   logic          [     BANK_W-1:0]            force_ref_bank;
   logic                                       opp_ref_valid;
   logic          [     BANK_W-1:0]            opp_ref_bank;
-  logic                                       opp_pre_valid;
-  logic          [     BANK_W-1:0]            opp_pre_bank;
   logic                                       refab_ok;
   logic                                       refresh_needed;
   logic                                       refresh_forced;
@@ -230,6 +230,7 @@ module bdz_chan_sched
       .i_bank_col_ready(bank_col_ok & ~forced),
       .i_bank_act_ready(bank_act_ok & ~forced),
       .i_bank_pre_ready(bank_pre_ok),
+      .i_bank_closing  (idle_close),
       .i_rd_ready      (rd_ok && credit_ok),
       .i_wr_ready      (wr_ok),
       .i_act_banks     (decoded.act),
@@ -247,6 +248,7 @@ module bdz_chan_sched
       .o_pre_valid     (pre_valid),
       .o_pre_bank      (pre_bank),
       .o_bank_busy     (bank_busy),
+      .o_row_wanted    (row_wanted),
       .o_empty         (queue_empty)
   );
 
@@ -303,8 +305,6 @@ module bdz_chan_sched
       .o_force_ref_bank (force_ref_bank),
       .o_opp_ref_valid  (opp_ref_valid),
       .o_opp_ref_bank   (opp_ref_bank),
-      .o_opp_pre_valid  (opp_pre_valid),
-      .o_opp_pre_bank   (opp_pre_bank),
       .o_refab_ok       (refab_ok),
       .o_needed         (refresh_needed),
       .o_postpone       (postpone)
@@ -399,6 +399,41 @@ module bdz_chan_sched
       (idle_r >= IDLE_W'(cfg_r.pd_idle));
 
   // ===========================================================================
+  // Refresh yield
+  // ===========================================================================
+
+  logic [WAKE_W-1:0] wake_left_r;
+  logic              wake_held_r;
+  logic              refresh_yield;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wake_left_r <= '0;
+    end else if (i_wake) begin
+      wake_left_r <= WAKE_W'(WAKE_HOLD);
+    end else if (wake_left_r != '0) begin
+      wake_left_r <= wake_left_r - WAKE_W'(1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wake_held_r <= 1'b0;
+    end else begin
+      wake_held_r <= i_wake || (wake_left_r > WAKE_W'(1));
+    end
+  end
+
+  // A refresh that may still be postponed waits while a queued request needs
+  // an ACT, because REFPB holds every ACT for t_rrd, and while an empty queue
+  // expects a request, because REFAB would hold it for t_rfcab and REFPB for
+  // t_rfcpb. Column commands and ACTs already rank above unforced refresh in
+  // the choice. The hint counts in its own cycle too, ahead of its flop.
+  // Hints are not followed under traffic, where they come every few cycles
+  // and would leave every refresh to be forced.
+  assign refresh_yield = row_wanted || (queue_empty && (i_wake || wake_held_r));
+
+  // ===========================================================================
   // Empty-queue bypass
   // ===========================================================================
 
@@ -410,7 +445,7 @@ module bdz_chan_sched
   // ACT the same way and is queued as usual. The choice below stays NOP in
   // such a cycle, since the window holds only when it has nothing to send.
   assign bypass_window = queue_empty && !late_r && init_done_r && (power == PWR_UP) && nop_ok &&
-      !force_pre_valid && !force_ref_valid && !opp_ref_valid && !opp_pre_valid &&
+      !force_pre_valid && !force_ref_valid && !(opp_ref_valid && !refresh_yield) &&
       !idle_close_found;
 
   // Bank conditions are formed for every bank ahead of the request's bank,
@@ -435,9 +470,10 @@ module bdz_chan_sched
   assign waits = late_r ? waits_late_r : waits_r;
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      late_r       <= 1'b0;
-      late_issue_r <= '0;
-      late_rtag_r  <= '0;
+      late_r            <= 1'b0;
+      late_issue_r      <= '0;
+      late_rtag_r       <= '0;
+      late_lookup_hit_r <= 1'b0;
     end else begin
       late_r            <= bypass_read || bypass_act;
       late_issue_r.cmd  <= bypass_read ? CMD_RD : CMD_ACT;
@@ -445,6 +481,7 @@ module bdz_chan_sched
       late_issue_r.row  <= i_req.row;
       late_issue_r.col  <= i_req.col;
       late_rtag_r       <= i_req.rtag;
+      late_lookup_hit_r <= i_req.lookup_hit;
     end
   end
 
@@ -481,10 +518,9 @@ module bdz_chan_sched
       .i_force_ref_bank  (force_ref_bank),
       .i_opp_ref_valid   (opp_ref_valid),
       .i_opp_ref_bank    (opp_ref_bank),
-      .i_opp_pre_valid   (opp_pre_valid),
-      .i_opp_pre_bank    (opp_pre_bank),
       .i_refab_ok        (refab_ok),
       .i_refresh_forced  (refresh_forced),
+      .i_refresh_yield   (refresh_yield),
       .i_activity        (activity),
       .i_sr_want         (sr_want),
       .i_pd_want         (pd_want),
@@ -517,6 +553,11 @@ module bdz_chan_sched
   logic                      rel_valid_r;
   logic        [WSLOT_W-1:0] rel_wslot_r;
   chan_event_t               event_r;
+  logic                      lookup_row_hit;
+
+  // Only a lookup hit counts, by the row state it met on entry
+  assign lookup_row_hit = (col_take && col_entry.opened && col_entry.lookup_hit) ||
+      (late_rd && late_lookup_hit_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -553,7 +594,7 @@ module bdz_chan_sched
       event_r.idle_up  <= init_done_r && (power == PWR_UP) && !activity && !late_r;
       event_r.pd       <= (power == PWR_PD);
       event_r.sr       <= (power == PWR_SR);
-      event_r.row_hit  <= (col_take && col_entry.opened) || (late_r && (issue.cmd == CMD_RD));
+      event_r.row_hit  <= lookup_row_hit;
     end
   end
 
