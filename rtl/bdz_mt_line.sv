@@ -423,7 +423,7 @@ module bdz_mt_line
     end
   end
 
-  // the popped head is the place, so the joined node becomes the head
+  // the popped head is the place, so it stays the head
   assign o_rejoin_head = rejoin_at_pop != '0;
 
   // ===========================================================================
@@ -483,7 +483,7 @@ module bdz_mt_line
     for (int b = 0; b < LINES; b++) begin
       if (inst_vec[b]) pass_end_r[b] <= join_vec[b] ? i_join_node : tail[b];
       if (inst_vec[b]) rejoin_at_r[b] <= join_vec[b] ? i_join_node : tail[b];
-      if (rejoin_vec[b]) rejoin_at_r[b] <= i_join_node;
+      if (rejoin_vec[b]) rejoin_at_r[b] <= i_pop_node;
       if (new_vec[b]) line_r[b] <= line_index(i_alloc.set);
       if (alloc_vec[b]) begin
         target_r[b]    <= i_alloc.set;

@@ -176,9 +176,9 @@ module bdz_mt_sel
         cand_fwd[c].head       = cand_head_next[c];
         cand_fwd[c].list_empty = cand_single[c];
       end
-      // a line waiter of another set popped and joined again
+      // a line waiter of another set put back, which keeps its node
       if (LINES_ON && joined && popped) begin
-        cand_fwd[c].head       = i_rejoin_head ? i_join_node : cand_head_next[c];
+        cand_fwd[c].head       = i_rejoin_head ? cand_head[c] : cand_head_next[c];
         cand_fwd[c].list_empty = 1'b0;
       end
     end

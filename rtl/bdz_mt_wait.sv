@@ -22,7 +22,7 @@ module bdz_mt_wait
     input logic       [  MT_W-1:0] i_pop_id,
     input logic       [NODE_W-1:0] i_pop_node,
     input logic                    i_pop_maint,
-    // place of a line waiter joined again, and whether it is the popped head
+    // place of a line waiter put back, and whether it is the popped head
     input logic       [NODE_W-1:0] i_rejoin_after,
     input logic                    i_rejoin_head,
 
@@ -96,6 +96,13 @@ module bdz_mt_wait
   // The join of this cycle takes the lowest free node. It is picked a cycle
   // ahead from the next free set and registered, because the outcome stage
   // reads it as the new head of a list that the join starts.
+  //
+  // A line waiter put back keeps its own node, so its pop and join neither
+  // free nor take one. It must not need a free node, or a full store would
+  // leave the head of a line list cancelled for good.
+  logic                    rejoin;
+  logic                    node_take;
+  logic                    node_give;
   logic                    node_any_r;
   logic [      NODE_W-1:0] node_id_r;
   logic [STORE_ADDR_W-1:0] node_pick;
@@ -125,8 +132,12 @@ module bdz_mt_wait
     end
   end
 
-  assign node_free_nxt = (node_free_r & ~(i_join_valid ? node_onehot_r : '0))
-      | (i_pop_valid ? (NODES'(1) << i_pop_node) : '0);
+  assign rejoin = REJOIN && i_join_valid && i_pop_valid && (i_join_id == i_pop_id);
+  assign node_take = i_join_valid && !rejoin;
+  assign node_give = i_pop_valid && !rejoin;
+
+  assign node_free_nxt = (node_free_r & ~(node_take ? node_onehot_r : '0))
+      | (node_give ? (NODES'(1) << i_pop_node) : '0);
 
   // The free nodes are also counted, so the check of S2 reads flops only
   logic [NODE_COUNT_W-1:0] node_count_r;
@@ -137,12 +148,15 @@ module bdz_mt_wait
     if (!i_rst_n) begin
       node_count_r <= NODE_COUNT_W'(NODES);
     end else begin
-      node_count_r <= node_count_r - NODE_COUNT_W'(i_join_valid) + NODE_COUNT_W'(i_pop_valid);
+      node_count_r <= node_count_r - NODE_COUNT_W'(node_take) + NODE_COUNT_W'(node_give);
     end
   end
 
   assign node_one    = node_count_r != '0;
   assign node_two    = node_count_r > NODE_COUNT_W'(1);
+  // A put-back in S3 is counted here as if it took a node. That keeps the
+  // compare of the join and pop ids off the S2 cancel path, at the cost of a
+  // lookup retried while one node is left.
   assign o_node_ok   = i_join_valid ? node_two : node_one;
   assign o_join_node = node_id_r;
 
@@ -163,14 +177,12 @@ module bdz_mt_wait
 
   assign join_listed = (join_dec & listed) != '0;
 
-  // A line waiter popped and joined again in one cycle is linked in behind
-  // i_rejoin_after, which need not be the tail.
-  logic              rejoin;
+  // A line waiter put back is unlinked from the head and linked in again
+  // behind i_rejoin_after, which need not be the tail.
   logic              rejoin_tail;
   logic              rejoin_second;
   logic [NODE_W-1:0] join_link;
 
-  assign rejoin      = REJOIN && ((join_vec & pop_vec) != '0);
   assign rejoin_tail = i_rejoin_after == join_tail;
   assign join_link   = rejoin ? i_rejoin_after : join_tail;
 
@@ -185,7 +197,7 @@ module bdz_mt_wait
       .o_data (join_tail)
   );
 
-  assign join_node = node_id_r;
+  assign join_node = rejoin ? i_pop_node : node_id_r;
 
   // parked maintenance lookups
   assign maint_wait_step = 16'(i_join_valid && i_join_word.is_maint)
@@ -264,17 +276,17 @@ module bdz_mt_wait
       if (join_vec[e] && single[e]) head_next_r[e] <= join_node;
       if (pop_vec[e]) head_r[e] <= pop_head_next;
       if (pop_vec[e]) head_next_r[e] <= pop_third;
-      // A node joined behind the new head becomes its successor, and one
-      // joined behind the popped head becomes the head itself, because the
-      // links are written only at this edge.
+      // A waiter put back behind the new head becomes its successor, and one
+      // put back behind itself stays the head, because the links are
+      // written only at this edge.
       if (rejoin && pop_vec[e] && rejoin_second) head_next_r[e] <= join_node;
       if (rejoin && pop_vec[e] && i_rejoin_head) begin
         head_r[e]      <= join_node;
         head_next_r[e] <= pop_head_next;
       end
     end
-    if (i_join_valid && join_listed) next_r[join_link] <= join_node;
-    if (rejoin) next_r[join_node] <= next_r[i_rejoin_after];
+    if (i_join_valid && join_listed && !(rejoin && i_rejoin_head)) next_r[join_link] <= join_node;
+    if (rejoin && !i_rejoin_head) next_r[join_node] <= next_r[i_rejoin_after];
   end
 
   // ===========================================================================
@@ -319,7 +331,7 @@ module bdz_mt_wait
       && (node_any_r == (node_free_r != '0)) && (!node_any_r || (node_onehot_r == (NODES'(1) << node_id_r))));
 
   a_join_has_node :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_join_valid |-> node_any_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) node_take |-> node_any_r);
 
   a_pop_nonempty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop_valid |-> (count_r[i_pop_id] != '0));

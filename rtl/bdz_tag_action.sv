@@ -424,7 +424,7 @@ module bdz_tag_action
       short = !new_ok_lk || (victim.valid && (!vic_ok_lk || !evict_ok))
                            || (wr && full_sector && !rowwr_ok);
       A_M_CLEAN: short = !new_ok_maint || !evict_ok;
-      A_LINE_JOIN, A_LINE_REJOIN: short = !i_node_ok;
+      A_LINE_JOIN: short = !i_node_ok;
       A_LINE_ALLOC: short = !i_line_free_ok || !i_node_ok;
       default: short = 1'b0;
     endcase
