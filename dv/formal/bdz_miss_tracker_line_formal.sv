@@ -319,7 +319,7 @@ module bdz_miss_tracker_line_formal
   assign s2_rp_line = s2_rp_r.rp_entry >= MT_W'(BASE);
   assign rp_perform = s2_pass && (!s2_rp_line || s2_line_holds);
   assign rp_rearm   = s2_pass && s2_rp_line && !s2_line_holds && line_own_rearm;
-  assign rp_rejoin  = s2_pass && s2_rp_line && !s2_line_holds && !line_own_rearm && node_ok;
+  assign rp_rejoin  = s2_pass && s2_rp_line && !s2_line_holds && !line_own_rearm;
 
   always_comb begin
     line_alloc_next           = '0;
@@ -446,6 +446,68 @@ module bdz_miss_tracker_line_formal
   end
 
   // ===========================================================================
+  // Order within each set
+  // ===========================================================================
+
+  // Every node listed by a line entry carries its set pick and its age
+  // against the other listed nodes. A waiter put back keeps its node, and so
+  // its age. A waiter is performed on its line only while no older waiter of
+  // its set is listed in the same entry.
+  logic [        1:0]            join_pick_r;
+  logic [  NODES-1:0]            node_line_r;
+  logic [  NODES-1:0]            node_entry_r;
+  logic [  NODES-1:0][      1:0] node_pick_r;
+  logic [  NODES-1:0][NODES-1:0] older_r;
+  logic                          line_join;
+  logic                          line_perform;
+  logic [ NODE_W-1:0]            new_node;
+  logic                          set_in_order;
+
+  always_ff @(posedge i_clk) join_pick_r <= s2_pick;
+
+  assign new_node     = u_dut.u_wait.node_id_r;
+  assign line_join    = join_valid_r && (join_id_r >= MT_W'(BASE))
+      && !(pop_valid_r && (pop_id_r == join_id_r));
+  assign line_perform = pop_valid_r && (pop_id_r >= MT_W'(BASE))
+      && !(join_valid_r && (join_id_r == pop_id_r));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      node_line_r <= '0;
+    end else begin
+      if (line_perform) node_line_r[pop_node_r] <= 1'b0;
+      if (line_join) begin
+        node_line_r[new_node]  <= 1'b1;
+        node_entry_r[new_node] <= join_id_r[0];
+        node_pick_r[new_node]  <= join_pick_r;
+        for (int n = 0; n < NODES; n++) begin
+          older_r[n][new_node] <= node_line_r[n] && !(line_perform && (pop_node_r == NODE_W'(n)));
+          older_r[new_node][n] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    set_in_order = 1'b1;
+    for (int n = 0; n < NODES; n++) begin
+      if (line_perform && node_line_r[n] && (pop_node_r != NODE_W'(n))
+          && (node_entry_r[n] == pop_id_r[0]) && (node_pick_r[n] == node_pick_r[pop_node_r])
+          && older_r[n][pop_node_r]) begin
+        set_in_order = 1'b0;
+      end
+    end
+  end
+
+  // The node ages make each step slower still, so this check has a task of
+  // its own.
+`ifdef LINE_SET_ORDER
+  always_comb begin
+    if (past_valid && i_rst_n) assert (set_in_order);
+  end
+`endif
+
+  // ===========================================================================
   // Reachability
   // ===========================================================================
 
@@ -453,6 +515,7 @@ module bdz_miss_tracker_line_formal
     if (past_valid && i_rst_n) begin
       cover (inst_valid);
       cover (rp_rejoin);
+      cover (rp_rejoin && !node_ok);
       cover ((u_props.rejoin_vec & u_props.late_r) != '0);
       cover (rp_rearm);
       cover (u_props.left_wait != '0 && (u_dut.valid_r != '0));

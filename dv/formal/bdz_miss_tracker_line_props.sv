@@ -145,6 +145,7 @@ module bdz_miss_tracker_line_props
     if (past_valid && i_rst_n) begin
 `ifdef LINE_ORDER
       assert (pass_ahead);
+`elsif LINE_SET_ORDER
 `else
       assert (line_single);
       assert (wait_kept);
