@@ -674,8 +674,8 @@ a replay or fix-up
 line not holding the set,   take a free line entry as owner and join its list
 no owner                    first, or park in the retry queue if none is free
 replay of a line entry's    performed as usual when the line now holds its set,
-waiter                      otherwise popped and joined again behind the pass,
-                            ahead of the lookups that joined during the pass
+waiter                      otherwise put back with its own node behind the
+                            pass, ahead of the lookups that joined during it
 ==========================  ====================================================
 
 A replay or fix-up of a data entry always finds its line holding its set,
@@ -725,9 +725,11 @@ so the wait cannot close a cycle.
 
 At the install the tracker records the tail node of the entry's list as the
 end of the pass. A waiter of the installed set is performed, and a waiter of
-another set is popped and joined again in the same S3 (pop and join to one
-entry in one cycle). Its new node is linked in behind the pass end, or behind
-the waiter of the pass joined again last, and not at the tail. New lookups
+another set is put back in its S3 (pop and join to one entry in one cycle).
+It keeps its wait store node, which is unlinked from the head and linked in
+again behind the pass end, or behind the waiter of the pass put back last,
+and not at the tail. The put-back takes no free node, so S2 does not check
+for one and a full wait store cannot stop a pass. New lookups
 of the line join at the tail, so the waiters of the pass stay ahead of every
 lookup that arrived during it, and each set keeps its arrival order. When
 the pass-end node is popped, the entry is released if its list is empty.

@@ -273,10 +273,11 @@ DR-34  The specification said that every   minor       Specification 8.4 now sta
 The plan of tags in DRAM behind a tag cache was reviewed before its documents
 were written (DT-1 to DT-6), and the architecture and specification written
 from it were reviewed again by working concrete cases through them (DT-7 to
-DT-11). The findings, their fixes and their coverage are listed below, with
-the result of each test at seed 1 in the small tag-cache build (make test or
-make test-dt) or the 4 GiB build (make test-dt). A failing test is a known
-issue of the README.
+DT-11). The change to the order of a line entry's list was reviewed in the
+same way (DT-12 to DT-14). The findings, their fixes and their coverage are
+listed below, with the result of each test at seed 1 in the small tag-cache
+build (make test or make test-dt) or the 4 GiB build (make test-dt). A
+failing test is a known issue of the README.
 
 =====  ==================================  ==========  ==================================  ====================================
 ID     Failing case                        Severity    Fix                                 Test or run
@@ -300,10 +301,10 @@ DT-3   A stream's first sector misses its  target      A line fill also fetches 
                                                                                            dt3_next_line_throttle: not run to
                                                                                            its end
 DT-4   Two sets that share a line switch   hang        Every waiter of the installed set   dt4_two_sets_one_line: fails, a
-       it once per waiter, and each new    (bound)     replays before another set may      read saw four fills of its line
-       fill waits for an owner that the                start a fill, and the line-fill     against three
-       previous one created.                           wait is part of the completion
-                                                       bound.
+       it once per waiter, and each new    (bound)     listed at its install replays       read saw four fills of its line
+       fill waits for an owner that the                before another set may start a      against three
+       previous one created.                           fill, and the line-fill wait is
+                                                       part of the completion bound.
 DT-5   A whole-cache clean misses the      target      The install and replays of a        dt5_clean_under_reads: fails, 1,309
        line at each walk lookup, and the               walk's fill take maintenance        and 1,351 host lookups against a
        install and replay take slots                   turns, and host installs are        floor of 1,749
@@ -357,6 +358,24 @@ DT-11  The read slot has no place in       bound       The read slot ranks with 
                                                        next-line fills started by first
                                                        uses included (specification
                                                        10.6).
+DT-12  A waiter put back by a pass took a  hang        The waiter keeps its own node,      proof lines_cover: a put-back with
+       new wait node. With the store                   which is moved behind the pass      no free node is reached;
+       full, it was cancelled in the                   end or the waiter put back last.    lines_bmc, lines_order: pass. No
+       cycle of the pop ahead of it, and               A put-back takes no free node, so   top-level test fills the wait store
+       a retried lookup took the freed                 S2 does not check for one.          (README, known issues)
+       node, so the line's head was
+       cancelled for good.
+DT-13  A lookup of the installed set that  minor       C26 promises the installed set      wording only; dt_line_arrival_order:
+       joins during a pass lies behind                 only the waiters listed at the      pass
+       the waiters put back, so the other              install. A lookup that joins
+       set fills first, against C26.                   during the pass waits for a later
+                                                       pass of its own set (10.6).
+DT-14  With three sets on a line, a        minor       The tracker states and checks two   proof lines_order and lines_sets
+       lookup that joined during a pass                properties: a put-back lies ahead   (three sets on line 0): pass
+       heads the list while a waiter of                of every lookup that joined after
+       that pass is still listed, so the               the install, and a waiter is
+       tracker's stated guarantee was                  performed only while no older
+       false.                                          waiter of its set is listed.
 =====  ==================================  ==========  ==================================  ====================================
 
 2. Budgets rechecked

@@ -1025,9 +1025,11 @@ C25   Miss tracker or wait store    the slice stops admitting new requests, and 
                                     order per superblock
 C26   Requests to two sets that     each request waits on the line in arrival order and is
       share one tag-cache line      performed in the pass of its own set (5.9). The order
-                                    between the two sets is free, and after each install
-                                    every waiter of the installed set is performed before
-                                    the other set may start a fill
+                                    between the two sets is free. After each install, every
+                                    waiter of the installed set that was listed at the
+                                    install is performed before the other set may start a
+                                    fill. A request that arrives during the pass waits for
+                                    a later pass of its own set
 C27   Write to a set whose line is  the write waits on the line, whether its set is the old
       being filled                  set or the new one, and is performed in arrival order
                                     with the other waiters of its set. Its B waits for that
@@ -1830,7 +1832,11 @@ install to the first replay request                 6
 The RD is requested one cycle after the WR and does not wait for the WR's
 column command, so counting T_CH for each of them is conservative. A lookup
 waits for at most one fill for each set of the batches ahead of it in its
-line's list and one for its own set, at most W_S fills in all.
+line's list and one for its own set, at most W_S fills in all. This also
+holds for a lookup that arrives during a pass of its own set. It is not part
+of that pass, and the waiters of other sets put back in the pass stay ahead
+of it, so it can wait for the fill of each of their sets before its own set
+is filled again.
 
 The terms are listed below, with the defaults of the 4 GiB build for the
 default registers and L_far = 200. The terms of section 10.4 are taken with

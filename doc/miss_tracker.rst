@@ -489,11 +489,12 @@ becomes the end of the pass. If the list is empty the pass has already
 ended. The replay engine treats the entry as done while it is in PASS, and
 a run of it stops after the pass's last node, so waiters that joined behind
 the pass, again or new, are replayed in a later run. A replay that finds the
-line holding another set is popped and joined again in the same cycle. Its
-new node is linked in behind the end of the pass, or behind the waiter of the
-pass joined again last, and not at the tail. The waiters of the pass
-therefore keep their order and stay ahead of every lookup that joined during
-the pass.
+line holding another set is put back by a pop and a join of the same cycle.
+The waiter keeps its node, which is unlinked from the head and linked in
+again behind the end of the pass, or behind the waiter of the pass put back
+last, and not at the tail. A put-back therefore takes no free node and can
+be made with the wait store full. The waiters of the pass keep their order
+and stay ahead of every lookup that joined during the pass.
 
 Once the pass has ended, o_line_own_rearm is high for the entry. Its next
 replay that finds the line holding another set re-arms it with
@@ -549,8 +550,9 @@ applies that cycle's updates to the selected state field by field.
 
 A join presented in cycle t writes ``i_join_word`` into a free node,
 appends the node to the tail of the entry's list and takes effect from cycle
-t+1. A line waiter joined again in the cycle of its pop (rule 8 of section
-11) is linked in at the place given in section 3.6 instead. The slice joins
+t+1. A line waiter put back in the cycle of its pop (rule 8 of section 11)
+keeps its node and word, and the node is moved to the place given in section
+3.6 instead. The slice joins
 a lookup that meets an owned superblock and cannot be served at once (MT-2
 in section 13 lists the reads that are served). A lookup
 that finds its owner done, while older waiters are still replaying, also
@@ -623,7 +625,9 @@ cycle and two spares), and the pair of a cycle is the first two of them that
 the allocations of that cycle do not name.
 
 ``o_node_ok`` is high when a node is free that the join of the same cycle
-does not take. A pop of the same cycle is not counted. A lookup that lacks an
+does not take. A put-back of the same cycle counts as such a join, although
+it takes no node, and a pop of the same cycle is not counted. A put-back
+itself does not need ``o_node_ok``. A lookup that lacks an
 entry or a node is cancelled and retried, so these outputs do not stall the
 pipeline.
 
@@ -696,10 +700,18 @@ following.
   top-level verification document lists).
 - A line entry's waiters are replayed only after its install, and a
   released line entry has an empty list (asserted).
-- A waiter of a pass that is joined again is placed ahead of every lookup
-  that joined the list during the pass, so such a lookup never heads the
-  list while a waiter of the pass is still listed (asserted, and checked at
-  small sizes by a bounded proof of depth 20).
+- During a pass, every waiter put back lies ahead of every lookup that
+  joined the list after the install. The assertion checks that a put-back
+  leaves the tail in place while such a lookup is listed.
+- A waiter is performed on its line only while no older waiter of its set is
+  listed in the same line entry.
+
+These two hold for any number of sets that share a line. They are checked by
+bounded proofs of depth 20 and 18 with three sets on one line, as section 7
+of the top-level verification document lists. The second is checked only
+there, because it needs the set of every listed node. Note that a lookup
+that joins during a pass can head the list while a waiter of that pass is
+still listed, once three sets share the line.
 
 - An ownership answer is exact as defined in section 4.
 - An entry named by ``o_own_id`` or selected for ``o_sel`` in the cycle after
@@ -740,15 +752,16 @@ The tag pipeline and the data side must keep the rules below. Rules 1 to 7,
 2. ``i_alloc`` with rearm = 1 names a valid, done entry, which is
    ``i_q_entry`` of a query with i_q_replay high two cycles before.
 3. ``i_join`` is driven only when ``o_node_ok`` was high in the previous
-   cycle, and names a valid entry (section 10). The tracker asserts that a
-   node is free.
+   cycle, and names a valid entry (section 10). A put-back of a line entry's
+   waiter (rule 8) is exempt, because it takes no node. The tracker asserts
+   that a node is free for every other join.
 4. ``i_pop`` names an entry with a non-empty list.
 5. ``i_merge`` names a valid entry that is not done.
 6. Each ``i_mt_done`` lane and ``i_pf_drop`` names a valid entry and one of
    its pending sectors. No two of them name the same entry and sector.
 7. ``i_evict_wb`` names a valid entry with wb_wait set.
 8. ``i_join`` and ``i_pop`` name the same entry in one cycle only for a line
-   entry's waiter that is joined again (section 3.6). Otherwise a join comes
+   entry's waiter that is put back (section 3.6). Otherwise a join comes
    from a new lookup and a pop from a replay, so the slice does not drive
    both for one entry.
 9. ``i_pop`` is driven only with the retire of a waiter's replay that was the

@@ -2087,6 +2087,13 @@ No tag-cache line has two line entries         bdz_miss_tracker        bounded, 
 A line entry leaves WAIT_OLD, and is           bdz_miss_tracker (as    bounded, depth    pass    200 s
 installed, only while no data entry has its    above)                  22
 old set
+A waiter put back during a pass leaves the     bdz_miss_tracker (as    bounded, depth    pass    170 s
+tail in place while a lookup that joined       above, three sets on    20
+after the install is listed                    line 0)
+A line waiter is performed only while no       bdz_miss_tracker (as    bounded, depth    pass    148 s
+older waiter of its set is listed in its       above)                  18
+entry. A list that puts waiters back at the
+tail still passes at this depth
 The head of an ID is its oldest open burst,    bdz_host_order          bounded, depth    pass    5 s
 one head per ID, and occupancy matches the     (ENTRIES 4, two IDs)    11
 allocations
@@ -2333,8 +2340,8 @@ the write order for every sector (a_far_wr_after_reads).
   A lookup of an owned line joins its line entry, a line miss takes the free
   line entry and joins it, and a lookup of a line that holds its set takes a
   data entry or joins its owner. A line entry's replay is performed when the
-  line holds its set, re-arms the entry when its pass has ended and is popped
-  and joined again otherwise. The read slot is taken and done, installs come
+  line holds its set, re-arms the entry when its pass has ended and is put
+  back otherwise, whether or not a wait node is free. The read slot is taken and done, installs come
   after the fetch, and dirty updates name valid line entries, all at free
   times. Replays of data entries are only popped, so a performed replay that
   allocates a new data entry is not driven, and victims, merges, errors and
@@ -2542,7 +2549,7 @@ mt_line_dirty_read              a tag write during WAIT_OLD makes the line
                                 until taken, and no clean fetch is sent
 mt_line_pass_two_sets           waiters of two sets: the installed set is
                                 performed in arrival order, the other set is
-                                joined again in order, the first replay after
+                                put back in order, the first replay after
                                 the pass re-arms the entry over the installed
                                 set, and the second fill releases the entry
                                 with an empty list
