@@ -1956,8 +1956,9 @@ Offset  Field     Bits  Default  Rule
 ======  ========  ====  =======  ==========================================
 
 The register names are the field names in upper case (T_RCD to T_INIT).
-Software must keep t_ccd and t_wl at least 2 and the other timings at least
-1.
+Software must keep t_ccd and t_wl at least 2, t_rtw at least t_rl + 2 - t_wl
+and the other timings at least 1. The scheduler spaces RD and WR by t_rtw
+alone, so a smaller t_rtw would put a write beat on a read beat.
 
 11.4 Rules
 ----------
@@ -1982,6 +1983,7 @@ The DRAM model enforces the rules below in addition to the spacings of section
 - While o_dram_rst_n is low only NOP is issued.
 - Codes 12 to 15 are never issued, and o_dram_wvalid is high only for the two
   beats of a WR.
+- No two data beats, read or write, fall in one cycle.
 
 - The first command other than NOP comes no earlier than r + t_init, with r
   the first edge that samples o_dram_rst_n high.
