@@ -2530,7 +2530,8 @@ DRAM-tag build resets IRQ_ENABLE to 0x0000_00BF.
 The block is designed to the targets below, measured with the DRAM model's
 default timings (section 11.3) and the default register values. They are
 targets of the design, not measured results. A read is unloaded when no other
-request is in the block. Refreshes that may still be postponed are not load.
+request is in the block. Refreshes that may still be postponed are not load,
+but a refresh already issued before the AR handshake is.
 The small tag-cache build is for tests and has no performance target.
 
 ====================================  =========================================
