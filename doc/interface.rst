@@ -2017,11 +2017,12 @@ The channel refreshes as follows.
 - Otherwise it issues REFPB to the next bank in rotation order (bank 0 to
   bank 15) that owes a refresh, is precharged, is not held and has no queued
   request.
-- A refresh that may still be postponed never delays a command of a request
-  that is queued for the channel. While no request is queued, no such
-  refresh is issued within 64 cycles of the slice announcing a request to the
-  channel, as it does for each request that it admits for the channel and for
-  each tag-block read of a line fill.
+- A refresh that may still be postponed is not started while it would delay
+  a command of a request that is queued for the channel. While no request is
+  queued, no such refresh is started within 64 cycles of the slice announcing
+  a request to the channel, as it does for each request that it admits for
+  the channel and for each tag-block read of a line fill. A refresh already
+  started runs to its end, so a request that arrives during it waits.
 - A bank may postpone up to P = min(ref_postpone, 8) refreshes. Before a tick
   would take a bank's debt above P + 1, the channel closes the bank's row and
   refreshes it ahead of any request. No other refresh closes a row, so a bank
