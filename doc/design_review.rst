@@ -265,6 +265,13 @@ DR-34  The specification said that every   minor       Specification 8.4 now sta
        maintenance opens, so a clean that
        merges into a host entry gets two
        lookups in 16 slots.
+DR-36  An idle channel that has just      target      Specification 11.5 states when a    lat_hit_refresh_owed and its _dts
+       issued a postponable REFAB cannot               postponable refresh may start (not  run: pass, 25 and 18 cycles after a
+       give way to a read announced a                  while it would delay a queued       tick, 61 with a fetched block;
+       cycle later, which then waits                   request, nor within 64 cycles of a  chan_wake_refresh: pass
+       t_rfcab, against the latency                    hint while none is queued), and
+       targets and the rule that such a                section 15 counts a refresh issued
+       refresh never delays a request.                 before the AR handshake as load.
 =====  ==================================  ==========  ==================================  ====================================
 
 1.1 Tags in DRAM
