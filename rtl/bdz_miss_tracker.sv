@@ -35,7 +35,9 @@ module bdz_miss_tracker
     // free resources
     output logic [1:0]           o_free_ok,
     output logic [1:0][MT_W-1:0] o_free_id,
+    output logic                 o_free_three,
     output logic                 o_node_ok,
+    output logic                 o_node_spare,
     output logic                 o_admit_ok,
 
     // updates from the effects stage (S3)
@@ -60,6 +62,7 @@ module bdz_miss_tracker
     input logic                     i_pop_maint,
     input logic                     i_retire_valid,
     input logic                     i_retire_squash,
+    input logic                     i_retire_turn,
     input logic       [   MT_W-1:0] i_retire_id,
     input logic                     i_fix_done_valid,
     input logic       [   MT_W-1:0] i_fix_done_id,
@@ -226,6 +229,7 @@ module bdz_miss_tracker
       .i_victim_id   (i_victim.id),
       .i_victim_vec  (victim_vec),
       .o_free_ok     (o_free_ok),
+      .o_free_three  (o_free_three),
       .o_free_id     (o_free_id),
       .o_offered_vec (offered_vec),
       .o_admit_ok    (o_admit_ok)
@@ -639,6 +643,7 @@ module bdz_miss_tracker
       .o_node_free    (node_free),
       .o_join_node    (join_node),
       .o_node_ok      (o_node_ok),
+      .o_node_spare   (o_node_spare),
       .i_read         (ram_re),
       .i_read_node    (ram_raddr),
       .o_read_word    (ram_rdata),
@@ -652,6 +657,7 @@ module bdz_miss_tracker
   logic [ENTRIES-1:0]             eligible;
   logic [ENTRIES-1:0]             live;
   logic [ENTRIES-1:0][NODE_W-1:0] run_tail;
+  logic                           rp_turn_held;
 
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
@@ -677,12 +683,14 @@ module bdz_miss_tracker
       .i_way          (way_r),
       .i_retire_valid (i_retire_valid),
       .i_retire_squash(i_retire_squash),
+      .i_retire_turn  (i_retire_turn),
       .i_retire_id    (i_retire_id),
       .o_ram_re       (ram_re),
       .o_ram_raddr    (ram_raddr),
       .i_ram_rdata    (ram_rdata),
       .o_rp_valid     (o_rp_valid),
       .o_rp           (o_rp),
+      .o_rp_turn      (rp_turn_held),
       .i_rp_take      (i_rp_take)
   );
 
@@ -748,7 +756,7 @@ module bdz_miss_tracker
         .o_rp_turn          (line_turn)
     );
 
-    assign o_rp_turn = o_rp_valid && line_turn;
+    assign o_rp_turn = o_rp_valid && (line_turn || rp_turn_held);
   end else begin : g_no_line
     assign table_state = entry_state;
     assign live        = '0;
@@ -759,8 +767,9 @@ module bdz_miss_tracker
                            i_line_inst_id};
     assign {o_line_own_hit, o_line_own_id, o_line_own_rearm, o_line_free_ok, o_line_free_id,
             o_line_free_two, o_line_rd_valid, o_line_rd_id, o_line_rd_old_set, o_line_rd_new_set,
-            o_blk_fetch_valid, o_blk_fetch, o_line_target, o_line_next_flag, o_line_maint_flag,
-            o_rp_turn} = '0;
+            o_blk_fetch_valid, o_blk_fetch, o_line_target, o_line_next_flag,
+            o_line_maint_flag} = '0;
+    assign o_rp_turn = o_rp_valid && rp_turn_held;
   end
 
   // ===========================================================================

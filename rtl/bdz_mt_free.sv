@@ -26,6 +26,7 @@ module bdz_mt_free
     input logic [ENTRIES-1:0] i_victim_vec,
 
     output logic [1:0]              o_free_ok,
+    output logic                    o_free_three,
     output logic [1:0][   MT_W-1:0] o_free_id,
     output logic [1:0][ENTRIES-1:0] o_offered_vec,
     output logic                    o_admit_ok
@@ -79,6 +80,11 @@ module bdz_mt_free
 
   assign o_free_ok = pair_ok;
   assign o_free_id = pair_id;
+
+  // Three usable held entries, asked only while a unit is kept for
+  // maintenance. Free entries outside the held four are not counted.
+  assign o_free_three = (usable[0] && usable[1] && (usable[2] || usable[3]))
+      || (usable[2] && usable[3] && (usable[0] || usable[1]));
 
   // The pair offered last cycle, which this cycle's allocations take
   assign o_offered_vec = held_vec_r[1:0];
@@ -224,6 +230,9 @@ module bdz_mt_free
   a_pair_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (int'(pair_ok[0]) + int'(pair_ok[1])) >= ((usable_free < 2) ? usable_free : 2));
+
+  a_three_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_free_three |-> (usable_free >= 3));
 
   a_pair_ordered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pair_ok[1] |-> pair_ok[0]);

@@ -27,6 +27,7 @@ module bdz_mt_replay
     // retire from the effects stage
     input logic            i_retire_valid,
     input logic            i_retire_squash,
+    input logic            i_retire_turn,
     input logic [MT_W-1:0] i_retire_id,
 
     // wait store read
@@ -37,6 +38,7 @@ module bdz_mt_replay
     // replay into the arbitration stage
     output logic    o_rp_valid,
     output lookup_t o_rp,
+    output logic    o_rp_turn,
     input  logic    i_rp_take
 );
 
@@ -291,9 +293,45 @@ module bdz_mt_replay
   assign o_rp_valid = rp_valid_r;
 
   // ===========================================================================
+  // Maintenance replays held to turns
+  // ===========================================================================
+
+  // A maintenance replay short of a resource stays at the head of its list,
+  // and the entry is marked so that this head is offered only in maintenance
+  // turns. It is the first node of the entry's next run. The mark clears
+  // when a replay of the entry passes or the entry is released.
+  logic [ENTRIES-1:0] turn_held_r;
+  logic               rp_turn_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      turn_held_r <= '0;
+      rp_turn_r   <= 1'b0;
+    end else begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (!i_live[e]) begin
+          turn_held_r[e] <= 1'b0;
+        end else if (i_retire_valid && (i_retire_id == MT_W'(e))) begin
+          if (i_retire_turn) turn_held_r[e] <= 1'b1;
+          else if (!i_retire_squash) turn_held_r[e] <= 1'b0;
+        end
+      end
+      if (emit_fix || emit_node) begin
+        rp_turn_r <= emit_node && eng_fresh_r && ((eng_vec_r & turn_held_r) != '0);
+      end
+    end
+  end
+
+  assign o_rp_turn = rp_turn_r;
+
+  // ===========================================================================
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
+  a_turn_squashed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_retire_turn |-> (i_retire_valid && i_retire_squash));
+
   a_inflight_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) inflight_r <= 3'd5);
 

@@ -39,6 +39,7 @@ module bdz_mt_wait
     output logic [ NODES-1:0] o_node_free,
     output logic [NODE_W-1:0] o_join_node,
     output logic              o_node_ok,
+    output logic              o_node_spare,
 
     // store reads of the replay engine
     input  logic                    i_read,
@@ -130,6 +131,7 @@ module bdz_mt_wait
   logic [NODE_COUNT_W-1:0] node_count_r;
   logic                    node_one;
   logic                    node_two;
+  logic                    node_three;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -141,7 +143,9 @@ module bdz_mt_wait
 
   assign node_one    = node_count_r != '0;
   assign node_two    = node_count_r > NODE_COUNT_W'(1);
+  assign node_three  = node_count_r > NODE_COUNT_W'(2);
   assign o_node_ok   = i_join_valid ? node_two : node_one;
+  assign o_node_spare = i_join_valid ? node_three : node_two;
   assign o_join_node = node_id_r;
 
   // ===========================================================================

@@ -129,6 +129,8 @@ module bdz_slice_ctrl
   logic         [             1:0]                free_ok;
   logic         [             1:0][     MT_W-1:0] free_id;
   logic                                           node_ok;
+  logic                                           free_three;
+  logic                                           node_spare;
   logic                                           admit_ok;
   logic                                           alloc_valid;
   mt_alloc_t                                      alloc;
@@ -149,6 +151,7 @@ module bdz_slice_ctrl
   logic                                           pop_maint;
   logic                                           retire_valid;
   logic                                           retire_squash;
+  logic                                           retire_turn;
   logic         [        MT_W-1:0]                retire_id;
   logic                                           fix_done_valid;
   logic         [        MT_W-1:0]                fix_done_id;
@@ -292,7 +295,9 @@ module bdz_slice_ctrl
       .i_sel               (sel),
       .i_free_ok           (free_ok),
       .i_free_id           (free_id),
+      .i_free_three        (free_three),
       .i_node_ok           (node_ok),
+      .i_node_spare        (node_spare),
       .i_admit_ok          (admit_ok),
       .o_alloc_valid       (alloc_valid),
       .o_alloc             (alloc),
@@ -314,6 +319,7 @@ module bdz_slice_ctrl
       .o_pop_maint         (pop_maint),
       .o_retire_valid      (retire_valid),
       .o_retire_squash     (retire_squash),
+      .o_retire_turn       (retire_turn),
       .o_retire_id         (retire_id),
       .o_fix_done_valid    (fix_done_valid),
       .o_fix_done_id       (fix_done_id),
@@ -408,7 +414,9 @@ module bdz_slice_ctrl
       .o_sel                (sel),
       .o_free_ok            (free_ok),
       .o_free_id            (free_id),
+      .o_free_three         (free_three),
       .o_node_ok            (node_ok),
+      .o_node_spare         (node_spare),
       .o_admit_ok           (admit_ok),
       .i_alloc_valid        (alloc_valid),
       .i_alloc              (alloc),
@@ -430,6 +438,7 @@ module bdz_slice_ctrl
       .i_pop_maint          (pop_maint),
       .i_retire_valid       (retire_valid),
       .i_retire_squash      (retire_squash),
+      .i_retire_turn        (retire_turn),
       .i_retire_id          (retire_id),
       .i_fix_done_valid     (fix_done_valid),
       .i_fix_done_id        (fix_done_id),

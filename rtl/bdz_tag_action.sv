@@ -27,6 +27,7 @@ module bdz_tag_action
     input logic                       i_touched,
     input logic                       i_retry_match,
     input logic                       i_evict_ok,
+    input logic                       i_evict_spare,
     input logic                       i_rowwr_ok,
     // the prefetch threshold is read by the prefetcher
     /* verilator lint_off UNUSEDSIGNAL */
@@ -46,6 +47,10 @@ module bdz_tag_action
     input  logic       [         1:0]           i_free_ok,
     input  logic       [         1:0][MT_W-1:0] i_free_id,
     input  logic                                i_node_ok,
+    input  logic                                i_free_three,
+    input  logic                                i_node_spare,
+    input  resource_t                           i_kept,
+    output resource_t                           o_wait_for,
     output logic                                o_alloc_valid,
     output mt_alloc_t                           o_alloc,
     output logic                                o_victim_valid,
@@ -300,7 +305,7 @@ module bdz_tag_action
     if (parity_ok) holds = i_line_holds;
     else holds = i_line_state.valid && ((i_line_match & i_en & ~i_ue) != '0);
     holds = holds || !DRAM_TAGS;
-    probe_ok = !holds && !i_line_own_hit && i_line_free_two;
+    probe_ok = !holds && !i_line_own_hit && i_line_free_two && !i_kept.line;
 
     line_case = 1'b0;
     line_action = A_LINE_JOIN;
@@ -389,45 +394,90 @@ module bdz_tag_action
   // Resources
   // ===========================================================================
 
-  logic            rearm_lk;
-  logic            rearm_maint;
-  logic            new_ok_lk;
-  logic            new_ok_maint;
-  logic            vic_ok_lk;
-  logic            rearm;
-  logic [MT_W-1:0] new_id;
-  logic [MT_W-1:0] vic_id;
-  logic            evict_ok;
-  logic            rowwr_ok;
-  logic            short;
+  logic                 rearm_lk;
+  logic                 rearm_maint;
+  logic                 new_ok_lk;
+  logic                 new_ok_maint;
+  logic                 vic_ok_lk;
+  logic                 rearm;
+  logic      [MT_W-1:0] new_id;
+  logic      [MT_W-1:0] vic_id;
+  logic                 evict_ok;
+  logic                 rowwr_ok;
+  logic                 node_ok;
+  logic                 line_ok;
+  resource_t            hidden;
+  resource_t            short_of;
+  resource_t            needs;
+  logic                 short;
 
   // A replay takes its owner back when the owner holds the superblock it
   // needs, the lookup's own one or, for a clean, the one in the target way.
   // Both compares and the entries they give are made before the action is
   // known, which only picks among them, to keep the superblock compare off
   // the path from the action to the cancel.
+  // A unit kept for a waiting maintenance lookup is hidden from every other
+  // lookup, which then needs one unit more than it takes. The kept flags come
+  // from flops, so they only steer the choice between two ready counts.
   always_comb begin
+    hidden       = (i_lk.kind == LK_MAINT) ? '0 : i_kept;
     rearm_lk     = i_lk.from_replay && !line_entry_rp && i_sel.valid && (i_sel.sb == i_lk.sb);
     rearm_maint  = i_lk.from_replay && !line_entry_rp && i_sel.valid && (i_sel.sb == maint_sb);
-    new_ok_lk    = rearm_lk || i_free_ok[0];
+    new_ok_lk    = rearm_lk || (hidden.entry ? i_free_ok[1] : i_free_ok[0]);
     new_ok_maint = rearm_maint || i_free_ok[0];
-    vic_ok_lk    = rearm_lk ? i_free_ok[0] : i_free_ok[1];
-    rearm        = (action == A_M_CLEAN) ? rearm_maint : rearm_lk;
-    new_id       = rearm ? i_lk.rp_entry : i_free_id[0];
-    vic_id       = rearm ? i_free_id[0] : i_free_id[1];
-    evict_ok     = i_evict_ok;
-    rowwr_ok     = i_rowwr_ok;
+    if (rearm_lk) vic_ok_lk = hidden.entry ? i_free_ok[1] : i_free_ok[0];
+    else vic_ok_lk = hidden.entry ? i_free_three : i_free_ok[1];
+    rearm    = (action == A_M_CLEAN) ? rearm_maint : rearm_lk;
+    new_id   = rearm ? i_lk.rp_entry : i_free_id[0];
+    vic_id   = rearm ? i_free_id[0] : i_free_id[1];
+    evict_ok = hidden.evict ? i_evict_spare : i_evict_ok;
+    rowwr_ok = i_rowwr_ok;
+    node_ok  = hidden.node ? i_node_spare : i_node_ok;
+    line_ok  = hidden.line ? i_line_free_two : i_line_free_ok;
+
+    short_of = '0;
+    needs    = '0;
     unique case (action)
-      A_JOIN: short = !i_node_ok;
-      A_RMW, A_FILL: short = !new_ok_lk;
-      A_ALLOC:
-      short = !new_ok_lk || (victim.valid && (!vic_ok_lk || !evict_ok))
-                           || (wr && full_sector && !rowwr_ok);
-      A_M_CLEAN: short = !new_ok_maint || !evict_ok;
-      A_LINE_JOIN, A_LINE_REJOIN: short = !i_node_ok;
-      A_LINE_ALLOC: short = !i_line_free_ok || !i_node_ok;
-      default: short = 1'b0;
+      A_JOIN: begin
+        short_of.node = !node_ok;
+        needs.node    = 1'b1;
+      end
+      A_RMW, A_FILL: begin
+        short_of.entry = !new_ok_lk;
+        needs.entry    = !rearm_lk;
+      end
+      A_ALLOC: begin
+        short_of.entry = !new_ok_lk || (victim.valid && !vic_ok_lk);
+        short_of.evict = victim.valid && !evict_ok;
+        needs.entry    = 1'b1;
+        needs.evict    = victim.valid;
+      end
+      A_M_CLEAN: begin
+        short_of.entry = !new_ok_maint;
+        short_of.evict = !evict_ok;
+        needs.entry    = !rearm_maint;
+        needs.evict    = 1'b1;
+      end
+      A_LINE_JOIN, A_LINE_REJOIN: begin
+        short_of.node = !node_ok;
+        needs.node    = 1'b1;
+      end
+      A_LINE_ALLOC: begin
+        short_of.line = !line_ok;
+        short_of.node = !node_ok;
+        needs.line    = 1'b1;
+        needs.node    = 1'b1;
+      end
+      default: begin
+        short_of = '0;
+        needs    = '0;
+      end
     endcase
+    short = (short_of != '0) || ((action == A_ALLOC) && wr && full_sector && !rowwr_ok);
+
+    // A short lookup waits for every resource its action takes, not only the
+    // missing ones, so units already back stay kept while the others return.
+    o_wait_for = short ? needs : '0;
     o_cancel = (action == A_CANCEL) || short || ((action == A_UE) && !is_req);
   end
 

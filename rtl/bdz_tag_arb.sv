@@ -92,7 +92,8 @@ module bdz_tag_arb
   logic                    line_rd;
   logic                    line_rd_maint;
   logic                    maint_line;
-  logic                    line_turn;
+  logic                    maint_urgent;
+  logic                    urgent_turn;
   logic                    take_mread;
   logic                    rp_host;
   logic                    rp_turn;
@@ -119,19 +120,21 @@ module bdz_tag_arb
 
   assign o_req_ready = ready_r;
 
-  // The read slots and installs of maintenance fills and the replays of their
-  // waiters count as maintenance and take its turns. A turn owed to one of
-  // them is taken past a busy retry queue, because a host lookup parked for
-  // want of a line entry may wait in that queue for this very fill. Parked
-  // maintenance lookups go ahead of new ones from the maintenance unit.
+  // The read slots and installs of maintenance fills, the replays of their
+  // waiters and maintenance replays held to turns count as maintenance and
+  // take its turns. A turn owed to one of them, or to the park head, is taken
+  // past a busy retry queue, because host lookups short of the same resource
+  // would otherwise keep that queue busy for as long as traffic lasts.
+  // Parked maintenance lookups go ahead of new ones from the maintenance unit.
   always_comb begin
     inst_host  = DRAM_TAGS && i_inst_valid && !i_inst_maint;
     inst_maint = DRAM_TAGS && i_inst_valid && i_inst_maint;
     line_rd    = DRAM_TAGS && i_line_rd_valid && !i_line_rd_maint;
     line_rd_maint = DRAM_TAGS && i_line_rd_valid && i_line_rd_maint;
-    rp_turn    = DRAM_TAGS && i_rp_valid && i_rp_turn;
+    rp_turn    = i_rp_valid && i_rp_turn;
     rp_host    = i_rp_valid && !rp_turn;
     maint_line = inst_maint || line_rd_maint || rp_turn;
+    maint_urgent = maint_line || i_park_valid;
     maint_lookup = i_park_valid || (i_maint_valid && i_park_empty);
     maint_want = maint_lookup || maint_line;
     home_ok    = !DRAM_TAGS || i_home_init_done;
@@ -168,11 +171,11 @@ module bdz_tag_arb
     take_replay = s0_open && !take_router && !take_inst && !take_line_rd && rp_host;
     // With no kept turn the count runs, so maint_due equals maint_due_now
     // here. Taking it from maint_due would close a loop through maint_slot.
-    line_turn = maint_line && ((maint_pend_r != '0) || maint_due_now);
+    urgent_turn = maint_urgent && ((maint_pend_r != '0) || maint_due_now);
     take_retry = s0_open && !take_router && !take_inst && !take_line_rd && !take_replay
-        && !line_turn && i_retry_head_valid;
+        && !urgent_turn && i_retry_head_valid;
     maint_slot = s0_open && !take_router && !take_inst && !take_line_rd && !take_replay
-        && maint_want && (line_turn || (!take_retry && i_retry_empty));
+        && maint_want && (urgent_turn || (!take_retry && i_retry_empty));
     o_maint_drain = maint_slot && i_maint_owed;
     take_minst = maint_slot && !i_maint_owed && inst_maint;
     take_mread = maint_slot && !i_maint_owed && !inst_maint && line_rd_maint;
@@ -350,7 +353,7 @@ module bdz_tag_arb
   a_maint_pend_served :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (maint_pend_r != '0) && maint_offered_r && maint_want && s0_open && !rp_host && !inst_host
-            && !line_rd && (i_retry_empty || line_turn) |-> maint_slot);
+            && !line_rd && (i_retry_empty || urgent_turn) |-> maint_slot);
 
   // pending turns stay within their bound, and every turn that falls due is kept
   a_maint_pend_max :

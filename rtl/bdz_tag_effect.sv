@@ -19,6 +19,7 @@ module bdz_tag_effect
     input logic                           i_valid,
     input lookup_t                        i_lk,
     input logic                           i_cancel,
+    input resource_t                      i_wait_for,
     input logic                           i_keep,
     input logic                           i_is_req,
     input logic                           i_ch,
@@ -106,6 +107,7 @@ module bdz_tag_effect
     output logic                         o_pop_maint,
     output logic                         o_retire_valid,
     output logic                         o_retire_squash,
+    output logic                         o_retire_turn,
     output logic       [       MT_W-1:0] o_retire_id,
     output logic                         o_fix_done_valid,
     output logic       [       MT_W-1:0] o_fix_done_id,
@@ -115,10 +117,12 @@ module bdz_tag_effect
     output logic                         o_park_push,
     output logic                         o_park_retire,
 
-    // resources for the outcome in S2
-    output logic o_evict_ok,
-    output logic o_rowwr_ok,
-    output logic o_pf_slot_ok,
+    // resources for the outcome in S2, and units kept for maintenance
+    output logic      o_evict_ok,
+    output logic      o_evict_spare,
+    output resource_t o_kept,
+    output logic      o_rowwr_ok,
+    output logic      o_pf_slot_ok,
 
     // commands to the data side
     output logic           o_chq_valid,
@@ -316,6 +320,29 @@ module bdz_tag_effect
   end
 
   // ===========================================================================
+  // Units kept for maintenance
+  // ===========================================================================
+
+  // Every maintenance lookup that leaves S2 sets the kept flags to the
+  // resources that it waits for, so the next unit of each goes to
+  // maintenance. A waiting lookup always comes back through S2, so the flags
+  // are held no longer than it waits.
+  resource_t kept_r;
+  logic      s3_short_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      kept_r     <= '0;
+      s3_short_r <= 1'b0;
+    end else begin
+      if (i_valid && (i_lk.kind == LK_MAINT)) kept_r <= i_wait_for;
+      s3_short_r <= i_valid && (i_wait_for != '0);
+    end
+  end
+
+  assign o_kept = kept_r;
+
+  // ===========================================================================
   // Credits, completions and tracker bookkeeping
   // ===========================================================================
 
@@ -348,6 +375,7 @@ module bdz_tag_effect
 
   // the outcome in S2 sees the counters less this stage's use
   assign o_evict_ok = evict_cred_r > EVICT_CRED_W'(o_evict_valid);
+  assign o_evict_spare = evict_cred_r > (EVICT_CRED_W'(o_evict_valid) + EVICT_CRED_W'(1));
   assign o_rowwr_ok = rowwr_cred_r > ROWWR_CRED_W'(o_rowwr_valid);
 
   // parked host lookups go to the retry queue, maintenance ones to the park
@@ -362,6 +390,7 @@ module bdz_tag_effect
   assign o_retire_valid = o_valid && o_lk.from_replay;
   // a replay that re-arms its line entry stays at the head of the list
   assign o_retire_squash = o_cancel || s3_keep_r;
+  assign o_retire_turn = o_retire_valid && s3_short_r && (o_lk.kind == LK_MAINT);
   assign o_retire_id = o_lk.rp_entry;
   assign o_pop_valid = o_retire_valid && !o_cancel && !s3_keep_r && (o_lk.kind != LK_FIXUP);
   assign o_pop_id = o_lk.rp_entry;
@@ -389,6 +418,10 @@ module bdz_tag_effect
 
   a_pf_push_space :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_farq_valid[1] |-> i_farq_pf_space);
+
+  a_short_cancels :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_valid && (i_wait_for != '0)) |-> i_cancel);
 
   a_early_read_hit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -74,7 +74,9 @@ module bdz_tag_pipe
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic       [          1:0]           i_free_ok,
     input  logic       [          1:0][MT_W-1:0] i_free_id,
+    input  logic                                 i_free_three,
     input  logic                                 i_node_ok,
+    input  logic                                 i_node_spare,
     input  logic                                 i_admit_ok,
     output logic                                 o_alloc_valid,
     output mt_alloc_t                            o_alloc,
@@ -96,6 +98,7 @@ module bdz_tag_pipe
     output logic                                 o_pop_maint,
     output logic                                 o_retire_valid,
     output logic                                 o_retire_squash,
+    output logic                                 o_retire_turn,
     output logic       [     MT_W-1:0]           o_retire_id,
     output logic                                 o_fix_done_valid,
     output logic       [     MT_W-1:0]           o_fix_done_id,
@@ -253,6 +256,8 @@ module bdz_tag_pipe
   logic                                    e_park_push;
   logic                                    e_park_retire;
   logic                                    e_evict_ok;
+  logic                                    e_evict_spare;
+  resource_t                               e_kept;
   logic                                    e_alloc_valid;
   mt_alloc_t                               e_alloc;
   logic                                    e_victim_valid;
@@ -595,6 +600,7 @@ module bdz_tag_pipe
   logic                        plru_hit;
   logic        [    WAY_W-1:0] plru_way;
   logic                        cancel;
+  resource_t                   act_wait_for;
   logic                        is_req;
   logic                        ch;
   logic                        used_chq;
@@ -675,6 +681,7 @@ module bdz_tag_pipe
       .i_touched         (touched),
       .i_retry_match     (retry_match_all),
       .i_evict_ok        (e_evict_ok),
+      .i_evict_spare     (e_evict_spare),
       .i_rowwr_ok        (e_rowwr_ok),
       .i_cfg             (i_cfg),
       .i_way_alloc_en    (i_way_alloc_en),
@@ -686,6 +693,10 @@ module bdz_tag_pipe
       .i_free_ok         (i_free_ok),
       .i_free_id         (i_free_id),
       .i_node_ok         (i_node_ok),
+      .i_free_three      (i_free_three),
+      .i_node_spare      (i_node_spare),
+      .i_kept            (e_kept),
+      .o_wait_for        (act_wait_for),
       .o_alloc_valid     (act_alloc_valid),
       .o_alloc           (act_alloc),
       .o_victim_valid    (act_victim_valid),
@@ -816,6 +827,7 @@ module bdz_tag_pipe
       .i_valid           (s2_valid_r),
       .i_lk              (s2_r),
       .i_cancel          (cancel),
+      .i_wait_for        (act_wait_for),
       .i_keep            (act_line_keep),
       .i_is_req          (is_req),
       .i_ch              (ch),
@@ -901,6 +913,7 @@ module bdz_tag_pipe
       .o_pop_maint       (o_pop_maint),
       .o_retire_valid    (o_retire_valid),
       .o_retire_squash   (o_retire_squash),
+      .o_retire_turn     (o_retire_turn),
       .o_retire_id       (o_retire_id),
       .o_fix_done_valid  (e_fix_done_valid),
       .o_fix_done_id     (e_fix_done_id),
@@ -910,6 +923,8 @@ module bdz_tag_pipe
       .o_park_push       (e_park_push),
       .o_park_retire     (e_park_retire),
       .o_evict_ok        (e_evict_ok),
+      .o_evict_spare     (e_evict_spare),
+      .o_kept            (e_kept),
       .o_rowwr_ok        (e_rowwr_ok),
       .o_pf_slot_ok      (e_pf_slot_ok),
       .o_chq_valid       (o_chq_valid),

@@ -93,6 +93,14 @@ package bdz_tag_pkg;
     logic [NODE_W-1:0]    head;
   } mt_state_t;
 
+  // resources a lookup can be short of, one bit each
+  typedef struct packed {
+    logic entry;
+    logic node;
+    logic evict;
+    logic line;
+  } resource_t;
+
   // entry allocation from the action stage
   typedef struct packed {
     logic [MT_W-1:0]      id;
