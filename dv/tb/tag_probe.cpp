@@ -174,6 +174,26 @@ std::vector<TagWrite> TagProbe::take_effects() {
   return writes;
 }
 
+// =============================================================================
+// Maintenance park
+// =============================================================================
+
+int TagProbe::attach_park(const std::string& path) {
+  const int slice = index_after(path, "g_slice[");
+  if (slice < 0 || slice >= int(SLICES)) return -1;
+  park_slices_ |= 1u << slice;
+  return slice;
+}
+
+void TagProbe::park(int handle, bool parked, bool cancelled, bool passed, bool credit) {
+  if (handle < 0 || handle >= int(SLICES)) return;
+  ParkCounts& counts = park_[handle];
+  counts.parked += parked;
+  counts.cancelled += cancelled;
+  counts.passed += passed;
+  counts.credits += credit;
+}
+
 std::vector<TagWrite> TagProbe::take() {
   std::vector<TagWrite> writes;
   writes.swap(pending_);
@@ -233,6 +253,15 @@ extern "C" void bdz_probe_effect(int handle, int set, int way, unsigned word0, u
   const uint32_t words[4] = {word0, word1, word2, word3};
   bdz::TagProbe::active->effect(handle, uint32_t(set), unsigned(way), words, init != 0,
                                 maint != 0);
+}
+
+extern "C" int bdz_probe_attach_park(const char* path) {
+  return bdz::TagProbe::active ? bdz::TagProbe::active->attach_park(path) : -1;
+}
+
+extern "C" void bdz_probe_park(int handle, int parked, int cancelled, int passed, int credit) {
+  if (bdz::TagProbe::active)
+    bdz::TagProbe::active->park(handle, parked != 0, cancelled != 0, passed != 0, credit != 0);
 }
 
 extern "C" void bdz_probe_row_port(int width) {

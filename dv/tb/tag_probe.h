@@ -39,6 +39,15 @@ struct TagWrite {
   bool     maint = false;
 };
 
+// Maintenance park events and eviction credits returned in one slice. A
+// cancel counts a parked lookup that was issued again and parked once more.
+struct ParkCounts {
+  uint64_t parked    = 0;
+  uint64_t cancelled = 0;
+  uint64_t passed    = 0;
+  uint64_t credits   = 0;
+};
+
 // =============================================================================
 // Probe
 // =============================================================================
@@ -69,6 +78,12 @@ class TagProbe {
   bool complete() const;
   void forget();
 
+  // Maintenance park of each slice
+  int attach_park(const std::string& path);
+  void park(int handle, bool parked, bool cancelled, bool passed, bool credit);
+  const ParkCounts& park_counts(unsigned slice) const { return park_[slice % SLICES]; }
+  bool park_complete() const { return park_slices_ == (1u << SLICES) - 1; }
+
   // Width of o_dram_row, all channels
   void     row_port(unsigned width) { row_port_bits_ = width; }
   unsigned row_port_bits() const { return row_port_bits_; }
@@ -91,6 +106,8 @@ class TagProbe {
   std::vector<TagWrite> pending_;
   std::vector<TagWrite> effects_;
   unsigned              effect_slices_ = 0;
+  ParkCounts            park_[SLICES];
+  unsigned              park_slices_   = 0;
   unsigned              row_port_bits_ = 0;
   TagEntry              unknown_;
 };

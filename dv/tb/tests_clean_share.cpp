@@ -1,5 +1,5 @@
 // =============================================================================
-// tests_clean_share.cpp : host read share under a clean of dirty superblocks
+// tests_clean_share.cpp : cleans and shrinks under host traffic
 // =============================================================================
 
 #include <algorithm>
@@ -177,6 +177,174 @@ int clean_dirty_slice_share(Env& env) {
   return env.finish();
 }
 
+// =============================================================================
+// A range clean under allocations short of eviction credits
+// =============================================================================
+
+// Slice bounds of specification section 10.2 at the far model's settings,
+// with L_far its longest latency plus 128 cycles of queueing, as for the
+// completion bounds of section 10.4
+struct StageBounds {
+  int64_t t_ro;
+  int64_t t_fw;
+  int64_t t_own;
+};
+
+StageBounds stage_bounds(Env& env) {
+  int64_t l_far = 0;
+  for (unsigned port = 0; port < FAR_PORTS; ++port) {
+    const FarSettings& far = env.far(port).settings();
+    l_far = std::max<int64_t>(l_far, int64_t(far.latency_max) + 128);
+    l_far = std::max<int64_t>(l_far, int64_t(far.write_latency) + 128);
+  }
+  constexpr int64_t M = 64, F_W = 32, Q_F = 64, F_R = 64, E = 32;
+  auto ceil_div = [](int64_t a, int64_t b) { return (a + b - 1) / b; };
+  const int64_t t_ch = t_ch_cycles(DramTiming(), 256, 8);
+  StageBounds bounds;
+  bounds.t_ro  = ceil_div(32 * M, F_W) * (l_far + 8) + t_ch + 64;
+  const int64_t t_fr = bounds.t_ro + ceil_div(Q_F + 1, F_R) * (l_far + 2);
+  bounds.t_fw  = t_fr + ceil_div(Q_F + E, F_W) * (l_far + 8) + 12;
+  bounds.t_own = bounds.t_ro + bounds.t_fw;
+  return bounds;
+}
+
+// Every port writes one sector of each superblock of partition 2, which may
+// allocate only in way 1, over four times the size of that way. Every write
+// then allocates over a dirty victim and needs an eviction credit. Far writes
+// are acknowledged 200 cycles after their data, so credits come back one
+// victim at a time, tens of cycles apart, and each goes to the head of the
+// retry queue, which holds host allocations nearly all the time. Before the
+// traffic, one superblock of each slice gets eight dirty sectors out of the
+// traffic's reach, in way 0 through partition 1 for a range clean of the two,
+// or in ways 2 and 3 through partition 3 for a shrink to two ways. The
+// command then needs an eviction credit in each slice while host allocations
+// wait for the same credits.
+//
+// A maintenance lookup short of a credit or a tracker entry keeps the next
+// one returned and passes in the first turn after it (specification 8.4).
+// The command must therefore end within L x T_SLOT for the L walk lookups of
+// a slice, T_OWN + T_SLOT for its dirty superblock, the longest hold of a
+// tracker entry and a turn, and T_FW for the last write-back (10.2).
+int credit_starved_walk(Env& env, bool shrink) {
+  const char* name = shrink ? "dr35_shrink_evict_credits" : "dr35_clean_evict_credits";
+  if (!begin(env)) return env.finish();
+  cache_ctrl(env, true, false, false);
+  env.checker().check(env.apb_write(reg::WAY_MASK0, 0xFFFFC21F), "WAY_MASK0 write refused");
+  for (unsigned port = 0; port < FAR_PORTS; ++port) {
+    FarSettings& far  = env.far(port).settings();
+    far.latency_min   = 40;
+    far.latency_max   = 60;
+    far.write_latency = 200;
+  }
+  TagProbe* probe = TagProbe::active;
+  if (!env.checker().check(probe != nullptr && probe->park_complete(),
+                           "no maintenance park monitor in each slice"))
+    return env.finish();
+
+  // one dirty superblock per slice, out of the traffic's ways
+  constexpr uint64_t FIRST = 0x10000;
+  uint64_t last = FIRST;
+  while (place(last, env.set_w()).slice == place(FIRST, env.set_w()).slice) ++last;
+  std::array<unsigned, 2> walk{}, dirty{};
+  for (uint64_t sb = FIRST; sb <= last; ++sb) ++walk[place(sb, env.set_w()).slice];
+  if (shrink) walk = {2 * env.num_sets(), 2 * env.num_sets()};
+  for (uint64_t sb : {FIRST, last}) {
+    TxnPtr txn = make_write(sb * SUPERBLOCK_BYTES, 15, 5, BURST_INCR, 1, WRITE_ALLOC, env.random());
+    txn->user  = shrink ? 3 : 1;
+    env.submit(0, txn);
+    ++dirty[place(sb, env.set_w()).slice];
+  }
+  settle(env);
+
+  // one sector of each superblock from every port, way 1
+  constexpr uint64_t TRAFFIC     = 0x100000;
+  const uint64_t     traffic_sbs = 4 * env.num_sets() * 2;
+  std::array<uint64_t, HOST_PORTS> next{};
+  bool traffic_on = true;
+  env.on_cycle = [&] {
+    if (!traffic_on) return;
+    for (unsigned port = 0; port < HOST_PORTS; ++port)
+      while (env.host(port).queued() < 8) {
+        const uint64_t index = next[port]++;
+        const uint64_t lap   = (index * HOST_PORTS + port) / traffic_sbs;
+        const uint64_t sb    = TRAFFIC + (index * HOST_PORTS + port) % traffic_sbs;
+        env.submit(port, full_write(env, sector_addr(sb, unsigned(lap % STREAM_SECTORS)),
+                                    WRITE_ALLOC, 2, uint8_t(port)));
+      }
+  };
+  constexpr int64_t WARMUP = 4000, POLL = 32;
+  env.step(WARMUP);
+
+  // the command, with traffic running until it ends or its bound passes
+  const StageBounds bounds = stage_bounds(env);
+  const int64_t     t_slot = t_slot_cycles();
+  int64_t limit = 0;
+  for (unsigned slice = 0; slice < 2; ++slice)
+    limit = std::max<int64_t>(limit, walk[slice] * t_slot + dirty[slice] * (bounds.t_own + t_slot) +
+                                         bounds.t_fw);
+  std::array<ParkCounts, 2> before{};
+  for (unsigned slice = 0; slice < 2; ++slice) before[slice] = probe->park_counts(slice);
+  const uint32_t evictions = env.slice_counter(0, reg::SL_EVICT) + env.slice_counter(1, reg::SL_EVICT);
+  int64_t command = env.cycle();
+  if (shrink) {
+    if (!env.checker().check(env.apb_write(reg::WAY_PWR_CMD, 2), "WAY_PWR_CMD 2 refused"))
+      command = -1;
+  } else {
+    env.maint_range(FIRST, last);
+    command = env.maint_start(false, true);
+  }
+  const uint16_t status_reg = shrink ? reg::WAY_PWR_STATUS : reg::MAINT_STATUS;
+  const uint32_t busy_bit   = shrink ? reg::WAY_PWR_BUSY : reg::MAINT_BUSY;
+  uint32_t status = busy_bit;
+  while (command >= 0 && (status & busy_bit) && env.cycle() - command <= limit) {
+    env.step(POLL);
+    status = env.apb_read(status_reg);
+  }
+  const bool    busy   = command < 0 || (status & busy_bit);
+  const int64_t cycles = env.cycle() - command;
+  traffic_on = false;
+  const uint32_t evicted =
+      env.slice_counter(0, reg::SL_EVICT) + env.slice_counter(1, reg::SL_EVICT) - evictions;
+
+  uint64_t waits = 0;
+  for (unsigned slice = 0; slice < 2; ++slice) {
+    const ParkCounts& now = probe->park_counts(slice);
+    const uint64_t parked    = now.parked - before[slice].parked;
+    const uint64_t cancelled = now.cancelled - before[slice].cancelled;
+    waits += parked + cancelled;
+    std::printf("%s slice %u: %u walk lookups, %u dirty, %llu parked, %llu park cancels, %llu "
+                "passed from the park, %llu eviction credits returned\n",
+                name, slice, walk[slice], dirty[slice], static_cast<unsigned long long>(parked),
+                static_cast<unsigned long long>(cancelled),
+                static_cast<unsigned long long>(now.passed - before[slice].passed),
+                static_cast<unsigned long long>(now.credits - before[slice].credits));
+  }
+  std::printf("%s: %s %s after %lld cycles, bound %lld (T_SLOT %lld, T_OWN %lld, T_FW %lld), %u "
+              "victims evicted meanwhile, measured by make test\n",
+              name, shrink ? "shrink" : "clean", busy ? "still busy" : "done",
+              static_cast<long long>(cycles), static_cast<long long>(limit),
+              static_cast<long long>(t_slot), static_cast<long long>(bounds.t_own),
+              static_cast<long long>(bounds.t_fw), evicted);
+  env.checker().check(waits > 0, "no maintenance lookup was parked, so the case was not reached");
+  env.checker().check(!busy, "the %s did not end within %lld cycles under traffic",
+                      shrink ? "shrink" : "range clean", static_cast<long long>(limit));
+  if (shrink && !busy)
+    env.checker().check((status & 7) == 2, "WAY_PWR_STATUS 0x%x after the shrink to 2 ways", status);
+  env.on_cycle = nullptr;
+  env.drain();
+  if (!shrink && !busy)
+    env.clean_covers(command, [&](uint64_t sector) {
+      const uint64_t sb = superblock_of(sector);
+      return sb >= FIRST && sb <= last;
+    });
+  settle(env);
+  env.clean_and_compare();
+  return env.finish();
+}
+
+int dr35_clean_evict_credits(Env& env) { return credit_starved_walk(env, false); }
+int dr35_shrink_evict_credits(Env& env) { return credit_starved_walk(env, true); }
+
 }  // namespace
 
 // =============================================================================
@@ -186,6 +354,8 @@ int clean_dirty_slice_share(Env& env) {
 const std::vector<TestEntry>& clean_share_tests() {
   static const std::vector<TestEntry> list = {
       {"clean_dirty_slice_share", clean_dirty_slice_share},
+      {"dr35_clean_evict_credits", dr35_clean_evict_credits},
+      {"dr35_shrink_evict_credits", dr35_shrink_evict_credits},
   };
   return list;
 }
