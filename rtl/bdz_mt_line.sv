@@ -497,7 +497,7 @@ module bdz_mt_line
 
   assign o_target  = target_r;
   assign o_next    = next_r;
-  assign o_maint   = maint_r;
+  assign o_maint   = maint_r & valid_r;
   assign o_rp_turn = (rp_vec & valid_r & maint_r) != '0;
 
   // ===========================================================================

@@ -258,6 +258,8 @@ module bdz_tag_pipe
   logic                                    e_evict_ok;
   logic                                    e_evict_spare;
   resource_t                               e_kept;
+  resource_t                               kept_used;
+  logic                                    maint_line_held_r;
   logic                                    e_alloc_valid;
   mt_alloc_t                               e_alloc;
   logic                                    e_victim_valid;
@@ -662,6 +664,19 @@ module bdz_tag_pipe
   logic        [SET_W_MAX-1:0] act_line_set;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Maintenance keeps a line entry only while it holds none, so walk fills
+  // cannot take the tag cache from the host. A walk lookup short of a line
+  // entry still waits at most for the fill that maintenance holds.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) maint_line_held_r <= 1'b0;
+    else maint_line_held_r <= DRAM_TAGS && (i_line_maint_flag != '0);
+  end
+
+  always_comb begin
+    kept_used      = e_kept;
+    kept_used.line = e_kept.line && !maint_line_held_r;
+  end
+
   bdz_tag_action #(
       .NUM_SETS      (NUM_SETS),
       .TAG_CACHE_SETS(TAG_CACHE_SETS),
@@ -695,7 +710,7 @@ module bdz_tag_pipe
       .i_node_ok         (i_node_ok),
       .i_free_three      (i_free_three),
       .i_node_spare      (i_node_spare),
-      .i_kept            (e_kept),
+      .i_kept            (kept_used),
       .o_wait_for        (act_wait_for),
       .o_alloc_valid     (act_alloc_valid),
       .o_alloc           (act_alloc),
