@@ -274,9 +274,9 @@ update buffer            S0 closed for one cycle (section 2.3.4)
 filter update queue      S0 closed while the filter's queue is nearly full
 replay offered           replay taken, router closed
 retry queue not empty    head re-issued one at a time, router closed
-maintenance turn         one slot in eight cycles, taken only with the retry
-                         queue empty, and left empty for a drain while
-                         maintenance owes one
+maintenance turn         one slot in eight cycles, taken with the retry queue
+                         empty or for a waiting maintenance lookup, and left
+                         empty for a drain while maintenance owes one
 =======================  ======================================================
 
 The maintenance turn falls due every eight cycles on a count of cycles, and
@@ -308,6 +308,25 @@ due and kept turns leave admission open. A clean that waits for write-backs
 therefore takes only maintenance turns, and router admission stays open
 while it waits. Host lookups are not matched against the park, because the
 order of a clean and an access to the same superblock is free.
+
+The park head takes its turn even while the retry queue is not empty.
+Otherwise host lookups short of the same resource would keep that queue
+busy, and the park head would wait for as long as the traffic lasts. A
+maintenance lookup that is cancelled for want of a resource also keeps the
+next unit returned of every resource that its action takes (tracker entry,
+wait node, eviction credit or line entry). The effects stage sets a kept
+flag for each of them, and while a flag is set every other lookup needs one
+unit more than it takes, so the returned unit is left for maintenance. Each
+maintenance lookup that leaves S2 sets the flags again, so they clear at the
+park head's next S3. The park head therefore passes in the first turn after
+the units it lacked have returned, and host lookups lose at most one unit of
+each resource to each maintenance turn.
+
+A maintenance replay that is short of a resource stays at the head of its
+list, like a host replay, and keeps units in the same way. The tracker marks
+its entry, and the replay engine then offers that head only in maintenance
+turns (``o_rp_turn``), as it does for the waiters of a maintenance line
+fill. The mark clears when a replay of the entry passes.
 
 The update buffer counts the entries taken by tag writes of maintenance
 lookups (clean, invalidate or way initialization). A maintenance write that

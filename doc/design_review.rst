@@ -265,6 +265,18 @@ DR-34  The specification said that every   minor       Specification 8.4 now sta
        maintenance opens, so a clean that
        merges into a host entry gets two
        lookups in 16 slots.
+DR-35  A parked maintenance lookup took    hang        The park head takes its turn even   dr35_clean_evict_credits: see the
+       turns only while the retry queue                while the retry queue is not        README results
+       was empty. Under allocations                    empty, and a maintenance lookup
+       short of eviction credits, the                  short of a resource keeps the next
+       retry head took every returned                  unit returned of each resource
+       credit and the queue refilled                   that it needs, hidden from other
+       before the next one, so a clean or              lookups until its next S3. A
+       shrink never ended while the                    maintenance replay short of a
+       traffic lasted. A maintenance                   resource stays first in its list
+       replay short of a resource was                  and is offered only in turns
+       re-issued outside the turns.                    (architecture 2.3.5,
+                                                       specification 8.4).
 =====  ==================================  ==========  ==================================  ====================================
 
 1.1 Tags in DRAM

@@ -1304,7 +1304,12 @@ them. Maintenance therefore takes at most ceil(n / 8) + 2 turns in any n
 consecutive cycles while host requests wait. A maintenance lookup that is
 short of a tracker entry, a wait node, an eviction credit or a line entry is
 kept by its slice and issued again in a later turn, so it takes no slot
-outside the turns, and host requests are admitted while it waits.
+outside the turns, and host requests are admitted while it waits. Its turns
+are taken even while host lookups wait to be issued again, and the next unit
+of each resource that it needs is kept for it when the slice gets it back.
+It therefore passes in the first turn after those units have returned. A
+maintenance lookup replayed from a wait list that is short of a resource
+stays first in its list and waits in the same way.
 
 Each entry of the tag update buffer that a maintenance lookup opens must later
 be written to the tag RAM, and maintenance pays for that write with a turn
@@ -1605,7 +1610,9 @@ The terms are derived as follows.
   that is short of a resource for a later turn. T_SLOT does not count a retry
   re-issued while it waits for a resource, a replay cancelled behind another
   and replayed again, a fix-up lookup after a far-memory error, or the second
-  cycle of a bypass that also writes back a corrected tag entry.
+  cycle of a bypass that also writes back a corrected tag entry. A retry that
+  waits for a resource can also lose one unit of it to each maintenance turn
+  (section 8.4).
 - T_REL bounds the release of an admitted write. The longest case is a
   partial write of an absent sector that waits for two owners, a far fetch and
   its WR.

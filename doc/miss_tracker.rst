@@ -156,19 +156,22 @@ The free-resource outputs are listed below. ``o_free_id`` and ``o_node_ok``
 describe the current cycle net of what the effects-stage updates of the same
 cycle take, and ``o_admit_ok`` describes the previous cycle.
 
-===========  ===  =====  =====================================================
-Port         Dir  Width  Description
-===========  ===  =====  =====================================================
-o_free_ok    out  2      bit i is high when o_free_id[i] names a free entry.
-                         Bit 1 is high only with bit 0
-o_free_id    out  2x6    two distinct free entries that i_alloc and i_victim
-                         do not name in this cycle ([0] is used for a new
-                         owner, [1] for the victim of the same allocation)
-o_node_ok    out  1      a wait store node is free that the join of this
-                         cycle does not take
-o_admit_ok   out  1      at least 10 entries and 6 nodes were free in the
-                         previous cycle (from a flop)
-===========  ===  =====  =====================================================
+============  ===  =====  ====================================================
+Port          Dir  Width  Description
+============  ===  =====  ====================================================
+o_free_ok     out  2      bit i is high when o_free_id[i] names a free entry.
+                          Bit 1 is high only with bit 0
+o_free_id     out  2x6    two distinct free entries that i_alloc and i_victim
+                          do not name in this cycle ([0] is used for a new
+                          owner, [1] for the victim of the same allocation)
+o_free_three  out  1      three of the four entries held in flops are free
+                          and not named by i_alloc or i_victim in this cycle
+o_node_ok     out  1      a wait store node is free that the join of this
+                          cycle does not take
+o_node_spare  out  1      two such nodes are free
+o_admit_ok    out  1      at least 10 entries and 6 nodes were free in the
+                          previous cycle (from a flop)
+============  ===  =====  ====================================================
 
 2.3 Updates from the effects stage
 ----------------------------------
@@ -203,6 +206,8 @@ i_pop_maint       in   1      the popped word is a maintenance lookup
 i_retire_valid    in   1      a replay taken from o_rp reached the effects
                               stage
 i_retire_squash   in   1      that replay was cancelled
+i_retire_turn     in   1      that replay was a maintenance lookup short of
+                              a resource (set only with i_retire_squash)
 i_retire_id       in   6      rp_entry of that replay
 i_fix_done_valid  in   1      the fix-up lookup of i_fix_done_id passed
 i_fix_done_id     in   6      entry of the fix-up
@@ -346,8 +351,10 @@ o_line_maint_flag     out  4               maint flag of each line entry
 i_line_inst_valid     in   1               the install of a line entry is in S3
 i_line_inst_id        in   6               entry of the install
 o_rp_turn             out  1               the replay on o_rp belongs to a line
-                                           entry with the maint flag, so S0 takes
-                                           it only in a maintenance turn
+                                           entry with the maint flag, or is a
+                                           maintenance lookup held to turns (5.3),
+                                           so S0 takes it only in a maintenance
+                                           turn
 ====================  ===  ==============  =========================================
 
 3. Entries
@@ -592,6 +599,12 @@ not the head. A waiter whose replay passes is popped in the same cycle, which
 frees its node from the next cycle. The fix-up lookup is not popped and
 drives ``i_fix_done`` instead.
 
+A maintenance waiter that lacks a resource is retired with ``i_retire_turn``
+as well as squash. Its entry is then marked, and when a later run emits the
+head of that entry first, ``o_rp_turn`` is high with it, so the tag pipeline
+takes it only in a maintenance turn. The mark clears when a replay of the
+entry is retired without squash or the entry is no longer done or valid.
+
 6. Row control
 ==============
 
@@ -621,6 +634,12 @@ the allocations of that cycle do not name.
 does not take. A pop of the same cycle is not counted. A lookup that lacks an
 entry or a node is cancelled and retried, so these outputs do not stall the
 pipeline.
+
+While the tag pipeline keeps a unit for a waiting maintenance lookup, other
+lookups need one entry or node more than they take, and they read
+``o_free_ok[1]``, ``o_free_three`` and ``o_node_spare`` instead.
+``o_free_three`` counts only the four entries held in flops, so it can be low
+while three entries are free. This only makes such a lookup wait longer.
 
 ``o_admit_ok`` is computed from counts of the previous cycle and leaves a
 flop. It is

@@ -155,6 +155,10 @@ of the update buffer or the initialization after reset. No RTL file is
 changed. The C++ side takes the writes by slice, set and way and does not
 depend on where the monitors are bound.
 
+dv/tb/park_probe.sv binds a third monitor to the tag pipeline of each slice.
+It counts the maintenance lookups placed in the maintenance park, the park
+head's cancels and passes, and the eviction credits returned to the slice.
+
 A drain is taken ahead of the effects-stage writes of its cycle, because it
 loads its entry in the cycle before. It must carry the newest entry that the
 effects stage wrote to its set and way, or an invalid entry with no sector
@@ -663,6 +667,16 @@ clean_dirty_slice_share           default build, power-down and self-refresh off
                                   command until the tag RAMs hold no cleaned entry dirty,
                                   the reads must keep f x (n - ceil(n / 8) - 2) lookups
                                   (8.4), and none may miss
+dr35_clean_evict_credits          ports 0 to 3 write eight sectors of each superblock of
+                                  partition 2 (way 1 only) over four times that way, far
+                                  writes acknowledged after 200 cycles, so allocations
+                                  wait for eviction credits in the retry queue. A range
+                                  clean then covers one way-0 superblock with eight dirty
+                                  sectors in each slice. At least one clean lookup must
+                                  be parked (park probe), and the command must end under
+                                  the traffic within L x T_SLOT + D x (T_OWN + T_SLOT) +
+                                  T_FW cycles of 10.2, for L walk lookups and D dirty
+                                  superblocks per slice (8.4)
 dr19_tag_ue_write_release         double-bit tag injection, a write whose lookup finds it
                                   (BRESP SLVERR, dirty data of the way lost), then a write
                                   and reads of the sector, which must complete. Checks
