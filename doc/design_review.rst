@@ -265,6 +265,18 @@ DR-34  The specification said that every   minor       Specification 8.4 now sta
        maintenance opens, so a clean that
        merges into a host entry gets two
        lookups in 16 slots.
+DR-35  A parked maintenance lookup took    hang        The park head takes its turn even   dr35_clean_evict_credits and
+       turns only while the retry queue                while the retry queue is not        dr35_shrink_evict_credits: pass,
+       was empty. Under allocations                    empty, and a maintenance lookup     the clean ends after 878 cycles and
+       short of eviction credits, the                  short of a resource keeps the next  the shrink after 8,053 under the
+       retry head took every returned                  unit returned of each resource      traffic (both hung before)
+       credit and the queue refilled                   that it needs, hidden from other
+       before the next one, so a clean or              lookups until its next S3. A
+       shrink never ended while the                    maintenance replay short of a
+       traffic lasted. A maintenance                   resource stays first in its list
+       replay short of a resource was                  and is offered only in turns
+       re-issued outside the turns.                    (architecture 2.3.5,
+                                                       specification 8.4).
 DR-36  An idle channel that has just      target      Specification 11.5 states when a    lat_hit_refresh_owed and its _dts
        issued a postponable REFAB cannot               postponable refresh may start (not  run: pass, 25 and 18 cycles after a
        give way to a read announced a                  while it would delay a queued       tick, 61 with a fetched block;
