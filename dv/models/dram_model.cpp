@@ -197,6 +197,7 @@ void DramChannel::enter_reset() {
   act_window_next_ = 0;
   read_beats_.clear();
   write_beats_.clear();
+  bus_.clear();
   columns_.clear();
 }
 
@@ -470,6 +471,7 @@ void DramChannel::do_read(unsigned bank, unsigned col) {
   last_column_    = cycle_;
   last_rd_        = cycle_;
   last_read_beat_ = std::max(last_read_beat_, first_edge + DRAM_BEATS - 1);
+  claim_bus(false, bank, col, first_edge);
 
   for (unsigned beat = 0; beat < DRAM_BEATS; ++beat) {
     ReadBeat entry;
@@ -501,6 +503,7 @@ void DramChannel::do_write(unsigned bank, unsigned col) {
   if (!discard) target.write_beat = std::max(target.write_beat, last_edge);
   last_write_beat_ = std::max(last_write_beat_, last_edge);
   last_column_     = cycle_;
+  claim_bus(true, bank, col, first_edge);
 
   for (unsigned beat = 0; beat < DRAM_BEATS; ++beat) {
     WriteBeat entry{first_edge + beat, discard, key_of(bank, target.row, col),
@@ -508,6 +511,32 @@ void DramChannel::do_write(unsigned bank, unsigned col) {
     auto      position = write_beats_.end();
     while (position != write_beats_.begin() && std::prev(position)->edge > entry.edge) --position;
     write_beats_.insert(position, entry);
+  }
+}
+
+// The channel moves one 256-bit beat per cycle in either direction. Each beat
+// edge belongs to the first RD or WR that claimed it, and a later claim is
+// reported whatever the timings were when the two commands were sampled.
+void DramChannel::claim_bus(bool write, unsigned bank, unsigned col, int64_t first_edge) {
+  bus_.erase(bus_.begin(), bus_.lower_bound(cycle_));
+
+  for (unsigned beat = 0; beat < DRAM_BEATS; ++beat) {
+    const int64_t  edge = first_edge + beat;
+    const BusClaim claim{cycle_, write, static_cast<uint8_t>(bank), static_cast<uint8_t>(col),
+                         static_cast<uint8_t>(beat)};
+    const auto     slot = bus_.emplace(edge, claim);
+    if (slot.second) continue;
+
+    const BusClaim& first = slot.first->second;
+    const char*     rule  = first.write && write     ? "data_bus_wr_wr"
+                            : !first.write && !write ? "data_bus_rd_rd"
+                                                     : "data_bus_rd_wr";
+    std::ostringstream detail;
+    detail << (write ? "WR" : "RD") << " bank " << bank << " col " << col << " beat " << beat
+           << " due at cycle " << edge << ", already taken by beat " << unsigned(first.beat)
+           << " of the " << (first.write ? "WR" : "RD") << " at cycle " << first.command
+           << " (bank " << unsigned(first.bank) << " col " << unsigned(first.col) << ")";
+    record(rule, detail.str());
   }
 }
 

@@ -8,6 +8,7 @@
 #include <cstdint>
 #include <deque>
 #include <functional>
+#include <map>
 #include <stdexcept>
 #include <string>
 #include <unordered_map>
@@ -210,6 +211,14 @@ class DramChannel {
     uint8_t  beat;
   };
 
+  struct BusClaim {
+    int64_t command;
+    bool    write;
+    uint8_t bank;
+    uint8_t col;
+    uint8_t beat;
+  };
+
   static uint32_t key_of(unsigned bank, unsigned row, unsigned col);
   void            fill_pattern(uint32_t key, Column& column) const;
   Column&         column_at(uint32_t key);
@@ -227,6 +236,7 @@ class DramChannel {
   void do_power_down_entry();
   void refresh(unsigned bank);
   bool accept_write_beat(const DramPins& pins);
+  void claim_bus(bool write, unsigned bank, unsigned col, int64_t first_edge);
   void check_debt();
 
   DramTiming timing_;
@@ -260,6 +270,8 @@ class DramChannel {
 
   std::deque<ReadBeat>  read_beats_;
   std::deque<WriteBeat> write_beats_;
+
+  std::map<int64_t, BusClaim> bus_;
 
   std::unordered_map<uint32_t, Column> columns_;
   std::function<uint8_t(uint64_t)>     encoder_;

@@ -48,6 +48,12 @@ bool only(const DramChannel& dram, const std::string& rule, uint64_t count) {
   return true;
 }
 
+uint64_t count_of(const DramChannel& dram, const std::string& rule) {
+  uint64_t count = 0;
+  for (const DramViolation& violation : dram.violations()) count += violation.rule == rule;
+  return count;
+}
+
 // Test encoder, a fixed linear map so that poisoned check bits can be predicted
 uint8_t test_encoder(uint64_t data) {
   uint8_t check = 0;
@@ -212,14 +218,21 @@ DramTiming random_timing(std::mt19937_64& rng) {
 // One-cycle rule cases
 // =============================================================================
 
-// With offset -1 the sequence breaks the rule once, with offset 0 it is legal
+// With offset -1 the sequence breaks the rule once, with offset 0 it is legal.
+// A command one cycle early can also put its beats on an edge that is taken,
+// which the second rule counts.
 struct RuleCase {
-  const char*                      name;
-  const char*                      rule;
-  uint64_t                         count;
-  std::function<void(DramTiming&)> adjust;
-  std::function<void(Bench&, int)> sequence;
+  const char*                                  name;
+  const char*                                  rule;
+  uint64_t                                     count;
+  std::function<void(DramTiming&)>             adjust;
+  std::function<void(Bench&, int)>             sequence;
+  const char*                                  also_rule  = nullptr;
+  std::function<uint64_t(const DramTiming&)>   also_count = nullptr;
 };
+
+// Beats of two bursts t_ccd - 1 apart share an edge only when t_ccd is 2
+uint64_t early_burst_overlap(const DramTiming& timing) { return timing.t_ccd == 2 ? 1 : 0; }
 
 std::vector<RuleCase> rule_cases() {
   std::vector<RuleCase> cases;
@@ -327,7 +340,8 @@ std::vector<RuleCase> rule_cases() {
                      const int64_t first = start + bench.timing.t_rrd + bench.timing.t_rcd;
                      bench.at(first, DRAM_RD, 0, 0, 1);
                      bench.at(first + bench.timing.t_ccd + offset, DRAM_RD, 1, 0, 2);
-                   }});
+                   },
+                   "data_bus_rd_rd", early_burst_overlap});
   cases.push_back({"WR to WR", "tCCD", 1, nullptr, [](Bench& bench, int offset) {
                      const int64_t start = bench.now();
                      bench.at(start, DRAM_ACT, 0, 1);
@@ -335,7 +349,8 @@ std::vector<RuleCase> rule_cases() {
                      const int64_t first = start + bench.timing.t_rrd + bench.timing.t_rcd;
                      bench.write_at(first, 0, 1);
                      bench.write_at(first + bench.timing.t_ccd + offset, 1, 2);
-                   }});
+                   },
+                   "data_bus_wr_wr", early_burst_overlap});
   cases.push_back({"RD to PRE", "tRTP", 1, nullptr, [](Bench& bench, int offset) {
                      const int64_t start = bench.now();
                      bench.at(start, DRAM_ACT, 9, 1);
@@ -368,13 +383,32 @@ std::vector<RuleCase> rule_cases() {
          bench.write_at(write, 0, 5);
          bench.at(write + bench.timing.t_wl + 2 + bench.timing.t_wtr + offset, DRAM_RD, 1, 0, 5);
        }});
-  cases.push_back({"RD to WR other bank", "tRTW", 1, nullptr, [](Bench& bench, int offset) {
+  cases.push_back({"RD to WR other bank", "tRTW", 1,
+                   [](DramTiming& timing) {
+                     if (timing.t_rl + 3 > timing.t_wl)
+                       timing.t_rtw = std::max(timing.t_rtw, timing.t_rl + 3 - timing.t_wl);
+                   },
+                   [](Bench& bench, int offset) {
                      const int64_t start = bench.now();
                      bench.at(start, DRAM_ACT, 0, 1);
                      bench.at(start + bench.timing.t_rrd, DRAM_ACT, 1, 1);
                      const int64_t read = start + bench.timing.t_rrd + bench.timing.t_rcd;
                      bench.at(read, DRAM_RD, 0, 0, 5);
                      bench.write_at(read + bench.timing.t_rtw + offset, 1, 5);
+                   }});
+  cases.push_back({"WR beat on a read beat edge", "data_bus_rd_wr", 1,
+                   [](DramTiming& timing) {
+                     timing.t_rtw = timing.t_ccd;
+                     timing.t_rl  = timing.t_rtw + timing.t_wl + 2;
+                   },
+                   [](Bench& bench, int offset) {
+                     const int64_t start = bench.now();
+                     bench.at(start, DRAM_ACT, 0, 1);
+                     bench.at(start + bench.timing.t_rrd, DRAM_ACT, 1, 1);
+                     const int64_t read = start + bench.timing.t_rrd + bench.timing.t_rcd;
+                     bench.at(read, DRAM_RD, 0, 0, 5);
+                     const int64_t free_edge = read + bench.timing.t_rl + DRAM_BEATS;
+                     bench.write_at(free_edge - bench.timing.t_wl + offset, 1, 5);
                    }});
 
   // Refresh timings
@@ -559,9 +593,15 @@ void run_rule_cases(const DramTiming& base, const std::string& label) {
         check(false, name, error.what());
         continue;
       }
-      if (offset < 0)
+      if (offset < 0 && rule_case.also_rule) {
+        const uint64_t also = rule_case.also_count(timing);
+        check(bench.dram.violation_count() == rule_case.count + also &&
+                  count_of(bench.dram, rule_case.rule) == rule_case.count &&
+                  count_of(bench.dram, rule_case.also_rule) == also,
+              name, listing(bench.dram));
+      } else if (offset < 0) {
         check(only(bench.dram, rule_case.rule, rule_case.count), name, listing(bench.dram));
-      else
+      } else
         check(bench.dram.violation_count() == 0, name, listing(bench.dram));
     }
   }
@@ -819,6 +859,151 @@ void test_reset_mid_burst() {
   const int64_t rise = bench.now();
   bench.at(rise + timing.t_init, DRAM_ACT, 0, 1);
   check(bench.dram.violation_count() == 0, "access in the first legal cycle", listing(bench.dram));
+}
+
+// =============================================================================
+// Data bus
+// =============================================================================
+
+// Four WRs, four RDs and four more WRs at the closest legal spacing. The
+// beats of each stream are contiguous, and the second write stream starts on
+// the edge after the last read beat.
+void test_bus_back_to_back() {
+  DramTiming timing;
+  timing.t_rtw = 5;
+  Bench           bench(timing);
+  std::mt19937_64 rng(21);
+  bench.reset_and_init();
+
+  std::vector<Sector> sectors;
+  const int64_t       start = bench.now();
+  bench.at(start, DRAM_ACT, 3, 40);
+  const int64_t first_write = start + timing.t_rcd;
+  for (unsigned col = 0; col < 4; ++col) {
+    sectors.push_back(make_sector(rng));
+    bench.write_at(first_write + col * timing.t_ccd, 3, col, sectors.back());
+  }
+  const int64_t first_read = first_write + 3 * timing.t_ccd + timing.t_wl + 2 + timing.t_wtr;
+  for (unsigned col = 0; col < 4; ++col)
+    bench.at(first_read + col * timing.t_ccd, DRAM_RD, 3, 0, col);
+  const int64_t last_read_beat = first_read + 3 * timing.t_ccd + timing.t_rl + 1;
+  const int64_t next_write     = last_read_beat + 1 - timing.t_wl;
+  for (unsigned col = 4; col < 8; ++col) {
+    sectors.push_back(make_sector(rng));
+    bench.write_at(next_write + (col - 4) * timing.t_ccd, 3, col, sectors.back());
+  }
+  bench.drain();
+
+  check(bench.dram.violation_count() == 0, "bus back-to-back stream legal", listing(bench.dram));
+  check(bench.dram.stats().bus_busy_beats == 24, "bus back-to-back stream beats",
+        std::to_string(bench.dram.stats().bus_busy_beats) + " beats");
+  bool match = true;
+  for (unsigned col = 0; col < 8; ++col) {
+    for (unsigned beat = 0; beat < DRAM_BEATS; ++beat) {
+      uint64_t data[DRAM_WORDS];
+      uint8_t  check_bits[DRAM_WORDS];
+      bench.dram.peek(3, 40, col, beat, data, check_bits);
+      for (unsigned word = 0; word < DRAM_WORDS; ++word)
+        match &= data[word] == sectors[col].data[beat][word];
+    }
+  }
+  check(match, "bus back-to-back stream writes every column");
+}
+
+// T_WL 3 to 2 between two WRs t_ccd apart puts beat 0 of the second WR on the
+// edge of beat 1 of the first. Three cycles apart the beats are adjacent.
+void test_bus_write_latency_change() {
+  for (int offset : {0, 1}) {
+    DramTiming timing;
+    Bench      bench(timing);
+    bench.reset_and_init();
+    const int64_t start = bench.now();
+    bench.at(start, DRAM_ACT, 0, 1);
+    bench.at(start + timing.t_rrd, DRAM_ACT, 1, 1);
+    const int64_t first = start + timing.t_rrd + timing.t_rcd;
+    bench.write_at(first, 0, 6);
+    DramTiming shorter = timing;
+    shorter.t_wl       = 2;
+    bench.set_timing(shorter);
+    bench.write_at(first + timing.t_ccd + offset, 1, 6);
+    bench.drain();
+
+    const std::string name = offset ? "WR beats adjacent after tWL change (legal)"
+                                    : "WR beats overlap after tWL change (broken)";
+    if (offset)
+      check(bench.dram.violation_count() == 0, name, listing(bench.dram));
+    else
+      check(only(bench.dram, "data_bus_wr_wr", 1) &&
+                bench.dram.violations()[0].cycle == static_cast<uint64_t>(first + timing.t_ccd),
+            name, listing(bench.dram));
+  }
+}
+
+// T_RL 8 to 6 between two RDs t_ccd apart puts both beats of the second RD on
+// the edges of the first
+void test_bus_read_latency_change() {
+  for (int offset : {0, 2}) {
+    DramTiming      timing;
+    Bench           bench(timing);
+    std::mt19937_64 rng(22);
+    bench.reset_and_init();
+    const Sector  first_sector  = make_sector(rng);
+    const Sector  second_sector = make_sector(rng);
+    const int64_t start         = bench.now();
+    bench.at(start, DRAM_ACT, 2, 9);
+    bench.write_at(start + timing.t_rcd, 2, 0, first_sector);
+    bench.write_at(start + timing.t_rcd + timing.t_ccd, 2, 1, second_sector);
+    const int64_t first = start + timing.t_rcd + timing.t_ccd + timing.t_wl + 2 + timing.t_wtr;
+    bench.at(first, DRAM_RD, 2, 0, 0);
+    DramTiming shorter = timing;
+    shorter.t_rl       = 6;
+    bench.set_timing(shorter);
+    const int64_t second = first + timing.t_ccd + offset;
+    bench.at(second, DRAM_RD, 2, 0, 1);
+    bench.drain();
+
+    if (offset) {
+      check(bench.dram.violation_count() == 0, "RD beats adjacent after tRL change (legal)",
+            listing(bench.dram));
+      bool match = bench.received.size() == 4;
+      for (unsigned index = 0; match && index < 4; ++index) {
+        const Sector& sector = index < 2 ? first_sector : second_sector;
+        const int64_t edge   = index < 2 ? first + timing.t_rl : second + shorter.t_rl;
+        match &= bench.received[index].edge == edge + index % 2;
+        match &= bench.received[index].read.rdata[1] == sector.data[index % 2][1];
+      }
+      check(match, "RD beats keep the tRL of their own command");
+    } else {
+      check(only(bench.dram, "data_bus_rd_rd", 2), "RD beats overlap after tRL change (broken)",
+            listing(bench.dram));
+    }
+  }
+}
+
+// A WR sampled before a change keeps its beats at the old tWL, while a RD
+// sampled after it is timed from the new tWTR
+void test_timing_change_at_next_command() {
+  DramTiming      timing;
+  Bench           bench(timing);
+  std::mt19937_64 rng(23);
+  bench.reset_and_init();
+  const Sector  sector = make_sector(rng);
+  const int64_t start  = bench.now();
+  bench.at(start, DRAM_ACT, 5, 3);
+  const int64_t write = start + timing.t_rcd;
+  bench.write_at(write, 5, 2, sector);
+  DramTiming changed = timing;
+  changed.t_wl       = 7;
+  changed.t_wtr      = 9;
+  bench.set_timing(changed);
+  const int64_t read = write + timing.t_wl + 2 + changed.t_wtr;
+  bench.at(read - 1, DRAM_RD, 5, 0, 2);
+  bench.drain();
+  check(only(bench.dram, "tWTR", 1), "RD after a tWTR change uses the new value",
+        listing(bench.dram));
+  check(bench.dram.written_words(5, 3, 2) == 0xff, "WR before a tWL change takes its old beats");
+  check(bench.received.size() == 2 && bench.received[0].read.rdata[0] == sector.data[0][0],
+        "WR before a tWL change reads back");
 }
 
 // =============================================================================
@@ -1341,6 +1526,7 @@ void Soak::row_operation() {
     int64_t        edge = std::max(up_ready(), act + timing_.t_rcd);
     edge                = std::max(edge, last_column_ + timing_.t_ccd);
     edge = std::max(edge, read ? last_write_beat_ + 1 + timing_.t_wtr : last_rd_ + timing_.t_rtw);
+    if (!read) edge = std::max(edge, last_read_beat_ + 1 - static_cast<int64_t>(timing_.t_wl));
     edge += pick(4) == 0 ? pick(3) : 0;
     if (read) {
       const Image& image = image_[key];
@@ -1505,6 +1691,10 @@ int main() {
   test_flip_bit();
   test_reset_drops_contents();
   test_reset_mid_burst();
+  test_bus_back_to_back();
+  test_bus_write_latency_change();
+  test_bus_read_latency_change();
+  test_timing_change_at_next_command();
   test_refresh_overdue();
   test_refresh_postponed_and_recovered();
   test_refresh_pulled_in();
