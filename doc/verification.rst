@@ -55,6 +55,30 @@ Reference model     1      dv/models/ref_model.h, the memory image per byte as a
 Sectors never written read from the far image as a hash of their address, so
 a read of the wrong address is seen as wrong data.
 
+The stacked-DRAM model expects the beats of a RD at t_rl and t_rl + 1 after
+the edge that samples it, and those of a WR at t_wl and t_wl + 1, with the
+timings in force at that edge. A timing that a test changes in the model
+applies from the next edge, as a register change applies to the next command
+(Interface Specification, section 13.5). Every later spacing is checked with
+the new value, and beats already due keep their edges. The channel moves one
+256-bit beat per cycle in either direction, so the model fails when a RD or
+WR is due to move a beat on an edge that another RD or WR already holds. The
+rules are listed below.
+
+==============  ===================================================
+Rule            Beat edge claimed twice by
+==============  ===================================================
+data_bus_wr_wr  two WRs
+data_bus_rd_rd  two RDs
+data_bus_rd_wr  a RD and a WR, in either order
+==============  ===================================================
+
+With fixed timings the command spacings (Interface Specification, section
+11.3) keep bursts apart, except a WR issued t_rtw after a RD when t_rtw + t_wl
+is at most t_rl + 1. A lower T_WL or T_RL between two column commands can also
+bring their beats onto one edge. The specification requires no gap between
+read and write beats beyond t_rtw and t_wtr, and the model checks none.
+
 1.2 Reference model
 -------------------
 
