@@ -798,6 +798,10 @@ int pf_hazard_drop_not_wasted(Env& env) {
 // its bank always has a row hit queued and is never precharged. The bank's
 // refresh must be forced before its debt passes P + 1, and the stream must
 // reopen the row and go on. Run with ref_postpone 8 and then 2.
+//
+// The refresh-to-RD bound covers refreshes issued after the bank's first RD
+// of each phase. Before it the channel can be idle with nothing announced and
+// issue a REFAB, which the first read must then wait out.
 int refresh_row_hit_stream(Env& env) {
   if (!begin(env)) return env.finish();
   cache_ctrl(env, true, false, false);
@@ -821,7 +825,7 @@ int refresh_row_hit_stream(Env& env) {
     env.step(600);
 
     int      worst_debt  = -100;
-    unsigned refreshes   = 0, reads = 0;
+    unsigned refreshes   = 0, reads = 0, in_stream = 0;
     int64_t  refreshed_at = -1, worst_gap = 0;
     std::array<unsigned, HOST_PORTS> next{};
     env.on_cycle = [&] {
@@ -836,7 +840,10 @@ int refresh_row_hit_stream(Env& env) {
       const DramPins& pins = env.dram_pins(channel);
       if (pins.cmd == DRAM_REFAB || (pins.cmd == DRAM_REFPB && pins.bank == bank)) {
         ++refreshes;
-        refreshed_at = env.cycle();
+        if (reads > 0) {
+          ++in_stream;
+          refreshed_at = env.cycle();
+        }
       }
       if (pins.cmd == DRAM_RD && pins.bank == bank) {
         ++reads;
@@ -852,10 +859,10 @@ int refresh_row_hit_stream(Env& env) {
     const uint64_t streamed = env.read_beats(0) + env.read_beats(1) + env.read_beats(2) - beats;
     env.drain();
     const int64_t bound = timing.t_rfcpb + timing.t_rcd + 64;
-    std::printf("row-hit stream with ref_postpone %u: %u refreshes of bank %u over %lld cycles, "
-                "highest debt %d (limit %u), longest refresh to next RD %lld cycles, %.2f R "
-                "beats per cycle\n",
-                postpone, refreshes, bank, static_cast<long long>(length), worst_debt,
+    std::printf("row-hit stream with ref_postpone %u: %u refreshes of bank %u over %lld cycles "
+                "(%u after its first RD), highest debt %d (limit %u), longest refresh to next "
+                "RD %lld cycles, %.2f R beats per cycle\n",
+                postpone, refreshes, bank, static_cast<long long>(length), in_stream, worst_debt,
                 postpone + 1, static_cast<long long>(worst_gap),
                 double(streamed) / double(env.cycle() - start));
     expect_true(env, refreshes >= 3, "ref_postpone %u: only %u refreshes of the "
