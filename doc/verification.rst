@@ -73,11 +73,21 @@ data_bus_rd_rd  two RDs
 data_bus_rd_wr  a RD and a WR, in either order
 ==============  ===================================================
 
-With fixed timings the command spacings (Interface Specification, section
-11.3) keep bursts apart, except a WR issued t_rtw after a RD when t_rtw + t_wl
-is at most t_rl + 1. A lower T_WL or T_RL between two column commands can also
-bring their beats onto one edge. The specification requires no gap between
-read and write beats beyond t_rtw and t_wtr, and the model checks none.
+With every timing at or above its minimum (Interface Specification, section
+11.3) the command spacings keep bursts apart. A WR issued t_rtw after a RD,
+with t_rtw at its minimum of t_rl + 2 - t_wl, moves its first beat on the edge
+after the last read beat. A lower T_WL or T_RL between two column commands can
+still bring their beats onto one edge. The specification requires no gap
+between read and write beats beyond t_rtw and t_wtr, and the model checks
+none.
+
+The model reports timing_config for each timing that it is given below its
+minimum: t_ccd or t_wl below 2, t_rtw below t_rl + 2 - t_wl, or any other
+timing at 0. The check runs when the model is built and at every timing
+change that a test makes. The testbench does not pass register writes to the
+models, so the check covers the register values only where a test sets the
+models itself. A t_rl or t_refi of 0 is refused with an exception, because
+the model cannot run with it.
 
 1.2 Reference model
 -------------------
@@ -805,10 +815,12 @@ pf_hazard_drop_not_wasted         80 candidates dropped because a write-around o
 refresh_row_hit_stream            three ports reading one resident superblock in a loop
                                   for (P + 5) x t_refi cycles, with ref_postpone 8 and 2.
                                   The bank's debt in the DRAM model may not pass P + 1, the
-                                  bank must be refreshed at least three times, its next RD
-                                  must follow each refresh within t_rfcpb + t_rcd + 64
-                                  cycles, and the stream must keep 0.5 R beats per cycle
-                                  (C19)
+                                  bank must be refreshed at least three times, and the
+                                  stream must keep 0.5 R beats per cycle. The bank's next
+                                  RD must follow each refresh issued after its first RD of
+                                  the phase within t_rfcpb + t_rcd + 64 cycles. An earlier
+                                  refresh may be a REFAB of the idle channel, which the
+                                  first read must wait out (C19)
 dr09_tag_ce_streaming             ports 0 and 1 read a superblock H in a loop and ports 2
                                   and 3 read superblocks on the slice's other channel, so
                                   the slice looks up in every cycle. A single-bit tag
@@ -1040,6 +1052,16 @@ dr30_fill_forced_refresh          prefetch, power-down and self-refresh off, t_r
                                   refresh must remain. No REFAB may come while the bank is
                                   held, and its debt must reach P + 1 before a REFPB of it
                                   and never pass P + 1 (section 11.5, DR-30)
+dram_bus_latency_change           mixed traffic over 48 superblocks with four sets of
+                                  T_RL, T_WL, T_RTW and T_WTR, each written to the
+                                  registers and the DRAM models while the cache is idle.
+                                  The writes are ordered so that every set in between
+                                  keeps the minimums of section 11.3. Each set must move
+                                  over 100 RD and 100 WR
+dram_bus_short_rtw                the same with T_RL 14, T_WL 2 and T_RTW 14, the minimum
+                                  of t_rtw. At least one WR must follow a RD by exactly
+                                  t_rtw, so its first beat comes on the edge after the
+                                  last read beat
 ================================  =========================================================
 
 The protocol-model tests (``model_*``) recreate counterexamples of the protocol
@@ -1943,8 +1965,9 @@ Test                          Covers
 chan_rand_default             200,000 cycles of random traffic over all banks with default
                               timings, held rows, long idle gaps and random back-pressure
 chan_rand_timings             eight runs of random registers, each timing from its minimum
-                              (2 for t_wl and t_ccd, 1 for the others) to about twice its
-                              default, with random scheduler, postpone and power settings
+                              (2 for t_wl and t_ccd, t_rl + 2 - t_wl for t_rtw, 1 for the
+                              others) to about twice its default, with random scheduler,
+                              postpone and power settings
 chan_row_hit_refresh          one bank streaming row hits for P + 5 refresh intervals with P of
                               8, 3 and 1. The bank must postpone to at least 2 and no more than
                               P + 1, be refreshed, and reopen its row

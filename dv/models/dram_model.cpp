@@ -7,6 +7,7 @@
 #include <algorithm>
 #include <iterator>
 #include <sstream>
+#include <utility>
 
 namespace bdz {
 
@@ -49,15 +50,41 @@ DramChannel::DramChannel(const DramTiming& timing) {
 
 void DramChannel::set_timing(const DramTiming& timing) {
   if (timing.t_rl < 1) throw std::invalid_argument("t_rl must be at least 1");
-  if (timing.t_ccd < DRAM_BEATS) throw std::invalid_argument("t_ccd must be at least 2");
   if (timing.t_refi < 1) throw std::invalid_argument("t_refi must be at least 1");
   const int64_t first_tick = rise_ + timing_.t_init + timing_.t_refi;
 
   timing_ = timing;
+  check_timing();
 
   // A change before the first tick moves that tick with the new tINIT
   if (!in_reset_ && next_tick_ == first_tick && cycle_ < first_tick)
     next_tick_ = std::max(cycle_, rise_ + timing_.t_init + timing_.t_refi);
+}
+
+// Values below the register minimums are reported rather than refused, so a
+// bench that sets them fails like any other violation
+void DramChannel::check_timing() {
+  const DramTiming& t = timing_;
+  const std::pair<const char*, uint32_t> fields[] = {
+      {"t_rcd", t.t_rcd}, {"t_rp", t.t_rp},       {"t_ras", t.t_ras},     {"t_rc", t.t_rc},
+      {"t_rrd", t.t_rrd}, {"t_faw", t.t_faw},     {"t_wr", t.t_wr},       {"t_rtp", t.t_rtp},
+      {"t_wtr", t.t_wtr}, {"t_rfcab", t.t_rfcab}, {"t_rfcpb", t.t_rfcpb}, {"t_xp", t.t_xp},
+      {"t_xs", t.t_xs},   {"t_cke", t.t_cke},     {"t_init", t.t_init}};
+  for (const auto& field : fields)
+    if (field.second < 1) record("timing_config", std::string(field.first) + " is 0, minimum 1");
+
+  if (t.t_ccd < DRAM_BEATS)
+    record("timing_config", "t_ccd is " + std::to_string(t.t_ccd) + ", minimum 2");
+  if (t.t_wl < DRAM_BEATS)
+    record("timing_config", "t_wl is " + std::to_string(t.t_wl) + ", minimum 2");
+
+  // A WR t_rtw after a RD must put its first beat after the last read beat
+  if (t.t_rtw + t.t_wl < t.t_rl + DRAM_BEATS) {
+    std::ostringstream detail;
+    detail << "t_rtw is " << t.t_rtw << ", minimum t_rl + 2 - t_wl = "
+           << int64_t(t.t_rl) + DRAM_BEATS - int64_t(t.t_wl);
+    record("timing_config", detail.str());
+  }
 }
 
 void DramChannel::set_rows(unsigned rows) {

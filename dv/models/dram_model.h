@@ -224,6 +224,7 @@ class DramChannel {
   Column&         column_at(uint32_t key);
 
   void record(const char* rule, const std::string& detail);
+  void check_timing();
   void check_min(const char* rule, int64_t earliest, const char* what);
   void enter_reset();
 

@@ -2,6 +2,7 @@
 // tests_dram_bus.cpp : data-bus latencies changed while the cache is idle
 // =============================================================================
 
+#include <algorithm>
 #include <array>
 #include <cstdint>
 #include <cstdio>
@@ -27,6 +28,7 @@ struct BusTiming {
   uint32_t    t_wl;
   uint32_t    t_rtw;
   uint32_t    t_wtr;
+  bool        needs_turnaround = false;
 };
 
 constexpr uint16_t T_RL  = reg::T_RCD + 4 * 4;
@@ -42,14 +44,25 @@ constexpr unsigned POOL_SIZE     = 48;
 // =============================================================================
 
 // The register and the four DRAM models change together, so the models take
-// the new value from the first command after the APB write completes
+// the new value from the first command after the APB write completes. Writes
+// that raise t_rtw or t_wl or lower t_rl go first, so that every set in
+// between keeps t_rtw at least t_rl + 2 - t_wl.
 bool set_bus_timing(Env& env, const BusTiming& timing) {
-  const std::array<std::pair<uint16_t, uint32_t>, 4> writes = {{
+  const DramTiming                             now    = env.dram(0).timing();
+  std::array<std::pair<uint16_t, uint32_t>, 4> writes = {{
       {T_RL, timing.t_rl},
       {T_WL, timing.t_wl},
       {T_RTW, timing.t_rtw},
       {T_WTR, timing.t_wtr},
   }};
+  auto relaxes = [&now](const std::pair<uint16_t, uint32_t>& write) {
+    if (write.first == T_RL) return write.second < now.t_rl;
+    if (write.first == T_WL) return write.second > now.t_wl;
+    if (write.first == T_RTW) return write.second > now.t_rtw;
+    return true;
+  };
+  std::stable_partition(writes.begin(), writes.end(), relaxes);
+
   for (const auto& write : writes) {
     if (!env.checker().check(env.apb_write(write.first, write.second),
                              "timing write at 0x%03x refused", write.first))
@@ -122,20 +135,39 @@ int run_phases(Env& env, const std::vector<BusTiming>& phases) {
     settle(env);
     if (!set_bus_timing(env, phase)) return env.finish();
     const ColumnCount before = column_count(env);
+
+    // WRs issued exactly t_rtw after the last RD of their channel
+    std::array<int64_t, CHANNELS> last_read;
+    last_read.fill(-1);
+    uint64_t turnarounds = 0;
+    env.on_cycle = [&] {
+      for (unsigned channel = 0; channel < CHANNELS; ++channel) {
+        const DramPins& pins = env.dram_pins(channel);
+        if (pins.cmd == DRAM_RD) last_read[channel] = env.cycle();
+        if (pins.cmd == DRAM_WR && last_read[channel] >= 0 &&
+            env.cycle() - last_read[channel] == int64_t(phase.t_rtw))
+          ++turnarounds;
+      }
+    };
     run_mixed(env, profile);
     settle(env);
+    env.on_cycle = nullptr;
     const ColumnCount after = column_count(env);
 
     const uint64_t reads  = after.reads - before.reads;
     const uint64_t writes = after.writes - before.writes;
-    std::printf("%s: t_rl %u t_wl %u t_rtw %u t_wtr %u, %llu RD, %llu WR, %llu beats\n",
+    std::printf("%s: t_rl %u t_wl %u t_rtw %u t_wtr %u, %llu RD, %llu WR, %llu beats, "
+                "%llu WR t_rtw after a RD\n",
                 phase.name, phase.t_rl, phase.t_wl, phase.t_rtw, phase.t_wtr,
                 static_cast<unsigned long long>(reads), static_cast<unsigned long long>(writes),
-                static_cast<unsigned long long>(after.beats - before.beats));
+                static_cast<unsigned long long>(after.beats - before.beats),
+                static_cast<unsigned long long>(turnarounds));
     env.checker().check(reads > 100 && writes > 100,
                         "%s: only %llu RD and %llu WR reached the channels", phase.name,
                         static_cast<unsigned long long>(reads),
                         static_cast<unsigned long long>(writes));
+    if (phase.needs_turnaround)
+      env.checker().check(turnarounds > 0, "%s: no WR was issued t_rtw after a RD", phase.name);
   }
 
   settle(env);
@@ -161,11 +193,12 @@ int dram_bus_latency_change(Env& env) {
                          });
 }
 
-// With t_rtw + t_wl below t_rl + 2 every command spacing can be met while a
-// WR issued t_rtw after a RD still has a beat on the edge of a read beat
+// t_rtw at its minimum t_rl + 2 - t_wl puts the first beat of a WR issued
+// t_rtw after a RD on the edge after the last read beat, so the data bus turns
+// with no idle cycle
 int dram_bus_short_rtw(Env& env) {
   return run_phases(env, {
-                             {"short t_rtw", 14, 2, 2, 4},
+                             {"t_rtw at its minimum", 14, 2, 14, 4, true},
                          });
 }
 

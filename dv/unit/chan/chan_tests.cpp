@@ -112,7 +112,7 @@ ChanSettings random_settings(std::mt19937_64& rng) {
   t.t_wr         = pick(rng, 1, 14);
   t.t_rtp        = pick(rng, 1, 6);
   t.t_wtr        = pick(rng, 1, 8);
-  t.t_rtw        = pick(rng, 1, 16);
+  t.t_rtw        = pick(rng, std::max(1, int(t.t_rl) + 2 - int(t.t_wl)), 16);
   t.t_rfcab      = pick(rng, 1, 320);
   t.t_rfcpb      = pick(rng, 1, 144);
   t.t_refi       = pick(rng, std::max(400u, 3 * t.t_rfcab), 3510);

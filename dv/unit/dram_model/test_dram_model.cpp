@@ -196,14 +196,14 @@ DramTiming random_timing(std::mt19937_64& rng) {
   timing.t_ras   = pick(timing.t_rcd, 24);
   timing.t_rc    = pick(timing.t_ras + timing.t_rp, timing.t_ras + timing.t_rp + 6);
   timing.t_rl    = pick(1, 14);
-  timing.t_wl    = pick(1, 8);
+  timing.t_wl    = pick(2, 8);
   timing.t_ccd   = pick(2, 4);
   timing.t_rrd   = pick(2, 4);
   timing.t_faw   = pick(4 * timing.t_rrd + 1, 4 * timing.t_rrd + 12);
   timing.t_wr    = pick(2, 12);
   timing.t_rtp   = pick(2, 6);
   timing.t_wtr   = pick(1, 8);
-  timing.t_rtw   = pick(timing.t_ccd + 1, 14);
+  timing.t_rtw   = pick(std::max<int>(timing.t_ccd + 1, int(timing.t_rl) + 2 - int(timing.t_wl)), 14);
   timing.t_refi  = pick(600, 2000);
   timing.t_rfcab = pick(20, 200);
   timing.t_rfcpb = pick(2 * timing.t_rrd + 1, 90);
@@ -396,20 +396,28 @@ std::vector<RuleCase> rule_cases() {
                      bench.at(read, DRAM_RD, 0, 0, 5);
                      bench.write_at(read + bench.timing.t_rtw + offset, 1, 5);
                    }});
-  cases.push_back({"WR beat on a read beat edge", "data_bus_rd_wr", 1,
+  // At its minimum t_rtw puts the WR's first beat on the edge after the last
+  // read beat. One below, the register is refused and the WR still meets tRTW
+  // but lands on read beat 1.
+  cases.push_back({"WR t_rtw after RD, t_rtw at its minimum", "data_bus_rd_wr", 1,
                    [](DramTiming& timing) {
-                     timing.t_rtw = timing.t_ccd;
-                     timing.t_rl  = timing.t_rtw + timing.t_wl + 2;
+                     timing.t_rl  = std::max(timing.t_rl, timing.t_ccd + timing.t_wl - 1);
+                     timing.t_rtw = timing.t_rl + 2 - timing.t_wl;
                    },
                    [](Bench& bench, int offset) {
+                     if (offset < 0) {
+                       DramTiming shorter = bench.timing;
+                       --shorter.t_rtw;
+                       bench.set_timing(shorter);
+                     }
                      const int64_t start = bench.now();
                      bench.at(start, DRAM_ACT, 0, 1);
                      bench.at(start + bench.timing.t_rrd, DRAM_ACT, 1, 1);
                      const int64_t read = start + bench.timing.t_rrd + bench.timing.t_rcd;
                      bench.at(read, DRAM_RD, 0, 0, 5);
-                     const int64_t free_edge = read + bench.timing.t_rl + DRAM_BEATS;
-                     bench.write_at(free_edge - bench.timing.t_wl + offset, 1, 5);
-                   }});
+                     bench.write_at(read + bench.timing.t_rtw, 1, 5);
+                   },
+                   "timing_config", [](const DramTiming&) { return uint64_t{1}; }});
 
   // Refresh timings
   cases.push_back({"REFAB to ACT", "tRFCab", 1, nullptr, [](Bench& bench, int offset) {
@@ -684,9 +692,9 @@ void test_back_to_back_reads() {
   check(bench.dram.stats().bus_busy_beats == 16, "bus busy beats count reads and writes");
 }
 
-void test_write_latency_zero() {
+void test_write_latency_minimum() {
   DramTiming timing;
-  timing.t_wl = 0;
+  timing.t_wl = 2;
   Bench           bench(timing);
   std::mt19937_64 rng(13);
   bench.reset_and_init();
@@ -694,11 +702,11 @@ void test_write_latency_zero() {
   const int64_t start  = bench.now();
   bench.at(start, DRAM_ACT, 1, 2);
   bench.write_at(start + timing.t_rcd, 1, 3, sector);
-  bench.at(start + timing.t_rcd + 2 + timing.t_wtr, DRAM_RD, 1, 0, 3);
+  bench.at(start + timing.t_rcd + timing.t_wl + 2 + timing.t_wtr, DRAM_RD, 1, 0, 3);
   bench.drain();
-  check(bench.dram.violation_count() == 0, "tWL 0 legal", listing(bench.dram));
+  check(bench.dram.violation_count() == 0, "tWL 2 legal", listing(bench.dram));
   check(bench.received.size() == 2 && bench.received[1].read.rdata[3] == sector.data[1][3],
-        "tWL 0 data written with the command");
+        "tWL 2 data written");
 }
 
 void test_rows_open_across_power_down() {
@@ -870,7 +878,7 @@ void test_reset_mid_burst() {
 // the edge after the last read beat.
 void test_bus_back_to_back() {
   DramTiming timing;
-  timing.t_rtw = 5;
+  timing.t_rtw = timing.t_rl + 2 - timing.t_wl;
   Bench           bench(timing);
   std::mt19937_64 rng(21);
   bench.reset_and_init();
@@ -1214,15 +1222,52 @@ void test_runtime_timing() {
     check(bench.dram.refresh_debt(0) == 1, "first tick follows the new tINIT and tREFI");
   }
 
+  // Register minimums, when the channel is built and when the timing changes
+  struct Minimum {
+    const char*                      name;
+    std::function<void(DramTiming&)> change;
+    bool                             legal;
+  };
+  const Minimum minimums[] = {
+      {"tCCD 2", [](DramTiming& t) { t.t_ccd = 2; }, true},
+      {"tCCD 1", [](DramTiming& t) { t.t_ccd = 1; }, false},
+      {"tWL 2", [](DramTiming& t) { t.t_wl = 2; }, true},
+      {"tWL 1", [](DramTiming& t) {
+         t.t_wl  = 1;
+         t.t_rtw = t.t_rl + 1;
+       }, false},
+      {"tRTW tRL + 2 - tWL", [](DramTiming& t) { t.t_rtw = t.t_rl + 2 - t.t_wl; }, true},
+      {"tRTW tRL + 1 - tWL", [](DramTiming& t) { t.t_rtw = t.t_rl + 1 - t.t_wl; }, false},
+      {"tRL raised to tRTW + tWL - 2", [](DramTiming& t) { t.t_rl = t.t_rtw + t.t_wl - 2; }, true},
+      {"tRL raised to tRTW + tWL - 1", [](DramTiming& t) { t.t_rl = t.t_rtw + t.t_wl - 1; }, false},
+      {"tWL 13 with tRTW 1", [](DramTiming& t) {
+         t.t_wl  = 13;
+         t.t_rtw = 1;
+       }, true},
+      {"tFAW 0", [](DramTiming& t) { t.t_faw = 0; }, false},
+      {"tINIT 0", [](DramTiming& t) { t.t_init = 0; }, false},
+  };
+  for (const Minimum& minimum : minimums) {
+    DramTiming changed;
+    minimum.change(changed);
+    DramChannel built(changed);
+    DramChannel running;
+    running.set_timing(changed);
+    const std::string name = std::string(minimum.name) + (minimum.legal ? " accepted" : " reported");
+    const uint64_t    count = minimum.legal ? 0 : 1;
+    check(only(built, "timing_config", count), name + " when built", listing(built));
+    check(only(running, "timing_config", count), name + " when changed", listing(running));
+  }
+
   bool rejected = false;
   try {
     DramTiming bad;
-    bad.t_ccd = 1;
+    bad.t_rl = 0;
     DramChannel dram(bad);
   } catch (const std::invalid_argument&) {
     rejected = true;
   }
-  check(rejected, "tCCD below two rejected");
+  check(rejected, "tRL 0 rejected");
 }
 
 void test_throw_and_cap() {
@@ -1684,7 +1729,7 @@ int main() {
 
   test_write_read_masks();
   test_back_to_back_reads();
-  test_write_latency_zero();
+  test_write_latency_minimum();
   test_rows_open_across_power_down();
   test_uninitialized_reads();
   test_partial_write_of_unwritten_column();
