@@ -48,6 +48,12 @@ bool only(const DramChannel& dram, const std::string& rule, uint64_t count) {
   return true;
 }
 
+uint64_t count_of(const DramChannel& dram, const std::string& rule) {
+  uint64_t count = 0;
+  for (const DramViolation& violation : dram.violations()) count += violation.rule == rule;
+  return count;
+}
+
 // Test encoder, a fixed linear map so that poisoned check bits can be predicted
 uint8_t test_encoder(uint64_t data) {
   uint8_t check = 0;
@@ -190,14 +196,14 @@ DramTiming random_timing(std::mt19937_64& rng) {
   timing.t_ras   = pick(timing.t_rcd, 24);
   timing.t_rc    = pick(timing.t_ras + timing.t_rp, timing.t_ras + timing.t_rp + 6);
   timing.t_rl    = pick(1, 14);
-  timing.t_wl    = pick(1, 8);
+  timing.t_wl    = pick(2, 8);
   timing.t_ccd   = pick(2, 4);
   timing.t_rrd   = pick(2, 4);
   timing.t_faw   = pick(4 * timing.t_rrd + 1, 4 * timing.t_rrd + 12);
   timing.t_wr    = pick(2, 12);
   timing.t_rtp   = pick(2, 6);
   timing.t_wtr   = pick(1, 8);
-  timing.t_rtw   = pick(timing.t_ccd + 1, 14);
+  timing.t_rtw   = pick(std::max<int>(timing.t_ccd + 1, int(timing.t_rl) + 2 - int(timing.t_wl)), 14);
   timing.t_refi  = pick(600, 2000);
   timing.t_rfcab = pick(20, 200);
   timing.t_rfcpb = pick(2 * timing.t_rrd + 1, 90);
@@ -212,14 +218,21 @@ DramTiming random_timing(std::mt19937_64& rng) {
 // One-cycle rule cases
 // =============================================================================
 
-// With offset -1 the sequence breaks the rule once, with offset 0 it is legal
+// With offset -1 the sequence breaks the rule once, with offset 0 it is legal.
+// A command one cycle early can also put its beats on an edge that is taken,
+// which the second rule counts.
 struct RuleCase {
-  const char*                      name;
-  const char*                      rule;
-  uint64_t                         count;
-  std::function<void(DramTiming&)> adjust;
-  std::function<void(Bench&, int)> sequence;
+  const char*                                  name;
+  const char*                                  rule;
+  uint64_t                                     count;
+  std::function<void(DramTiming&)>             adjust;
+  std::function<void(Bench&, int)>             sequence;
+  const char*                                  also_rule  = nullptr;
+  std::function<uint64_t(const DramTiming&)>   also_count = nullptr;
 };
+
+// Beats of two bursts t_ccd - 1 apart share an edge only when t_ccd is 2
+uint64_t early_burst_overlap(const DramTiming& timing) { return timing.t_ccd == 2 ? 1 : 0; }
 
 std::vector<RuleCase> rule_cases() {
   std::vector<RuleCase> cases;
@@ -327,7 +340,8 @@ std::vector<RuleCase> rule_cases() {
                      const int64_t first = start + bench.timing.t_rrd + bench.timing.t_rcd;
                      bench.at(first, DRAM_RD, 0, 0, 1);
                      bench.at(first + bench.timing.t_ccd + offset, DRAM_RD, 1, 0, 2);
-                   }});
+                   },
+                   "data_bus_rd_rd", early_burst_overlap});
   cases.push_back({"WR to WR", "tCCD", 1, nullptr, [](Bench& bench, int offset) {
                      const int64_t start = bench.now();
                      bench.at(start, DRAM_ACT, 0, 1);
@@ -335,7 +349,8 @@ std::vector<RuleCase> rule_cases() {
                      const int64_t first = start + bench.timing.t_rrd + bench.timing.t_rcd;
                      bench.write_at(first, 0, 1);
                      bench.write_at(first + bench.timing.t_ccd + offset, 1, 2);
-                   }});
+                   },
+                   "data_bus_wr_wr", early_burst_overlap});
   cases.push_back({"RD to PRE", "tRTP", 1, nullptr, [](Bench& bench, int offset) {
                      const int64_t start = bench.now();
                      bench.at(start, DRAM_ACT, 9, 1);
@@ -368,7 +383,12 @@ std::vector<RuleCase> rule_cases() {
          bench.write_at(write, 0, 5);
          bench.at(write + bench.timing.t_wl + 2 + bench.timing.t_wtr + offset, DRAM_RD, 1, 0, 5);
        }});
-  cases.push_back({"RD to WR other bank", "tRTW", 1, nullptr, [](Bench& bench, int offset) {
+  cases.push_back({"RD to WR other bank", "tRTW", 1,
+                   [](DramTiming& timing) {
+                     if (timing.t_rl + 3 > timing.t_wl)
+                       timing.t_rtw = std::max(timing.t_rtw, timing.t_rl + 3 - timing.t_wl);
+                   },
+                   [](Bench& bench, int offset) {
                      const int64_t start = bench.now();
                      bench.at(start, DRAM_ACT, 0, 1);
                      bench.at(start + bench.timing.t_rrd, DRAM_ACT, 1, 1);
@@ -376,6 +396,28 @@ std::vector<RuleCase> rule_cases() {
                      bench.at(read, DRAM_RD, 0, 0, 5);
                      bench.write_at(read + bench.timing.t_rtw + offset, 1, 5);
                    }});
+  // At its minimum t_rtw puts the WR's first beat on the edge after the last
+  // read beat. One below, the register is refused and the WR still meets tRTW
+  // but lands on read beat 1.
+  cases.push_back({"WR t_rtw after RD, t_rtw at its minimum", "data_bus_rd_wr", 1,
+                   [](DramTiming& timing) {
+                     timing.t_rl  = std::max(timing.t_rl, timing.t_ccd + timing.t_wl - 1);
+                     timing.t_rtw = timing.t_rl + 2 - timing.t_wl;
+                   },
+                   [](Bench& bench, int offset) {
+                     if (offset < 0) {
+                       DramTiming shorter = bench.timing;
+                       --shorter.t_rtw;
+                       bench.set_timing(shorter);
+                     }
+                     const int64_t start = bench.now();
+                     bench.at(start, DRAM_ACT, 0, 1);
+                     bench.at(start + bench.timing.t_rrd, DRAM_ACT, 1, 1);
+                     const int64_t read = start + bench.timing.t_rrd + bench.timing.t_rcd;
+                     bench.at(read, DRAM_RD, 0, 0, 5);
+                     bench.write_at(read + bench.timing.t_rtw, 1, 5);
+                   },
+                   "timing_config", [](const DramTiming&) { return uint64_t{1}; }});
 
   // Refresh timings
   cases.push_back({"REFAB to ACT", "tRFCab", 1, nullptr, [](Bench& bench, int offset) {
@@ -559,9 +601,15 @@ void run_rule_cases(const DramTiming& base, const std::string& label) {
         check(false, name, error.what());
         continue;
       }
-      if (offset < 0)
+      if (offset < 0 && rule_case.also_rule) {
+        const uint64_t also = rule_case.also_count(timing);
+        check(bench.dram.violation_count() == rule_case.count + also &&
+                  count_of(bench.dram, rule_case.rule) == rule_case.count &&
+                  count_of(bench.dram, rule_case.also_rule) == also,
+              name, listing(bench.dram));
+      } else if (offset < 0) {
         check(only(bench.dram, rule_case.rule, rule_case.count), name, listing(bench.dram));
-      else
+      } else
         check(bench.dram.violation_count() == 0, name, listing(bench.dram));
     }
   }
@@ -644,9 +692,9 @@ void test_back_to_back_reads() {
   check(bench.dram.stats().bus_busy_beats == 16, "bus busy beats count reads and writes");
 }
 
-void test_write_latency_zero() {
+void test_write_latency_minimum() {
   DramTiming timing;
-  timing.t_wl = 0;
+  timing.t_wl = 2;
   Bench           bench(timing);
   std::mt19937_64 rng(13);
   bench.reset_and_init();
@@ -654,11 +702,11 @@ void test_write_latency_zero() {
   const int64_t start  = bench.now();
   bench.at(start, DRAM_ACT, 1, 2);
   bench.write_at(start + timing.t_rcd, 1, 3, sector);
-  bench.at(start + timing.t_rcd + 2 + timing.t_wtr, DRAM_RD, 1, 0, 3);
+  bench.at(start + timing.t_rcd + timing.t_wl + 2 + timing.t_wtr, DRAM_RD, 1, 0, 3);
   bench.drain();
-  check(bench.dram.violation_count() == 0, "tWL 0 legal", listing(bench.dram));
+  check(bench.dram.violation_count() == 0, "tWL 2 legal", listing(bench.dram));
   check(bench.received.size() == 2 && bench.received[1].read.rdata[3] == sector.data[1][3],
-        "tWL 0 data written with the command");
+        "tWL 2 data written");
 }
 
 void test_rows_open_across_power_down() {
@@ -819,6 +867,151 @@ void test_reset_mid_burst() {
   const int64_t rise = bench.now();
   bench.at(rise + timing.t_init, DRAM_ACT, 0, 1);
   check(bench.dram.violation_count() == 0, "access in the first legal cycle", listing(bench.dram));
+}
+
+// =============================================================================
+// Data bus
+// =============================================================================
+
+// Four WRs, four RDs and four more WRs at the closest legal spacing. The
+// beats of each stream are contiguous, and the second write stream starts on
+// the edge after the last read beat.
+void test_bus_back_to_back() {
+  DramTiming timing;
+  timing.t_rtw = timing.t_rl + 2 - timing.t_wl;
+  Bench           bench(timing);
+  std::mt19937_64 rng(21);
+  bench.reset_and_init();
+
+  std::vector<Sector> sectors;
+  const int64_t       start = bench.now();
+  bench.at(start, DRAM_ACT, 3, 40);
+  const int64_t first_write = start + timing.t_rcd;
+  for (unsigned col = 0; col < 4; ++col) {
+    sectors.push_back(make_sector(rng));
+    bench.write_at(first_write + col * timing.t_ccd, 3, col, sectors.back());
+  }
+  const int64_t first_read = first_write + 3 * timing.t_ccd + timing.t_wl + 2 + timing.t_wtr;
+  for (unsigned col = 0; col < 4; ++col)
+    bench.at(first_read + col * timing.t_ccd, DRAM_RD, 3, 0, col);
+  const int64_t last_read_beat = first_read + 3 * timing.t_ccd + timing.t_rl + 1;
+  const int64_t next_write     = last_read_beat + 1 - timing.t_wl;
+  for (unsigned col = 4; col < 8; ++col) {
+    sectors.push_back(make_sector(rng));
+    bench.write_at(next_write + (col - 4) * timing.t_ccd, 3, col, sectors.back());
+  }
+  bench.drain();
+
+  check(bench.dram.violation_count() == 0, "bus back-to-back stream legal", listing(bench.dram));
+  check(bench.dram.stats().bus_busy_beats == 24, "bus back-to-back stream beats",
+        std::to_string(bench.dram.stats().bus_busy_beats) + " beats");
+  bool match = true;
+  for (unsigned col = 0; col < 8; ++col) {
+    for (unsigned beat = 0; beat < DRAM_BEATS; ++beat) {
+      uint64_t data[DRAM_WORDS];
+      uint8_t  check_bits[DRAM_WORDS];
+      bench.dram.peek(3, 40, col, beat, data, check_bits);
+      for (unsigned word = 0; word < DRAM_WORDS; ++word)
+        match &= data[word] == sectors[col].data[beat][word];
+    }
+  }
+  check(match, "bus back-to-back stream writes every column");
+}
+
+// T_WL 3 to 2 between two WRs t_ccd apart puts beat 0 of the second WR on the
+// edge of beat 1 of the first. Three cycles apart the beats are adjacent.
+void test_bus_write_latency_change() {
+  for (int offset : {0, 1}) {
+    DramTiming timing;
+    Bench      bench(timing);
+    bench.reset_and_init();
+    const int64_t start = bench.now();
+    bench.at(start, DRAM_ACT, 0, 1);
+    bench.at(start + timing.t_rrd, DRAM_ACT, 1, 1);
+    const int64_t first = start + timing.t_rrd + timing.t_rcd;
+    bench.write_at(first, 0, 6);
+    DramTiming shorter = timing;
+    shorter.t_wl       = 2;
+    bench.set_timing(shorter);
+    bench.write_at(first + timing.t_ccd + offset, 1, 6);
+    bench.drain();
+
+    const std::string name = offset ? "WR beats adjacent after tWL change (legal)"
+                                    : "WR beats overlap after tWL change (broken)";
+    if (offset)
+      check(bench.dram.violation_count() == 0, name, listing(bench.dram));
+    else
+      check(only(bench.dram, "data_bus_wr_wr", 1) &&
+                bench.dram.violations()[0].cycle == static_cast<uint64_t>(first + timing.t_ccd),
+            name, listing(bench.dram));
+  }
+}
+
+// T_RL 8 to 6 between two RDs t_ccd apart puts both beats of the second RD on
+// the edges of the first
+void test_bus_read_latency_change() {
+  for (int offset : {0, 2}) {
+    DramTiming      timing;
+    Bench           bench(timing);
+    std::mt19937_64 rng(22);
+    bench.reset_and_init();
+    const Sector  first_sector  = make_sector(rng);
+    const Sector  second_sector = make_sector(rng);
+    const int64_t start         = bench.now();
+    bench.at(start, DRAM_ACT, 2, 9);
+    bench.write_at(start + timing.t_rcd, 2, 0, first_sector);
+    bench.write_at(start + timing.t_rcd + timing.t_ccd, 2, 1, second_sector);
+    const int64_t first = start + timing.t_rcd + timing.t_ccd + timing.t_wl + 2 + timing.t_wtr;
+    bench.at(first, DRAM_RD, 2, 0, 0);
+    DramTiming shorter = timing;
+    shorter.t_rl       = 6;
+    bench.set_timing(shorter);
+    const int64_t second = first + timing.t_ccd + offset;
+    bench.at(second, DRAM_RD, 2, 0, 1);
+    bench.drain();
+
+    if (offset) {
+      check(bench.dram.violation_count() == 0, "RD beats adjacent after tRL change (legal)",
+            listing(bench.dram));
+      bool match = bench.received.size() == 4;
+      for (unsigned index = 0; match && index < 4; ++index) {
+        const Sector& sector = index < 2 ? first_sector : second_sector;
+        const int64_t edge   = index < 2 ? first + timing.t_rl : second + shorter.t_rl;
+        match &= bench.received[index].edge == edge + index % 2;
+        match &= bench.received[index].read.rdata[1] == sector.data[index % 2][1];
+      }
+      check(match, "RD beats keep the tRL of their own command");
+    } else {
+      check(only(bench.dram, "data_bus_rd_rd", 2), "RD beats overlap after tRL change (broken)",
+            listing(bench.dram));
+    }
+  }
+}
+
+// A WR sampled before a change keeps its beats at the old tWL, while a RD
+// sampled after it is timed from the new tWTR
+void test_timing_change_at_next_command() {
+  DramTiming      timing;
+  Bench           bench(timing);
+  std::mt19937_64 rng(23);
+  bench.reset_and_init();
+  const Sector  sector = make_sector(rng);
+  const int64_t start  = bench.now();
+  bench.at(start, DRAM_ACT, 5, 3);
+  const int64_t write = start + timing.t_rcd;
+  bench.write_at(write, 5, 2, sector);
+  DramTiming changed = timing;
+  changed.t_wl       = 7;
+  changed.t_wtr      = 9;
+  bench.set_timing(changed);
+  const int64_t read = write + timing.t_wl + 2 + changed.t_wtr;
+  bench.at(read - 1, DRAM_RD, 5, 0, 2);
+  bench.drain();
+  check(only(bench.dram, "tWTR", 1), "RD after a tWTR change uses the new value",
+        listing(bench.dram));
+  check(bench.dram.written_words(5, 3, 2) == 0xff, "WR before a tWL change takes its old beats");
+  check(bench.received.size() == 2 && bench.received[0].read.rdata[0] == sector.data[0][0],
+        "WR before a tWL change reads back");
 }
 
 // =============================================================================
@@ -1029,15 +1222,52 @@ void test_runtime_timing() {
     check(bench.dram.refresh_debt(0) == 1, "first tick follows the new tINIT and tREFI");
   }
 
+  // Register minimums, when the channel is built and when the timing changes
+  struct Minimum {
+    const char*                      name;
+    std::function<void(DramTiming&)> change;
+    bool                             legal;
+  };
+  const Minimum minimums[] = {
+      {"tCCD 2", [](DramTiming& t) { t.t_ccd = 2; }, true},
+      {"tCCD 1", [](DramTiming& t) { t.t_ccd = 1; }, false},
+      {"tWL 2", [](DramTiming& t) { t.t_wl = 2; }, true},
+      {"tWL 1", [](DramTiming& t) {
+         t.t_wl  = 1;
+         t.t_rtw = t.t_rl + 1;
+       }, false},
+      {"tRTW tRL + 2 - tWL", [](DramTiming& t) { t.t_rtw = t.t_rl + 2 - t.t_wl; }, true},
+      {"tRTW tRL + 1 - tWL", [](DramTiming& t) { t.t_rtw = t.t_rl + 1 - t.t_wl; }, false},
+      {"tRL raised to tRTW + tWL - 2", [](DramTiming& t) { t.t_rl = t.t_rtw + t.t_wl - 2; }, true},
+      {"tRL raised to tRTW + tWL - 1", [](DramTiming& t) { t.t_rl = t.t_rtw + t.t_wl - 1; }, false},
+      {"tWL 13 with tRTW 1", [](DramTiming& t) {
+         t.t_wl  = 13;
+         t.t_rtw = 1;
+       }, true},
+      {"tFAW 0", [](DramTiming& t) { t.t_faw = 0; }, false},
+      {"tINIT 0", [](DramTiming& t) { t.t_init = 0; }, false},
+  };
+  for (const Minimum& minimum : minimums) {
+    DramTiming changed;
+    minimum.change(changed);
+    DramChannel built(changed);
+    DramChannel running;
+    running.set_timing(changed);
+    const std::string name = std::string(minimum.name) + (minimum.legal ? " accepted" : " reported");
+    const uint64_t    count = minimum.legal ? 0 : 1;
+    check(only(built, "timing_config", count), name + " when built", listing(built));
+    check(only(running, "timing_config", count), name + " when changed", listing(running));
+  }
+
   bool rejected = false;
   try {
     DramTiming bad;
-    bad.t_ccd = 1;
+    bad.t_rl = 0;
     DramChannel dram(bad);
   } catch (const std::invalid_argument&) {
     rejected = true;
   }
-  check(rejected, "tCCD below two rejected");
+  check(rejected, "tRL 0 rejected");
 }
 
 void test_throw_and_cap() {
@@ -1341,6 +1571,7 @@ void Soak::row_operation() {
     int64_t        edge = std::max(up_ready(), act + timing_.t_rcd);
     edge                = std::max(edge, last_column_ + timing_.t_ccd);
     edge = std::max(edge, read ? last_write_beat_ + 1 + timing_.t_wtr : last_rd_ + timing_.t_rtw);
+    if (!read) edge = std::max(edge, last_read_beat_ + 1 - static_cast<int64_t>(timing_.t_wl));
     edge += pick(4) == 0 ? pick(3) : 0;
     if (read) {
       const Image& image = image_[key];
@@ -1498,13 +1729,17 @@ int main() {
 
   test_write_read_masks();
   test_back_to_back_reads();
-  test_write_latency_zero();
+  test_write_latency_minimum();
   test_rows_open_across_power_down();
   test_uninitialized_reads();
   test_partial_write_of_unwritten_column();
   test_flip_bit();
   test_reset_drops_contents();
   test_reset_mid_burst();
+  test_bus_back_to_back();
+  test_bus_write_latency_change();
+  test_bus_read_latency_change();
+  test_timing_change_at_next_command();
   test_refresh_overdue();
   test_refresh_postponed_and_recovered();
   test_refresh_pulled_in();
