@@ -156,10 +156,11 @@ module bdz_mt_wait
 
   assign node_one     = node_count_r != '0;
   assign node_two     = node_count_r > NODE_COUNT_W'(1);
+  assign node_three   = node_count_r > NODE_COUNT_W'(2);
+
   // A put-back in S3 is counted here as if it took a node. That keeps the
   // compare of the join and pop ids off the S2 cancel path, at the cost of a
   // lookup retried while one node is left.
-  assign node_three   = node_count_r > NODE_COUNT_W'(2);
   assign o_node_ok    = i_join_valid ? node_two : node_one;
   assign o_node_spare = i_join_valid ? node_three : node_two;
   assign o_join_node  = node_id_r;

@@ -438,10 +438,6 @@ module bdz_tag_action
     short_of = '0;
     needs    = '0;
     unique case (action)
-      A_JOIN: begin
-        short_of.node = !node_ok;
-        needs.node    = 1'b1;
-      end
       A_RMW, A_FILL: begin
         short_of.entry = !new_ok_lk;
         needs.entry    = !rearm_lk;
@@ -458,7 +454,7 @@ module bdz_tag_action
         needs.entry    = !rearm_maint;
         needs.evict    = 1'b1;
       end
-      A_LINE_JOIN: begin
+      A_JOIN, A_LINE_JOIN: begin
         short_of.node = !node_ok;
         needs.node    = 1'b1;
       end
