@@ -76,11 +76,14 @@ def apply(copy, rows):
             lines = handle.read().split("\n")
         number = int(row["line"]) - 1
         if number >= len(lines) or lines[number] != row["old"]:
-            # the line may have moved since the draw: take the nearest copy of its text
+            # the line may have moved since the draw: take its text where it is
+            # the only copy; with several copies the row must be pinned again
             places = [n for n, text in enumerate(lines) if text == row["old"]]
             if not places:
                 return "line gone"
-            number = min(places, key=lambda n: abs(n - number))
+            if len(places) > 1:
+                return f"line moved, {len(places)} copies"
+            number = places[0]
         lines[number] = row["new"]
         with open(target, "w") as handle:
             handle.write("\n".join(lines))
