@@ -30,5 +30,6 @@ const std::vector<TestEntry>& dt_perf_tests();
 const std::vector<TestEntry>& chan_wake_tests();
 const std::vector<TestEntry>& dt_order_tests();
 const std::vector<TestEntry>& dram_bus_tests();
+const std::vector<TestEntry>& slot_tests();
 
 }  // namespace bdz
