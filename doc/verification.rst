@@ -1076,6 +1076,17 @@ dram_bus_short_rtw                the same with T_RL 14, T_WL 2 and T_RTW 14, th
                                   of t_rtw. At least one WR must follow a RD by exactly
                                   t_rtw, so its first beat comes on the edge after the
                                   last read beat
+slot_wait_store_full              default build, prefetch, power-down and self-refresh
+                                  off. Four owners on channel 0 of slice 0 each hold
+                                  the fills of sectors 1 and 2 at far memory for 2,500
+                                  cycles, and ports 0 to 2 send 32 two-sector reads of
+                                  those sectors each, which wait for their owners (5.1).
+                                  Port 3 sends one write hit at a time to a resident
+                                  superblock on channel 1. W_S flood lookups (SL_LOOKUP
+                                  less the probe's writes) must come before the slice
+                                  stops taking requests (C25). From the first owner's
+                                  last R beat the probe's B must follow within T_SLOT +
+                                  100 cycles (12.2). Three rounds
 ================================  =========================================================
 
 The protocol-model tests (``model_*``) recreate counterexamples of the protocol
@@ -1484,6 +1495,16 @@ dt_reset_mid_fill             reset when a fill's write-back is     the fill's r
                               read and a full write whose
                               handshakes must fall in the first
                               ready cycle after the initialization
+slot_line_wait_store_full     the owner of the line tag 0 set       W_S flood lookups (SL_LOOKUP less
+                              holds the fills of two sectors for    the probe's writes) come before the
+                              2,500 cycles, and ports 0 to 2 send   slice stops taking requests, a probe
+                              192 reads of resident superblocks of  write is held across the release,
+                              the other 15 sets of the line, which  and the line is filled at least once
+                              wait on its line entry (5.9). Port 3  for each waiting set
+                              sends write hits elsewhere. Every
+                              request must complete with its data
+                              and within the bound of section
+                              10.6. Two lines
 ============================  ====================================  ====================================
 
 dt4_two_sets_one_line judges the wait on the line by fills rather than by a
@@ -2992,13 +3013,36 @@ so turning its MAINT_COUNT_STOPS switch off reports nothing.
 12.2 Slot bound
 ---------------
 
-T_SLOT of specification section 10.2 was derived again from the design's
-retry, replay, drain and turn rates after review finding DR-33 (763 cycles).
-No test fills the wait store and the retry queue behind one port-queue head,
-so the figure is derived and not measured. The bound leaves out a retry
-re-issued while it waits for a resource, replays cancelled behind a re-arm,
-fix-ups after far-memory errors and the second cycle of a bypass that also
-writes back a corrected tag.
+T_SLOT of specification section 10.2 (763 cycles, and 1,522 with the I_H of
+section 10.6) was derived from the design's retry, replay, drain and turn
+rates after review finding DR-33. slot_wait_store_full and
+slot_line_wait_store_full were written to fill the wait store and the retry
+queue behind one port-queue head, and both fail because that case is not
+reached. The ports show no wait-store or retry-queue occupancy, and no
+counter of section 13 gives it, so the tests count the flood's lookups as
+SL_LOOKUP less the probe's writes. In every round of seeds 1 to 3 the slice
+took exactly 16 lookups that wait on an owner. It then refused every new
+request, a write hit to its other channel included, until the first owner
+was released about 2,500 cycles later, and made no lookup in the meantime.
+Runs by hand with temporary changes to the test stopped at 16 as well, with
+one and with 16 owners, with cleans in place of fills, with writes in place
+of reads and with owners on both channels of the slice. With 15 waiting
+reads offered the slice stayed open.
+
+The specification lets an admitted request keep its admission resources
+until they are returned within T_REL (T_ADM, section 10.2), so the refusal
+meets the completion bounds. It also means that the W_S and R_Q terms of
+T_SLOT, case C25 and the full wait store of review finding DT-12 are not
+reached from the ports. T_SLOT is measured at a write hit that is alone at
+the head of its port queue, from the last R beat of the first owner's held
+fills to the write's B. The allowance of 100 cycles holds the fill write
+bound of section 5.7 (64), which stands for the owner's release, the lookup
+pipeline (4) and the B return of section 10.3 (32). Behind 16 waiting
+requests the B came within 21 cycles. The wait before the release is an
+admission wait and is not held to T_SLOT. The bound leaves out a retry
+re-issued while it waits for a resource, replays cancelled behind a
+re-arm, fix-ups after far-memory errors and the second cycle of a bypass
+that also writes back a corrected tag.
 
 12.3 Fill write bound
 ---------------------
