@@ -32,7 +32,7 @@ foreach corner [sta::corners] {
   puts $report "corner $name setup [worst_slack $name max] hold [worst_slack $name min]"
 }
 
-# Input hold on its own, because the ports launch early at the fast corner
+# Input hold on its own, because inputs launch a tree skew early
 foreach corner [sta::corners] {
   set name [$corner name]
   puts $report "inputs corner $name hold [worst_slack $name min [all_inputs -no_clocks]]"
