@@ -87,13 +87,17 @@ synth-slice synth-slicedt synth-chan: synth-%:
 	rm -rf $(abspath $(PNR_BUILD)/$*)/stages
 	$(call synth_run,$(PNR_TOP_$*),$(PNR_LIST_$*),$(PNR_PARAMS_$*),$(abspath $(PNR_BUILD)/$*),stages=$(abspath $(PNR_BUILD)/$*)/stages)
 
+# The tree is built to the skew that syn/bdz.sdc allows between this block's
+# registers and a neighbour's, so the router may not spend skew on purpose.
+PNR_CTS_ARGS = -sink_clustering_enable -repair_clock_nets -max_skew 50
+
 # The netlist from synth-% replaces the flow's own synthesis
 pnr-slice pnr-slicedt pnr-chan: pnr-%: synth-%
 	@test -x "$(LAYPNR)" || { echo "laypnr not found"; exit 1; }
 	$(MAKE) -C $(PNR_BUILD)/$* -f $(FLOW_HOME)/Makefile \
 	    DESIGN_CONFIG=$(abspath syn/config_$*.mk) \
 	    WORK_HOME=$(abspath $(PNR_BUILD)/$*) \
-	    OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(JOBS) \
+	    OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(JOBS) "CTS_ARGS=$(PNR_CTS_ARGS)" \
 	    > $(PNR_BUILD)/$*/flow.log 2>&1 || { tail -30 $(PNR_BUILD)/$*/flow.log; exit 1; }
 
 # Routed netlist against the RTL
