@@ -1021,10 +1021,13 @@ C24   Far port holding a READY low  that slice's far requests wait, and when its
                                     queue is full the slice stops admitting requests. The
                                     other slice is not affected. A host port whose requests
                                     wait for the held slice stops sending to both slices
-C25   Miss tracker or wait store    the slice stops admitting new requests, and host lookups
-      full                          in flight that need an entry retry ahead of new input, in
-                                    order per superblock. Maintenance lookups wait for a
-                                    later turn (8.4)
+C25   Miss tracker, wait store or   the slice stops admitting new requests (only those of one
+      the queue places of 10.1      channel when the places of that channel run out), and
+      full                          host lookups in flight that need an entry retry ahead of
+                                    new input, in order per superblock. Maintenance lookups
+                                    wait for a later turn (8.4). Waiting host requests keep
+                                    their places, so the places run out before the wait
+                                    store or the retry queue fills
 C26   Requests to two sets that     each request waits on the line in arrival order and is
       share one tag-cache line      performed in the pass of its own set (5.9). The order
                                     between the two sets is free. After each install, every
@@ -1529,6 +1532,19 @@ RB      128    sectors in the read return buffer of one port
 L_E     4      line entries of one slice, DRAM-tag builds only (part of M)
 ======  =====  ==============================================================
 
+A slice admits a host request only against a place in the queue of its
+channel and a place in the slice's far request queue, and the design has 16
+places in each of these queues. The request holds both places until its final
+lookup, including any wait in a wait list or in the retry queue, so that its
+replay or retry never waits for an output. The final lookup returns the places
+that it does not use, and a used place is returned when its command leaves the
+queue. A slice therefore holds at most 16 admitted host requests that are not
+yet performed, and at most 16 of one channel, fewer by the places that queued
+commands still hold. A request that finds no place waits at the head of its
+port queue, and so do the requests of that port behind it, whatever their
+channel and superblock. Host requests alone therefore never fill the wait
+store or the retry queue.
+
 The figures of sections 10.2 to 10.5 are those of a build with tags in SRAM.
 Section 10.6 gives the terms that a DRAM-tag build adds.
 
@@ -1594,18 +1610,19 @@ The terms are derived as follows.
   victim, which is released when its write-backs are acknowledged.
 - T_SLOT bounds the wait for a lookup slot at the head of a port queue. Up to
   R_Q retries, W_S replays and four requests from the router (the one already
-  taken from the port queues and the heads of the other three ports) go
-  first, each waiting request and parked lookup counted once. Every lookup
-  costs its slot and at most one cycle in which the slot is closed for the
-  tag update buffer or the filter update queue: a drain of the buffer entry
-  that it opens, a drain kept by its merge into the oldest entry, or the
-  write of its filter update. The drain forced when the oldest entry has
-  waited 63 cycles is one of these. Retries are re-issued one at a time, and
-  a retry is known to pass only in S3, so retries come four cycles apart and
-  each adds three cycles, in which neither new requests nor maintenance are
-  served. A replay run holds the slot for one replay per cycle, one run for
-  each of at most M tracker entries, and the cycle after a run is closed to
-  new requests. The request's own slot, the entries and filter updates held
+  taken from the port queues and the heads of the other three ports) go first,
+  each waiting request and parked lookup counted once. W_S and R_Q are counted
+  in full, although the queue places of section 10.1 keep host requests below
+  them. Every lookup costs its slot and at most one cycle in which the slot is
+  closed for the tag update buffer or the filter update queue: a drain of the
+  buffer entry that it opens, a drain kept by its merge into the oldest entry,
+  or the write of its filter update. The drain forced when the oldest entry
+  has waited 63 cycles is one of these. Retries are re-issued one at a time,
+  and a retry is known to pass only in S3, so retries come four cycles apart
+  and each adds three cycles, in which neither new requests nor maintenance
+  are served. A replay run holds the slot for one replay per cycle, one run
+  for each of at most M tracker entries, and the cycle after a run is closed
+  to new requests. The request's own slot, the entries and filter updates held
   or in flight when it reaches the head (at most 15 cycles), and the two kept
   maintenance turns with rounding add 19. Besides those two, maintenance and
   its owed drains take at most one cycle in eight of the wait (section 8.4),
@@ -1621,9 +1638,9 @@ The terms are derived as follows.
   partial write of an absent sector that waits for two owners, a far fetch and
   its WR.
 - T_ADM bounds the admission of a request at the head of its port queue. It
-  covers the Q_PQ requests ahead in that queue and the wait for a channel
-  credit, a far queue place, a hazard entry and a write buffer slot, all of
-  which are returned within T_REL of being taken.
+  covers the Q_PQ requests ahead in that queue and the wait for its two queue
+  places (section 10.1), a hazard entry and a write buffer slot, all of which
+  are returned within T_REL of being taken, waits for owners included.
 
 10.3 Transaction bound
 ----------------------
