@@ -1022,8 +1022,8 @@ C24   Far port holding a READY low  that slice's far requests wait, and when its
                                     other slice is not affected. A host port whose requests
                                     wait for the held slice stops sending to both slices
 C25   Miss tracker, wait store or   the slice stops admitting new requests (only those of one
-      the queue places of 10.1      channel when the places of that channel run out), and
-      full                          host lookups in flight that need an entry retry ahead of
+      queue places full (10.1)      channel when the places of that channel run out), and
+                                    host lookups in flight that need an entry retry ahead of
                                     new input, in order per superblock. Maintenance lookups
                                     wait for a later turn (8.4). Waiting host requests keep
                                     their places, so the places run out before the wait
@@ -1544,6 +1544,10 @@ commands still hold. A request that finds no place waits at the head of its
 port queue, and so do the requests of that port behind it, whatever their
 channel and superblock. Host requests alone therefore never fill the wait
 store or the retry queue.
+
+A slice also stops admitting new requests while fewer than 10 of its tracker
+entries for data misses (all M, or M - L_E in a DRAM-tag build) or fewer than
+6 of its wait nodes are free. The lookups already admitted may take the rest.
 
 The figures of sections 10.2 to 10.5 are those of a build with tags in SRAM.
 Section 10.6 gives the terms that a DRAM-tag build adds.
