@@ -100,7 +100,9 @@ reads, from the queue heads or from a request that finds its queue empty.
 A request is admitted only against a
 credit for its channel queue and one for the slice's far request queue, so the
 tag pipeline never stalls on an output. Unused credits come back from the
-effects stage (S3), one cycle after the outcome.
+effects stage (S3), one cycle after the outcome. A lookup that joins a wait
+list or goes to the retry queue keeps its credits until its final lookup,
+because its replay passes the pipeline without asking the router again.
 
 Every admitted write holds an entry of its slice's 64-entry hazard table until
 its DRAM write command is issued or far memory acknowledges it. The entry index
