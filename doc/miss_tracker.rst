@@ -665,7 +665,7 @@ is cancelled and retried as above.
 
 - A maintenance lookup is parked in a wait list. The count rises on a join
   with is_maint = 1 and falls on a pop with ``i_pop_maint`` high.
-- A CLEAN entry is valid.
+- A CLEAN entry is valid and not done.
 - A marked VICTIM entry is not yet done.
 
 A VICTIM entry is marked when it is valid and not done in a cycle in which

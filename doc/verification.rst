@@ -993,6 +993,11 @@ cov_retry_hit                     two range cleans with far writes held, each ov
                                   eviction place and waits for a later turn while the
                                   reads of X hit. Each clean must complete and cover the
                                   writes acknowledged before it
+clean_hot_superblock              a range clean, then a range clean-invalidate, of one
+                                  superblock X with 32 dirty sectors while all four ports
+                                  read X without a break. Each command must end within
+                                  T_SLOT + T_OWN* of its start (sections 8.3, 10.2 and
+                                  10.4) and cover the writes acknowledged before it
 regs_fields                       the reset value of every register of section 13.3 and
                                   of the timings of section 11.3, every read-write field
                                   written with four patterns, all 16 strobe patterns on

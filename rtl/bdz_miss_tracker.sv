@@ -789,13 +789,16 @@ module bdz_miss_tracker
   // marked, and the command waits for them too. A victim may hold a write
   // acknowledged before the command, and the walk no longer finds it in the
   // tags.
+  // A clean counts until its write-backs are acknowledged, not until its
+  // entry is released. Lookups of its superblock hold a done entry and refill
+  // its wait list, so under a stream of them the release may never come.
   logic [ENTRIES-1:0] clean_open;
   logic [ENTRIES-1:0] victim_open;
   logic [ENTRIES-1:0] marked_r;
 
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
-      clean_open[e]  = valid_r[e] && (kind_r[e] == MT_CLEAN);
+      clean_open[e]  = valid_r[e] && !done_r[e] && (kind_r[e] == MT_CLEAN);
       victim_open[e] = valid_r[e] && !done_r[e] && (kind_r[e] == MT_VICTIM);
     end
   end

@@ -209,10 +209,10 @@ int dr29_maint_turn_closed(Env& env) {
 // writes held. D1 and D2 have all 32 sectors dirty, so D1 fills the eviction
 // buffer and D2 then holds the engine. The walk passes about 200 absent
 // superblocks before D3, which leaves time for both. D3 and D4 then fill both
-// eviction queue places, and the clean lookup of X finds none and is parked.
-// The host reads of the present sectors of X that follow it in the pipeline
-// queue behind it. Once far memory moves, the clean of X takes an entry that
-// owns X, and the re-issued reads hit sectors that it does not hold pending.
+// eviction queue places, and the clean lookup of X finds none and waits in
+// the maintenance park while the host reads of X go on hitting. Once far
+// memory moves, the clean of X takes an entry that owns X, and the reads
+// keep selecting that entry after its write-backs are acknowledged.
 int cov_retry_hit(Env& env) {
   if (!begin(env)) return env.finish();
   cache_ctrl(env, true, false, false);
@@ -263,6 +263,83 @@ int cov_retry_hit(Env& env) {
   return env.finish();
 }
 
+// =============================================================================
+// A range clean of a superblock that every port reads
+// =============================================================================
+
+// X has all 32 sectors dirty, and the four ports read its present sectors
+// without a break while a range clean of X alone runs, first as a clean and
+// then as a clean-invalidate. Each lookup of X selects the clean's tracker
+// entry and a done entry makes it join the wait list, so the stream can hold
+// the entry long after its write-backs are acknowledged. The command must end
+// once far memory has acknowledged them (specification 8.3), within T_SLOT
+// for its one walk lookup and T_OWN* for the owner of X (10.2 and 10.4).
+int clean_hot_superblock(Env& env) {
+  if (!begin(env)) return env.finish();
+  cache_ctrl(env, true, false, false);
+  const uint64_t x = in_slice(env, 0, 1, 0x48000)[0];
+
+  int64_t l_far = 0;
+  for (unsigned port = 0; port < FAR_PORTS; ++port) {
+    const FarSettings& far = env.far(port).settings();
+    l_far = std::max<int64_t>(l_far, int64_t(far.latency_max) + 128);
+    l_far = std::max<int64_t>(l_far, int64_t(far.write_latency) + 128);
+  }
+  constexpr int64_t M = 64, Q_F = 64, E = 32, F_W = 32, POLL = 32;
+  const int64_t d_w   = (32 * M + Q_F + E + F_W - 1) / F_W * (l_far + 8);
+  const int64_t limit = t_slot_cycles() + t_ch_cycles(DramTiming(), 256, 8) + d_w + 12;
+
+  for (unsigned trial = 0; trial < 2; ++trial) {
+    const bool invalidate = trial == 1;
+    for (unsigned quarter = 0; quarter < 4; ++quarter)
+      env.submit(quarter, make_write(x * SUPERBLOCK_BYTES + 512 * quarter, 15, 5, BURST_INCR,
+                                     quarter, WRITE_ALLOC, env.random()));
+    settle(env);
+
+    std::vector<TxnPtr> reads;
+    unsigned next = 0;
+    env.on_cycle = [&] {
+      for (unsigned port = 0; port < HOST_PORTS; ++port)
+        while (env.host(port).queued() < 4) {
+          TxnPtr read = sector_read(sector_addr(x, next % 32), NO_ALLOC, 0, next % 8);
+          env.submit(port, read);
+          reads.push_back(read);
+          ++next;
+        }
+    };
+    env.step(200);
+
+    env.maint_range(x, x);
+    const int64_t command = env.maint_start(invalidate, true);
+    uint32_t status = reg::MAINT_BUSY;
+    while (command >= 0 && (status & reg::MAINT_BUSY) && env.cycle() - command <= limit) {
+      env.step(POLL);
+      status = env.apb_read(reg::MAINT_STATUS);
+    }
+    const bool    busy   = command < 0 || (status & reg::MAINT_BUSY);
+    const int64_t cycles = env.cycle() - command;
+    const size_t  served = std::count_if(reads.begin(), reads.end(),
+                                         [](const TxnPtr& read) { return read->done; });
+    env.on_cycle = nullptr;
+
+    std::printf("trial %u: %s of X %s after %lld cycles under %zu reads of X, bound %lld, "
+                "measured by make test\n",
+                trial, invalidate ? "clean-invalidate" : "clean", busy ? "still busy" : "done",
+                static_cast<long long>(cycles), served, static_cast<long long>(limit));
+    env.checker().check(served >= 64, "trial %u: only %zu reads of X served, so the stream did "
+                        "not run", trial, served);
+    env.checker().check(!busy, "trial %u: the range clean of X under reads did not end within "
+                        "%lld cycles", trial, static_cast<long long>(limit));
+    env.drain();
+    if (busy) break;
+    env.apb_write(reg::IRQ_STATUS, reg::IRQ_MAINT_DONE);
+    env.clean_covers(command, [&](uint64_t sector) { return superblock_of(sector) == x; });
+  }
+  settle(env);
+  env.clean_and_compare();
+  return env.finish();
+}
+
 }  // namespace
 
 // =============================================================================
@@ -274,6 +351,7 @@ const std::vector<TestEntry>& tag_pipe_tests() {
       {"dr27_maint_share_drains", dr27_maint_share_drains},
       {"dr29_maint_turn_closed", dr29_maint_turn_closed},
       {"cov_retry_hit", cov_retry_hit},
+      {"clean_hot_superblock", clean_hot_superblock},
   };
   return list;
 }

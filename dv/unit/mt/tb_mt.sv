@@ -316,7 +316,7 @@ module tb_mt;
   function automatic logic busy_expected();
     if (maint_waiters > 0) return 1'b1;
     for (int e = 0; e < MT_ENTRIES; e++) begin
-      if (ent[e].valid && ent[e].kind == MT_CLEAN) return 1'b1;
+      if (ent[e].valid && ent[e].kind == MT_CLEAN && !ent[e].done) return 1'b1;
       if (ent[e].valid && ent[e].kind == MT_VICTIM && ent[e].marked && !ent[e].done) return 1'b1;
     end
     return 1'b0;
