@@ -1489,6 +1489,14 @@ dt_reset_mid_fill             reset when a fill's write-back is     the fill's r
                               read and a full write whose
                               handshakes must fall in the first
                               ready cycle after the initialization
+retry_line_short_hit          the four line entries of slice 0      B completes after the first line
+                              held by fills that wait on old sets   entry is freed and before the other
+                              with far reads of 1,500 and 6,000     three are, with no far read of X
+                              cycles. A read P of a present sector  (c_retry_hit)
+                              of X, whose set is out of the tag
+                              cache, a read C of another line and
+                              a read B of P's sector, one cycle
+                              apart. B must return the data of X
 ============================  ====================================  ====================================
 
 dt4_two_sets_one_line judges the wait on the line by fills rather than by a
@@ -1734,13 +1742,19 @@ points are not confirmed reached. The write-around by a re-issued retry has
 no test.
 
 A host lookup enters the retry queue only when it is short of a tracker
-entry, a wait node, an eviction queue place or a row-write credit, which a
-hit never is, or when a lookup of its superblock is already parked there.
-Router admission closes while fewer than 10 entries or 6 wait nodes are free,
-and while the queue holds a lookup. A re-issued hit (c_retry_hit) therefore
-needs a host access to a superblock in the three cycles after a lookup of
-that superblock is parked. No test sets this up, and c_retry_hit is not
-reached (12.8).
+entry, a wait node, an eviction queue place, a row-write credit or, in a
+DRAM-tag build, a line entry, or when a lookup of its superblock is already
+parked there. A hit whose set is in the tag cache needs none of them. Router
+admission closes while fewer than 10 entries or 6 wait nodes are free, and
+while the queue holds a lookup. A re-issued hit (c_retry_hit) therefore needs
+a host access to a superblock in the three cycles after a lookup of that
+superblock is parked, and the sector must be present and not pending when the
+access is issued again. The sector of a parked allocation stays pending for a
+far round trip after it passes, while the access behind it is issued again
+four cycles later. retry_line_short_hit (section 3.5) parks a read of a
+present sector for want of a line entry and places a lookup of another line
+between it and the access, so the access is issued again only after the line
+is installed.
 
 The corner cases of the requirements have the directed tests of section 3.1,
 except refresh falling due inside a long row-hit stream, which only the
@@ -3085,11 +3099,7 @@ check as skipped too. The gate-level runs are without timing.
 
 Coverage is measured with shorter runs of three long tests
 (dv/coverage/short_runs.txt), and continuous assignments are not measured by
-the tool. No test reaches c_retry_hit, a host lookup re-issued from the
-retry queue that hits (section 4). Maintenance lookups wait for a later turn
-instead of the retry queue, so the reads of cov_retry_hit are not held behind
-its parked clean, and a host lookup of a resident superblock is parked only
-when the tracker or the wait store runs short inside the admission margins.
+the tool.
 The pipeline protocol model parks a maintenance lookup that is short of a
 tracker entry in its retry queue, unlike the design, which keeps it for a
 later turn. The pipeline protocol model cannot reach review finding DR-21 at

@@ -10,6 +10,7 @@
 
 #include "tb/directed.h"
 #include "tb/maint_share.h"
+#include "tb/tests_dt.h"
 #include "tb/tests.h"
 
 namespace bdz {
@@ -340,6 +341,108 @@ int clean_hot_superblock(Env& env) {
   return env.finish();
 }
 
+// =============================================================================
+// Retry queue: a read parked for a line entry, re-issued as a hit
+// =============================================================================
+
+// In a DRAM-tag build, X is resident with sector 3 present, and its set is
+// out of the tag cache, because set Z of the same line was looked up after
+// it. Each of the four line entries of slice 0 then waits on an old set with
+// a fill outstanding: three for SLOW_READ cycles and one for MEDIUM_READ.
+// P, a read of X sector 3, finds no line entry and is parked in the retry
+// queue (C25). C, a read of a set whose line is invalid, is parked for the
+// same reason one cycle later, and B, a read of X sector 3 from a third port,
+// matches P in the queue and is parked behind C. When the medium fill
+// returns, that line entry installs its set and is freed, and P takes it and
+// fills the line of X. C passes only once P has been performed and has freed
+// the entry again, so B comes back to a set in the tag cache and hits, long
+// before the slow fills return. Neither P nor B may touch far memory.
+int retry_line_short_hit(Env& env) {
+  tag_cache::Geometry geometry;
+  if (!tag_cache::dt_begin(env, geometry)) return env.finish();
+  cache_ctrl(env, true, false, false);
+  one_way_partition(env);
+
+  constexpr unsigned SLICE = 0, WAITING = 4, SECTOR = 3, SLOW_SECTOR = 5;
+  constexpr unsigned SLOW_READ = 6000, MEDIUM_READ = 1500, FAST_READ = 60;
+  constexpr uint32_t FIRST_LINE = 0x20, LINE_STEP = 8;
+  auto at = [&](uint32_t line, uint32_t line_tag) {
+    return env.superblock_at(SLICE, geometry.set_of(line, line_tag), 0x300);
+  };
+
+  // old sets with one resident superblock each, X, and Z on the line of X
+  std::array<uint64_t, WAITING> old_sb{}, new_sb{};
+  for (unsigned index = 0; index < WAITING; ++index) {
+    old_sb[index] = at(FIRST_LINE + LINE_STEP * index, 1);
+    new_sb[index] = at(FIRST_LINE + LINE_STEP * index, 2);
+  }
+  const uint32_t x_line = FIRST_LINE + LINE_STEP * WAITING;
+  const uint64_t x = at(x_line, 1), z = at(x_line, 2);
+  const uint64_t y = at(x_line + LINE_STEP, 1);
+  for (unsigned index = 0; index < WAITING; ++index)
+    perform(env, index, sector_read(sector_addr(old_sb[index], 0), READ_ALLOC, ONE_WAY, 1));
+  perform(env, 0, full_write(env, sector_addr(x, SECTOR), WRITE_ALLOC, ONE_WAY, 2));
+  perform(env, 1, sector_read(sector_addr(z, 0), READ_ALLOC, ONE_WAY, 3));
+  settle(env);
+
+  // an outstanding fill in each old set, and a line miss behind each
+  unsigned x_reads = 0;
+  int64_t medium_back = -1;
+  for (unsigned far = 0; far < FAR_PORTS; ++far)
+    env.far(far).read_latency = [&](uint64_t addr) {
+      const uint64_t sb = superblock_of(addr);
+      if (sb == x) ++x_reads;
+      if (sb == old_sb[WAITING - 1]) {
+        medium_back = env.cycle() + MEDIUM_READ;
+        return MEDIUM_READ;
+      }
+      for (unsigned index = 0; index + 1 < WAITING; ++index)
+        if (sb == old_sb[index]) return SLOW_READ;
+      return FAST_READ;
+    };
+  std::vector<TxnPtr> all;
+  for (unsigned index = 0; index < WAITING; ++index) {
+    all.push_back(sector_read(sector_addr(old_sb[index], SLOW_SECTOR), NO_ALLOC, 0, 4));
+    env.submit(index, all.back());
+  }
+  env.step(100);
+  const int64_t slow_issued = env.cycle();
+  for (unsigned index = 0; index < WAITING; ++index) {
+    all.push_back(sector_read(sector_addr(new_sb[index], 0), NO_ALLOC, 0, 5));
+    env.submit(index, all.back());
+    env.step(300);
+  }
+
+  // P, C and B one cycle apart
+  TxnPtr p = sector_read(sector_addr(x, SECTOR), NO_ALLOC, 0, 6);
+  TxnPtr c = sector_read(sector_addr(y, 0), NO_ALLOC, 0, 6);
+  TxnPtr b = sector_read(sector_addr(x, SECTOR), NO_ALLOC, 0, 7);
+  env.submit(0, p);
+  env.step(1);
+  env.submit(1, c);
+  env.step(1);
+  env.submit(2, b);
+  all.push_back(p);
+  all.push_back(c);
+  all.push_back(b);
+
+  const bool done = wait_all(env, all, 40000, "the reads of the test");
+  std::printf("B issued at %lld, done at %lld, medium fill back at %lld, slow fills back after "
+              "%lld, %u far reads of X, measured by make test\n",
+              static_cast<long long>(b->addr_cycle), static_cast<long long>(b->done_cycle),
+              static_cast<long long>(medium_back),
+              static_cast<long long>(slow_issued + SLOW_READ - 100), x_reads);
+  env.checker().check(done && b->done_cycle > medium_back, "B completed before a line entry was "
+                      "freed, so it was not parked");
+  env.checker().check(done && b->done_cycle < slow_issued + SLOW_READ - 100, "B waited for the "
+                      "slow fills");
+  env.checker().check(x_reads == 0, "%u far reads of X, whose sector is present", x_reads);
+  for (unsigned far = 0; far < FAR_PORTS; ++far) env.far(far).read_latency = nullptr;
+  settle(env);
+  env.clean_and_compare();
+  return env.finish();
+}
+
 }  // namespace
 
 // =============================================================================
@@ -352,6 +455,7 @@ const std::vector<TestEntry>& tag_pipe_tests() {
       {"dr29_maint_turn_closed", dr29_maint_turn_closed},
       {"cov_retry_hit", cov_retry_hit},
       {"clean_hot_superblock", clean_hot_superblock},
+      {"retry_line_short_hit", retry_line_short_hit},
   };
   return list;
 }
