@@ -437,10 +437,11 @@ int dt_victim_clean_owners(Env& env) {
 // =============================================================================
 
 // Sixty-four demand fills of resident superblocks, each in a line of its own,
-// wait 4,000 cycles at far memory, so the data entries fill up. Twelve reads of
-// present sectors in sets whose lines hold other sets are sent with them.
-// Their fills use the four line entries and must all be done, and the reads
-// answered, before the first demand fill returns.
+// wait 4,000 cycles at far memory, so the data entries fill up to the
+// admission margin. Twelve reads of present sectors in sets whose lines hold
+// other sets are sent once half of the fills are out. Their fills use the
+// four line entries and must all be done, and the reads answered, before the
+// first demand fill returns.
 int dt_tracker_full_data_misses(Env& env) {
   Geometry geometry;
   if (!dt_begin(env, geometry)) return env.finish();
@@ -448,6 +449,12 @@ int dt_tracker_full_data_misses(Env& env) {
 
   constexpr unsigned SLICE = 0, MISSES = 64, LINE_READS = 12;
   constexpr unsigned SLOW = 4000;
+
+  // Admission stops only once fewer than 10 data entries are free
+  // (specification 10.1), so with more misses waiting the slice takes the
+  // 51st demand fill, and the lookups admitted by then may take all 60.
+  constexpr unsigned FREE_MARGIN = 10;
+  constexpr unsigned MARGIN_OPEN = DATA_ENTRIES - FREE_MARGIN + 1;
   std::set<uint32_t> lines;
   for (uint32_t line = 0; line < MISSES; ++line) lines.insert(line);
   for (uint32_t line = 0x80; line < 0x80 + LINE_READS; ++line) lines.insert(line);
@@ -482,6 +489,15 @@ int dt_tracker_full_data_misses(Env& env) {
     misses.push_back(sector_read(sector_addr(data[index], 7), READ_ALLOC, 0, uint8_t(index % 32)));
     env.submit(index % 2, misses.back());
   }
+
+  // The reads are admitted before the margin closes the slice, and their
+  // waits for line entries hold places, so the later fills come at the margin
+  auto slow_sent = [&] {
+    return std::count_if(far.seen().begin(), far.seen().end(),
+                         [&](const auto& seen) { return slow.count(seen.second) > 0; });
+  };
+  env.run_until([&] { return slow_sent() >= MISSES / 2; }, SLOW / 2,
+                "half of the demand fills at far memory");
   for (size_t index = 0; index < present.size(); ++index) {
     reads.push_back(sector_read(sector_addr(present[index], 0), NO_ALLOC, 0, uint8_t(index)));
     env.submit(2 + index % 2, reads.back());
@@ -515,12 +531,14 @@ int dt_tracker_full_data_misses(Env& env) {
               "%u line fills of the line-missing sets with up to %u demand fills open, reads answered "
               "%lld cycles after the start, measured by make test\n", first_wave, fills,
               most_open, static_cast<long long>(answered - start));
-  env.checker().check(first_wave == DATA_ENTRIES, "%zu demand fills went to far memory at once, "
-                      "the data entries allow %u", first_wave, DATA_ENTRIES);
+  env.checker().check(first_wave >= MARGIN_OPEN && first_wave <= DATA_ENTRIES,
+                      "%zu demand fills went to far memory at once, the admission margin "
+                      "allows %u to %u", first_wave, MARGIN_OPEN, DATA_ENTRIES);
   env.checker().check(fills >= LINE_READS, "only %u line fills of the %u line-missing sets",
                       fills, LINE_READS);
-  env.checker().check(most_open >= DATA_ENTRIES, "no line fill happened while the data entries "
-                      "were full (%u open at most)", most_open);
+  env.checker().check(most_open >= MARGIN_OPEN, "no line fill happened with the data entries "
+                      "at the admission margin (%u demand fills open at most, %u needed)",
+                      most_open, MARGIN_OPEN);
   env.checker().check(returned == 0, "%u demand fills returned before the reads were answered",
                       returned);
   env.clean_and_compare();
