@@ -250,13 +250,17 @@ DR-32  Kept maintenance turns were said    hang        Kept turns close admissio
        of a walk or during tag                                                             within 2 cycles)
        initialization would then close
        the router for good.
-DR-33  T_SLOT (448) assumed one host slot  bound       T_SLOT is derived again from the    none reaches the case: no test fills
-       in each pair of cycles ahead.                   design's retry, replay, drain and   the wait store and the retry queue
-       Retries issue four cycles apart,                turn rates and is now 763           behind one head (README known
-       replay runs hold S0, and two kept               (specification 10.2). The           issues). The watchdog of every
-       turns add slots, so a head behind               testbench's bounds use the new      top-level test uses the new T_SLOT
-       W_S + R_Q + 3 write-hit lookups                 formula.
-       waits 450 cycles or more.
+DR-33  T_SLOT (448) assumed one host slot  bound       T_SLOT is derived again from the    slot_wait_store_full and
+       in each pair of cycles ahead.                   design's retry, replay, drain and   slot_line_wait_store_full: pass,
+       Retries issue four cycles apart,                turn rates and is now 763           B within 21 and 135 cycles of the
+       replay runs hold S0, and two kept               (specification 10.2). The           release behind the 16 waiting
+       turns add slots, so a head behind               testbench's bounds use the new      lookups that the queue places admit
+       W_S + R_Q + 3 write-hit lookups                 formula.                            (specification 10.1). Host traffic
+       waits 450 cycles or more.                                                           never fills the wait store or the
+                                                                                           retry queue, so their terms are not
+                                                                                           reached (README, known issues). The
+                                                                                           watchdog of every top-level test
+                                                                                           uses the new T_SLOT
 DR-34  The specification said that every   minor       Specification 8.4 now states the    dr34_clean_merge_host_entries:
        tag entry a maintenance lookup                  design's rule: only entries that a  passes. The merge case is reached
        changes is paid for by an empty                 maintenance lookup opens are owed,  once in slice 0 and four times in
@@ -379,11 +383,14 @@ DT-11  The read slot has no place in       bound       The read slot ranks with 
                                                        10.6).
 DT-12  A waiter put back by a pass took a  hang        The waiter keeps its own node,      proof lines_cover: a put-back with
        new wait node. With the store                   which is moved behind the pass      no free node is reached;
-       full, it was cancelled in the                   end or the waiter put back last.    lines_bmc, lines_order: pass. No
-       cycle of the pop ahead of it, and               A put-back takes no free node, so   top-level test fills the wait store
-       a retried lookup took the freed                 S2 does not check for one.          (README, known issues)
-       node, so the line's head was
-       cancelled for good.
+       full, it was cancelled in the                   end or the waiter put back last.    lines_bmc, lines_order: pass.
+       cycle of the pop ahead of it, and               A put-back takes no free node, so   slot_line_wait_store_full: pass,
+       a retried lookup took the freed                 S2 does not check for one.          with passes over the 16 waiting
+       node, so the line's head was                                                        lookups that the queue places admit.
+       cancelled for good.                                                                 Host traffic never fills the wait
+                                                                                           store (specification 10.1), so no
+                                                                                           top-level test reaches the case
+                                                                                           (README, known issues)
 DT-13  A lookup of the installed set that  minor       C26 promises the installed set      wording only; dt_line_arrival_order:
        joins during a pass lies behind                 only the waiters listed at the      pass
        the waiters put back, so the other              install. A lookup that joins

@@ -1082,11 +1082,17 @@ slot_wait_store_full              default build, prefetch, power-down and self-r
                                   cycles, and ports 0 to 2 send 32 two-sector reads of
                                   those sectors each, which wait for their owners (5.1).
                                   Port 3 sends one write hit at a time to a resident
-                                  superblock on channel 1. W_S flood lookups (SL_LOOKUP
-                                  less the probe's writes) must come before the slice
-                                  stops taking requests (C25). From the first owner's
-                                  last R beat the probe's B must follow within T_SLOT +
-                                  100 cycles (12.2). Three rounds
+                                  superblock on channel 1. The flood holds all 16 far
+                                  queue and channel 0 places (10.1), so exactly 16
+                                  flood lookups (SL_LOOKUP less the probe's write
+                                  requests) must come before the release, and none in
+                                  the second half of the hold. The probe's first write
+                                  request after the release must follow a waiter's
+                                  column read request, and the write held across the
+                                  release must get its B within T_ADM of section 10.4
+                                  plus 36 cycles. From the first owner's last R beat
+                                  the probe's B must follow within T_SLOT + 100 cycles
+                                  (12.2). Three rounds
 ================================  =========================================================
 
 The protocol-model tests (``model_*``) recreate counterexamples of the protocol
@@ -1447,11 +1453,12 @@ dt_victim_clean_owners        a victim and a clean-invalidated      two far writ
                               for their far B, and a lookup of set  during the 3,000-cycle hold
                               B. B's block must be read after the
                               release. Checks the clean guarantee
-dt_tracker_full_data_misses   64 demand fills of resident           exactly 60 demand fills go to far
-                              superblocks held 4,000 cycles, and    memory at once, and a block read of
-                              12 reads of present sectors whose     the 12 sets comes with 60 of them
-                              lines hold other sets. All 12 must    open
-                              be answered before any demand fill
+dt_tracker_full_data_misses   64 demand fills of resident           51 to 60 demand fills go to far
+                              superblocks held 4,000 cycles, and    memory at once, the admission margin
+                              12 reads of present sectors whose     of section 10.1, and a block read of
+                              lines hold other sets, sent once 32   the 12 sets comes with at least 51
+                              fills are out. All 12 must be         of them open
+                              answered before any demand fill
                               returns
 dt_reserved_set_way3          partition 1 allowed only way 3. In a  an ordinary set allocates way 3 for
                               reserved set its reads are bypassed   partition 1 with one far read
@@ -1495,16 +1502,24 @@ dt_reset_mid_fill             reset when a fill's write-back is     the fill's r
                               read and a full write whose
                               handshakes must fall in the first
                               ready cycle after the initialization
-slot_line_wait_store_full     the owner of the line tag 0 set       W_S flood lookups (SL_LOOKUP less
-                              holds the fills of two sectors for    the probe's writes) come before the
-                              2,500 cycles, and ports 0 to 2 send   slice stops taking requests, a probe
-                              192 reads of resident superblocks of  write is held across the release,
-                              the other 15 sets of the line, which  and the line is filled at least once
-                              wait on its line entry (5.9). Port 3  for each waiting set
-                              sends write hits elsewhere. Every
-                              request must complete with its data
-                              and within the bound of section
-                              10.6. Two lines
+slot_line_wait_store_full     the owner of the line tag 0 set       a probe write is held across the
+                              holds the fills of two sectors for    release, and the line is filled at
+                              2,500 cycles, and ports 0 to 2 send   least once for each waiting set
+                              192 reads of resident superblocks of
+                              the other 15 sets of the line, which
+                              wait on its line entry (5.9). Port 3
+                              sends write hits elsewhere. The
+                              flood holds all 16 far queue places
+                              (10.1), so exactly 16 flood lookups
+                              must come before the release, none
+                              in the second half of the hold, and
+                              the probe's write request must
+                              follow a waiter's column read
+                              request. Every request must complete
+                              with its data and within the bound
+                              of section 10.6, the held probe
+                              write within T_ADM^ plus 36 cycles.
+                              Two lines
 ============================  ====================================  ====================================
 
 dt4_two_sets_one_line judges the wait on the line by fills rather than by a
@@ -3015,34 +3030,41 @@ so turning its MAINT_COUNT_STOPS switch off reports nothing.
 
 T_SLOT of specification section 10.2 (763 cycles, and 1,522 with the I_H of
 section 10.6) was derived from the design's retry, replay, drain and turn
-rates after review finding DR-33. slot_wait_store_full and
-slot_line_wait_store_full were written to fill the wait store and the retry
-queue behind one port-queue head, and both fail because that case is not
-reached. The ports show no wait-store or retry-queue occupancy, and no
-counter of section 13 gives it, so the tests count the flood's lookups as
-SL_LOOKUP less the probe's writes. In every round of seeds 1 to 3 the slice
-took exactly 16 lookups that wait on an owner. It then refused every new
-request, a write hit to its other channel included, until the first owner
-was released about 2,500 cycles later, and made no lookup in the meantime.
-Runs by hand with temporary changes to the test stopped at 16 as well, with
-one and with 16 owners, with cleans in place of fills, with writes in place
-of reads and with owners on both channels of the slice. With 15 waiting
-reads offered the slice stayed open.
+rates after review finding DR-33. Its W_S and R_Q terms count a full wait
+store and a full retry queue. A host request keeps its place in its channel
+queue and in the far request queue until its final lookup, and each of these
+queues has 16 places (specification 10.1), so host traffic fills neither the
+wait store nor the retry queue. No test reaches the W_S and R_Q terms, and
+only the proof lines_cover reaches the full wait store of review finding
+DT-12.
 
-The specification lets an admitted request keep its admission resources
-until they are returned within T_REL (T_ADM, section 10.2), so the refusal
-meets the completion bounds. It also means that the W_S and R_Q terms of
-T_SLOT, case C25 and the full wait store of review finding DT-12 are not
-reached from the ports. T_SLOT is measured at a write hit that is alone at
-the head of its port queue, from the last R beat of the first owner's held
-fills to the write's B. The allowance of 100 cycles holds the fill write
-bound of section 5.7 (64), which stands for the owner's release, the lookup
-pipeline (4) and the B return of section 10.3 (32). Behind 16 waiting
-requests the B came within 21 cycles. The wait before the release is an
-admission wait and is not held to T_SLOT. The bound leaves out a retry
-re-issued while it waits for a resource, replays cancelled behind a
-re-arm, fix-ups after far-memory errors and the second cycle of a bypass
-that also writes back a corrected tag.
+slot_wait_store_full and slot_line_wait_store_full measure the bound behind
+the most waiting lookups that the places admit. No counter of section 13
+gives the wait-store occupancy, so the tests read SL_LOOKUP back to back on
+the register port during the hold and subtract the probe's write requests,
+which the channel probe sees. The probe is idle when the flood starts, so
+every later lookup of it is one write request. In every round of seeds 1 to
+3 the slice took exactly 16 flood lookups within 27 cycles of the flood's
+start and then none until the first owner was released about 2,500 cycles
+later. The probe's first write request after the release came 4 or 5 cycles
+after the first column read request of a waiter in the default build, and 75
+to 83 cycles after it in the small tag-cache build, where the line is filled
+first (make test).
+
+T_SLOT is measured at a write hit that is alone at the head of its port
+queue, from the last R beat of the first owner's held fills to the write's B.
+The allowance of 100 cycles holds the fill write bound of section 5.7 (64),
+which stands for the owner's release, the lookup pipeline (4) and the B
+return of section 10.3 (32). The B came within 21 cycles in the default
+build. In the small tag-cache build the line fill comes first, and the B
+came within 185 cycles, which slot_line_wait_store_full prints but does not
+hold to T_SLOT. The wait before the release is an admission wait. It is held
+to T_ADM plus the pipeline and the B return, with T_ADM taken from section
+10.4 in the default build (555,684 cycles) and from section 10.6 in the
+small tag-cache build, and it was at most 2,469 and 2,579 cycles. The bound
+leaves out a retry re-issued while it waits for a resource, replays
+cancelled behind a re-arm, fix-ups after far-memory errors and the second
+cycle of a bypass that also writes back a corrected tag.
 
 12.3 Fill write bound
 ---------------------
