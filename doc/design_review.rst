@@ -281,7 +281,7 @@ DR-35  A parked maintenance lookup took    hang        The park head takes its t
        replay short of a resource was                  and is offered only in turns
        re-issued outside the turns.                    (architecture 2.3.5,
                                                        specification 8.4).
-DR-36  An idle channel that has just      target      Specification 11.5 states when a    lat_hit_refresh_owed and its _dts
+DR-36  An idle channel that has just       target      Specification 11.5 states when a    lat_hit_refresh_owed and its _dts
        issued a postponable REFAB cannot               postponable refresh may start (not  run: pass, 25 and 18 cycles after a
        give way to a read announced a                  while it would delay a queued       tick, 61 with a fetched block;
        cycle later, which then waits                   request, nor within 64 cycles of a  chan_wake_refresh: pass
