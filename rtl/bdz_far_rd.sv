@@ -327,7 +327,7 @@ module bdz_far_rd
       end else begin
         for (int s = 0; s < FILL_SLOTS; s++) begin
           fc_req_r[c][s] <= wait_wr_r[s] && rowok_r[s] && (slot_near_r[s].ch == 1'(c)) &&
-                            !fc_held_r[c][s];
+                            !(o_fill_cand_valid[c] && fc_held_r[c][s]);
         end
       end
     end
@@ -351,13 +351,21 @@ module bdz_far_rd
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         o_fill_cand_valid[c] <= 1'b0;
-        fc_held_r[c]         <= '0;
       end else if (fc_load[c]) begin
         o_fill_cand_valid[c] <= 1'b1;
-        fc_held_r[c]         <= fc_grant[c];
       end else if (i_fill_take[c]) begin
         o_fill_cand_valid[c] <= 1'b0;
-        fc_held_r[c]         <= '0;
+      end
+    end
+
+    // The held vector is loaded with the candidate and never cleared by the
+    // take, which arrives late from the channel's issue choice. The valid
+    // flag qualifies it where it is read.
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        fc_held_r[c] <= '0;
+      end else if (fc_load[c]) begin
+        fc_held_r[c] <= fc_grant[c];
       end
     end
 
