@@ -12,8 +12,20 @@ module bdz_ffs #(
     output logic [    N-1:0] o_onehot
 );
 
-  // Isolate lowest bit
-  assign o_onehot = i_vec & (~i_vec + N'(1));
+  // Isolate lowest bit. The bits below each position are ORed in log2(N)
+  // levels, because the same pick written as an increment becomes a carry
+  // chain as long as the vector.
+  localparam int LEVELS = (N > 1) ? $clog2(N) : 1;
+
+  logic [LEVELS:0][N-1:0] below;
+
+  assign below[0] = i_vec << 1;
+
+  for (genvar l = 0; l < LEVELS; l++) begin : g_level
+    assign below[l+1] = below[l] | (below[l] << (1 << l));
+  end
+
+  assign o_onehot = i_vec & ~below[LEVELS];
   assign o_valid  = |i_vec;
 
   // Encode

@@ -83,15 +83,20 @@ module bdz_rr_arb #(
     assign o_grant_idx = masked_valid ? masked_idx : plain_idx;
   end
 
-  // Advance past winner
-  always_comb begin
-    mask_nxt = mask_r;
-    if (i_ack && any_valid) begin
-      for (int i = 0; i < N; i++) begin
-        mask_nxt[i] = (IDX_W'(i) > o_grant_idx);
-      end
-    end
+  // Advance past winner. The new mask is the OR of the one-hot grant below
+  // each position, built in log2(N) levels rather than by compares behind
+  // the grant's encoder.
+  localparam int LEVELS = (N > 1) ? $clog2(N) : 1;
+
+  logic [LEVELS:0][N-1:0] past;
+
+  assign past[0] = o_grant << 1;
+
+  for (genvar l = 0; l < LEVELS; l++) begin : g_past
+    assign past[l+1] = past[l] | (past[l] << (1 << l));
   end
+
+  assign mask_nxt = (i_ack && any_valid) ? past[LEVELS] : mask_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -116,6 +121,10 @@ module bdz_rr_arb #(
 
   a_ack_needs_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ack |-> (i_req != '0));
+
+  a_mask_past_winner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_ack && any_valid) |-> (past[LEVELS] == ({N{1'b1}} << o_grant_idx << 1)));
 
   a_idx_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
