@@ -392,12 +392,18 @@ cycle before, or the entry that a re-arming replay selected), so only the
 compare of their ids with the entry that S2 selected, and no decode, reaches
 the answer. The S3 updates are applied side by side to the registered
 selection, the allocation and the victim, and the matches only choose among
-the three results. Each list keeps the successor of its head beside the head,
+the three results. The lists of the allocation and the victim are read through
+the same registers, and the re-arm flag only picks among those results. A
+merge always names the owner that the tracker answered in the cycle before, so
+the tracker compares and decodes its own registered copy of that id rather
+than the S3 field, which fans out across the pipeline. Each list keeps the successor of its head beside the head,
 so the head after a pop is known without reading the links at the popped
 node. The tracker keeps the following rules for the added stage.
 
 - The pair of free entries offered to S2 is registered and never holds an
-  entry that S3 allocates in the same cycle. The wait-node check in S2 means
+  entry that S3 allocates in the same cycle. Its spares are the lowest and the
+  highest free entry outside it, and a count of two or more candidates, made
+  beside the two searches, admits the highest as a second spare. The wait-node check in S2 means
   that a node is still free after the S3 join of the same cycle.
 - An entry is not released at the end of a cycle in which S2 selects it or an
   S3 update names it.
@@ -483,7 +489,12 @@ contiguous sectors.
 
 The fill buffer has one read port. Demand responses are served first, and the
 fill writes of the two channels take turns, so that a waiting fill write is
-passed by at most one fill write of the other channel.
+passed by at most one fill write of the other channel. Each channel's fill
+write candidate waits in a register, and its slot is left out of the next
+request vector while the register is full. The slot vector is loaded only
+with a new candidate and is qualified by the register's valid flag, so the
+channel's take, which comes late from its issue choice, never reaches the 64
+slots.
 
 Each of the two read-return lanes is an output register with a spare register
 behind it. A lane takes a beat whenever its spare is empty, so the channel's

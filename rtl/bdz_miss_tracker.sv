@@ -196,6 +196,17 @@ module bdz_miss_tracker
   logic     [ENTRIES-1:0]                join_vec;
   logic     [ENTRIES-1:0]                pop_vec;
 
+  // A merge names the owner of the answer a cycle before. That id is
+  // registered here again, so the entry writes and the selected state read
+  // a copy with few loads instead of the effects-stage register, which fans
+  // out across the pipeline. The copy must survive synthesis as a register
+  // of its own.
+  (* keep *) logic [MT_W-1:0] merge_id_r;
+
+  always_ff @(posedge i_clk) begin
+    merge_id_r <= o_own_id;
+  end
+
   // A new owner takes the first entry of the pair offered last cycle and its
   // victim the second, or the first when the owner is re-armed. The entries
   // are chosen among registered one-hot vectors, because a decode of the
@@ -203,7 +214,7 @@ module bdz_miss_tracker
   assign alloc_vec  = i_alloc_valid ? (i_alloc.rearm ? rearm_vec_r : offered_vec[0]) : '0;
   assign victim_vec = i_victim_valid ? (i_alloc.rearm ? offered_vec[0] : offered_vec[1]) : '0;
   assign write_vec  = alloc_vec | victim_vec;
-  assign merge_vec  = i_merge_valid ? (ENTRIES'(1) << i_merge_id) : '0;
+  assign merge_vec  = i_merge_valid ? (ENTRIES'(1) << merge_id_r) : '0;
   assign fix_vec    = i_fix_done_valid ? (ENTRIES'(1) << i_fix_done_id) : '0;
 
   // ===========================================================================
@@ -446,12 +457,12 @@ module bdz_miss_tracker
       .i_patch_victim  (patch_victim),
       .i_alloc_valid   (i_alloc_valid),
       .i_alloc         (i_alloc),
-      .i_alloc_vec     (alloc_vec),
       .i_victim_valid  (i_victim_valid),
       .i_victim        (i_victim),
-      .i_victim_vec    (victim_vec),
+      .i_rearm_vec     (rearm_vec_r),
+      .i_offered_vec   (offered_vec),
       .i_merge_valid   (i_merge_valid),
-      .i_merge_id      (i_merge_id),
+      .i_merge_id      (merge_id_r),
       .i_merge_mask    (i_merge_mask),
       .i_fix_done_valid(i_fix_done_valid),
       .i_fix_done_id   (i_fix_done_id),
@@ -514,7 +525,7 @@ module bdz_miss_tracker
     pending_nxt = pending_left;
     err_nxt     = err_seen;
     if (i_merge_valid) begin
-      pending_nxt[i_merge_id] = pending_left[i_merge_id] | i_merge_mask;
+      pending_nxt[merge_id_r] = pending_left[merge_id_r] | i_merge_mask;
     end
     if (i_fix_done_valid) err_nxt[i_fix_done_id] = '0;
   end
@@ -961,6 +972,10 @@ module bdz_miss_tracker
   a_merge_active :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_merge_valid |-> (valid_r[i_merge_id] && !done_r[i_merge_id]));
+
+  a_merge_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_merge_valid |-> (merge_id_r == i_merge_id));
 `endif
 
 endmodule

@@ -131,6 +131,27 @@ module bdz_mt_free
 
   assign high_vec = {<<{high_vec_reversed}};
 
+  // The high pick is a second spare when the candidates number two or
+  // more. That is counted by a tree beside the picks, since a compare of
+  // their results would sit behind both.
+  localparam int TREE_W = 1 << $clog2(ENTRIES);
+
+  logic cand_two;
+
+  always_comb begin
+    logic [TREE_W-1:0] any_node;
+    logic [TREE_W-1:0] two_node;
+    any_node = TREE_W'(cand);
+    two_node = '0;
+    for (int width = TREE_W >> 1; width >= 1; width = width >> 1) begin
+      for (int i = 0; i < width; i++) begin
+        two_node[i] = two_node[2*i] || two_node[2*i+1] || (any_node[2*i] && any_node[2*i+1]);
+        any_node[i] = any_node[2*i] || any_node[2*i+1];
+      end
+    end
+    cand_two = two_node[0];
+  end
+
   logic [HELD-1:0]              spare_ok;
   logic [HELD-1:0][   MT_W-1:0] spare_id;
   logic [HELD-1:0][ENTRIES-1:0] spare_vec;
@@ -140,7 +161,7 @@ module bdz_mt_free
 
   always_comb begin
     spare_ok = {
-      high_ok && (high_vec != low_vec), low_ok, usable[3] && !in_pair[3], usable[2] && !in_pair[2]
+      cand_two, low_ok, usable[3] && !in_pair[3], usable[2] && !in_pair[2]
     };
     spare_id = {
       MT_W'(ENTRIES - 1) - MT_W'(high_id_reversed), MT_W'(low_id), held_id_r[3], held_id_r[2]
@@ -233,6 +254,10 @@ module bdz_mt_free
 
   a_three_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_free_three |-> (usable_free >= 3));
+
+  a_two_picks :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cand_two == (high_ok && (high_vec != low_vec)));
 
   a_pair_ordered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pair_ok[1] |-> pair_ok[0]);

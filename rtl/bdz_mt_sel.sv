@@ -29,12 +29,13 @@ module bdz_mt_sel
     input logic               i_patch_victim,
 
     // effects-stage updates of this cycle
-    input logic                    i_alloc_valid,
-    input mt_alloc_t               i_alloc,
-    input logic      [ENTRIES-1:0] i_alloc_vec,
-    input logic                    i_victim_valid,
-    input mt_alloc_t               i_victim,
-    input logic      [ENTRIES-1:0] i_victim_vec,
+    input logic                         i_alloc_valid,
+    input mt_alloc_t                    i_alloc,
+    input logic                         i_victim_valid,
+    input mt_alloc_t                    i_victim,
+    // registered entries that the allocation and its victim take
+    input logic      [     ENTRIES-1:0] i_rearm_vec,
+    input logic      [1:0][ENTRIES-1:0] i_offered_vec,
     input logic                    i_merge_valid,
     input logic      [   MT_W-1:0] i_merge_id,
     input logic      [SECTORS-1:0] i_merge_mask,
@@ -99,7 +100,6 @@ module bdz_mt_sel
   mt_state_t                          sel_fwd;
   logic                               sel_patch;
   logic      [ MT_W-1:0]              sel_id;
-  logic      [CANDS-1:0][ENTRIES-1:0] cand_vec;
   logic      [CANDS-1:0][   MT_W-1:0] cand_id;
   mt_state_t [CANDS-1:0]              cand_written;
   mt_state_t [CANDS-1:0]              cand_fwd;
@@ -108,13 +108,30 @@ module bdz_mt_sel
   logic      [CANDS-1:0][ NODE_W-1:0] cand_head;
   logic      [CANDS-1:0][ NODE_W-1:0] cand_head_next;
 
-  assign cand_vec = {i_victim_vec, i_alloc_vec, i_sel_vec};
-  assign cand_id  = {i_victim.id, i_alloc.id, i_sel_id};
+  assign cand_id = {i_victim.id, i_alloc.id, i_sel_id};
 
-  // list of each candidate as stored
-  for (genvar c = 0; c < CANDS; c++) begin : g_cand
-    assign cand_listed[c] = (cand_vec[c] & i_listed) != '0;
-    assign cand_single[c] = (cand_vec[c] & i_single) != '0;
+  // The lists are read through registered vectors only: the registered
+  // select, the re-armed entry and the offered pair. The re-arm flag then
+  // picks the allocation's and the victim's among the last three, so it
+  // fans out to a few muxes rather than to a one-hot vector of the entries.
+  localparam int SRCS = 4;
+  localparam int SRC_SEL = 0;
+  localparam int SRC_REARM = 1;
+  localparam int SRC_FIRST = 2;
+  localparam int SRC_SECOND = 3;
+
+  logic [SRCS-1:0][ENTRIES-1:0] src_vec;
+  logic [SRCS-1:0]              src_listed;
+  logic [SRCS-1:0]              src_single;
+  logic [SRCS-1:0][ NODE_W-1:0] src_head;
+  logic [SRCS-1:0][ NODE_W-1:0] src_head_next;
+
+  assign src_vec = {i_offered_vec[1], i_offered_vec[0], i_rearm_vec, i_sel_vec};
+
+  // list of each source as stored
+  for (genvar c = 0; c < SRCS; c++) begin : g_src
+    assign src_listed[c] = (src_vec[c] & i_listed) != '0;
+    assign src_single[c] = (src_vec[c] & i_single) != '0;
 
     bdz_onehot_mux #(
         .N(ENTRIES),
@@ -122,9 +139,9 @@ module bdz_mt_sel
     ) u_head_mux (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
-        .i_sel  (cand_vec[c]),
+        .i_sel  (src_vec[c]),
         .i_data (i_head),
-        .o_data (cand_head[c])
+        .o_data (src_head[c])
     );
 
     bdz_onehot_mux #(
@@ -133,10 +150,31 @@ module bdz_mt_sel
     ) u_head_next_mux (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
-        .i_sel  (cand_vec[c]),
+        .i_sel  (src_vec[c]),
         .i_data (i_head_next),
-        .o_data (cand_head_next[c])
+        .o_data (src_head_next[c])
     );
+  end
+
+  // A candidate that is not written this cycle is never picked, so its
+  // list is not cleared.
+  always_comb begin
+    logic [1:0] alloc_src;
+    logic [1:0] victim_src;
+    alloc_src  = i_alloc.rearm ? 2'(SRC_REARM) : 2'(SRC_FIRST);
+    victim_src = i_alloc.rearm ? 2'(SRC_FIRST) : 2'(SRC_SECOND);
+    cand_listed[CAND_BASE]      = src_listed[SRC_SEL];
+    cand_single[CAND_BASE]      = src_single[SRC_SEL];
+    cand_head[CAND_BASE]        = src_head[SRC_SEL];
+    cand_head_next[CAND_BASE]   = src_head_next[SRC_SEL];
+    cand_listed[CAND_ALLOC]     = src_listed[alloc_src];
+    cand_single[CAND_ALLOC]     = src_single[alloc_src];
+    cand_head[CAND_ALLOC]       = src_head[alloc_src];
+    cand_head_next[CAND_ALLOC]  = src_head_next[alloc_src];
+    cand_listed[CAND_VICTIM]    = src_listed[victim_src];
+    cand_single[CAND_VICTIM]    = src_single[victim_src];
+    cand_head[CAND_VICTIM]      = src_head[victim_src];
+    cand_head_next[CAND_VICTIM] = src_head_next[victim_src];
   end
 
   // An allocation or victim of the registered entry rewrites it
