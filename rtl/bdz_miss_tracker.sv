@@ -201,7 +201,7 @@ module bdz_miss_tracker
   // a copy with few loads instead of the effects-stage register, which fans
   // out across the pipeline. The copy must survive synthesis as a register
   // of its own.
-  (* keep *) logic [MT_W-1:0] merge_id_r;
+  (* keep *)logic     [   MT_W-1:0]                merge_id_r;
 
   always_ff @(posedge i_clk) begin
     merge_id_r <= o_own_id;

@@ -160,9 +160,7 @@ module bdz_mt_free
   logic [     1:0][ENTRIES-1:0] next_vec;
 
   always_comb begin
-    spare_ok = {
-      cand_two, low_ok, usable[3] && !in_pair[3], usable[2] && !in_pair[2]
-    };
+    spare_ok = {cand_two, low_ok, usable[3] && !in_pair[3], usable[2] && !in_pair[2]};
     spare_id = {
       MT_W'(ENTRIES - 1) - MT_W'(high_id_reversed), MT_W'(low_id), held_id_r[3], held_id_r[2]
     };

@@ -29,26 +29,26 @@ module bdz_mt_sel
     input logic               i_patch_victim,
 
     // effects-stage updates of this cycle
-    input logic                         i_alloc_valid,
-    input mt_alloc_t                    i_alloc,
-    input logic                         i_victim_valid,
-    input mt_alloc_t                    i_victim,
+    input logic                                 i_alloc_valid,
+    input mt_alloc_t                            i_alloc,
+    input logic                                 i_victim_valid,
+    input mt_alloc_t                            i_victim,
     // registered entries that the allocation and its victim take
-    input logic      [     ENTRIES-1:0] i_rearm_vec,
-    input logic      [1:0][ENTRIES-1:0] i_offered_vec,
-    input logic                    i_merge_valid,
-    input logic      [   MT_W-1:0] i_merge_id,
-    input logic      [SECTORS-1:0] i_merge_mask,
-    input logic                    i_fix_done_valid,
-    input logic      [   MT_W-1:0] i_fix_done_id,
-    input logic                    i_join_valid,
-    input logic      [   MT_W-1:0] i_join_id,
-    input logic      [ NODE_W-1:0] i_join_node,
-    input logic                    i_pop_valid,
-    input logic      [   MT_W-1:0] i_pop_id,
-    input logic                    i_rejoin_head,
-    input logic                    i_rearm_valid,
-    input logic      [   MT_W-1:0] i_rearm_id,
+    input logic      [ENTRIES-1:0]              i_rearm_vec,
+    input logic      [        1:0][ENTRIES-1:0] i_offered_vec,
+    input logic                                 i_merge_valid,
+    input logic      [   MT_W-1:0]              i_merge_id,
+    input logic      [SECTORS-1:0]              i_merge_mask,
+    input logic                                 i_fix_done_valid,
+    input logic      [   MT_W-1:0]              i_fix_done_id,
+    input logic                                 i_join_valid,
+    input logic      [   MT_W-1:0]              i_join_id,
+    input logic      [ NODE_W-1:0]              i_join_node,
+    input logic                                 i_pop_valid,
+    input logic      [   MT_W-1:0]              i_pop_id,
+    input logic                                 i_rejoin_head,
+    input logic                                 i_rearm_valid,
+    input logic      [   MT_W-1:0]              i_rearm_id,
 
     output mt_state_t            o_sel,
     output logic      [MT_W-1:0] o_sel_id
@@ -97,16 +97,16 @@ module bdz_mt_sel
   localparam int CAND_ALLOC = 1;
   localparam int CAND_VICTIM = 2;
 
-  mt_state_t                          sel_fwd;
-  logic                               sel_patch;
-  logic      [ MT_W-1:0]              sel_id;
-  logic      [CANDS-1:0][   MT_W-1:0] cand_id;
-  mt_state_t [CANDS-1:0]              cand_written;
-  mt_state_t [CANDS-1:0]              cand_fwd;
-  logic      [CANDS-1:0]              cand_listed;
-  logic      [CANDS-1:0]              cand_single;
-  logic      [CANDS-1:0][ NODE_W-1:0] cand_head;
-  logic      [CANDS-1:0][ NODE_W-1:0] cand_head_next;
+  mt_state_t                         sel_fwd;
+  logic                              sel_patch;
+  logic      [ MT_W-1:0]             sel_id;
+  logic      [CANDS-1:0][  MT_W-1:0] cand_id;
+  mt_state_t [CANDS-1:0]             cand_written;
+  mt_state_t [CANDS-1:0]             cand_fwd;
+  logic      [CANDS-1:0]             cand_listed;
+  logic      [CANDS-1:0]             cand_single;
+  logic      [CANDS-1:0][NODE_W-1:0] cand_head;
+  logic      [CANDS-1:0][NODE_W-1:0] cand_head_next;
 
   assign cand_id = {i_victim.id, i_alloc.id, i_sel_id};
 
@@ -161,8 +161,8 @@ module bdz_mt_sel
   always_comb begin
     logic [1:0] alloc_src;
     logic [1:0] victim_src;
-    alloc_src  = i_alloc.rearm ? 2'(SRC_REARM) : 2'(SRC_FIRST);
-    victim_src = i_alloc.rearm ? 2'(SRC_FIRST) : 2'(SRC_SECOND);
+    alloc_src                   = i_alloc.rearm ? 2'(SRC_REARM) : 2'(SRC_FIRST);
+    victim_src                  = i_alloc.rearm ? 2'(SRC_FIRST) : 2'(SRC_SECOND);
     cand_listed[CAND_BASE]      = src_listed[SRC_SEL];
     cand_single[CAND_BASE]      = src_single[SRC_SEL];
     cand_head[CAND_BASE]        = src_head[SRC_SEL];
