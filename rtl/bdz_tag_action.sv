@@ -152,34 +152,6 @@ module bdz_tag_action
   localparam int TAG_W = 32 - LINE_W;
   localparam int LINE_ID0 = MT_ENTRIES - LINE_ENTRIES;
 
-
-  typedef enum logic [4:0] {
-    A_NONE,
-    A_CANCEL,
-    A_UE,
-    A_JOIN,
-    A_READ_HIT,
-    A_WRITE_HIT,
-    A_RMW,
-    A_WRITE_DIRECT,
-    A_FILL,
-    A_MERGE,
-    A_ALLOC,
-    A_BYPASS,
-    A_AROUND,
-    A_M_INIT,
-    A_M_CLEAN,
-    A_M_INV,
-    A_FIX,
-    A_LINE_JOIN,
-    A_LINE_ALLOC,
-    A_LINE_REJOIN,
-    A_LINE_REARM,
-    A_LINE_PROBE,
-    A_LINE_READ,
-    A_INSTALL
-  } action_e;
-
   // line outcome
   logic                            line_slot;
   logic                            line_entry_rp;
@@ -525,255 +497,83 @@ module bdz_tag_action
   assign o_pf_issue  = pf_issue;
 
   // ===========================================================================
-  // Effects
+  // Commands
   // ===========================================================================
 
-  always_comb begin
-    o_plru_hit             = 1'b0;
-    o_plru_way             = hit_way;
-    o_chq_valid            = 1'b0;
-    o_chq                  = '0;
-    o_farq_valid           = '0;
-    o_farq                 = '0;
-    o_rowwr_valid          = 1'b0;
-    o_rowwr                = '0;
-    o_evict_valid          = 1'b0;
-    o_evict                = '0;
-    o_errrsp_valid         = 1'b0;
-    o_errrsp               = '0;
-    o_alloc_valid          = 1'b0;
-    o_alloc                = '0;
-    o_victim_valid         = 1'b0;
-    o_victim               = '0;
-    o_merge_valid          = 1'b0;
-    o_merge_id             = i_own_id;
-    o_merge_mask           = sector_bit | pf_bit;
-    o_join_valid           = 1'b0;
-    o_join_id              = i_own_id;
-    o_join_word            = '{is_maint: i_lk.kind == LK_MAINT, req: i_lk.req, maint: i_lk.maint};
-    o_drop_valid           = 1'b0;
-    o_drop_wslot           = i_lk.req.wslot;
-    o_used_chq             = 1'b0;
-    o_used_farq            = 1'b0;
-    o_wdone                = 1'b0;
-    o_wdone_err            = 1'b0;
-    o_ev_alloc             = 1'b0;
-    o_touch_upd_valid      = 1'b0;
-    o_touch_upd_sb         = i_lk.sb;
-    o_err_event            = '0;
-    o_err_event.set        = i_lk.set;
-    o_err_event.saddr      = i_lk.req.req.saddr;
-
-    // common command fields
-    o_chq.near             = near_of(i_lk.set, hit_way, sector, SET_W);
-    o_chq.wslot            = i_lk.req.wslot;
-    o_chq.port             = i_lk.req.port;
-    o_chq.rslot            = i_lk.req.req.rslot;
-    o_chq.dest             = DEST_HOST;
-    o_chq.saddr            = i_lk.req.req.saddr;
-    o_farq[0].saddr        = i_lk.req.req.saddr;
-    o_farq[0].near         = near_of(i_lk.set, hit_way, sector, SET_W);
-    o_farq[0].mt_entry     = new_id;
-    o_farq[0].demand_read  = !wr;
-    o_farq[0].demand_write = wr;
-    o_farq[0].port         = i_lk.req.port;
-    o_farq[0].rslot        = i_lk.req.req.rslot;
-    o_farq[0].wslot        = i_lk.req.wslot;
-    o_farq[0].kind         = FAR_FILL;
-    o_farq[1].kind         = FAR_PREFETCH;
-    o_farq[1].saddr        = {i_lk.sb, i_pf_cand_sector};
-    o_farq[1].near         = near_of(i_lk.set, pf_way, i_pf_cand_sector, SET_W);
-    o_farq[1].mt_entry     = pf_entry;
-
-    // tracker entry for a fill or merge on a resident superblock
-    o_alloc.id             = new_id;
-    o_alloc.rearm          = rearm;
-    o_alloc.kind           = MT_FILL;
-    o_alloc.sb             = i_lk.sb;
-    o_alloc.set            = i_lk.set;
-    o_alloc.way            = hit_way;
-    o_alloc.has_way        = 1'b1;
-    o_alloc.pending        = sector_bit;
-    o_alloc.row_ok         = 1'b1;
-    o_alloc.wb_wait        = 1'b0;
-    o_alloc.ch             = ch;
-    o_alloc.bank           = bank_of(i_lk.set, hit_way, SET_W);
-
-    if (!o_cancel || (action == A_UE)) begin
-      unique case (action)
-        A_UE: begin
-          o_err_event.valid = 1'b1;
-          o_err_event.kind  = ERR_TAG_UE;
-          o_err_event.way   = ue_way;
-          if (is_req && !wr) begin
-            o_errrsp_valid = 1'b1;
-            o_used_farq    = 1'b1;
-            o_errrsp.port  = i_lk.req.port;
-            o_errrsp.rslot = i_lk.req.req.rslot;
-          end
-          if (is_req && wr) begin
-            o_drop_valid = 1'b1;
-            o_wdone      = 1'b1;
-            o_wdone_err  = 1'b1;
-          end
-        end
-        A_JOIN: begin
-          o_join_valid = 1'b1;
-        end
-        A_LINE_JOIN: begin
-          o_join_valid = 1'b1;
-          o_join_id    = i_line_own_id;
-        end
-        A_LINE_ALLOC: begin
-          o_join_valid = 1'b1;
-          o_join_id    = i_line_free_id;
-        end
-        A_LINE_REJOIN: begin
-          o_join_valid = 1'b1;
-          o_join_id    = i_lk.rp_entry;
-        end
-        A_LINE_READ: begin
-          o_err_event.set = held_set;
-          if (o_line_lost) begin
-            o_err_event.valid = 1'b1;
-            o_err_event.kind  = ERR_LINE_LOST;
-            o_err_event.set   = SET_W_MAX'(i_lk.set[LINE_W-1:0]);
-          end else if (i_ue != '0) begin
-            o_err_event.valid = 1'b1;
-            o_err_event.kind  = ERR_TAG_UE;
-            o_err_event.way   = ue_way;
-          end else if (i_ce != '0) begin
-            o_err_event.valid = 1'b1;
-            o_err_event.kind  = ERR_TAG_CE;
-            o_err_event.way   = ce_way;
-          end
-        end
-        A_READ_HIT: begin
-          o_chq_valid      = 1'b1;
-          o_chq.lookup_hit = 1'b1;
-          o_used_chq       = 1'b1;
-          o_plru_hit       = 1'b1;
-        end
-        A_WRITE_HIT: begin
-          o_chq_valid      = 1'b1;
-          o_chq.write      = 1'b1;
-          o_chq.lookup_hit = 1'b1;
-          o_used_chq       = 1'b1;
-          o_plru_hit       = 1'b1;
-          o_wdone          = 1'b1;
-        end
-        A_RMW: begin
-          o_chq_valid      = 1'b1;
-          o_chq.dest       = DEST_MERGE;
-          o_chq.lookup_hit = 1'b1;
-          o_chq.mt_entry   = new_id;
-          o_used_chq       = 1'b1;
-          o_alloc_valid    = 1'b1;
-          o_alloc.kind     = MT_RMW;
-          o_alloc.pending  = sector_bit;
-          o_plru_hit       = 1'b1;
-          o_wdone          = 1'b1;
-        end
-        A_WRITE_DIRECT: begin
-          o_chq_valid = 1'b1;
-          o_chq.write = 1'b1;
-          o_used_chq  = 1'b1;
-          o_plru_hit  = 1'b1;
-          o_wdone     = 1'b1;
-        end
-        A_FILL: begin
-          o_farq_valid[0] = 1'b1;
-          o_used_farq     = 1'b1;
-          o_alloc_valid   = 1'b1;
-          o_alloc.pending = sector_bit | pf_kept_bit;
-          o_plru_hit      = 1'b1;
-          o_wdone         = wr;
-        end
-        A_MERGE: begin
-          o_farq_valid[0]    = 1'b1;
-          o_farq[0].mt_entry = i_own_id;
-          o_used_farq        = 1'b1;
-          o_merge_valid      = 1'b1;
-          o_alloc.pending    = sector_bit | pf_kept_bit;
-        end
-        A_ALLOC: begin
-          o_plru_hit     = 1'b1;
-          o_plru_way     = victim_way;
-          o_ev_alloc     = 1'b1;
-          o_wdone        = wr;
-          o_alloc_valid  = 1'b1;
-          o_alloc.way    = victim_way;
-          o_alloc.bank   = bank_of(i_lk.set, victim_way, SET_W);
-          o_alloc.row_ok = !victim.valid;
-          o_farq[0].near = near_of(i_lk.set, victim_way, sector, SET_W);
-          if (wr && full_sector) begin
-            o_alloc.pending  = sector_bit;
-            o_rowwr_valid    = 1'b1;
-            o_rowwr.near     = near_of(i_lk.set, victim_way, sector, SET_W);
-            o_rowwr.mt_entry = new_id;
-            o_rowwr.wslot    = i_lk.req.wslot;
-          end else begin
-            o_alloc.pending = sector_bit | pf_kept_bit;
-            o_farq_valid[0] = 1'b1;
-            o_used_farq     = 1'b1;
-          end
-          if (victim.valid) begin
-            o_victim_valid    = 1'b1;
-            o_victim.id       = vic_id;
-            o_victim.kind     = MT_VICTIM;
-            o_victim.sb       = victim_sb;
-            o_victim.set      = i_lk.set;
-            o_victim.way      = victim_way;
-            o_victim.wb_wait  = 1'b1;
-            o_victim.ch       = ch;
-            o_victim.bank     = bank_of(i_lk.set, victim_way, SET_W);
-            o_evict_valid     = 1'b1;
-            o_evict.sb        = victim_sb;
-            o_evict.near      = near_of(i_lk.set, victim_way, '0, SET_W);
-            o_evict.dirty     = victim.dirty;
-            o_evict.owner     = vic_id;
-            o_evict.row_entry = new_id;
-          end
-        end
-        A_BYPASS: begin
-          o_farq_valid[0]   = 1'b1;
-          o_farq[0].kind    = FAR_BYPASS;
-          o_used_farq       = 1'b1;
-          o_touch_upd_valid = i_cfg.alloc_on_touch;
-        end
-        A_AROUND: begin
-          o_farq_valid[0]   = 1'b1;
-          o_farq[0].kind    = FAR_AROUND;
-          o_used_farq       = 1'b1;
-          o_wdone           = 1'b1;
-          o_touch_upd_valid = i_cfg.alloc_on_touch;
-        end
-        A_M_CLEAN: begin
-          o_alloc_valid     = 1'b1;
-          o_alloc.kind      = MT_CLEAN;
-          o_alloc.sb        = maint_sb;
-          o_alloc.way       = maint_way;
-          o_alloc.pending   = '0;
-          o_alloc.wb_wait   = 1'b1;
-          o_alloc.bank      = bank_of(i_lk.set, maint_way, SET_W);
-          o_evict_valid     = 1'b1;
-          o_evict.sb        = maint_sb;
-          o_evict.near      = near_of(i_lk.set, maint_way, '0, SET_W);
-          o_evict.dirty     = maint_entry.dirty;
-          o_evict.owner     = new_id;
-          o_evict.row_entry = new_id;
-        end
-        default: ;
-      endcase
-    end
-
-    if (ce_fix) begin
-      o_err_event.valid = 1'b1;
-      o_err_event.kind  = ERR_TAG_CE;
-      o_err_event.way   = ce_way;
-    end
-    o_farq_valid[1] = pf_issue;
-  end
+  bdz_tag_command #(
+      .NUM_SETS      (NUM_SETS),
+      .TAG_CACHE_SETS(TAG_CACHE_SETS)
+  ) u_command (
+      .i_action         (action),
+      .i_cancel         (o_cancel),
+      .i_lk             (i_lk),
+      .i_is_req         (is_req),
+      .i_wr             (wr),
+      .i_full_sector    (full_sector),
+      .i_sector         (sector),
+      .i_sector_bit     (sector_bit),
+      .i_ch             (ch),
+      .i_hit_way        (hit_way),
+      .i_ue             (i_ue),
+      .i_ue_way         (ue_way),
+      .i_ce             (i_ce),
+      .i_ce_way         (ce_way),
+      .i_ce_fix         (ce_fix),
+      .i_alloc_on_touch (i_cfg.alloc_on_touch),
+      .i_own_id         (i_own_id),
+      .i_new_id         (new_id),
+      .i_vic_id         (vic_id),
+      .i_rearm          (rearm),
+      .i_line_own_id    (i_line_own_id),
+      .i_line_free_id   (i_line_free_id),
+      .i_victim_way     (victim_way),
+      .i_victim_valid   (victim.valid),
+      .i_victim_dirty   (victim.dirty),
+      .i_victim_sb      (victim_sb),
+      .i_maint_way      (maint_way),
+      .i_maint_dirty    (maint_entry.dirty),
+      .i_maint_sb       (maint_sb),
+      .i_held_set       (held_set),
+      .i_line_lost      (o_line_lost),
+      .i_pf_cand_sector (i_pf_cand_sector),
+      .i_pf_way         (pf_way),
+      .i_pf_entry       (pf_entry),
+      .i_pf_bit         (pf_bit),
+      .i_pf_kept_bit    (pf_kept_bit),
+      .i_pf_issue       (pf_issue),
+      .o_plru_hit       (o_plru_hit),
+      .o_plru_way       (o_plru_way),
+      .o_chq_valid      (o_chq_valid),
+      .o_chq            (o_chq),
+      .o_farq_valid     (o_farq_valid),
+      .o_farq           (o_farq),
+      .o_rowwr_valid    (o_rowwr_valid),
+      .o_rowwr          (o_rowwr),
+      .o_evict_valid    (o_evict_valid),
+      .o_evict          (o_evict),
+      .o_errrsp_valid   (o_errrsp_valid),
+      .o_errrsp         (o_errrsp),
+      .o_drop_valid     (o_drop_valid),
+      .o_drop_wslot     (o_drop_wslot),
+      .o_touch_upd_valid(o_touch_upd_valid),
+      .o_touch_upd_sb   (o_touch_upd_sb),
+      .o_alloc_valid    (o_alloc_valid),
+      .o_alloc          (o_alloc),
+      .o_victim_valid   (o_victim_valid),
+      .o_victim         (o_victim),
+      .o_merge_valid    (o_merge_valid),
+      .o_merge_id       (o_merge_id),
+      .o_merge_mask     (o_merge_mask),
+      .o_join_valid     (o_join_valid),
+      .o_join_id        (o_join_id),
+      .o_join_word      (o_join_word),
+      .o_used_chq       (o_used_chq),
+      .o_used_farq      (o_used_farq),
+      .o_wdone          (o_wdone),
+      .o_wdone_err      (o_wdone_err),
+      .o_ev_alloc       (o_ev_alloc),
+      .o_err_event      (o_err_event)
+  );
 
   // ===========================================================================
   // Tag write

@@ -117,6 +117,34 @@ package bdz_tag_pkg;
     logic [BANK_W-1:0]    bank;
   } mt_alloc_t;
 
+  // outcome of one lookup in S2
+  typedef enum logic [4:0] {
+    A_NONE,
+    A_CANCEL,
+    A_UE,
+    A_JOIN,
+    A_READ_HIT,
+    A_WRITE_HIT,
+    A_RMW,
+    A_WRITE_DIRECT,
+    A_FILL,
+    A_MERGE,
+    A_ALLOC,
+    A_BYPASS,
+    A_AROUND,
+    A_M_INIT,
+    A_M_CLEAN,
+    A_M_INV,
+    A_FIX,
+    A_LINE_JOIN,
+    A_LINE_ALLOC,
+    A_LINE_REJOIN,
+    A_LINE_REARM,
+    A_LINE_PROBE,
+    A_LINE_READ,
+    A_INSTALL
+  } action_e;
+
   // ===========================================================================
   // Tag cache
   // ===========================================================================

@@ -22,6 +22,7 @@ rtl/bdz_router.sv
 rtl/bdz_tag_ubuf.sv
 rtl/bdz_tag_retry.sv
 rtl/bdz_tag_compare.sv
+rtl/bdz_tag_command.sv
 rtl/bdz_tag_action.sv
 rtl/bdz_tag_effect.sv
 rtl/bdz_tag_arb.sv
