@@ -188,9 +188,7 @@ module bdz_tag_pipe
 
   localparam bit DRAM_TAGS = NUM_SETS > TAG_CACHE_SETS;
   localparam int LINES = DRAM_TAGS ? TAG_CACHE_SETS : NUM_SETS;
-  localparam int SET_W = $clog2(NUM_SETS);
   localparam int LINE_W = $clog2(LINES);
-  localparam int LTAG_W = SET_W - LINE_W;
   localparam int TAG_W = 32 - LINE_W;
   localparam int DATA_BITS = TAG_W + 1 + 2 * SECTORS;
   localparam int RAM_W = DATA_BITS + CHECK_W;
@@ -198,22 +196,6 @@ module bdz_tag_pipe
   localparam int LINE_ID0 = MT_ENTRIES - LINE_ENTRIES;
   localparam int PLRU_ADDR_W = $clog2(PLRU_DEPTH);
   localparam int PLRU_WORD_W = PLRU_PACK * PLRU_W;
-
-  localparam logic [SET_W_MAX-1:0] KEY_MASK = DRAM_TAGS ? SET_W_MAX'(LINES - 1) : '1;
-
-  // stored tag: the line tag above the superblock tag
-  function automatic logic [TAG_W_MAX-1:0] stored_tag(input logic [SB_W-1:0] sb,
-                                                      input logic [SET_W_MAX-1:0] set);
-    logic [TAG_W_MAX-1:0] tag;
-    tag = tag_of(sb, SET_W);
-    for (int i = 0; i < LTAG_W; i++) tag[32-SET_W+i] = set[LINE_W+i];
-    return tag;
-  endfunction
-
-  // RAMs, update buffer and forwarding are kept by line
-  function automatic logic [SET_W_MAX-1:0] key(input logic [SET_W_MAX-1:0] set);
-    return set & KEY_MASK;
-  endfunction
 
   function automatic logic [PLRU_ADDR_W-1:0] plru_addr(input logic [SET_W_MAX-1:0] set);
     return PLRU_ADDR_W'(set >> $clog2(PLRU_PACK));
@@ -236,7 +218,6 @@ module bdz_tag_pipe
   // effects stage, one lookup ahead of S2
   logic                                    e_valid;
   lookup_t                                 e_lk;
-  logic                                    e_cancel;
   logic                                    e_tw_valid;
   logic       [  SET_W_MAX-1:0]            e_tw_set;
   logic       [      WAY_W-1:0]            e_tw_way;
@@ -255,35 +236,15 @@ module bdz_tag_pipe
   logic                                    e_retry_retire_pop;
   logic                                    e_park_push;
   logic                                    e_park_retire;
-  logic                                    e_evict_ok;
-  logic                                    e_evict_spare;
-  resource_t                               e_kept;
-  resource_t                               kept_used;
-  logic                                    maint_line_held_r;
-  logic                                    e_alloc_valid;
-  mt_alloc_t                               e_alloc;
-  logic                                    e_victim_valid;
-  mt_alloc_t                               e_victim;
-  logic                                    e_merge_valid;
-  logic       [       MT_W-1:0]            e_merge_id;
-  logic       [    SECTORS-1:0]            e_merge_mask;
-  logic                                    e_pop_valid;
-  logic       [       MT_W-1:0]            e_pop_id;
-  logic                                    e_fix_done_valid;
-  logic       [       MT_W-1:0]            e_fix_done_id;
-  logic                                    e_rowwr_ok;
-  logic                                    e_pf_slot_ok;
 
   // tag-cache slots in S0
   logic                                    inst_take;
   logic       [   NUM_WAYS-1:0][RAM_W-1:0] inst_word;
   logic       [  SET_W_MAX-1:0]            inst_set;
-  /* verilator lint_off UNUSEDSIGNAL */
   line_op_e                                s0_line_op;
   line_slot_t                              s0_slot;
   line_slot_t                              s1_slot_r;
   line_slot_t                              s2_slot_r;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
   // Tag RAMs and update buffer
@@ -596,94 +557,29 @@ module bdz_tag_pipe
   assign retry_match_all = retry_match || (e_retry_push && !e_lk.by_way && (e_lk.sb == s2_r.sb));
 
   // ===========================================================================
-  // S2 outcome
+  // S2 outcome and S3 effects
   // ===========================================================================
 
-  logic                        plru_hit;
-  logic        [    WAY_W-1:0] plru_way;
-  logic                        cancel;
-  resource_t                   act_wait_for;
-  logic                        is_req;
-  logic                        ch;
-  logic                        used_chq;
-  logic                        used_farq;
-  logic                        wdone;
-  logic                        wdone_err;
-  logic                        rd_hit;
-  logic                        ev_hit;
-  logic                        ev_miss;
-  logic                        ev_alloc;
-  logic                        ev_lookup;
-  logic                        ev_evict;
+  logic                        s2_install;
+  logic                        s2_line_read;
   logic                        act_tw_valid;
-  logic        [SET_W_MAX-1:0] act_tw_set;
-  logic        [    WAY_W-1:0] act_tw_way;
-  tag_entry_t                  act_tw_entry;
-  logic                        act_chq_valid;
-  chq_t                        act_chq;
-  logic        [          1:0] act_farq_valid;
-  farq_t       [          1:0] act_farq;
-  logic                        act_rowwr_valid;
-  rowwr_t                      act_rowwr;
-  logic                        act_evict_valid;
-  evict_t                      act_evict;
-  logic                        act_errrsp_valid;
-  errrsp_t                     act_errrsp;
-  logic                        act_drop_valid;
-  logic        [  WSLOT_W-1:0] act_drop_wslot;
-  logic                        act_touch_valid;
-  logic        [     SB_W-1:0] act_touch_sb;
-  logic                        act_alloc_valid;
-  mt_alloc_t                   act_alloc;
-  logic                        act_victim_valid;
-  mt_alloc_t                   act_victim;
-  logic                        act_merge_valid;
-  logic        [     MT_W-1:0] act_merge_id;
-  logic        [  SECTORS-1:0] act_merge_mask;
-  logic                        act_join_valid;
-  logic        [     MT_W-1:0] act_join_id;
-  wait_word_t                  act_join_word;
-  logic                        act_tw_own;
-  logic                        act_tw_own_next;
-  logic        [ NUM_WAYS-1:0] act_tw_way_next;
-  logic                        act_alloc_next_set;
-  logic                        act_alloc_next_sb;
-  logic                        act_victim_next_set;
-  logic                        act_victim_next_sb;
-  err_event_t                  act_err_event;
-  // the line outcome is used only in a build with DRAM tags
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                        act_line_alloc_valid;
   line_alloc_t                 act_line_alloc;
-  logic                        act_line_keep;
   logic                        act_line_holds;
   logic                        act_line_wr_valid;
   line_state_t                 act_line_wr_state;
   logic                        act_line_use;
   logic                        act_line_lost;
   logic        [SET_W_MAX-1:0] act_line_set;
-  /* verilator lint_on UNUSEDSIGNAL */
 
-  // Maintenance keeps a line entry only while it holds none, so walk fills
-  // cannot take the tag cache from the host. A walk lookup short of a line
-  // entry still waits at most for the fill that maintenance holds.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) maint_line_held_r <= 1'b0;
-    else maint_line_held_r <= DRAM_TAGS && (i_line_maint_flag != '0);
-  end
-
-  always_comb begin
-    kept_used      = e_kept;
-    kept_used.line = e_kept.line && !maint_line_held_r;
-  end
-
-  bdz_tag_action #(
+  bdz_tag_outcome #(
       .NUM_SETS      (NUM_SETS),
       .TAG_CACHE_SETS(TAG_CACHE_SETS),
       .SLICE_ID      (SLICE_ID)
-  ) u_action (
+  ) u_outcome (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
+      .i_cfg             (i_cfg),
       .i_valid           (s2_valid_r),
       .i_lk              (s2_r),
       .i_view            (view),
@@ -692,210 +588,82 @@ module bdz_tag_pipe
       .i_hit_vec         (hit_vec),
       .i_en              (s2_en_r),
       .i_tag             (s2_tag),
+      .i_plru_word       (plru_word),
       .i_plru_bits       (plru_bits),
       .i_touched         (touched),
       .i_retry_match     (retry_match_all),
-      .i_evict_ok        (e_evict_ok),
-      .i_evict_spare     (e_evict_spare),
-      .i_rowwr_ok        (e_rowwr_ok),
-      .i_cfg             (i_cfg),
+      .i_early_hit       (early_hit),
+      .i_early_chq       (early_chq),
       .i_way_alloc_en    (i_way_alloc_en),
-      .i_farq_pf_space   (i_farq_pf_space),
+      .i_next_sb         (s1_r.sb),
+      .i_next_set        (s1_r.set),
       .i_own_hit         (i_own_hit),
       .i_own_id          (i_own_id),
       .i_owned_ways      (i_owned_ways),
       .i_sel             (i_sel),
       .i_free_ok         (i_free_ok),
       .i_free_id         (i_free_id),
-      .i_node_ok         (i_node_ok),
       .i_free_three      (i_free_three),
+      .i_node_ok         (i_node_ok),
       .i_node_spare      (i_node_spare),
-      .i_kept            (kept_used),
-      .o_wait_for        (act_wait_for),
-      .o_alloc_valid     (act_alloc_valid),
-      .o_alloc           (act_alloc),
-      .o_victim_valid    (act_victim_valid),
-      .o_victim          (act_victim),
-      .o_merge_valid     (act_merge_valid),
-      .o_merge_id        (act_merge_id),
-      .o_merge_mask      (act_merge_mask),
-      .o_join_valid      (act_join_valid),
-      .o_join_id         (act_join_id),
-      .o_join_word       (act_join_word),
+      .o_alloc_valid     (o_alloc_valid),
+      .o_alloc           (o_alloc),
+      .o_victim_valid    (o_victim_valid),
+      .o_victim          (o_victim),
+      .o_alloc_s2_set    (o_alloc_s2_set),
+      .o_alloc_s2_sb     (o_alloc_s2_sb),
+      .o_victim_s2_set   (o_victim_s2_set),
+      .o_victim_s2_sb    (o_victim_s2_sb),
+      .o_merge_valid     (o_merge_valid),
+      .o_merge_id        (o_merge_id),
+      .o_merge_mask      (o_merge_mask),
+      .o_join_valid      (o_join_valid),
+      .o_join_id         (o_join_id),
+      .o_join_word       (o_join_word),
+      .o_pop_valid       (o_pop_valid),
+      .o_pop_id          (o_pop_id),
+      .o_pop_maint       (o_pop_maint),
+      .o_retire_valid    (o_retire_valid),
+      .o_retire_squash   (o_retire_squash),
+      .o_retire_turn     (o_retire_turn),
+      .o_retire_id       (o_retire_id),
+      .o_fix_done_valid  (o_fix_done_valid),
+      .o_fix_done_id     (o_fix_done_id),
       .i_line_match      (line_match),
       .i_line_state      (line_state),
       .i_line_holds      (line_holds),
       .i_line_op         (s2_slot_r.op),
+      .i_line_plru       (s2_slot_r.plru),
+      .i_line_maint_flag (i_line_maint_flag),
       .i_line_own_hit    (i_line_own_hit),
       .i_line_own_id     (i_line_own_id),
       .i_line_own_rearm  (i_line_own_rearm),
       .i_line_free_ok    (i_line_free_ok),
       .i_line_free_id    (i_line_free_id),
       .i_line_free_two   (i_line_free_two),
+      .o_install         (s2_install),
+      .o_line_read       (s2_line_read),
+      .o_s2_tag_wr_valid (act_tw_valid),
       .o_line_alloc_valid(act_line_alloc_valid),
       .o_line_alloc      (act_line_alloc),
-      .o_line_keep       (act_line_keep),
       .o_line_holds      (act_line_holds),
       .o_line_wr_valid   (act_line_wr_valid),
       .o_line_wr_state   (act_line_wr_state),
       .o_line_use        (act_line_use),
       .o_line_lost       (act_line_lost),
       .o_line_set        (act_line_set),
-      .i_next_tag        (stored_tag(s1_r.sb, s1_r.set)),
-      .o_tag_wr_own      (act_tw_own),
-      .o_tag_wr_own_next (act_tw_own_next),
-      .o_tag_wr_way_next (act_tw_way_next),
-      .i_next_sb         (s1_r.sb),
-      .i_next_set        (s1_r.set),
-      .o_alloc_next_set  (act_alloc_next_set),
-      .o_alloc_next_sb   (act_alloc_next_sb),
-      .o_victim_next_set (act_victim_next_set),
-      .o_victim_next_sb  (act_victim_next_sb),
       .i_pf_cand_valid   (i_pf_cand_valid),
       .i_pf_cand_sector  (i_pf_cand_sector),
       .i_pf_allow        (i_pf_allow),
-      .i_pf_slot_ok      (e_pf_slot_ok),
+      .i_farq_pf_space   (i_farq_pf_space),
+      .i_probe_hit       (i_probe_hit),
       .o_pf_access       (o_pf_access),
       .o_pf_ok           (o_pf_ok),
       .o_pf_issue        (o_pf_issue),
-      .o_tag_wr_valid    (act_tw_valid),
-      .o_tag_wr_set      (act_tw_set),
-      .o_tag_wr_way      (act_tw_way),
-      .o_tag_wr_entry    (act_tw_entry),
-      .o_plru_hit        (plru_hit),
-      .o_plru_way        (plru_way),
-      .o_chq_valid       (act_chq_valid),
-      .o_chq             (act_chq),
-      .o_farq_valid      (act_farq_valid),
-      .o_farq            (act_farq),
-      .o_rowwr_valid     (act_rowwr_valid),
-      .o_rowwr           (act_rowwr),
-      .o_evict_valid     (act_evict_valid),
-      .o_evict           (act_evict),
-      .o_errrsp_valid    (act_errrsp_valid),
-      .o_errrsp          (act_errrsp),
-      .o_drop_valid      (act_drop_valid),
-      .o_drop_wslot      (act_drop_wslot),
-      .o_touch_upd_valid (act_touch_valid),
-      .o_touch_upd_sb    (act_touch_sb),
-      .o_cancel          (cancel),
-      .o_is_req          (is_req),
-      .o_ch              (ch),
-      .o_used_chq        (used_chq),
-      .o_used_farq       (used_farq),
-      .o_wdone           (wdone),
-      .o_wdone_err       (wdone_err),
-      .o_rd_hit          (rd_hit),
-      .o_ev_lookup       (ev_lookup),
-      .o_ev_hit          (ev_hit),
-      .o_ev_miss         (ev_miss),
-      .o_ev_alloc        (ev_alloc),
-      .o_ev_evict        (ev_evict),
-      .o_err_event       (act_err_event)
-  );
-
-  // pseudo-LRU word with this lookup's touch
-  logic                   act_plru_we;
-  logic [PLRU_WORD_W-1:0] act_plru_data;
-
-  // An install writes the block's bits in place of a touch.
-  logic                   s2_install;
-  logic                   s2_line_read;
-
-  assign s2_install   = DRAM_TAGS && (s2_r.kind == LK_LINE) && (s2_slot_r.op == LOP_INSTALL);
-  assign s2_line_read = DRAM_TAGS && (s2_r.kind == LK_LINE) && (s2_slot_r.op == LOP_READ);
-
-  always_comb begin
-    act_plru_we = s2_valid_r && (plru_hit || s2_install);
-    act_plru_data = plru_word;
-    act_plru_data[PLRU_W*s2_r.set[3:0]+:PLRU_W] = s2_install ? s2_slot_r.plru :
-        plru_touch(plru_bits, plru_way);
-  end
-
-  slice_event_t act_event;
-
-  always_comb begin
-    act_event        = '0;
-    act_event.lookup = ev_lookup;
-    act_event.hit    = s2_valid_r && ev_hit;
-    act_event.miss   = s2_valid_r && ev_miss;
-    act_event.alloc  = s2_valid_r && ev_alloc;
-    act_event.evict  = s2_valid_r && ev_evict;
-    if (DRAM_TAGS) begin
-      act_event.line_hit  = s2_valid_r && (s2_r.kind == LK_REQ) && !cancel && act_line_holds;
-      act_event.line_miss = s2_valid_r && act_line_alloc_valid && !act_line_alloc.next;
-      act_event.line_wb   = s2_valid_r && s2_line_read && !act_line_lost;
-      act_event.line_next = s2_valid_r && act_line_alloc_valid && act_line_alloc.next;
-    end
-  end
-
-  // ===========================================================================
-  // S3 effects
-  // ===========================================================================
-
-  bdz_tag_effect #(
-      .NUM_SETS      (NUM_SETS),
-      .TAG_CACHE_SETS(TAG_CACHE_SETS)
-  ) u_effect (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_valid           (s2_valid_r),
-      .i_lk              (s2_r),
-      .i_cancel          (cancel),
-      .i_wait_for        (act_wait_for),
-      .i_keep            (act_line_keep),
-      .i_is_req          (is_req),
-      .i_ch              (ch),
-      .i_used_chq        (used_chq),
-      .i_used_farq       (used_farq),
-      .i_wdone           (wdone),
-      .i_wdone_err       (wdone_err),
-      .i_rd_hit          (early_hit),
-      .i_rd_hit_chq      (early_chq),
-      .i_tag_wr_valid    (act_tw_valid),
-      .i_tag_wr_set      (act_tw_set),
-      .i_tag_wr_way      (act_tw_way),
-      .i_tag_wr_entry    (act_tw_entry),
-      .i_tag_wr_own      (act_tw_own),
-      .i_tag_wr_own_next (act_tw_own_next),
-      .i_tag_wr_way_next (act_tw_way_next),
-      .i_same_set_next   (key(s2_r.set) == key(s1_r.set)),
-      .i_plru_we         (act_plru_we),
-      .i_plru_addr       (plru_addr(s2_r.set)),
-      .i_plru_data       (act_plru_data),
-      .i_chq_valid       (act_chq_valid),
-      .i_chq             (act_chq),
-      .i_farq_valid      (act_farq_valid),
-      .i_farq            (act_farq),
-      .i_rowwr_valid     (act_rowwr_valid),
-      .i_rowwr           (act_rowwr),
-      .i_evict_valid     (act_evict_valid),
-      .i_evict           (act_evict),
-      .i_errrsp_valid    (act_errrsp_valid),
-      .i_errrsp          (act_errrsp),
-      .i_drop_valid      (act_drop_valid),
-      .i_drop_wslot      (act_drop_wslot),
-      .i_touch_upd_valid (act_touch_valid),
-      .i_touch_upd_sb    (act_touch_sb),
-      .i_alloc_valid     (act_alloc_valid),
-      .i_alloc           (act_alloc),
-      .i_victim_valid    (act_victim_valid),
-      .i_victim          (act_victim),
-      .i_alloc_next_set  (act_alloc_next_set),
-      .i_alloc_next_sb   (act_alloc_next_sb),
-      .i_victim_next_set (act_victim_next_set),
-      .i_victim_next_sb  (act_victim_next_sb),
-      .i_merge_valid     (act_merge_valid),
-      .i_merge_id        (act_merge_id),
-      .i_merge_mask      (act_merge_mask),
-      .i_join_valid      (act_join_valid),
-      .i_join_id         (act_join_id),
-      .i_join_word       (act_join_word),
-      .i_event           (act_event),
-      .i_err_event       (act_err_event),
+      .o_pf_drop_valid   (o_pf_drop_valid),
+      .o_pf_drop         (o_pf_drop),
       .o_valid           (e_valid),
       .o_lk              (e_lk),
-      .o_cancel          (e_cancel),
       .o_tag_wr_valid    (e_tw_valid),
       .o_tag_wr_set      (e_tw_set),
       .o_tag_wr_way      (e_tw_way),
@@ -909,47 +677,15 @@ module bdz_tag_pipe
       .o_plru_data       (e_plru_data),
       .o_touch_upd_valid (e_touch_valid),
       .o_touch_upd_sb    (e_touch_sb),
-      .o_alloc_valid     (e_alloc_valid),
-      .o_alloc           (e_alloc),
-      .o_victim_valid    (e_victim_valid),
-      .o_victim          (e_victim),
-      .o_alloc_s2_set    (o_alloc_s2_set),
-      .o_alloc_s2_sb     (o_alloc_s2_sb),
-      .o_victim_s2_set   (o_victim_s2_set),
-      .o_victim_s2_sb    (o_victim_s2_sb),
-      .o_merge_valid     (e_merge_valid),
-      .o_merge_id        (e_merge_id),
-      .o_merge_mask      (e_merge_mask),
-      .o_join_valid      (o_join_valid),
-      .o_join_id         (o_join_id),
-      .o_join_word       (o_join_word),
-      .o_pop_valid       (e_pop_valid),
-      .o_pop_id          (e_pop_id),
-      .o_pop_maint       (o_pop_maint),
-      .o_retire_valid    (o_retire_valid),
-      .o_retire_squash   (o_retire_squash),
-      .o_retire_turn     (o_retire_turn),
-      .o_retire_id       (o_retire_id),
-      .o_fix_done_valid  (e_fix_done_valid),
-      .o_fix_done_id     (e_fix_done_id),
       .o_retry_push      (e_retry_push),
       .o_retry_retire    (e_retry_retire),
       .o_retry_retire_pop(e_retry_retire_pop),
       .o_park_push       (e_park_push),
       .o_park_retire     (e_park_retire),
-      .o_evict_ok        (e_evict_ok),
-      .o_evict_spare     (e_evict_spare),
-      .o_kept            (e_kept),
-      .o_rowwr_ok        (e_rowwr_ok),
-      .o_pf_slot_ok      (e_pf_slot_ok),
       .o_chq_valid       (o_chq_valid),
       .o_chq             (o_chq),
       .o_farq_valid      (o_farq_valid),
       .o_farq            (o_farq),
-      .i_farq_pf_space   (i_farq_pf_space),
-      .i_probe_hit       (i_probe_hit),
-      .o_pf_drop_valid   (o_pf_drop_valid),
-      .o_pf_drop         (o_pf_drop),
       .o_rowwr_valid     (o_rowwr_valid),
       .o_rowwr           (o_rowwr),
       .o_evict_valid     (o_evict_valid),
@@ -968,18 +704,7 @@ module bdz_tag_pipe
       .o_err_event       (o_err_event)
   );
 
-  assign o_alloc_valid     = e_alloc_valid;
-  assign o_alloc           = e_alloc;
-  assign o_victim_valid    = e_victim_valid;
-  assign o_victim          = e_victim;
-  assign o_merge_valid     = e_merge_valid;
-  assign o_merge_id        = e_merge_id;
-  assign o_merge_mask      = e_merge_mask;
-  assign o_pop_valid       = e_pop_valid;
-  assign o_pop_id          = e_pop_id;
   assign o_pop_node        = e_lk.node;
-  assign o_fix_done_valid  = e_fix_done_valid;
-  assign o_fix_done_id     = e_fix_done_id;
   assign o_touch_upd_valid = e_touch_valid;
   assign o_touch_upd_sb    = e_touch_sb;
 
@@ -996,222 +721,73 @@ module bdz_tag_pipe
   assign o_line_rd_take  = line_rd_take;
   assign o_probe_ready   = probe_take;
 
-  if (DRAM_TAGS) begin : g_line
-
-
-    logic [LINE_ID_W-1:0] ret_id;
-
-    assign ret_id     = i_blk_ret.id;
-    assign inst_maint = i_line_maint_flag[ret_id];
-    assign inst_set   = i_line_target[ret_id];
-    assign line_ok    = act_line_holds && !i_line_own_hit;
-    assign rd_maint   = i_line_maint_flag[LINE_ID_W'(i_line_rd_id-MT_W'(LINE_ID0))];
-
-    // home of a set's tag block, as the data side addresses it
-    function automatic near_addr_t home_near(input logic [SET_W_MAX-1:0] set);
-      home_t      home;
-      near_addr_t near;
-      home      = home_of(set, 1'(SLICE_ID), SET_W);
-      near.ch   = home.chan[0];
-      near.bank = home.bank;
-      near.row  = home.row;
-      near.col  = home.col;
-      return near;
-    endfunction
-
-    // Install
-    // An entry in a word that the data side could not correct is written
-    // with two check bits inverted, so its first lookup finds a double error.
-    always_comb begin
-      s0_slot         = '0;
-      s0_slot.op      = s0_line_op;
-      s0_slot.new_set = i_line_rd_new_set;
-      s0_slot.plru    = i_blk_ret.ue[1] ? '0 : i_blk_ret_data[BLOCK_PLRU_LSB+:PLRU_W];
-      s0_slot.dirty   = i_blk_ret.ce;
-      s0_slot.next    = i_line_next_flag[ret_id];
-      for (int w = 0; w < NUM_WAYS; w++) begin
-        inst_word[w] = i_blk_ret_data[BLOCK_ENTRY_STRIDE*w+:RAM_W];
-        if (i_blk_ret.ue[2*w] || i_blk_ret.ue[2*w+1]) begin
-          inst_word[w][DATA_BITS+:CHECK_W] = inst_word[w][DATA_BITS+:CHECK_W] ^ POISON_CHECK;
-        end
-      end
-    end
-
-    // Line state
-    logic        state_wr_valid_r;
-    line_state_t state_wr_r;
-    line_state_t install_state;
-
-    always_comb begin
-      install_state        = '0;
-      install_state.valid  = 1'b1;
-      install_state.dirty  = s2_slot_r.dirty;
-      install_state.next   = s2_slot_r.next;
-      install_state.tag    = line_tag_of(s2_r.set, SET_W, LINE_W);
-      install_state.parity = ^install_state.tag;
-    end
-
-    bdz_tag_line #(
-        .LINES(LINES)
-    ) u_line (
-        .i_clk       (i_clk),
-        .i_rst_n     (i_rst_n),
-        .i_init_valid(init_busy),
-        .i_init_line (init_set[LINE_W-1:0]),
-        .i_rd_valid  (s0_valid),
-        .i_rd_line   (s0_set[LINE_W-1:0]),
-        .i_s1_line   (s1_r.set[LINE_W-1:0]),
-        .i_s1_tag    (line_tag_of(s1_r.set, SET_W, LINE_W)),
-        .i_s2_valid  (s2_valid_r),
-        .i_s2_line   (s2_r.set[LINE_W-1:0]),
-        .i_s2_tag    (line_tag_of(s2_r.set, SET_W, LINE_W)),
-        .o_state     (line_state),
-        .o_holds     (line_holds),
-        .i_wr_valid  (state_wr_valid_r),
-        .i_wr_line   (e_lk.set[LINE_W-1:0]),
-        .i_wr_state  (state_wr_r)
-    );
-
-    // Block read-out
-    // The read slot takes the line as the lookups see it. An entry with a
-    // double error, a gated way and way 3 of a reserved set go out as invalid
-    // entries of the old set.
-    logic [   NUM_WAYS-1:0][BLOCK_ENTRY_MAX-1:0] block_entries;
-    logic [SECTOR_BITS-1:0]                      block;
-
-    assign block = block_pack(block_entries, plru_bits, RAM_W);
-
-    for (genvar w = 0; w < NUM_WAYS; w++) begin : g_block
-      logic [DATA_BITS-1:0] data;
-      logic [  CHECK_W-1:0] check;
-
-      always_comb begin
-        data = {view[w].tag[TAG_W-1:0], view[w].valid, view[w].present, view[w].dirty};
-        if (!s2_en_r[w] || ue[w]) begin
-          data = '0;
-          data[DATA_BITS-1-:LTAG_W] = act_line_set[SET_W-1:LINE_W];
-        end
-      end
-
-      bdz_secded_enc #(
-          .DATA_W(DATA_BITS)
-      ) u_enc (
-          .i_data (data),
-          .o_check(check)
-      );
-
-      assign block_entries[w] = BLOCK_ENTRY_MAX'({check, data});
-    end
-
-    // Effects
-    logic                          alloc_valid_r;
-    line_alloc_t                   alloc_r;
-    logic                          dirty_valid_r;
-    logic        [       MT_W-1:0] dirty_id_r;
-    logic                          rd_done_r;
-    logic                          inst_done_r;
-    logic                          fetch_valid_r;
-    blk_fetch_t                    fetch_r;
-    logic        [SECTOR_BITS-1:0] block_r;
-    logic                          host_alloc_r;
-    logic        [       SB_W-1:0] alloc_sb_r;
-    logic                          use_r;
-    logic                          waste_r;
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        alloc_valid_r    <= 1'b0;
-        state_wr_valid_r <= 1'b0;
-        dirty_valid_r    <= 1'b0;
-        rd_done_r        <= 1'b0;
-        inst_done_r      <= 1'b0;
-        fetch_valid_r    <= 1'b0;
-        host_alloc_r     <= 1'b0;
-        use_r            <= 1'b0;
-        waste_r          <= 1'b0;
-      end else begin
-        alloc_valid_r <= s2_valid_r && act_line_alloc_valid;
-        state_wr_valid_r <= s2_valid_r && (act_line_wr_valid || s2_install);
-        dirty_valid_r <= s2_valid_r && act_tw_valid && i_line_own_hit && (s2_r.kind != LK_LINE);
-        rd_done_r <= s2_valid_r && s2_line_read;
-        inst_done_r <= s2_valid_r && s2_install;
-        fetch_valid_r <= s2_valid_r && s2_line_read;
-        host_alloc_r <= s2_valid_r && (s2_r.kind == LK_REQ) && (act_line_alloc_valid || act_line_use);
-        use_r <= s2_valid_r && act_line_use;
-        waste_r <= s2_valid_r && s2_install && line_state.valid && line_state.next;
-      end
-    end
-
-    always_ff @(posedge i_clk) begin
-      alloc_r <= act_line_alloc;
-      state_wr_r <= s2_install ? install_state : act_line_wr_state;
-      dirty_id_r <= i_line_own_id;
-      fetch_r.id <= LINE_ID_W'(s2_r.rp_entry - MT_W'(LINE_ID0));
-      fetch_r.wb <= !act_line_lost;
-      fetch_r.old_home <= home_near(s2_r.set);
-      fetch_r.new_home <= home_near(s2_slot_r.new_set);
-      block_r <= block;
-      alloc_sb_r <= s2_r.sb;
-    end
-
-    assign o_line_alloc_valid   = alloc_valid_r;
-    assign o_line_alloc         = alloc_r;
-    assign o_line_dirty_valid   = dirty_valid_r;
-    assign o_line_dirty_id      = dirty_id_r;
-    assign o_line_rd_done_valid = rd_done_r;
-    assign o_line_rd_done_id    = e_lk.rp_entry;
-    assign o_line_inst_valid    = inst_done_r;
-    assign o_line_inst_id       = e_lk.rp_entry;
-    assign o_blk_fetch_valid    = fetch_valid_r;
-    assign o_blk_fetch          = fetch_r;
-    assign o_blk_wb_data        = block_r;
-    assign o_ln_alloc_valid     = host_alloc_r;
-    assign o_ln_alloc_sb        = alloc_sb_r;
-    assign o_ln_use             = use_r;
-    assign o_ln_waste           = waste_r;
-    assign o_home_wake_valid    = alloc_valid_r;
-    assign o_home_wake_ch       = fetch_r.old_home.ch;
-
-
-`ifndef SYNTHESIS
-    a_install_line_owned :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) inst_take |-> !$isunknown(inst_set));
-
-    a_fetch_id :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (s2_valid_r && s2_line_read) |-> (s2_r.rp_entry >= MT_W'(LINE_ID0)));
-
-    a_read_slot_line_tag :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (s2_valid_r && s2_line_read && !act_line_lost) |-> (act_line_set == s2_r.set));
-`endif
-  end else begin : g_no_line
-    assign inst_maint           = 1'b0;
-    assign rd_maint             = 1'b0;
-    assign line_holds           = 1'b1;
-    assign inst_set             = '0;
-    assign inst_word            = '0;
-    assign s0_slot              = '0;
-    assign line_state           = '0;
-    assign line_ok              = 1'b1;
-    assign o_line_alloc_valid   = 1'b0;
-    assign o_line_alloc         = '0;
-    assign o_line_dirty_valid   = 1'b0;
-    assign o_line_dirty_id      = '0;
-    assign o_line_rd_done_valid = 1'b0;
-    assign o_line_rd_done_id    = '0;
-    assign o_line_inst_valid    = 1'b0;
-    assign o_line_inst_id       = '0;
-    assign o_blk_fetch_valid    = 1'b0;
-    assign o_blk_fetch          = '0;
-    assign o_blk_wb_data        = '0;
-    assign o_ln_alloc_valid     = 1'b0;
-    assign o_ln_alloc_sb        = '0;
-    assign o_ln_use             = 1'b0;
-    assign o_ln_waste           = 1'b0;
-    assign o_home_wake_valid    = 1'b0;
-    assign o_home_wake_ch       = 1'b0;
-  end
+  bdz_tag_cache #(
+      .NUM_SETS      (NUM_SETS),
+      .TAG_CACHE_SETS(TAG_CACHE_SETS),
+      .SLICE_ID      (SLICE_ID)
+  ) u_cache (
+      .i_clk                 (i_clk),
+      .i_rst_n               (i_rst_n),
+      .i_line_target         (i_line_target),
+      .i_line_next_flag      (i_line_next_flag),
+      .i_line_maint_flag     (i_line_maint_flag),
+      .i_blk_ret             (i_blk_ret),
+      .i_blk_ret_data        (i_blk_ret_data),
+      .i_line_rd_id          (i_line_rd_id),
+      .i_line_rd_new_set     (i_line_rd_new_set),
+      .i_line_own_hit        (i_line_own_hit),
+      .i_line_own_id         (i_line_own_id),
+      .i_line_op             (s0_line_op),
+      .i_init_busy           (init_busy),
+      .i_init_set            (init_set),
+      .i_rd_valid            (s0_valid),
+      .i_rd_set              (s0_set),
+      .i_s1_set              (s1_r.set),
+      .i_s2_valid            (s2_valid_r),
+      .i_s2                  (s2_r),
+      .i_s2_slot             (s2_slot_r),
+      .i_view                (view),
+      .i_ue                  (ue),
+      .i_en                  (s2_en_r),
+      .i_plru_bits           (plru_bits),
+      .i_effect_lk           (e_lk),
+      .i_install             (s2_install),
+      .i_line_read           (s2_line_read),
+      .i_act_tag_wr_valid    (act_tw_valid),
+      .i_act_line_alloc_valid(act_line_alloc_valid),
+      .i_act_line_alloc      (act_line_alloc),
+      .i_act_line_holds      (act_line_holds),
+      .i_act_line_wr_valid   (act_line_wr_valid),
+      .i_act_line_wr_state   (act_line_wr_state),
+      .i_act_line_use        (act_line_use),
+      .i_act_line_lost       (act_line_lost),
+      .i_act_line_set        (act_line_set),
+      .o_slot                (s0_slot),
+      .o_inst_word           (inst_word),
+      .o_inst_set            (inst_set),
+      .o_inst_maint          (inst_maint),
+      .o_rd_maint            (rd_maint),
+      .o_line_state          (line_state),
+      .o_line_holds          (line_holds),
+      .o_line_ok             (line_ok),
+      .o_line_alloc_valid    (o_line_alloc_valid),
+      .o_line_alloc          (o_line_alloc),
+      .o_line_dirty_valid    (o_line_dirty_valid),
+      .o_line_dirty_id       (o_line_dirty_id),
+      .o_line_rd_done_valid  (o_line_rd_done_valid),
+      .o_line_rd_done_id     (o_line_rd_done_id),
+      .o_line_inst_valid     (o_line_inst_valid),
+      .o_line_inst_id        (o_line_inst_id),
+      .o_blk_fetch_valid     (o_blk_fetch_valid),
+      .o_blk_fetch           (o_blk_fetch),
+      .o_blk_wb_data         (o_blk_wb_data),
+      .o_ln_alloc_valid      (o_ln_alloc_valid),
+      .o_ln_alloc_sb         (o_ln_alloc_sb),
+      .o_ln_use              (o_ln_use),
+      .o_ln_waste            (o_ln_waste),
+      .o_home_wake_valid     (o_home_wake_valid),
+      .o_home_wake_ch        (o_home_wake_ch)
+  );
 
   // ===========================================================================
   // Maintenance status
@@ -1232,24 +808,10 @@ module bdz_tag_pipe
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
-  a_early_is_read_hit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) early_hit |-> rd_hit);
-
-  // the compare flags agree with the tracker's own compare of this cycle
-  a_alloc_s2 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      e_alloc_valid |-> (o_alloc_s2_sb == (e_alloc.sb == s2_r.sb))
-                        && (o_alloc_s2_set == (e_alloc.has_way && (e_alloc.set == s2_r.set))));
-
-  a_victim_s2 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      e_victim_valid |-> (o_victim_s2_sb == (e_victim.sb == s2_r.sb))
-                         && (o_victim_s2_set == (e_victim.has_way && (e_victim.set == s2_r.set))));
-
-  a_cancel_no_update :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (e_valid && e_cancel) |-> !(e_alloc_valid || e_victim_valid || e_merge_valid || o_join_valid
-                                  || e_plru_we || o_rowwr_valid || o_evict_valid));
+  if (DRAM_TAGS) begin : g_line_checks
+    a_install_line_owned :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) inst_take |-> !$isunknown(inst_set));
+  end
 `endif
 
 endmodule

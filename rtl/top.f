@@ -28,6 +28,8 @@ rtl/bdz_tag_effect.sv
 rtl/bdz_tag_arb.sv
 rtl/bdz_tag_stage.sv
 rtl/bdz_tag_line.sv
+rtl/bdz_tag_outcome.sv
+rtl/bdz_tag_cache.sv
 rtl/bdz_tag_pipe.sv
 rtl/bdz_onehot_mux.sv
 rtl/bdz_mt_pick.sv
