@@ -58,10 +58,10 @@ Common blocks             many       ``bdz_ram_1p.sv``, ``bdz_ram_1r1w.sv``,
 ========================  =========  ==============================================
 
 Every shared size, type and placement function is in ``bdz_pkg.sv``. A build
-that holds its tags in DRAM adds ``bdz_tag_line.sv`` to the tag pipeline,
-``bdz_mt_line.sv`` to the miss tracker, ``bdz_line_next.sv`` to the slice
-control side and ``bdz_home_init.sv`` and ``bdz_dp_block.sv`` to the data side
-(section 4).
+that holds its tags in DRAM generates the logic of ``bdz_tag_cache.sv`` and
+adds ``bdz_tag_line.sv`` to the tag pipeline, ``bdz_mt_line.sv`` to the miss
+tracker, ``bdz_line_next.sv`` to the slice control side and
+``bdz_home_init.sv`` and ``bdz_dp_block.sv`` to the data side (section 4).
 
 The file lists also carry ``bdz_skid.sv``, a two-entry register slice for a
 valid-ready channel with its own unit test. No unit instantiates it in this
@@ -145,6 +145,32 @@ S2     outcome             action, resources, victim and prefetch choice, all
 S3     effects             tag and pseudo-LRU writes, tracker updates, retry
                            push, commands, credits, completions and events
 =====  ==================  ====================================================
+
+The table below lists the modules of the pipeline. Each one sits directly in
+``bdz_tag_pipe`` unless the last column names its parent.
+
+===================  ==================================================  ===================
+Module               Content                                             Parent
+===================  ==================================================  ===================
+``bdz_tag_pipe``     the stages joined, the pseudo-LRU array, the
+                     tag-cache slot registers and the maintenance
+                     status
+``bdz_tag_ubuf``     way RAMs, update buffer, tag init and tag error
+                     injection
+``bdz_tag_retry``    retry queue and maintenance park
+``bdz_tag_arb``      S0 arbitration and maintenance turns
+``bdz_tag_compare``  S1 tag compare and check
+``bdz_tag_stage``    S1 and S2 stage registers and S2 forwarding
+``bdz_tag_outcome``  S2 outcome and S3 effects, the pseudo-LRU touch
+                     and the events
+``bdz_tag_action``   action, resources, prefetch choice, tag write,      ``bdz_tag_outcome``
+                     line outcome and the compares against S1
+``bdz_tag_command``  commands and tracker updates of the action          ``bdz_tag_action``
+``bdz_tag_effect``   S3 registers and every effect that leaves them      ``bdz_tag_outcome``
+``bdz_tag_cache``    install words, block read-out and line effects of
+                     a build with tags in DRAM (section 4)
+``bdz_tag_line``     line state array                                    ``bdz_tag_cache``
+===================  ==================================================  ===================
 
 2.3.1 Tag read and check
 ~~~~~~~~~~~~~~~~~~~~~~~~
