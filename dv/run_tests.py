@@ -108,16 +108,21 @@ TESTBENCH_LINE = re.compile(r"^\[\s*-?[0-9]+\] ")
 SIMULATOR_ALARM = re.compile(r"error|fatal|assert", re.I)
 
 
-def waived_failure(log, pattern):
-    """Tells whether a failed run failed only as its waiver allows: the run ended
-    with its count of failed checks, every one of them was printed, and each
-    matches the waiver's pattern. A time-out, a crash, a message of the
-    simulator or a check that the pattern does not match is never waived."""
+def waived_failure(log, pattern, code):
+    """Tells whether a failed run failed only as its waiver allows: the run exited
+    with the testbench's failure code 1, its count of failed checks is the last
+    line of the testbench, every one of them was printed, and each matches the
+    waiver's pattern. Only the final reports of bound checkers may follow the
+    count. A time-out, a crash, a message of the simulator or a check that the
+    pattern does not match is never waived."""
     with open(log, errors="replace") as handle:
         text = handle.read()
     lines = [line for line in text.split("\n") if line.strip()]
     counts = CHECK_COUNT.findall(text)
-    if len(counts) != 1 or not lines or not CHECK_COUNT.match(lines[-1]):
+    if code != 1 or len(counts) != 1 or not lines:
+        return False
+    last = max(n for n, line in enumerate(lines) if CHECK_COUNT.match(line))
+    if any(TESTBENCH_LINE.match(line) for line in lines[last + 1:]):
         return False
     checks = FAILED_CHECK.findall(text)
     if int(counts[0]) == 0 or len(checks) != int(counts[0]):
@@ -226,6 +231,7 @@ def run(command, log, limit, cwd=ROOT, env=None):
 
 
 BUILD_TIMES = {}
+EXIT_CODES = {}
 
 
 def build_harness(name, spec, build):
@@ -261,6 +267,7 @@ def run_test(test, harness_ok, build, seed, plusargs=()):
     else:
         command = ["bash", "-c", " ".join(args)]
     code, seconds, cpu = run(command, log, test["timeout"])
+    EXIT_CODES[test["name"]] = code
     passed = code == 0 and contains_pass(log)
     status = "pass" if passed else ("timeout" if code == "timeout" else "fail")
     return test["name"], status, seconds, cpu
@@ -524,7 +531,8 @@ def main():
         if status == "pass":
             passed += 1
             note = "known issue now passes" if name in waived else ""
-        elif status == "fail" and name in waived and waived_failure(log, waived[name]):
+        elif status == "fail" and name in waived and \
+                waived_failure(log, waived[name], EXIT_CODES.get(name)):
             known += 1
             note = "known issue"
         else:

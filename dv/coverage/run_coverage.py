@@ -222,6 +222,7 @@ def run_one(test, key, sim, ready, build_dir, seed, short):
                                        env=dict(os.environ, BDZ_COV_DIR=folder))
     PROCESSOR.append(cpu)
     TEST_CPU[test["name"]] = cpu
+    run_tests.EXIT_CODES[test["name"]] = code
     passed = code == 0 and run_tests.contains_pass(log)
     status = "pass" if passed else ("timeout" if code == "timeout" else "fail")
     return test["name"], status, sorted(glob.glob(os.path.join(folder, "*.dat"))), seconds
@@ -337,7 +338,8 @@ def main():
         note = ""
         if status != "pass":
             known = status == "fail" and name in waived and \
-                run_tests.waived_failure(os.path.join(build_dir, name + ".log"), waived[name])
+                run_tests.waived_failure(os.path.join(build_dir, name + ".log"), waived[name],
+                                         run_tests.EXIT_CODES.get(name))
             note = "known issue" if known else "see " + name + ".log"
             if not known:
                 broken.append(name)
