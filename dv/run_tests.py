@@ -247,6 +247,11 @@ def build_harness(name, spec, build):
     return code == 0 and os.path.exists(os.path.join(folder, "sim"))
 
 
+def cxx_sources(spec):
+    """The C++ files of a harness, which builds of other sizes share."""
+    return tuple(path for path in spec["sources"] if not path.endswith(".sv"))
+
+
 def run_test(test, harness_ok, build, seed, plusargs=()):
     log = os.path.join(build, test["name"] + ".log")
     seed = test.get("seed", seed)
@@ -354,12 +359,15 @@ def save_times(build, results):
                 handle.write(f"{name} {seconds:.1f}\n")
 
 
-def schedule(builds, tests, needs, build_one, run_one, expected, jobs):
+def schedule(builds, tests, needs, build_one, run_one, expected, jobs, shares=None):
     """Runs builds and tests on jobs workers, longest first.
 
     Every build goes first, the one whose tests take longest in front. A test
     whose needs(test) names a build waits for it, and any other test starts at
-    once. Returns the result of each build and of each test, in list order.
+    once. Builds for which shares(key) gives the same name compile the same C++
+    objects: the first of them builds alone and the others start once it is
+    done, so that they take its objects from the compiler cache. Returns the
+    result of each build and of each test, in list order.
     """
     load = {key: sum(expected[t["name"]] for t in tests if needs(t) == key) for key in builds}
     builds = sorted(builds, key=lambda key: (-load[key], str(key)))
@@ -367,24 +375,33 @@ def schedule(builds, tests, needs, build_one, run_one, expected, jobs):
     # A test that the runner could not start or finish counts as failed
     built, results = {}, [(test["name"], "crash", 0.0, 0.0) for test in tests]
     lock = threading.Condition()
+    started, finished = set(), set()
 
     def ready(index):
         key = needs(tests[index])
         return key is None or key in built
 
+    def may_build(key):
+        group = shares(key) if shares else None
+        return group is None or group not in started or group in finished
+
     def worker():
         while True:
             with lock:
                 while True:
-                    if builds:
-                        job = ("build", builds.pop(0))
+                    picked = next((key for key in builds if may_build(key)), None)
+                    if picked is not None:
+                        builds.remove(picked)
+                        if shares:
+                            started.add(shares(picked))
+                        job = ("build", picked)
                         break
                     picked = next((i for i in waiting if ready(i)), None)
                     if picked is not None:
                         waiting.remove(picked)
                         job = ("test", picked)
                         break
-                    if not waiting:
+                    if not waiting and not builds:
                         return
                     lock.wait()
             if job[0] == "build":
@@ -394,6 +411,8 @@ def schedule(builds, tests, needs, build_one, run_one, expected, jobs):
                 finally:
                     with lock:
                         built[job[1]] = ok
+                        if shares:
+                            finished.add(shares(job[1]))
                         lock.notify_all()
             else:
                 with lock:
@@ -480,6 +499,8 @@ def main():
                         help="extra argument of every C++ harness run")
     parser.add_argument("--seeds", default="",
                         help="seeds to run each selected test on, such as 1-25 or 4,9")
+    parser.add_argument("--build-only", action="store_true",
+                        help="build the harnesses of the selected tests and run none")
     options = parser.parse_args()
 
     for name in ("SIM_SV", "SIM_CXX", "SIM_CXX_FLAGS"):
@@ -497,17 +518,23 @@ def main():
     waived = known_issues()
 
     use_compiler_cache(build)
+    if options.build_only:
+        tests = []
     whole = not options.only and not options.plusarg and not options.seeds and \
+        not options.build_only and \
         os.path.abspath(options.manifest) == os.path.join(ROOT, "dv", "tests.list")
     digest = tree_digest() if whole else None
     harness_ok, results = schedule(
         sorted(needed), tests, lambda t: t["args"][0] if t["kind"] == "run" else None,
         lambda name: build_harness(name, harnesses[name], build),
         lambda t, known: run_test(t, known, build, options.seed, options.plusarg),
-        expected_seconds(build, tests), options.jobs)
+        expected_seconds(build, tests), options.jobs,
+        lambda name: cxx_sources(harnesses[name]))
     for name, ok in sorted(harness_ok.items()):
         seconds, cpu = BUILD_TIMES.get(name, (0.0, 0.0))
         print(f"build  {name:32s} {'ok    ' if ok else 'FAILED'} {seconds:7.1f} s {cpu:7.1f} s CPU")
+    if options.build_only:
+        return 0 if all(harness_ok.values()) else 1
     save_times(build, results)
     # Only a whole run of unchanged files stands for the design
     if whole and tree_digest() == digest:

@@ -135,6 +135,18 @@ def make_copy(build, name):
     return copy
 
 
+def warm_cache(build, tests, seed):
+    """Builds the harnesses of the rows' tests once in an unchanged copy. Every
+    copy has the same layout, so the mutated copies then take the harnesses' C++
+    objects from the compiler cache instead of compiling them side by side."""
+    copy = make_copy(build, "warm")
+    command = [sys.executable, os.path.join(copy, "dv", "run_tests.py"), "--build",
+               os.path.join(copy, "test"), "--seed", str(seed), "--jobs", "1", "--build-only",
+               "--only", "^(" + "|".join(re.escape(t) for t in sorted(tests)) + ")$"]
+    code, _, _ = run_tests.run(command, os.path.join(build, "warm.log"), RUNNER_LIMIT, cwd=copy)
+    return code == 0
+
+
 def design_from_make_test(build, tests, seed):
     """Results of the tests in make test's folder beside this one, if that run was
     of the whole list on exactly this tree and seed, else None."""
@@ -145,8 +157,9 @@ def design_from_make_test(build, tests, seed):
     return {test: names.get(results[test], "unreadable") for test in tests}
 
 
-def run_design(build, tests, seed, jobs):
+def run_design(build, tests, seed, jobs, warm):
     """Runs each test once on an unchanged copy. Returns its result per test."""
+    warm.result()
     copy = make_copy(build, "design")
     command = [sys.executable, os.path.join(copy, "dv", "run_tests.py"), "--build",
                os.path.join(copy, "test"), "--seed", str(seed), "--jobs", str(jobs),
@@ -206,7 +219,9 @@ def run_fault(ident, rows, build, seed, table):
     return ident, "survived", False
 
 
-def check_fault(ident, rows, build, seed, table):
+def check_fault(ident, rows, build, seed, table, warm):
+    if rows[0]["test"] in harness_tests():
+        warm.result()
     ident, status, ok = run_fault(ident, rows, build, seed, table)
     if status == "killed" and rows[0]["closure"].startswith("open: "):
         status = "killed, though the row is open"
@@ -240,6 +255,12 @@ def resync(path):
     return 1 if gone else 0
 
 
+def harness_tests():
+    """Names of the tests that run on a C++ harness."""
+    _, tests = run_tests.read_manifest(os.path.join(ROOT, "dv", "tests.list"))
+    return {test["name"] for test in tests if test["kind"] == "run"}
+
+
 def test_limits():
     """Time limit of each test of the list, in seconds."""
     _, tests = run_tests.read_manifest(os.path.join(ROOT, "dv", "tests.list"))
@@ -270,14 +291,18 @@ def main():
     os.environ.setdefault("CCACHE_DIR", os.path.join(os.path.dirname(build), "ccache"))
     limits = test_limits()
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        warm = pool.submit(warm_cache, build, tests, options.seed)
         design = design_from_make_test(build, tests, options.seed)
         if design is None:
-            design_run = pool.submit(run_design, build, tests, options.seed, min(2, jobs))
-        # Longest first: rows with a proof after their test, then by the test's time limit
-        order = sorted(faults, key=lambda i: (faults[i][0]["closure"] != "equivalent",
+            design_run = pool.submit(run_design, build, tests, options.seed, min(2, jobs), warm)
+        # Rows that need no harness first, while the cache is warmed. Then longest
+        # first: rows with a proof after their test, then by the test's time limit.
+        on_harness = harness_tests()
+        order = sorted(faults, key=lambda i: (faults[i][0]["test"] in on_harness,
+                                              faults[i][0]["closure"] != "equivalent",
                                               -limits.get(faults[i][0]["test"], 0)))
         started = {ident: pool.submit(check_fault, ident, faults[ident], build, options.seed,
-                                      options.table) for ident in order}
+                                      options.table, warm) for ident in order}
         runs = [started[ident] for ident in faults]
         if design is None:
             design = design_run.result()
