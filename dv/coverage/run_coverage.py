@@ -156,27 +156,33 @@ def build_specs(tests, harnesses, build_dir, exclusions, jobs):
         command += ["--top-module", spec["top"]]
         command += spec["flags"] + spec["sources"] + [os.path.join(HERE, "bdz_cov_dump.cpp")]
         specs[name] = (name, command, folder)
-    for flist, top in sorted({tuple(t["args"][:2]) for t in tests if t["kind"] == "sv"}):
-        name = os.path.basename(flist)[:-2] + "_" + top
+    for key in sorted({build_key(t) for t in tests if t["kind"] == "sv"}):
+        flist, top, params = key
+        name = "_".join([os.path.basename(flist)[:-2], top] +
+                        [re.sub(r"\W", "_", param[2:]) for param in params])
         # The benches run briefly, and their initial blocks become single functions
         # that take the compiler very long to optimize
         command = ["--binary", "--timing"] + common + ["-f", flist] + cover_files(flist)
-        command += ["--top-module", top, "-MAKEFLAGS", "OPT_FAST=-O0"]
+        command += ["--top-module", top, "-MAKEFLAGS", "OPT_FAST=-O0"] + list(params)
         folder = os.path.join(build_dir, "bench_" + name)
         os.makedirs(folder, exist_ok=True)
-        specs[(flist, top)] = (name, command, folder)
+        specs[key] = (name, command, folder)
     return specs
 
 
 def build_key(test):
-    return test["args"][0] if test["kind"] == "run" else tuple(test["args"][:2])
+    """The harness of a C++ test, or the file list, top and parameters of a bench."""
+    if test["kind"] == "run":
+        return test["args"][0]
+    params = tuple(arg for arg in test["args"][2:] if arg.startswith("-G"))
+    return test["args"][0], test["args"][1], params
 
 
 def build_contents(key, harnesses):
     """A build's top and options, and the set of its files."""
     if isinstance(key, tuple):
-        flist, top = key
-        return ("bench", top), set(listed_files(flist))
+        flist, top, params = key
+        return ("bench", top, params), set(listed_files(flist))
     spec = harnesses[key]
     files = {os.path.relpath(path, ROOT) for path in spec["sources"]}
     return ("harness", spec["top"], spec["flist"], tuple(spec["flags"])), files
@@ -203,18 +209,27 @@ def shared_builds(keys, harnesses):
     return host
 
 
+def run_args(test, short):
+    """The arguments of a test's run besides its seed and coverage file."""
+    if test["kind"] == "sv":
+        # Parameters are set in the build, so only plusargs reach the run
+        args = [arg for arg in test["args"][2:] if not arg.startswith("-G")]
+    else:
+        args = test["args"][1:]
+    return args + short.get(test["name"], [])
+
+
 def run_one(test, key, sim, ready, build_dir, seed, short):
     folder = os.path.join(build_dir, "run", test["name"])
     os.makedirs(folder, exist_ok=True)
     for old in glob.glob(os.path.join(folder, "*.dat")):
         os.remove(old)
-    args = test["args"]
     if test["kind"] == "sv":
         command = [sim, f"+verilator+seed+{seed}", "+verilator+rand+reset+2",
-                   "+verilator+coverage+file+" + os.path.join(folder, "cov.dat")] + args[2:]
+                   "+verilator+coverage+file+" + os.path.join(folder, "cov.dat")]
     else:
-        command = [sim, f"+seed={seed}"] + args[1:]
-    command += short.get(test["name"], [])
+        command = [sim, f"+seed={seed}"]
+    command += run_args(test, short)
     log = os.path.join(build_dir, test["name"] + ".log")
     if not ready.get(key):
         return test["name"], "build", [], 0.0
@@ -301,6 +316,7 @@ def main():
     write_exclusions(exclusions)
 
     # Build, then run
+    same_as = {}
     if options.report_only:
         broken = []
         results = [(t["name"], "pass", sorted(glob.glob(os.path.join(build_dir, "run", t["name"],
@@ -317,20 +333,45 @@ def main():
         def key_of(test):
             return host.get(build_key(test), build_key(test))
 
+        # A test with the build and arguments of an earlier one is the same run
+        # on a shared build, so it runs once and its result stands for both
+        first = {}
+        for test in tests:
+            run = (key_of(test), tuple(run_args(test, short)))
+            if run in first:
+                same_as[test["name"]] = first[run]
+                print(f"same run {test['name']} is {first[run]}")
+            else:
+                first[run] = test["name"]
+        unique = [test for test in tests if test["name"] not in same_as]
+
         # Longest first, by this folder's last run or else by make test's
         timing = build_dir
         if not os.path.exists(os.path.join(build_dir, "times.txt")):
             timing = os.path.join(os.path.dirname(build_dir), "test")
         expected = run_tests.expected_seconds(timing, tests)
         ready, results = run_tests.schedule(
-            sorted(specs, key=str), tests, key_of,
+            sorted(specs, key=str), unique, key_of,
             lambda key: build(specs[key][0], specs[key][1], specs[key][2], build_dir),
             lambda t, known: run_one(t, key_of(t), os.path.join(specs[key_of(t)][2], "sim"),
                                      known, build_dir, options.seed, short),
-            expected, options.jobs)
+            expected, options.jobs,
+            lambda key: None if isinstance(key, tuple) else run_tests.cxx_sources(harnesses[key]))
         broken = [str(key) for key, ok in ready.items() if not ok]
         results = [(result[0], "crash", [], 0.0) if result[1] == "crash" else result
                    for result in results]
+        by_name = {result[0]: result for result in results}
+        results = []
+        for test in tests:
+            name = test["name"]
+            if name in same_as:
+                log = os.path.join(build_dir, same_as[name] + ".log")
+                if os.path.exists(log):
+                    shutil.copy(log, os.path.join(build_dir, name + ".log"))
+                run_tests.EXIT_CODES[name] = run_tests.EXIT_CODES.get(same_as[name])
+                results.append((name,) + by_name[same_as[name]][1:3] + (0.0,))
+            else:
+                results.append(by_name[name])
         run_tests.save_times(build_dir, [(name, status, seconds)
                                          for name, status, _, seconds in results])
     data = []
@@ -346,10 +387,12 @@ def main():
         if not files:
             note += " no coverage data"
             broken.append(name)
+        if name in same_as:
+            note += " same run as " + same_as[name]
         cpu = TEST_CPU.get(name, 0.0)
         print(f"{status.upper():8s} {name:40s} {seconds:7.1f} s {cpu:7.1f} s CPU"
               f"  {len(files)} file(s) {note}")
-        data += files
+        data += [path for path in files if path not in data]
     if not data:
         fail("no coverage data")
 
