@@ -2,13 +2,14 @@
 # Makefile : lint, test, elaboration and protocol-model targets
 # =============================================================================
 
-BUILD   ?= build
-SEED    ?= 1
-ONLY    ?=
-ROWS    ?=
-JOBS    ?= $(shell nproc)
-SEEDS   ?= 1-25
-REGRESS ?= (^|_)rand(_|$$)
+BUILD       ?= build
+SEED        ?= 1
+ONLY        ?=
+ROWS        ?=
+JOBS        ?= $(shell nproc)
+SEEDS       ?= 1-25
+REGRESS     ?= (^|_)rand(_|$$)
+FORMAL_JOBS ?= $(JOBS)
 
 include tools/tools.mk
 include tools/synth.mk
@@ -99,7 +100,7 @@ coverage:
 # =============================================================================
 
 formal:
-	bash dv/formal/run_formal.sh $(BUILD)/formal
+	FORMAL_JOBS=$(FORMAL_JOBS) bash dv/formal/run_formal.sh $(BUILD)/formal
 
 # =============================================================================
 # Protocol models
