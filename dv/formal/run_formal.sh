@@ -60,9 +60,11 @@ run_task() {
   # file share a status database that a task starting with -f may delete
   # under one already running.
   rm -rf "$out/${name}_$task"
-  # 600 s of processor time per process, so a loaded machine stretches a
-  # task without ending it, and an hour of wall time against a hang
-  (ulimit -t 600; timeout 3600 sby -f -j 1 -d "$out/${name}_$task" "$sby_file" "$task") \
+  # 1200 s of processor time per process, so a loaded machine stretches a
+  # task without ending it, and an hour of wall time against a hang. The
+  # 74-cycle bound of the channel scheduler takes about 600 s in its solver
+  # alone, so a lower limit ends it on a slower machine.
+  (ulimit -t 1200; timeout 3600 sby -f -j 1 -d "$out/${name}_$task" "$sby_file" "$task") \
     >"$out/${name}_$task.log" 2>&1
   echo "$((SECONDS - start))" >"$out/${name}_$task.time"
 }
