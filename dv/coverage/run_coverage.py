@@ -315,36 +315,35 @@ def main():
     exclusions = os.path.join(build_dir, "exclusions.vlt")
     write_exclusions(exclusions)
 
+    # Builds and runs share the workers, and each test starts once its build is done
+    specs = build_specs(tests, harnesses, build_dir, exclusions, options.jobs)
+    host = shared_builds(list(specs), harnesses)
+    for key in sorted(host, key=str):
+        print(f"shared   {specs[key][0]} runs on {specs[host[key]][0]}")
+        del specs[key]
+
+    def key_of(test):
+        return host.get(build_key(test), build_key(test))
+
+    # A test with the build and arguments of an earlier one is the same run
+    # on a shared build, so it runs once and its result stands for both
+    first, same_as = {}, {}
+    for test in tests:
+        identity = (key_of(test), tuple(run_args(test, short)))
+        if identity in first:
+            same_as[test["name"]] = first[identity]
+            print(f"same run {test['name']} is {first[identity]}")
+        else:
+            first[identity] = test["name"]
+    unique = [test for test in tests if test["name"] not in same_as]
+
     # Build, then run
-    same_as = {}
     if options.report_only:
         broken = []
-        results = [(t["name"], "pass", sorted(glob.glob(os.path.join(build_dir, "run", t["name"],
-                                                                    "*.dat"))), 0.0)
+        results = [(t["name"], "pass", sorted(glob.glob(os.path.join(
+                       build_dir, "run", same_as.get(t["name"], t["name"]), "*.dat"))), 0.0)
                    for t in tests]
     else:
-        # Builds and runs share the workers, and each test starts once its build is done
-        specs = build_specs(tests, harnesses, build_dir, exclusions, options.jobs)
-        host = shared_builds(list(specs), harnesses)
-        for key in sorted(host, key=str):
-            print(f"shared   {specs[key][0]} runs on {specs[host[key]][0]}")
-            del specs[key]
-
-        def key_of(test):
-            return host.get(build_key(test), build_key(test))
-
-        # A test with the build and arguments of an earlier one is the same run
-        # on a shared build, so it runs once and its result stands for both
-        first = {}
-        for test in tests:
-            run = (key_of(test), tuple(run_args(test, short)))
-            if run in first:
-                same_as[test["name"]] = first[run]
-                print(f"same run {test['name']} is {first[run]}")
-            else:
-                first[run] = test["name"]
-        unique = [test for test in tests if test["name"] not in same_as]
-
         # Longest first, by this folder's last run or else by make test's
         timing = build_dir
         if not os.path.exists(os.path.join(build_dir, "times.txt")):
