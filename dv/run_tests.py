@@ -108,16 +108,21 @@ TESTBENCH_LINE = re.compile(r"^\[\s*-?[0-9]+\] ")
 SIMULATOR_ALARM = re.compile(r"error|fatal|assert", re.I)
 
 
-def waived_failure(log, pattern):
-    """Tells whether a failed run failed only as its waiver allows: the run ended
-    with its count of failed checks, every one of them was printed, and each
-    matches the waiver's pattern. A time-out, a crash, a message of the
-    simulator or a check that the pattern does not match is never waived."""
+def waived_failure(log, pattern, code):
+    """Tells whether a failed run failed only as its waiver allows: the run exited
+    with the testbench's failure code 1, its count of failed checks is the last
+    line of the testbench, every one of them was printed, and each matches the
+    waiver's pattern. Only the final reports of bound checkers may follow the
+    count. A time-out, a crash, a message of the simulator or a check that the
+    pattern does not match is never waived."""
     with open(log, errors="replace") as handle:
         text = handle.read()
     lines = [line for line in text.split("\n") if line.strip()]
     counts = CHECK_COUNT.findall(text)
-    if len(counts) != 1 or not lines or not CHECK_COUNT.match(lines[-1]):
+    if code != 1 or len(counts) != 1 or not lines:
+        return False
+    last = max(n for n, line in enumerate(lines) if CHECK_COUNT.match(line))
+    if any(TESTBENCH_LINE.match(line) for line in lines[last + 1:]):
         return False
     checks = FAILED_CHECK.findall(text)
     if int(counts[0]) == 0 or len(checks) != int(counts[0]):
@@ -226,6 +231,7 @@ def run(command, log, limit, cwd=ROOT, env=None):
 
 
 BUILD_TIMES = {}
+EXIT_CODES = {}
 
 
 def build_harness(name, spec, build):
@@ -239,6 +245,11 @@ def build_harness(name, spec, build):
     code, seconds, cpu = run(command, os.path.join(build, f"build_{name}.log"), 1800)
     BUILD_TIMES[name] = (seconds, cpu)
     return code == 0 and os.path.exists(os.path.join(folder, "sim"))
+
+
+def cxx_sources(spec):
+    """The C++ files of a harness, which builds of other sizes share."""
+    return tuple(path for path in spec["sources"] if not path.endswith(".sv"))
 
 
 def run_test(test, harness_ok, build, seed, plusargs=()):
@@ -261,6 +272,7 @@ def run_test(test, harness_ok, build, seed, plusargs=()):
     else:
         command = ["bash", "-c", " ".join(args)]
     code, seconds, cpu = run(command, log, test["timeout"])
+    EXIT_CODES[test["name"]] = code
     passed = code == 0 and contains_pass(log)
     status = "pass" if passed else ("timeout" if code == "timeout" else "fail")
     return test["name"], status, seconds, cpu
@@ -347,12 +359,15 @@ def save_times(build, results):
                 handle.write(f"{name} {seconds:.1f}\n")
 
 
-def schedule(builds, tests, needs, build_one, run_one, expected, jobs):
+def schedule(builds, tests, needs, build_one, run_one, expected, jobs, shares=None):
     """Runs builds and tests on jobs workers, longest first.
 
     Every build goes first, the one whose tests take longest in front. A test
     whose needs(test) names a build waits for it, and any other test starts at
-    once. Returns the result of each build and of each test, in list order.
+    once. Builds for which shares(key) gives the same name compile the same C++
+    objects: the first of them builds alone and the others start once it is
+    done, so that they take its objects from the compiler cache. Returns the
+    result of each build and of each test, in list order.
     """
     load = {key: sum(expected[t["name"]] for t in tests if needs(t) == key) for key in builds}
     builds = sorted(builds, key=lambda key: (-load[key], str(key)))
@@ -360,24 +375,33 @@ def schedule(builds, tests, needs, build_one, run_one, expected, jobs):
     # A test that the runner could not start or finish counts as failed
     built, results = {}, [(test["name"], "crash", 0.0, 0.0) for test in tests]
     lock = threading.Condition()
+    started, finished = set(), set()
 
     def ready(index):
         key = needs(tests[index])
         return key is None or key in built
 
+    def may_build(key):
+        group = shares(key) if shares else None
+        return group is None or group not in started or group in finished
+
     def worker():
         while True:
             with lock:
                 while True:
-                    if builds:
-                        job = ("build", builds.pop(0))
+                    picked = next((key for key in builds if may_build(key)), None)
+                    if picked is not None:
+                        builds.remove(picked)
+                        if shares:
+                            started.add(shares(picked))
+                        job = ("build", picked)
                         break
                     picked = next((i for i in waiting if ready(i)), None)
                     if picked is not None:
                         waiting.remove(picked)
                         job = ("test", picked)
                         break
-                    if not waiting:
+                    if not waiting and not builds:
                         return
                     lock.wait()
             if job[0] == "build":
@@ -387,6 +411,8 @@ def schedule(builds, tests, needs, build_one, run_one, expected, jobs):
                 finally:
                     with lock:
                         built[job[1]] = ok
+                        if shares:
+                            finished.add(shares(job[1]))
                         lock.notify_all()
             else:
                 with lock:
@@ -473,6 +499,8 @@ def main():
                         help="extra argument of every C++ harness run")
     parser.add_argument("--seeds", default="",
                         help="seeds to run each selected test on, such as 1-25 or 4,9")
+    parser.add_argument("--build-only", action="store_true",
+                        help="build the harnesses of the selected tests and run none")
     options = parser.parse_args()
 
     for name in ("SIM_SV", "SIM_CXX", "SIM_CXX_FLAGS"):
@@ -490,17 +518,23 @@ def main():
     waived = known_issues()
 
     use_compiler_cache(build)
+    if options.build_only:
+        tests = []
     whole = not options.only and not options.plusarg and not options.seeds and \
+        not options.build_only and \
         os.path.abspath(options.manifest) == os.path.join(ROOT, "dv", "tests.list")
     digest = tree_digest() if whole else None
     harness_ok, results = schedule(
         sorted(needed), tests, lambda t: t["args"][0] if t["kind"] == "run" else None,
         lambda name: build_harness(name, harnesses[name], build),
         lambda t, known: run_test(t, known, build, options.seed, options.plusarg),
-        expected_seconds(build, tests), options.jobs)
+        expected_seconds(build, tests), options.jobs,
+        lambda name: cxx_sources(harnesses[name]))
     for name, ok in sorted(harness_ok.items()):
         seconds, cpu = BUILD_TIMES.get(name, (0.0, 0.0))
         print(f"build  {name:32s} {'ok    ' if ok else 'FAILED'} {seconds:7.1f} s {cpu:7.1f} s CPU")
+    if options.build_only:
+        return 0 if all(harness_ok.values()) else 1
     save_times(build, results)
     # Only a whole run of unchanged files stands for the design
     if whole and tree_digest() == digest:
@@ -524,7 +558,8 @@ def main():
         if status == "pass":
             passed += 1
             note = "known issue now passes" if name in waived else ""
-        elif status == "fail" and name in waived and waived_failure(log, waived[name]):
+        elif status == "fail" and name in waived and \
+                waived_failure(log, waived[name], EXIT_CODES.get(name)):
             known += 1
             note = "known issue"
         else:
