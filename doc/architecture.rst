@@ -59,7 +59,7 @@ Common blocks             many       ``bdz_ram_1p.sv``, ``bdz_ram_1r1w.sv``,
 
 Every shared size, type and placement function is in ``bdz_pkg.sv``. A build
 that holds its tags in DRAM generates the logic of ``bdz_tag_cache.sv`` and
-adds ``bdz_tag_line.sv`` to the tag pipeline, ``bdz_mt_line.sv`` to the miss
+adds ``bdz_tag_line.sv`` under it in the tag pipeline, ``bdz_mt_line.sv`` to the miss
 tracker, ``bdz_line_next.sv`` to the slice control side and
 ``bdz_home_init.sv`` and ``bdz_dp_block.sv`` to the data side (section 4).
 
@@ -430,8 +430,10 @@ node. The tracker keeps the following rules for the added stage.
 
 - The pair of free entries offered to S2 is registered and never holds an
   entry that S3 allocates in the same cycle. Its spares are the lowest and the
-  highest free entry outside it, and a count of two or more candidates, made
-  beside the two searches, admits the highest as a second spare. The wait-node check in S2 means
+  highest free data entry that is neither held in the pair or the spares nor
+  taken by this cycle's S3 allocation or victim, and a count of two or more
+  such candidates, made beside the two searches, admits the highest as a
+  second spare. The wait-node check in S2 means
   that a node is still free after the S3 join of the same cycle.
 - An entry is not released at the end of a cycle in which S2 selects it or an
   S3 update names it.
@@ -714,8 +716,8 @@ for ownership, placement and the data side.
 4.2 Line state and line outcome
 -------------------------------
 
-A module beside the pseudo-LRU array (``bdz_tag_line``) holds the state of
-each line: valid, dirty, next, and the line tag of the set that the line
+A module in the tag cache (``bdz_tag_line`` under ``bdz_tag_cache``, beside
+the pseudo-LRU array of ``bdz_tag_pipe``) holds the state of each line: valid, dirty, next, and the line tag of the set that the line
 holds (S - LINE_W bits) with a parity bit. It is read in S0 at the chosen
 line and written from S3, and S1 and S2 take its value with the forwarding
 of the pseudo-LRU word (section 2.3.3). Its write port (``i_wr_valid``,

@@ -1022,7 +1022,9 @@ C24   Far port holding a READY low  that slice's far requests wait, and when its
                                     other slice is not affected. A host port whose requests
                                     wait for the held slice stops sending to both slices
 C25   Miss tracker, wait store or   the slice stops admitting new requests (only those of one
-      queue places full (10.1)      channel when the places of that channel run out), and
+      queue places full (10.1)      channel when the places of that channel run out, though a
+                                    port's later requests wait behind its head whatever their
+                                    channel), and
                                     host lookups in flight that need an entry retry ahead of
                                     new input, in order per superblock. Maintenance lookups
                                     wait for a later turn (8.4). Waiting host requests keep
@@ -1514,7 +1516,8 @@ The bound holds under the assumptions below.
 - The transaction is accepted after initialization, and t_init has passed.
 
 The bound uses the following upper limits of the queues of the design. A design
-with smaller queues meets the same bound.
+with smaller queues meets the same bound. Q_CH and Q_F are limits of the bound,
+not the 16 admission places of each channel and slice given below.
 
 ======  =====  ==============================================================
 Symbol  Value  Queue
@@ -1795,8 +1798,9 @@ T_HIT      Q_PQ x T_SLOT + 3 x T_CH + t_rl + 20                            16211
 
 T_HIT covers the Q_PQ lookup slots of the port queue, a hazard on a write to
 one of the sectors whose B came before the AR handshake and whose WR is
-still queued, the wait for a channel credit, which returns within T_CH + 4
-cycles of being taken, the lookup, the read's own T_CH, the DRAM read latency
+still queued, the wait for a channel credit, which under these conditions
+returns within T_CH + 4 cycles of being taken (the far credit is then never
+short), the lookup, the read's own T_CH, the DRAM read latency
 and the return path. With no far transfer and no host write in the slice, its
 far request queue, miss tracker and wait store do not fill (C24 and C25 of
 section 6.2), so no retry or replay holds the read back. A read hit in a
