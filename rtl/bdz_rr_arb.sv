@@ -16,12 +16,9 @@ module bdz_rr_arb #(
 
   // Requesters at or above the pointer go first. The pointer is kept as a
   // thermometer mask so the split costs one AND.
-  localparam int LEVELS = (N > 1) ? $clog2(N) : 1;
-
   logic [N-1:0] mask_r;
   logic [N-1:0] mask_nxt;
   logic         any_valid;
-  logic [N-1:0] past_winner;
 
   if (N <= 8) begin : g_matrix
     // For a few requesters each one's winners are decoded from the mask, so
@@ -53,17 +50,6 @@ module bdz_rr_arb #(
     end
 
     assign any_valid = |i_req;
-
-    // Positions above the winner: the OR of the one-hot grant below each one
-    logic [LEVELS:0][N-1:0] past;
-
-    assign past[0] = o_grant << 1;
-
-    for (genvar l = 0; l < LEVELS; l++) begin : g_past
-      assign past[l+1] = past[l] | (past[l] << (1 << l));
-    end
-
-    assign past_winner = past[LEVELS];
   end else begin : g_encoders
     logic [    N-1:0] masked_req;
     logic             masked_valid;
@@ -95,26 +81,22 @@ module bdz_rr_arb #(
 
     assign o_grant     = masked_valid ? masked_onehot : plain_onehot;
     assign o_grant_idx = masked_valid ? masked_idx : plain_idx;
-
-    // Positions above the winner are those with a request below them, in the
-    // masked or the plain set. Built from the requests in log2(N) levels
-    // beside the encoders, so the next mask does not wait for the grant.
-    logic [LEVELS:0][N-1:0] masked_below;
-    logic [LEVELS:0][N-1:0] plain_below;
-
-    assign masked_below[0] = masked_req << 1;
-    assign plain_below[0]  = i_req << 1;
-
-    for (genvar l = 0; l < LEVELS; l++) begin : g_below
-      assign masked_below[l+1] = masked_below[l] | (masked_below[l] << (1 << l));
-      assign plain_below[l+1]  = plain_below[l] | (plain_below[l] << (1 << l));
-    end
-
-    assign past_winner = masked_valid ? masked_below[LEVELS] : plain_below[LEVELS];
   end
 
-  // Advance past winner
-  assign mask_nxt = (i_ack && any_valid) ? past_winner : mask_r;
+  // Advance past winner. The new mask is the OR of the one-hot grant below
+  // each position, built in log2(N) levels rather than by compares behind
+  // the grant's encoder.
+  localparam int LEVELS = (N > 1) ? $clog2(N) : 1;
+
+  logic [LEVELS:0][N-1:0] past;
+
+  assign past[0] = o_grant << 1;
+
+  for (genvar l = 0; l < LEVELS; l++) begin : g_past
+    assign past[l+1] = past[l] | (past[l] << (1 << l));
+  end
+
+  assign mask_nxt = (i_ack && any_valid) ? past[LEVELS] : mask_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -142,7 +124,7 @@ module bdz_rr_arb #(
 
   a_mask_past_winner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_ack && any_valid) |-> (past_winner == ({N{1'b1}} << o_grant_idx << 1)));
+      (i_ack && any_valid) |-> (past[LEVELS] == ({N{1'b1}} << o_grant_idx << 1)));
 
   a_idx_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
