@@ -31,5 +31,6 @@ const std::vector<TestEntry>& chan_wake_tests();
 const std::vector<TestEntry>& dt_order_tests();
 const std::vector<TestEntry>& dram_bus_tests();
 const std::vector<TestEntry>& slot_tests();
+const std::vector<TestEntry>& review_tests();
 
 }  // namespace bdz
