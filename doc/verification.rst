@@ -711,6 +711,19 @@ dr35_clean_evict_credits          ports 0 to 3 write eight sectors of each super
                                   the traffic within L x T_SLOT + D x (T_OWN + T_SLOT) +
                                   T_FW cycles of 10.2, for L walk lookups and D dirty
                                   superblocks per slice (8.4)
+dr37_clean_host_retry             default build, far reads after 40 cycles, run by make
+                                  test-dt. Slice 0 holds 3,072 fully dirty superblocks of
+                                  one range, and a range clean covers them while ports 0
+                                  and 1 write, and port 2 reads, new superblocks of 16
+                                  other sets of slice 0 whose ways hold dirty host data,
+                                  so each request is a miss with a dirty victim. Port 3
+                                  reads a resident clean superblock of slice 0 every
+                                  2,000 cycles. Every request must meet the joint bound
+                                  of 10.4, each read hit issued during the clean within
+                                  T_0* + 2 x RB, and at least one miss must evict during
+                                  the clean (DR-37). The test prints the clean's length,
+                                  the longest host wait and the longest gap between host
+                                  completions
 dr19_tag_ue_write_release         double-bit tag injection, a write whose lookup finds it
                                   (BRESP SLVERR, dirty data of the way lost), then a write
                                   and reads of the sector, which must complete. Checks
@@ -1525,6 +1538,18 @@ slot_line_wait_store_full     the owner of the line tag 0 set       a probe writ
                               of section 10.6, the held probe
                               write within T_ADM^ plus 36 cycles.
                               Two lines
+dt15_clean_line_turn          four ports stream 16-beat read hits   the line holds the set of Y, not X's,
+                              over 64 resident superblocks of       before the command, and SL_LINE_MISS
+                              slice 0 on other lines. A range       of slice 0 grows after it (DT-15)
+                              clean covers one fully dirty
+                              superblock X whose line holds the set
+                              of Y, so its only lookup misses the
+                              line. The clean must end within
+                              4 x T_SLOT + 2 x T_CH + t_rl + K_F +
+                              T_OWN* (10.6 and 10.4, no old owner),
+                              and reads of Y and of a third set of
+                              the line, issued once the miss is
+                              counted, within that plus 4 x T_SLOT
 retry_line_short_hit          the four line entries of slice 0      B completes after the first line
                               held by fills that wait on old sets   entry is freed and before the other
                               with far reads of 1,500 and 6,000     three are, with no far read of X
