@@ -711,7 +711,7 @@ dr35_clean_evict_credits          ports 0 to 3 write eight sectors of each super
                                   the traffic within L x T_SLOT + D x (T_OWN + T_SLOT) +
                                   T_FW cycles of 10.2, for L walk lookups and D dirty
                                   superblocks per slice (8.4)
-dr37_clean_host_retry             default build, far reads after 40 cycles, run by make
+dr37_clean_host_retry             default build, far reads of 30 to 40 cycles, run by make
                                   test-dt. Slice 0 holds 3,072 fully dirty superblocks of
                                   one range, and a range clean covers them while ports 0
                                   and 1 write, and port 2 reads, new superblocks of 16

@@ -105,10 +105,10 @@ struct WaitLog {
 // four ways hold dirty host data, so each of them is an allocating miss with
 // a dirty victim that needs a tracker entry and an eviction credit. A range
 // clean of the dirty range then needs the same units for 64 far beats per
-// superblock. Port 3 reads a resident clean superblock of slice 0 once every
-// 2,000 cycles. Every request must complete within the joint bound of
-// section 10.4, which the testbench checks for each one, and each of port 3's
-// read hits within T_0* + 2 x RB.
+// superblock, and far reads take 30 to 40 cycles. Port 3 reads a resident
+// clean superblock of slice 0 once every 2,000 cycles. Every request must
+// complete within the joint bound of section 10.4, which the testbench
+// checks for each one, and each of port 3's read hits within T_0* + 2 x RB.
 int dr37_clean_host_retry(Env& env) {
   if (!begin(env)) return env.finish();
   cache_ctrl(env, true, false, false);
@@ -116,7 +116,7 @@ int dr37_clean_host_retry(Env& env) {
   env.checker().check(env.apb_write(reg::SR_CTRL, SR_OFF), "SR_CTRL write refused");
   for (unsigned port = 0; port < FAR_PORTS; ++port) {
     FarSettings& far = env.far(port).settings();
-    far.latency_min  = 40;
+    far.latency_min  = 30;
     far.latency_max  = 40;
   }
   TagProbe* probe = TagProbe::active;
@@ -262,7 +262,8 @@ int dr37_clean_host_retry(Env& env) {
   }
 
   std::printf("dr37_clean_host_retry: %u fully dirty superblocks, range clean %s after %lld "
-              "cycles, %u slice %u lookups and %u evictions meanwhile, measured by make test\n",
+              "cycles, %u slice %u lookups and %u evictions meanwhile, measured by make "
+              "test-dt\n",
               dirty_full, busy ? "still busy" : "done", static_cast<long long>(clean_cycles),
               looked, CLEAN_SLICE, evicted);
   std::printf("dr37_clean_host_retry: before the clean %llu host requests done, longest wait "
