@@ -58,7 +58,7 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 test:
 	$(PYTHON) dv/run_tests.py --build $(BUILD)/test --seed $(SEED) --jobs $(JOBS) --only "$(ONLY)"
 
-# Longer runs of the builds with tags in DRAM (outside CI)
+# Longer runs, mostly of the builds with tags in DRAM (outside CI)
 test-dt:
 	$(PYTHON) dv/run_tests.py --manifest dv/tests_dt.list --build $(BUILD)/test_dt --seed $(SEED) \
 	    --jobs $(JOBS) --only "$(ONLY)"

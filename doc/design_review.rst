@@ -15,7 +15,8 @@ its budgets. Each finding below is a case that failed under the architecture
 as drawn at the time. Except where the row says otherwise, the fix is now part
 of the architecture and of the specification (interface.rst), and the finding
 is covered by a directed test or a measurement run, named in the last column
-with its result.
+with its result. A case that the test shows does not occur in the design is
+kept with that result.
 
 The findings, their severity, their fixes and their coverage are listed
 below.
@@ -288,6 +289,28 @@ DR-36  An idle channel that has just       target      Specification 11.5 states
        t_rfcab, against the latency                    hint while none is queued), and
        targets and the rule that such a                section 15 counts a refresh issued
        refresh never delays a request.                 before the AR handshake as load.
+DR-37  A host miss at the head of the      bound       None needed: the case does not      dr37_clean_host_retry (make test-
+       retry queue could lose every                    occur. Host misses keep taking      dt): pass on seeds 1 and 2, a clean
+       returned tracker entry and                      returned units between the clean's  of 3,072 dirty superblocks in
+       eviction credit to a long clean                 parks.                              303,915 cycles with 6,112 host
+       that keeps the next unit, and                                                       evictions, longest host wait 1,494
+       admission stays closed while the                                                    cycles against 114,209
+       retry queue holds it (worked from
+       8.4 and 10.1).
+DR-38  Architecture 2.4 named the spares   minor       Wording: the spares leave out the   a_held_free (every held entry is a
+       as the lowest and highest free                  entries held and those that S3      free data entry) in every
+       entry outside the pair, which                   takes in the cycle, and only data   simulation; mt_rand: pass
+       would offer an entry that S3                    entries are free, as the tracker
+       allocates in the same cycle, or a               does.
+       line entry.
+DR-39  C25 said a channel whose places     minor       Wording in C25, 10.1 and 10.5.      wording only; slot_wait_store_full:
+       run out closes admission for that                                                   pass, the probe write waits behind
+       channel only, while 10.1 holds a                                                    the held places
+       port's later requests behind its
+       head. The bound's Q_CH and Q_F
+       read as the 16 places, and T_HIT's
+       credit sentence held only under
+       its own conditions.
 =====  ==================================  ==========  ==================================  ====================================
 
 1.1 Tags in DRAM
@@ -297,7 +320,9 @@ The plan of tags in DRAM behind a tag cache was reviewed before its documents
 were written (DT-1 to DT-6), and the architecture and specification written
 from it were reviewed again by working concrete cases through them (DT-7 to
 DT-11). The change to the order of a line entry's list was reviewed in the
-same way (DT-12 to DT-14). The findings, their fixes and their coverage are
+same way (DT-12 to DT-14), and so were the admission places, the tracker's
+re-timed steps and the tag pipeline's split (DT-15 and DT-16, with DR-37 to
+DR-39 in the table above). The findings, their fixes and their coverage are
 listed below, with the result of each test at seed 1 in the small tag-cache
 build (make test or make test-dt) or the 4 GiB build (make test-dt). A
 failing test is a known issue of the README.
@@ -402,6 +427,17 @@ DT-14  With three sets on a line, a        minor       The tracker states and ch
        that pass is still listed, so the               the install, and a waiter is
        tracker's stated guarantee was                  performed only while no older
        false.                                          waiter of its set is listed.
+DT-15  A maintenance line fill waits for   hang        None needed: the case does not      dt15_clean_line_turn: pass on seeds
+       maintenance turns, and none fall                occur. The install of the clean's   1 and 2, the clean ends in 370 to
+       due after the command's last                    line fill gets its turn.            389 cycles under four ports of read
+       lookup, so under a stream of host                                                   hits at 1.002 lookups per cycle
+       hits the install would never come
+       and the clean never end.
+DT-16  After the tag pipeline was split,   minor       Wording: bdz_tag_line is under      wording only; the line-state probe
+       architecture 1 and 4.2 still                    bdz_tag_cache.                      of every DRAM-tag run binds by
+       placed bdz_tag_line beside the                                                      module and passes
+       pseudo-LRU array of the tag
+       pipeline.
 =====  ==================================  ==========  ==================================  ====================================
 
 2. Budgets rechecked
