@@ -219,8 +219,8 @@ def run_fault(ident, rows, build, seed, table):
     return ident, "survived", False
 
 
-def check_fault(ident, rows, build, seed, table, warm):
-    if rows[0]["test"] in harness_tests():
+def check_fault(ident, rows, build, seed, table, warm, on_harness):
+    if rows[0]["test"] in on_harness:
         warm.result()
     ident, status, ok = run_fault(ident, rows, build, seed, table)
     if status == "killed" and rows[0]["closure"].startswith("open: "):
@@ -302,7 +302,7 @@ def main():
                                               faults[i][0]["closure"] != "equivalent",
                                               -limits.get(faults[i][0]["test"], 0)))
         started = {ident: pool.submit(check_fault, ident, faults[ident], build, options.seed,
-                                      options.table, warm) for ident in order}
+                                      options.table, warm, on_harness) for ident in order}
         runs = [started[ident] for ident in faults]
         if design is None:
             design = design_run.result()
