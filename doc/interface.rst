@@ -2059,6 +2059,8 @@ The channel refreshes as follows.
   would take a bank's debt above P + 1, the channel closes the bank's row and
   refreshes it ahead of any request. No other refresh closes a row, so a bank
   with an open row postpones until the row is closed as section 11.8 allows.
+  After ref_postpone is lowered, debts above the new P + 1 are repaid ahead of
+  requests and may stay above it for the next three ticks.
 - The channel's count of each bank follows the DRAM's debt one cycle ahead,
   with the lag of any command. A held bank keeps postponing until it is
   forced, whether its row is open or closed, and while the hold lasts each
