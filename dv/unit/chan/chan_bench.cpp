@@ -263,8 +263,10 @@ void ChanBench::drive_inputs() {
   hold_before_     = hold_picked_;
   hold_picked_     = hold_now_;
   hold_now_        = rst_n_ ? row_hold_ : 0;
+  held_earlier_    = last_held_;
   if (hold_now_) last_held_ = cycle_;
   dut_->i_wake     = rst_n_ && wake_;
+  wake_earlier_    = last_wake_;
   if (rst_n_ && wake_) last_wake_ = cycle_;
   wake_              = false;
   dut_->i_inj_valid  = rst_n_ && inject_state_ == 1;
@@ -435,6 +437,7 @@ void ChanBench::on_command(const DramPins& pins) {
   }
   const bool column = pins.cmd == DRAM_RD || pins.cmd == DRAM_WR;
   if (observer_ && pins.cmd != DRAM_NOP && !column) observer_->command(pins, 0, cycle_);
+  if (pins.cmd != DRAM_NOP) check_after_prea(pins);
 
   switch (pins.cmd) {
     case DRAM_NOP:
@@ -447,6 +450,7 @@ void ChanBench::on_command(const DramPins& pins) {
       last_activity_ = cycle_;
       return;
     case DRAM_PRE:
+      check_close(pins);
       open_row_[bank]    = -1;
       row_changed_[bank] = cycle_;
       return;
@@ -456,6 +460,7 @@ void ChanBench::on_command(const DramPins& pins) {
       open_row_.fill(-1);
       row_changed_.fill(cycle_);
       last_refresh_ = cycle_;
+      prea_pending_ = cycle_;
       return;
     case DRAM_REFAB:
       ++commands_[3];
@@ -592,6 +597,7 @@ uint64_t ChanBench::serve_column(const DramPins& pins) {
 
   open.issued = cycle_;
   --unissued_;
+  last_wanted_[(bank << 16) | row] = cycle_ - 1;
   const uint64_t waited = static_cast<uint64_t>(cycle_ - open.accepted);
   stats_.max_issue      = std::max(stats_.max_issue, waited);
   check_.check(waited <= bound_for(open),
@@ -762,6 +768,7 @@ void ChanBench::free_wslot(unsigned wslot) {
 void ChanBench::on_accept() {
   presenting_          = false;
   last_activity_       = cycle_;
+  last_accept_         = cycle_;
   const ChanRequest& r = present_;
   Open               open;
   open.id              = next_id_++;
@@ -877,6 +884,8 @@ void ChanBench::abandon_all() {
   rsp_held_     = false;
   inject_state_ = 0;
   open_row_.fill(-1);
+  last_wanted_.clear();
+  prea_pending_ = -1;
   last_column_ = ColumnSeen();
   wslot_busy_.fill(false);
 }
@@ -1048,6 +1057,7 @@ void ChanBench::finish() {
     step();
   }
   for (unsigned i = 0; i < 4; ++i) step();
+  for (unsigned i = 0; i < settings_.timing.t_rp + 64 && prea_pending_ >= 0; ++i) step();
   settle_ticks();
 
   // Requests never finished
@@ -1098,6 +1108,12 @@ void ChanBench::finish() {
                "row-hit event against the lookup-hit mark and the row found %" PRIu64
                " times, first at cycle %" PRId64,
                row_hit_wrong_, row_hit_wrong_first_);
+  check_.check(prea_pending_ < 0, "PREA at cycle %" PRId64 " with no command after it",
+               prea_pending_);
+  check_.check(close_wrong_ == 0,
+               "row closed with none of the reasons of the specification %" PRIu64
+               " times, first at cycle %" PRId64,
+               close_wrong_, close_wrong_first_);
   check_.check(overdue_ == 0,
                "refresh debt above P + 1 = %u %" PRIu64 " times, first at cycle %" PRId64
                ", banks %04x",
@@ -1127,6 +1143,14 @@ void ChanBench::print_summary(const char* label) const {
   std::printf("%s: postpone events %" PRIu64 " for %" PRIu64 " to %" PRIu64
               " owing ticks, lowest debt %d\n",
               label, events_[5], postpone_low_, postpone_high_, debt_lowest_);
+  std::printf("%s: row closes %" PRIu64 " idle, %" PRIu64 " conflict, %" PRIu64
+              " forced refresh, %" PRIu64 " PREA; without a reason %" PRIu64 " (%" PRIu64
+              " arriving, %" PRIu64 " wanted, %" PRIu64 " early, %" PRIu64 " held, %" PRIu64
+              " after i_wake, %" PRIu64 " no row, %" PRIu64 " PREA)\n",
+              label, closes_[CLOSE_IDLE], closes_[CLOSE_CONFLICT], closes_[CLOSE_FORCED],
+              closes_[CLOSE_PREA], close_wrong_, close_faults_[FAULT_ARRIVING],
+              close_faults_[FAULT_WANTED], close_faults_[FAULT_EARLY], close_faults_[FAULT_HELD],
+              close_faults_[FAULT_WAKE], close_faults_[FAULT_NO_ROW], close_faults_[FAULT_PREA]);
   std::printf("%s: failed checks in this bench: %" PRIu64 "\n", label,
               check_.failed() - failed_at_start_);
 }

@@ -32,6 +32,7 @@ constexpr unsigned RSP_PIPE     = 4;   // read beat capture to o_rsp_valid
 constexpr unsigned REL_LATE     = 4;   // hazard release after its WR
 constexpr unsigned WAKE_EXIT    = 6;   // i_wake to PDX or SRX
 constexpr unsigned TICK_LEAD    = 4;   // channel refresh tick ahead of the DRAM's
+constexpr unsigned WAKE_KEEP    = 8;   // cycles after i_wake with no idle close
 constexpr unsigned SECTOR_WORDS = 8;
 
 struct ChanSettings {
@@ -179,6 +180,19 @@ class ChanBench {
     uint8_t  check[SECTOR_WORDS];
   };
 
+  // Reasons of a row close, and the faults of a close without one
+  enum CloseReason { CLOSE_IDLE, CLOSE_CONFLICT, CLOSE_FORCED, CLOSE_PREA, CLOSE_REASONS };
+  enum CloseFault {
+    FAULT_ARRIVING,
+    FAULT_WANTED,
+    FAULT_EARLY,
+    FAULT_HELD,
+    FAULT_WAKE,
+    FAULT_NO_ROW,
+    FAULT_PREA,
+    CLOSE_FAULTS
+  };
+
   static uint32_t key_of(unsigned bank, unsigned row, unsigned col) {
     return (row << 9) | (bank << 5) | col;
   }
@@ -208,6 +222,9 @@ class ChanBench {
   Sector&  expected_at(uint32_t key);
   void     abandon_all();
   void     apply_settings();
+  void     check_close(const DramPins& pins);
+  void     check_after_prea(const DramPins& pins);
+  void     close_failed(CloseFault fault, const std::string& text);
   DramPins pins_now() const;
 
   std::unique_ptr<VerilatedContext> context_;
@@ -328,6 +345,17 @@ class ChanBench {
     int64_t cycle   = 0;
   };
   ColumnSeen last_column_;
+
+  // Row closes
+  std::unordered_map<uint32_t, int64_t> last_wanted_;  // by bank and row
+  std::array<uint64_t, CLOSE_REASONS>   closes_{};
+  std::array<uint64_t, CLOSE_FAULTS>    close_faults_{};
+  int64_t                               wake_earlier_      = -1;
+  int64_t                               held_earlier_      = -1;
+  int64_t                               last_accept_       = -1;
+  int64_t                               prea_pending_      = -1;
+  uint64_t                              close_wrong_       = 0;
+  int64_t                               close_wrong_first_ = 0;
 
   Stats         stats_;
   ChanObserver* observer_ = nullptr;
