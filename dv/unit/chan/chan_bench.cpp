@@ -134,9 +134,11 @@ void ChanBench::reset(unsigned cycles) {
   rst_n_ = true;
 }
 
-void ChanBench::push(const ChanRequest& request, unsigned lead) {
+// The announcement (i_wake) is driven in the next cycle, lead cycles ahead of
+// the request, unless announce is clear
+void ChanBench::push(const ChanRequest& request, unsigned lead, bool announce) {
   staged_.push_back({request, cycle_ + static_cast<int64_t>(lead)});
-  wake_ = true;
+  if (announce) wake_ = true;
 }
 
 int ChanBench::take_wslot() {

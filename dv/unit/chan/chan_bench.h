@@ -94,7 +94,7 @@ class ChanBench {
 
   // Stimulus
   void reset(unsigned cycles);
-  void push(const ChanRequest& request, unsigned lead = 3);
+  void push(const ChanRequest& request, unsigned lead = 3, bool announce = true);
   int  take_wslot();
   void set_backpressure(Backpressure mode, unsigned percent = 90);
   void set_row_hold(uint16_t banks) { row_hold_ = banks; }

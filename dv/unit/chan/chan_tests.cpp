@@ -1480,6 +1480,216 @@ void chan_row_hit_mark(Context& context) {
   close(*bench, "chan_row_hit_mark");
 }
 
+// A read of an idle open row, taken around the end of the row's idle time.
+// An idle close may be chosen from cycle C - 1 + row_idle on, with C the edge
+// of the row's last column command (the row-close check's reading of
+// specification 11.8), or later where the DRAM timings bind. A read that
+// comes while its row is open, or is announced then and comes within
+// WAKE_KEEP cycles, must find the row open: no PRE or ACT to its bank, and
+// its RD at the first edge that the timings allow.
+void chan_row_idle_arrival(Context& context) {
+  struct Variant {
+    bool     power_down;
+    unsigned row_idle;
+    unsigned t_xp;
+  };
+  const Variant variants[] = {
+      {false, 4, 4},  {false, 32, 4}, {false, 200, 4}, {true, 32, 4},
+      {true, 32, 1},  {true, 200, 4}, {true, 200, 1},
+  };
+  // Wake edge against the first cycle of an idle close, in power-down
+  const int      wake_offsets[] = {-2, -1, 0, 1, 2, 40, 250};
+  const unsigned leads[]        = {3, 4, 5, 6};
+  Checker&       check          = *context.checker;
+
+  unsigned next = 0;
+  for (const Variant& variant : variants) {
+    const unsigned index = next++;
+    if (context.only_run >= 0 && static_cast<unsigned>(context.only_run) != index) continue;
+    ChanSettings settings;
+    settings.pd_enable   = variant.power_down;
+    settings.pd_idle     = 16;
+    settings.sr_enable   = false;
+    settings.row_idle    = variant.row_idle;
+    settings.timing.t_xp = variant.t_xp;
+    auto              bench = context.bench(settings, index + 1);
+    const DramTiming& t     = settings.timing;
+    CommandLog        log;
+    bench->set_observer(&log);
+    char label[64];
+    std::snprintf(label, sizeof label, "chan_row_idle_arrival variant %u", index);
+    std::printf("%s: %s, row_idle %u, t_xp %u\n", label,
+                variant.power_down ? "from power-down" : "powered up", variant.row_idle, t.t_xp);
+    bench->run(t.t_init + 20);
+
+    // Rounds: announcement lead (0 for none) and the read's offset
+    struct Round {
+      unsigned lead;
+      bool     announce;
+      int      offset;
+      bool     write_opener;
+    };
+    std::vector<Round> rounds;
+    if (variant.power_down) {
+      unsigned count = 0;
+      for (unsigned lead : leads)
+        for (int offset : wake_offsets) rounds.push_back({lead, true, offset, count++ % 2 == 0});
+    } else {
+      for (unsigned lead : {0u, 3u, 6u}) {
+        const int last  = lead ? static_cast<int>(lead) + 2 : 3;
+        const int first =
+            std::max(-3, static_cast<int>(lead) + 2 - static_cast<int>(variant.row_idle));
+        for (int offset = first; offset <= last; ++offset)
+          for (bool write_opener : {true, false})
+            rounds.push_back({lead, lead != 0, offset, write_opener});
+      }
+    }
+
+    unsigned judged = 0, kept = 0, late = 0, closed_before = 0, placed = 0, resent = 0;
+    const int64_t settle_span  = variant.power_down ? variant.row_idle + t.t_rfcab + 300 : 0;
+    const int64_t attempt_span = variant.row_idle + (variant.power_down ? 250 : 10) + 150;
+    for (size_t number = 0; number < rounds.size(); ++number) {
+      const Round&   round = rounds[number];
+      const unsigned bank  = number % DRAM_BANKS;
+      const unsigned row   = (37 * number + 11) % DRAM_ROWS;
+      const unsigned col   = number % DRAM_COLUMNS;
+
+      // The opener, and the wait for the read's cycle, clear of refresh ticks.
+      // Once woken, a channel that owes refreshes stays up to pay them, so in
+      // power-down it is first woken by a read of another row and left to
+      // settle. Should the row still idle out before the wake, the opener is
+      // sent again.
+      int64_t  column = -1, expiry = 0, push_at = 0;
+      bool     ready  = false;
+      unsigned tries  = 0;
+      while (tries < 3 && !ready) {
+        ++tries;
+        if (bench->next_refresh_tick() - static_cast<int64_t>(bench->cycle()) <
+            settle_span + attempt_span) {
+          const int64_t resume = bench->next_refresh_tick() + t.t_rfcab + 100;
+          while (static_cast<int64_t>(bench->cycle()) < resume) bench->step();
+        }
+        if (variant.power_down) {
+          const auto settled = [&]() {
+            if (bench->dram().power() != DramPower::POWER_DOWN) return false;
+            for (unsigned other = 0; other < DRAM_BANKS; ++other)
+              if (bench->dram().refresh_debt(other) >= 1) return false;
+            return true;
+          };
+          if (!settled()) {
+            ChanRequest scratch;
+            scratch.bank = bank;
+            scratch.row  = (row + DRAM_ROWS / 2) % DRAM_ROWS;
+            bench->push(scratch, 3);
+            for (int64_t i = 0; i < settle_span && !settled(); ++i) bench->step();
+          }
+        }
+        log.clear();
+        ChanRequest opener;
+        opener.write = round.write_opener;
+        opener.bank  = bank;
+        opener.row   = row;
+        opener.col   = col;
+        bench->fill_random(opener);
+        bench->push(opener, 3);
+        column          = -1;
+        int64_t opened  = -1;
+        for (uint64_t i = 0; i < settings.channel_bound() && column < 0; ++i) {
+          bench->step();
+          for (const auto& event : log.events) {
+            if (event.cmd == DRAM_ACT && event.bank == bank) opened = event.cycle;
+            if ((event.cmd == DRAM_RD || event.cmd == DRAM_WR) && !log.taken.empty() &&
+                event.id == log.taken.front().id)
+              column = event.cycle;
+          }
+        }
+        if (column < 0) break;
+
+        // The read is taken at the first cycle in which an idle close may be
+        // chosen, plus the offset, or announced then in power-down. With a
+        // small row_idle that cycle is set by the DRAM timings.
+        const int64_t recovery = round.write_opener ? t.t_wl + 2 + t.t_wr : t.t_rtp;
+        expiry = std::max<int64_t>(column - 1 + variant.row_idle, column + recovery - 1);
+        if (opened >= 0) expiry = std::max<int64_t>(expiry, opened + t.t_ras - 1);
+        push_at = expiry + round.offset - (variant.power_down ? 0 : round.lead);
+        if (static_cast<int64_t>(bench->cycle()) > push_at) break;
+        while (static_cast<int64_t>(bench->cycle()) < push_at) bench->step();
+        ready = !variant.power_down ||
+                (bench->dram().power() == DramPower::POWER_DOWN && bench->dram().bank_open(bank) &&
+                 bench->dram().open_row(bank) == row);
+      }
+      resent += tries - 1;
+      if (!check.check(ready,
+                       "%s round %zu: opener WR/RD at %" PRId64 ", cycle %" PRId64
+                       " not reached in %s with row %u of bank %u open",
+                       label, number, column, push_at,
+                       variant.power_down ? "power-down" : "time", row, bank))
+        continue;
+      ++placed;
+      ChanRequest read;
+      read.bank       = bank;
+      read.row        = row;
+      read.col        = col;
+      read.lookup_hit = true;
+      bench->push(read, round.lead, round.announce);
+      if (!check.check(bench->drain(settings.channel_bound()), "%s round %zu: read not done",
+                       label, number))
+        break;
+
+      // What the read met
+      const int64_t wake  = round.announce ? push_at : -1;
+      const int64_t taken = log.taken.size() >= 2 ? log.taken[1].cycle : -1;
+      const uint64_t id   = log.taken.size() >= 2 ? log.taken[1].id : 0;
+      int64_t rd = -1, pdx = -1, pre = -1, act = -1;
+      for (const auto& event : log.events) {
+        if (event.cycle <= column) continue;
+        if (event.cmd == DRAM_RD && event.id == id && id != 0) rd = event.cycle;
+        if (event.cmd == DRAM_PDX && pdx < 0 && event.cycle >= push_at) pdx = event.cycle;
+        if (rd >= 0) continue;
+        if (event.cmd == DRAM_PRE && event.bank == bank && pre < 0) pre = event.cycle;
+        if (event.cmd == DRAM_ACT && event.bank == bank && act < 0) act = event.cycle;
+      }
+      if (!check.check(rd >= 0 && taken >= 0, "%s round %zu: no RD for the read", label, number))
+        break;
+      const bool    kept_open = pre < 0 && act < 0;
+      const int64_t arrival   = wake >= 0 ? wake : taken;
+
+      // Powered up, the row idles out before the next round
+      if (!variant.power_down) bench->run(variant.row_idle + 60);
+
+      // The row must stay open for a read that comes, or is announced, while
+      // it is still open or before it may close
+      const bool must_keep = taken - arrival <= static_cast<int64_t>(WAKE_KEEP) &&
+                             (variant.power_down || arrival <= expiry || pre < 0 || pre > arrival);
+      if (!must_keep) {
+        ++closed_before;
+        continue;
+      }
+      ++judged;
+      int64_t earliest = std::max<int64_t>(taken + 1, column + t.t_ccd);
+      if (round.write_opener) earliest = std::max<int64_t>(earliest, column + t.t_wl + 2 + t.t_wtr);
+      if (pdx >= 0) earliest = std::max<int64_t>(earliest, pdx + t.t_xp);
+      const bool on_time = rd == earliest;
+      if (kept_open && on_time) ++kept;
+      if (kept_open && !on_time) ++late;
+      check.check(kept_open && on_time,
+                  "%s round %zu: %s opener at %" PRId64 ", first close choice %" PRId64
+                  ", i_wake %" PRId64 ", read taken %" PRId64 ", PDX %" PRId64 ", PRE %" PRId64
+                  ", ACT %" PRId64 ", RD %" PRId64 ", expected RD %" PRId64 " with the row open",
+                  label, number, round.write_opener ? "WR" : "RD", column, expiry, wake, taken,
+                  pdx, pre, act, rd, earliest);
+    }
+    bench->set_observer(nullptr);
+    close(*bench, label);
+    std::printf("%s: %zu rounds, %u placed, %u openers sent again, %u reads that must find the "
+                "row open, %u did on time, %u late, %u reads after the row closed\n",
+                label, rounds.size(), placed, resent, judged, kept, late, closed_before);
+    check.check(placed == rounds.size() && judged >= rounds.size() / 2,
+                "%s: %u of %zu rounds placed, %u that must find the row open", label, placed,
+                rounds.size(), judged);
+  }
+}
+
 // =============================================================================
 
 struct TestEntry {
@@ -1506,6 +1716,7 @@ const TestEntry TESTS[] = {
     {"chan_wake_refresh", chan_wake_refresh},
     {"chan_idle_open_row", chan_idle_open_row},
     {"chan_row_hit_mark", chan_row_hit_mark},
+    {"chan_row_idle_arrival", chan_row_idle_arrival},
 };
 
 }  // namespace
