@@ -2008,6 +2008,16 @@ Power                  PDE and SRE only with their enable set, after pd_idle or 
                        if that is later. An entry must come once the quiet time passes
                        the threshold by the slack of 6.2, and self-refresh once it does
                        so after the last hold
+Row close              every PRE closes its row for a reason of the interface specification
+                       (section 11.8): a queued request to another row of the bank, a
+                       forced refresh (the channel's count of the bank at P + 1 or more,
+                       6.2), or row_idle cycles with no request queued for the row (6.2).
+                       A request counts for its row from the cycle of its handshake, a
+                       bank held in the cycle of the choice is not closed for idleness,
+                       and while nothing is queued no row is closed for idleness at the
+                       1st to 8th edge after i_wake. The next command after a PREA is
+                       SRE, unless a request, i_wake or a hold came from the cycle of its
+                       choice on
 Refresh ceiling        no bank owes more than P + 1, with P = min(ref_postpone, 8)
 Refresh preconditions  REFPB only to a bank that owes at least one refresh, and REFAB only
                        when no bank owes less than zero and one bank owes at least one, both
@@ -2035,6 +2045,16 @@ channel's count of a bank is therefore the DRAM debt, or the DRAM debt plus
 one for a command within four edges of the next DRAM tick. A refresh there
 may leave a bank at -1 until the tick, and REFAB leaves a bank that owed
 nothing at -1.
+
+A command seen at edge P was chosen in cycle P - 1 from the inputs of that
+cycle. A request is queued for its row from the cycle of its handshake to the
+cycle in which its RD or WR is chosen, and an ACT counts as a request in the
+cycle before it. The row-close check takes the idle time of a row as the
+number of cycles from the last cycle with a request queued for it to the
+cycle of the PRE's choice. It accepts a PRE at edge C + row_idle after the
+row's last column command at C, one cycle earlier than a count of whole
+idle cycles before the choice would allow, because the specification does
+not say whether the cycle of the choice counts.
 
 For CH_POSTPONE each DRAM tick is compared with the five edges that end at
 it. The low count adds one when at every edge a bank owed a refresh, and the
@@ -2111,6 +2131,18 @@ chan_hold_rise_sre            two quiet rounds per variant (power-down off with 
                               cycle in which SRE or PREA would be chosen, or one or two cycles
                               earlier. Neither may come during the hold, and the channel must
                               enter self-refresh after it
+chan_row_idle_arrival         a row opened by a read or a write, then a read of that row taken
+                              around the first cycle in which the row may be closed for
+                              idleness (row_idle after its column command, or later where tRAS,
+                              tRTP or the write recovery binds). Powered up with row_idle 4, 32
+                              and 200, the read comes unannounced or with i_wake 3 or 6 cycles
+                              ahead. From power-down with row_idle 32 and 200 and t_xp of 4 and
+                              1, i_wake comes from 2 cycles before that first cycle to 250
+                              after it, and the read 3 to 6 cycles after i_wake, with no
+                              refresh owed and no tick near. A read that comes, or is
+                              announced, while its row is still open or before the row may
+                              close must find it open, with no PRE or ACT to its bank and its
+                              RD at the first edge that the timings allow
 ============================  ==================================================================
 
 6.4 Scheduling policy
@@ -2169,6 +2201,15 @@ Seeds      Tests  Passed  Notes
 1 to 11    10     10      every test but chan_sched_policy, every seed
 1 to 24    1      1       chan_sched_policy
 =========  =====  ======  ==========================================================
+
+The row-close check and chan_row_idle_arrival were added after the runs of
+the table. They were run with seeds 1 to 4 (ONLY='^(chan_|cov_prea_sre)', 23
+runs per seed) on the current RTL, which fails them in 12 runs with seeds 1
+to 3 and in 11 with seed 4 (chan_idle_refresh passes). Every failure is a row
+closed for idleness by the choice of the cycle in which a request for that
+row was taken, or within 8 cycles of i_wake with nothing queued. No close
+failed for any other reason, and chan_row_idle_arrival had no late RD with
+its row open.
 
 The bench does not check the REFPB rotation order, the rule that REFAB is
 issued only with no request queued, or the five spacings that the DRAM
