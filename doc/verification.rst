@@ -1111,6 +1111,20 @@ slot_wait_store_full              default build, prefetch, power-down and self-r
                                   plus 36 cycles. From the first owner's last R beat
                                   the probe's B must follow within T_SLOT + 100 cycles
                                   (12.2). Three rounds
+ref_postpone_lowered              default build, power-down after 16 idle cycles,
+                                  self-refresh off. Self-refresh and one read per
+                                  channel clear the debts, and every channel sleeps
+                                  through one tick with ref_postpone 8, so every bank
+                                  owes one. REF_CTRL is then written to 0 with no host
+                                  traffic, its PREADY 3, 4, 5 and 6 cycles before the
+                                  next tick. Two more cases lower it to 0 after five
+                                  ticks asleep and to 2 after eight, and read two
+                                  resident sectors per channel right after the write.
+                                  Every debt must stay within -8 and 9, and from the
+                                  fourth tick after the write each tick must leave every
+                                  debt at most the new P + 1 (section 11.5). After the
+                                  write no ACT, RD or WR may go to a bank that owed more
+                                  than P + 1 at each of the four edges before it
 ================================  =========================================================
 
 The protocol-model tests (``model_*``) recreate counterexamples of the protocol
@@ -1639,6 +1653,8 @@ lat_hit_refresh_owed         1       the read hits of section 3 with their lines
                                      the same read before the tick, with nothing owed
 row_hit_counter_lookups      1       SL_ROW_HIT against SL_HIT, read also before the
                                      first lookup, after the homes are written
+ref_postpone_lowered         1       the six cases of ref_postpone lowered shortly
+                                     before a tick (section 3.1)
 ===========================  ======  ==================================================
 
 The pool of rand_small_mixed fits in the cache of a DRAM-tag build, so in
