@@ -520,6 +520,7 @@ const std::vector<TestEntry>& test_list() {
     for (const TestEntry& entry : dram_bus_tests()) list.push_back(entry);
     for (const TestEntry& entry : slot_tests()) list.push_back(entry);
     for (const TestEntry& entry : review_tests()) list.push_back(entry);
+    for (const TestEntry& entry : row_wake_tests()) list.push_back(entry);
     return true;
   }();
   (void)joined;

@@ -32,5 +32,6 @@ const std::vector<TestEntry>& dt_order_tests();
 const std::vector<TestEntry>& dram_bus_tests();
 const std::vector<TestEntry>& slot_tests();
 const std::vector<TestEntry>& review_tests();
+const std::vector<TestEntry>& row_wake_tests();
 
 }  // namespace bdz
