@@ -470,6 +470,14 @@ lat_hit_refresh_owed   top_small    read hits that wake a channel owing refreshe
                                     still postpone, eight to closed banks against
                                     10 + t_rl + t_rcd and eight to open rows against
                                     10 + t_rl (see below)
+row_wake_open_row      top_full     read hits that wake a channel from power-down with
+                                    their row open after 40 to 250 cycles, with and without
+                                    a refresh tick in power-down, against 10 + t_rl with no
+                                    PRE or ACT of the bank (see below)
+row_idle_arrival       top_full     read hits whose AR handshake comes 15 to row_idle + 14
+                                    cycles after the RD that opened their row, at row_idle
+                                    32 and 24, so that the idle time runs out before,
+                                    during and after the read's arrival (see below)
 stream_resident_4port  top_full     four ports reading resident 128 KiB regions in
                                     512-byte bursts, bandwidth against 85% of the four
                                     channels' peak with refresh running
@@ -515,6 +523,34 @@ debts and the clean, a read of X in mid-interval, with nothing owed, gives
 the latency without a tick. The block is taken out again, and a read of X
 after the next tick, with the data and home channels asleep through it and
 owing, may take no longer.
+
+row_wake_open_row turns self-refresh off and sets pd_idle to 16. Eight
+resident superblocks, two per channel on different banks, serve six rounds of
+one read per channel. Each round writes a new sector of each superblock whole
+with AWCACHE 0xF, which leaves its row open, and every channel then powers
+down. The reads follow one at a time, so each is alone in the block. Three rounds keep clear of the refresh ticks and plan 40 to 250
+cycles in power-down. The other three start their writes 120 to 200 cycles
+before a tick and read from 8 cycles after it. Clearing pd_enable does not
+wake a channel, so before each round power-down is turned off and one read per
+channel wakes it until no bank owes a refresh. Each read must find its channel
+in power-down since its PDE with the row open. No PRE or ACT of its bank may
+come before its first beat, which must come within 10 + t_rl cycles of the AR
+handshake (specification, sections 11.8 and 15). A sample is left out when a
+bank of its channel owed more than P refreshes during it, because a forced
+refresh may then come first. At least eight samples with a tick and eight
+without must be kept.
+
+row_idle_arrival turns power-down and self-refresh off. A read of sector 1
+opens the row, and a read of sector 2 of the same superblock follows with its
+AR handshake 15 to row_idle + 14 cycles after the opening RD, at row_idle 32
+and then 24. A PRE of the bank on the pins up to AR + 1 was chosen before the
+slice announced the read, so that read is a closed-bank hit. It must issue one
+ACT of its row and return within 10 + t_rl + t_rcd cycles, plus the part of
+t_rp that a PRE at AR or AR + 1 leaves past the ACT of cycle 6 (architecture,
+section 2.7). Every other read must issue no PRE or ACT of its bank and return
+within 10 + t_rl. Samples are left out by the refresh rules of
+lat_closed_bank_hit and for debts above P. Each setting must keep at least
+four samples of each kind.
 
 rand_features runs 14 random actions per seed and then one of each kind of
 error, a far error phase and a way power cycle. Bursts stay inside their
@@ -1639,6 +1675,10 @@ lat_hit_refresh_owed         1       the read hits of section 3 with their lines
                                      the same read before the tick, with nothing owed
 row_hit_counter_lookups      1       SL_ROW_HIT against SL_HIT, read also before the
                                      first lookup, after the homes are written
+row_wake_open_row            1       the reads of section 3 that wake a channel with
+                                     their row open, lines held in the tag cache
+row_idle_arrival             1       the sweep of section 3 over the row idle time,
+                                     lines held in the tag cache
 ===========================  ======  ==================================================
 
 The pool of rand_small_mixed fits in the cache of a DRAM-tag build, so in
