@@ -53,6 +53,10 @@ module bdz_chan_choice
     input logic              i_idle_close_found,
     input logic [BANK_W-1:0] i_idle_close_bank,
 
+    // request arriving this cycle
+    input logic i_idle_spare,
+    input logic i_refresh_spare,
+
     // command sent from the bypass a cycle ago
     input logic        i_late,
     input chan_issue_t i_late_issue,
@@ -145,8 +149,11 @@ module bdz_chan_choice
   assign pick_prea = awake && row_quiet && quiet_prea;
   assign pick_sre = awake && row_quiet && quiet_sre;
   assign pick_refab = awake && row_quiet && quiet_refab;
-  assign pick_opp_ref = awake && row_quiet && quiet_opp_ref;
-  assign pick_idle_pre = awake && row_quiet && quiet_idle_pre;
+  // A request arriving in this cycle can still hold back an unforced REFPB or
+  // an idle PRE. Its bank comes late from the input, so these two picks are
+  // gated last and the cycle then stays NOP.
+  assign pick_opp_ref = awake && row_quiet && quiet_opp_ref && !i_refresh_spare;
+  assign pick_idle_pre = awake && row_quiet && quiet_idle_pre && !i_idle_spare;
   assign pick_pde = awake && row_quiet && quiet_pde;
   assign pick_pdx       = i_init_done && (power_r == PWR_PD) && i_cke_ok &&
       (i_activity || i_refresh_forced || i_sr_want);

@@ -43,6 +43,11 @@ package bdz_chan_pkg;
   localparam int WAKE_HOLD = 64;
   localparam int WAKE_W = 7;
 
+  // An empty queue closes no row for idleness this long after a wake hint.
+  // An unloaded read reaches its channel four cycles after its first hint.
+  localparam int ROW_WAKE_HOLD = 8;
+  localparam int ROW_WAKE_W = 4;
+
   // ===========================================================================
   // Types
   // ===========================================================================
@@ -181,6 +186,18 @@ package bdz_chan_pkg;
     logic [BANK_W-1:0] index;
     index = '0;
     for (int b = NUM_BANKS - 1; b >= 0; b--) begin
+      if (banks[b]) begin
+        index = BANK_W'(b);
+      end
+    end
+    return index;
+  endfunction
+
+  // highest set bit of a bank vector
+  function automatic logic [BANK_W-1:0] highest_bank(input logic [NUM_BANKS-1:0] banks);
+    logic [BANK_W-1:0] index;
+    index = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
       if (banks[b]) begin
         index = BANK_W'(b);
       end

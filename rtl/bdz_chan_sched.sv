@@ -148,6 +148,7 @@ module bdz_chan_sched
   logic                                       opp_take;
   chan_power_e                                power;
 
+  logic                                       arrival;
   logic                                       accept_write;
   logic          [WBUF_SLOT_W-1:0]            alloc_slot;
   logic                                       col_valid;
@@ -208,7 +209,8 @@ module bdz_chan_sched
   logic                                       rsp_pending;
   logic                                       write_busy;
 
-  assign accept_write = i_req_valid && o_req_ready && i_req.write;
+  assign arrival      = i_req_valid && o_req_ready;
+  assign accept_write = arrival && i_req.write;
 
   bdz_chan_queue #(
       .DEPTH(QUEUE_SLOTS)
@@ -370,12 +372,6 @@ module bdz_chan_sched
     end
   end
 
-  logic              idle_close_found;
-  logic [BANK_W-1:0] idle_close_bank;
-
-  assign idle_close_found = (idle_close != '0);
-  assign idle_close_bank = lowest_bank(idle_close);
-
   assign all_closed = (bank_open == '0);
   assign refresh_forced = (forced != '0);
   assign held_open = ((bank_open & i_row_hold) != '0);
@@ -428,10 +424,68 @@ module bdz_chan_sched
   // an ACT, because REFPB holds every ACT for t_rrd, and while an empty queue
   // expects a request, because REFAB would hold it for t_rfcab and REFPB for
   // t_rfcpb. Column commands and ACTs already rank above unforced refresh in
-  // the choice. The hint counts in its own cycle too, ahead of its flop.
-  // Hints are not followed under traffic, where they come every few cycles
-  // and would leave every refresh to be forced.
-  assign refresh_yield = row_wanted || (queue_empty && (i_wake || wake_held_r));
+  // the choice. The hint counts in its own cycle too, ahead of its flop, and
+  // so does a request that arrives at an empty queue, which then takes the
+  // bypass. Hints are not followed under traffic, where they come every few
+  // cycles and would leave every refresh to be forced.
+  assign refresh_yield = row_wanted || (queue_empty && (arrival || i_wake || wake_held_r));
+
+  // A request for a closed bank is in row_wanted only from the next cycle, so
+  // in its own cycle it holds back the REFPB, which could be to its bank. The
+  // bank comes late from the input, so this gates the pick last.
+  logic refresh_spare;
+
+  assign refresh_spare = arrival && !bank_open[i_req.bank];
+
+  // ===========================================================================
+  // Idle row close
+  // ===========================================================================
+
+  logic [ROW_WAKE_W-1:0] row_wake_left_r;
+  logic                  row_wake_held_r;
+  logic                  idle_hold;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      row_wake_left_r <= '0;
+    end else if (i_wake) begin
+      row_wake_left_r <= ROW_WAKE_W'(ROW_WAKE_HOLD);
+    end else if (row_wake_left_r != '0) begin
+      row_wake_left_r <= row_wake_left_r - ROW_WAKE_W'(1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      row_wake_held_r <= 1'b0;
+    end else begin
+      row_wake_held_r <= i_wake || (row_wake_left_r > ROW_WAKE_W'(1));
+    end
+  end
+
+  // The bank of a hinted request is not known, so an empty queue keeps every
+  // row open through the hold. Queued requests keep their own banks busy.
+  assign idle_hold = queue_empty && (i_wake || row_wake_held_r);
+
+  logic              idle_close_found;
+  logic [BANK_W-1:0] idle_low_bank;
+  logic [BANK_W-1:0] idle_high_bank;
+  logic              idle_single;
+  logic              arrival_low;
+  logic              idle_spare;
+  logic [BANK_W-1:0] idle_close_bank;
+
+  assign idle_close_found = (idle_close != '0) && !idle_hold;
+  assign idle_low_bank    = lowest_bank(idle_close);
+  assign idle_high_bank   = highest_bank(idle_close);
+  assign idle_single      = (idle_low_bank == idle_high_bank);
+
+  // A request keeps its row open from the cycle in which it arrives. When its
+  // bank is the one due to close, the highest bank due closes instead, or
+  // none if there is no other, so no other row waits for the request.
+  assign arrival_low      = arrival && (i_req.bank == idle_low_bank);
+  assign idle_close_bank  = arrival_low ? idle_high_bank : idle_low_bank;
+  assign idle_spare       = arrival_low && idle_single;
 
   // ===========================================================================
   // Empty-queue bypass
@@ -444,17 +498,21 @@ module bdz_chan_sched
   // straight to the pin register, and a request to a closed bank sends its
   // ACT the same way and is queued as usual. The choice below stays NOP in
   // such a cycle, since the window holds only when it has nothing to send.
+  // An unforced refresh always waits for the request.
   assign bypass_window = queue_empty && !late_r && init_done_r && (power == PWR_UP) && nop_ok &&
-      !force_pre_valid && !force_ref_valid && !(opp_ref_valid && !refresh_yield) &&
-      !idle_close_found;
+      !force_pre_valid && !force_ref_valid;
 
   // Bank conditions are formed for every bank ahead of the request's bank,
-  // which arrives late from the input and only selects.
+  // which arrives late from the input and only selects. An idle close gives
+  // way only to a request for its own bank, so the window stays open for
+  // that bank alone when it is the only one due.
+  logic [NUM_BANKS-1:0] bypass_idle_banks;
   logic [NUM_BANKS-1:0] bypass_col_banks;
   logic [NUM_BANKS-1:0] bypass_act_banks;
 
-  assign bypass_col_banks = bank_col_ok & ~forced;
-  assign bypass_act_banks = bank_act_ok & ~forced;
+  assign bypass_idle_banks = !idle_close_found ? '1 : (idle_single ? idle_close : '0);
+  assign bypass_col_banks = bank_col_ok & ~forced & bypass_idle_banks;
+  assign bypass_act_banks = bank_act_ok & ~forced & bypass_idle_banks;
 
   assign bypass_bank_ok = bypass_window && i_req_valid && o_req_ready;
 
@@ -530,6 +588,8 @@ module bdz_chan_sched
       .i_hold_late       (hold_any_r),
       .i_idle_close_found(idle_close_found),
       .i_idle_close_bank (idle_close_bank),
+      .i_idle_spare      (idle_spare),
+      .i_refresh_spare   (refresh_spare),
       .i_late            (late_r),
       .i_late_issue      (late_issue_r),
       .o_issue           (issue),
@@ -720,6 +780,32 @@ module bdz_chan_sched
   a_rsp_handshake :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_rsp_valid && !i_rsp_ready) |=> o_rsp_valid);
+
+  a_arrival_keeps_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (arrival && decoded.pre[i_req.bank]) |-> (bank_busy[i_req.bank] || forced[i_req.bank]));
+
+  a_arrival_not_refreshed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (arrival && decoded.refpb[i_req.bank]) |-> forced[i_req.bank]);
+
+  // cycles since the last wake hint
+  logic [ROW_WAKE_W:0] hint_age_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hint_age_r <= '1;
+    end else if (i_wake) begin
+      hint_age_r <= '0;
+    end else if (hint_age_r != '1) begin
+      hint_age_r <= hint_age_r + (ROW_WAKE_W + 1)'(1);
+    end
+  end
+
+  a_no_idle_close_after_hint :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (queue_empty && (i_wake || (hint_age_r < (ROW_WAKE_W + 1)'(ROW_WAKE_HOLD))) && !decoded.prea)
+      |-> ((decoded.pre & ~forced) == '0));
 `endif
 
 endmodule
