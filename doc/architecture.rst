@@ -586,6 +586,27 @@ has taken the other banks to -1 it refreshes the formerly held bank once per
 tRFCpb until it owes nothing. Under traffic the bank is refreshed whenever
 it has no queued request.
 
+A request holds its row from the cycle in which the channel accepts it. If
+its bank is the lowest one whose row is due to close for idleness, the idle
+precharge of that cycle goes to the highest bank due instead, or is not sent
+when no other bank is due, so the empty-queue path stays open for the
+request's own bank. An unforced refresh also waits in that cycle, for any
+request at an empty queue and otherwise for a request to a closed bank, which
+counts in the queue's demand for activates only from the next cycle. The
+request's bank arrives late from the input port, so these terms only gate the
+last step of the pick, and the empty-queue path selects among bank conditions
+formed ahead of it.
+
+An empty queue closes no row for idleness within 8 cycles of a wake hint.
+Counted from the AR handshake as in section 2.7, the router's hint reaches
+the channel in cycle 1, the hint of the admission in cycle 2 and an unloaded
+read hit in cycle 5, in a DRAM-tag build too when the tag-cache line is
+present. A row whose idle time runs out in power-down, or between the hint
+and the request, is therefore still open for the read. The hint names no
+bank, so every row is kept, and a stream of read hits that all take the
+empty-queue path at most 8 cycles apart keeps the other idle rows open for as
+long as it lasts.
+
 The choice between reads and writes is made a cycle ahead, from the queue as
 it will stand if no column command is issued in the current cycle. In the
 cycle after a column command the choice is therefore one cycle old. No column
@@ -619,7 +640,9 @@ cycles plus tRL. The table below gives the cycle in which each step happens,
 counted from the AR handshake. A hit to a closed bank sends an activate in
 cycle 6 and its read tRCD later, so every later step moves by tRCD (25 cycles
 at the default tRCD of 7), and a channel in power-down wakes on the router's
-hint while the lookup is in the pipeline, so it costs nothing more.
+hint while the lookup is in the pipeline, so it costs nothing more. Rows stay
+open through power-down, and none is closed for idleness between the hint and
+the read (section 2.6).
 
 =====  ======================  ================================================
 Cycle  Unit                    Step

@@ -2126,7 +2126,10 @@ the rules below.
 - A row is closed after row_idle cycles with no request for it, when a
   request to another row of the bank is to be served, when the bank's refresh
   is forced (section 11.5) or by the PREA ahead of self-refresh (section
-  11.6), and at no other time. A row whose superblock has fills outstanding
+  11.6), and at no other time. A request counts for its row from the cycle in
+  which it reaches the channel. While no request is queued, no row is closed
+  for idleness within 8 cycles of the slice announcing a request to the
+  channel (section 11.5). A row whose superblock has fills outstanding
   stays open past row_idle, but not against a conflict. The hold is per bank
   (i_row_hold), so it keeps whichever row of the bank is open. It is also
   raised for pending read-merge-writes and for full-sector writes into new
