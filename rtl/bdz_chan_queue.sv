@@ -33,7 +33,6 @@ module bdz_chan_queue
     input logic [NUM_BANKS-1:0]            i_bank_col_ready,
     input logic [NUM_BANKS-1:0]            i_bank_act_ready,
     input logic [NUM_BANKS-1:0]            i_bank_pre_ready,
-    input logic [NUM_BANKS-1:0]            i_bank_closing,
     input logic                            i_rd_ready,
     input logic                            i_wr_ready,
 
@@ -363,9 +362,8 @@ module bdz_chan_queue
   // commands of this cycle are not seen, which only errs towards an ACT
   // still wanted, except after a PRE of a row that has hits. A conflict PRE
   // leaves a request that wants its row anyway, and the requests of a bank
-  // with a forced PRE wait for its refresh. An idle PRE can meet a new request
-  // for its bank, so a request taken for a bank whose row may close now is
-  // counted as well.
+  // with a forced PRE wait for its refresh. An idle PRE never closes the row
+  // of a request taken in its cycle.
   logic row_wanted_r;
 
   always_ff @(posedge i_clk) begin
@@ -373,7 +371,7 @@ module bdz_chan_queue
       row_wanted_r <= 1'b0;
     end else begin
       row_wanted_r <= (|(valid_r & ~hit_now)) ||
-          (taken && (!new_hit || i_bank_closing[i_req.bank]));
+          (taken && !new_hit);
     end
   end
 

@@ -232,7 +232,6 @@ module bdz_chan_sched
       .i_bank_col_ready(bank_col_ok & ~forced),
       .i_bank_act_ready(bank_act_ok & ~forced),
       .i_bank_pre_ready(bank_pre_ok),
-      .i_bank_closing  (idle_close),
       .i_rd_ready      (rd_ok && credit_ok),
       .i_wr_ready      (wr_ok),
       .i_act_banks     (decoded.act),
