@@ -16,13 +16,11 @@ module bdz_tag_line
     input logic              i_init_valid,
     input logic [LINE_W-1:0] i_init_line,
 
-    // read in the arbitration stage
+    // lookup chosen in the arbitration stage, read in S1
     input logic              i_rd_valid,
     input logic [LINE_W-1:0] i_rd_line,
 
-    // lines and line tags of the lookups in S1 and S2, and what S2 sees
-    input  logic        [        LINE_W-1:0] i_s1_line,
-    input  logic        [LINE_TAG_W_MAX-1:0] i_s1_tag,
+    // line and line tag of the lookup in S2, and what S2 sees
     input  logic                             i_s2_valid,
     input  logic        [        LINE_W-1:0] i_s2_line,
     input  logic        [LINE_TAG_W_MAX-1:0] i_s2_tag,
@@ -64,13 +62,29 @@ module bdz_tag_line
   assign ram_waddr = i_init_valid ? word_of(i_init_line) : word_of(i_wr_line);
   assign ram_wdata = i_init_valid ? '0 : wr_word;
 
+  // The array is read in S1, because the set that S0 chooses comes too late
+  // to drive the address pins of every macro. The address has a register of
+  // its own, loaded only by a lookup, to keep that load off the stage
+  // register's set.
+  logic              rd_valid_r;
+  logic [LINE_W-1:0] rd_line_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) rd_valid_r <= 1'b0;
+    else rd_valid_r <= i_rd_valid;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rd_valid) rd_line_r <= i_rd_line;
+  end
+
   bdz_ram_1r1w #(
       .DEPTH(LINES / PLRU_PACK),
       .WIDTH(STATE_WORD_W)
   ) u_state (
       .i_clk  (i_clk),
-      .i_re   (i_rd_valid),
-      .i_raddr(word_of(i_rd_line)),
+      .i_re   (rd_valid_r),
+      .i_raddr(word_of(rd_line_r)),
       .o_rdata(ram_rdata),
       .i_we   (ram_we),
       .i_waddr(ram_waddr),
@@ -81,42 +95,35 @@ module bdz_tag_line
   // Forwarding
   // ===========================================================================
 
-  // The array is read before the writes of its own cycle, so S1 takes the
-  // last cycle's write and this cycle's write, as for the pseudo-LRU word.
+  // The word reaches S2 without the writes of the read's own cycle and of
+  // S2's cycle, so S2 takes both, as S1 does for the pseudo-LRU word.
   logic                    lastw_valid_r;
   logic [STATE_ADDR_W-1:0] lastw_addr_r;
   logic [STATE_WORD_W-1:0] lastw_data_r;
-  logic [STATE_WORD_W-1:0] s1_word;
-  logic [STATE_WORD_W-1:0] s2_word_r;
+  logic [STATE_WORD_W-1:0] read_word;
   logic [STATE_WORD_W-1:0] s2_word;
 
   always_comb begin
-    s1_word = ram_rdata;
-    if (lastw_valid_r && (lastw_addr_r == word_of(i_s1_line))) s1_word = lastw_data_r;
-    if (i_wr_valid && (word_of(i_wr_line) == word_of(i_s1_line))) s1_word = wr_word;
-    s2_word = s2_word_r;
+    read_word = ram_rdata;
+    if (lastw_valid_r && (lastw_addr_r == word_of(i_s2_line))) read_word = lastw_data_r;
+    s2_word = read_word;
     if (i_wr_valid && (word_of(i_wr_line) == word_of(i_s2_line))) s2_word = wr_word;
   end
 
   assign o_state = s2_word[STATE_W*i_s2_line[PACK_W-1:0]+:STATE_W];
 
-  // The line tag is compared in S1 and registered. S2 compares again only
-  // against a write of its own line in the same cycle, which an install
-  // makes.
+  // The line tag is compared on the word as read, and against a write of the
+  // same line in the same cycle, which an install makes.
   // only the valid bit and the line tag are compared
   /* verilator lint_off UNUSEDSIGNAL */
-  line_state_t s1_state;
+  line_state_t read_state;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        s2_holds_r;
 
-  assign s1_state = s1_word[STATE_W*i_s1_line[PACK_W-1:0]+:STATE_W];
-
-  always_ff @(posedge i_clk) begin
-    s2_holds_r <= s1_state.valid && (s1_state.tag == i_s1_tag);
-  end
+  assign read_state = read_word[STATE_W*i_s2_line[PACK_W-1:0]+:STATE_W];
 
   assign o_holds = (i_wr_valid && (i_wr_line == i_s2_line))
-      ? (i_wr_state.valid && (i_wr_state.tag == i_s2_tag)) : s2_holds_r;
+      ? (i_wr_state.valid && (i_wr_state.tag == i_s2_tag))
+      : (read_state.valid && (read_state.tag == i_s2_tag));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) lastw_valid_r <= 1'b0;
@@ -126,7 +133,6 @@ module bdz_tag_line
   always_ff @(posedge i_clk) begin
     lastw_addr_r <= ram_waddr;
     lastw_data_r <= ram_wdata;
-    s2_word_r    <= s1_word;
     s3_word_r    <= s2_word;
   end
 
@@ -140,10 +146,18 @@ module bdz_tag_line
   a_state_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_valid |-> !$isunknown(i_wr_state));
 
-  // the effects stage writes the line that it read two cycles before
+  // S2 gets the word of its own line, and the effects stage writes the line
+  // that it read two cycles before
+  logic [LINE_W-1:0] s2_read_line_r;
   logic [LINE_W-1:0] s3_line_r;
 
-  always_ff @(posedge i_clk) s3_line_r <= i_s2_line;
+  always_ff @(posedge i_clk) begin
+    s2_read_line_r <= rd_line_r;
+    s3_line_r      <= i_s2_line;
+  end
+
+  a_read_own_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_s2_valid |-> (s2_read_line_r == i_s2_line));
 
   a_write_own_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_valid |-> (i_wr_line == s3_line_r));

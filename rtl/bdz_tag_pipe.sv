@@ -742,7 +742,6 @@ module bdz_tag_pipe
       .i_init_set            (init_set),
       .i_rd_valid            (s0_valid),
       .i_rd_set              (s0_set),
-      .i_s1_set              (s1_r.set),
       .i_s2_valid            (s2_valid_r),
       .i_s2                  (s2_r),
       .i_s2_slot             (s2_slot_r),
