@@ -245,6 +245,8 @@ tag entry, way   S2           S3 tag write of this cycle to the set and way
 pseudo-LRU word  S1           S3 write of this cycle, last cycle's write
                               (register), RAM word
 pseudo-LRU word  S2           S3 write of this cycle, S1 register
+line state       S2           S3 write of this cycle, last cycle's write
+                              (register), RAM word read in S1
 owner and state  S2           tracker answer, which already holds the S3
                               updates of this cycle and of the cycle before
                               (section 2.4)
@@ -718,15 +720,19 @@ for ownership, placement and the data side.
 
 A module in the tag cache (``bdz_tag_line`` under ``bdz_tag_cache``, beside
 the pseudo-LRU array of ``bdz_tag_pipe``) holds the state of each line: valid, dirty, next, and the line tag of the set that the line
-holds (S - LINE_W bits) with a parity bit. It is read in S0 at the chosen
-line and written from S3, and S1 and S2 take its value with the forwarding
-of the pseudo-LRU word (section 2.3.3). Its write port (``i_wr_valid``,
+holds (S - LINE_W bits) with a parity bit. It is read in S1 at the line of
+the lookup in the stage register and written from S3. S2 takes the S3 write
+of its own cycle and the write of the cycle before (a register) over the word
+read, as S1 does for the pseudo-LRU word (section 2.3.3). The array is read a
+stage later than the way RAMs because the set that S0 chooses arrives late in
+the cycle, and the address pins of the array's macros would add to its load.
+Its write port (``i_wr_valid``,
 ``i_wr_line``, ``i_wr_state`` of type ``line_state_t``) is the one that the
 testbench mirrors. Every S3 tag write other than an install sets dirty. A
 pseudo-LRU change alone does not.
 
-S1 compares the line tag of the line state with set[S-1:LINE_W], and S2
-decides the line outcome. The line holds the set of the lookup when it is
+S2 compares the line tag of the line state with set[S-1:LINE_W] and decides
+the line outcome. The line holds the set of the lookup when it is
 valid and the line tags are equal. The copies of the line tag in the entries
 are used only when the parity of the line state's copy fails, and then the
 copy of an entry that checks clean is taken. A way is invalidated for a
@@ -949,10 +955,10 @@ Cycle  Unit                    Step
 =====  ======================  ================================================
 0      host port               AR handshake
 1      host port, router       sector request in the router's output register
-2      tag pipeline            S0, tag RAM and line state read
-3      tag pipeline            S1, line tag compare and line-owner query
-4      tag pipeline            S2, line miss with no owner and a free line
-                               entry
+2      tag pipeline            S0, tag RAM read
+3      tag pipeline            S1, line state read and line-owner query
+4      tag pipeline            S2, line tag compare, line miss with no owner
+                               and a free line entry
 5      tag pipeline, tracker   S3, line entry allocated with the read as its
                                first waiter, old-set compare registered
 6      tracker                 WAIT_OLD left, fetch of the clean line
