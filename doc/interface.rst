@@ -2569,7 +2569,8 @@ The block is designed to the targets below, measured with the DRAM model's
 default timings (section 11.3) and the default register values. They are
 targets of the design, not measured results. A read is unloaded when no other
 request is in the block. Refreshes that may still be postponed are not load,
-but a refresh already issued before the AR handshake is.
+but a refresh already issued before the AR handshake is, and so is a
+precharge of the read's bank issued by the cycle after it.
 The small tag-cache build is for tests and has no performance target.
 
 ====================================  =========================================
