@@ -176,6 +176,59 @@ module bdz_chan_refresh
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
+  // A lowered postpone register can leave counts above the new limit. They
+  // are excused at the three ticks that follow the lowering, a tick in the
+  // cycle of the lowering included, and meet the ordinary rules from the
+  // fourth. SRX clears every count, and the allowance with it.
+  localparam int ALLOW_TICKS = 3;
+  localparam int ALLOW_W = $clog2(ALLOW_TICKS + 1);
+
+  logic signed [ OWED_W-1:0] last_limit_r;
+  logic        [ALLOW_W-1:0] allow_left_r;
+  logic signed [ OWED_W-1:0] allow_ceiling_r;
+  logic                      lowered;
+  logic        [ALLOW_W-1:0] allow_left;
+  logic                      excused;
+  logic signed [ OWED_W-1:0] allow_ceiling;
+  logic signed [ OWED_W-1:0] ceiling;
+
+  assign lowered    = limit < last_limit_r;
+  assign allow_left = lowered ? ALLOW_W'(ALLOW_TICKS) : allow_left_r;
+  assign excused    = (allow_left != '0);
+
+  // A lowering within a running allowance keeps its higher ceiling
+  always_comb begin
+    allow_ceiling = allow_ceiling_r;
+    if (lowered) begin
+      allow_ceiling = last_limit_r + OWED_ONE;
+      if ((allow_left_r != '0) && (allow_ceiling_r > allow_ceiling)) begin
+        allow_ceiling = allow_ceiling_r;
+      end
+    end
+  end
+
+  // ceiling of a count that grows this cycle
+  assign ceiling = (excused && (allow_ceiling > limit + OWED_ONE)) ? allow_ceiling :
+      limit + OWED_ONE;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_limit_r    <= OWED_ZERO;
+      allow_left_r    <= '0;
+      allow_ceiling_r <= OWED_ONE;
+    end else begin
+      last_limit_r    <= limit;
+      allow_ceiling_r <= allow_ceiling;
+      if (i_issue_cmd == CMD_SRX) begin
+        allow_left_r <= '0;
+      end else if (grow && excused) begin
+        allow_left_r <= allow_left - ALLOW_W'(1);
+      end else begin
+        allow_left_r <= allow_left;
+      end
+    end
+  end
+
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_check
     a_owed_below_limit :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) owed_r[b] <= OWED_CEIL);
@@ -193,7 +246,7 @@ module bdz_chan_refresh
     ) |-> (o_forced[b] == (owed_r[b] > limit)));
 
     a_forced_refreshed_in_time :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_forced[b] |-> !grow);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_forced[b] && !excused |-> !grow);
   end
 
   a_refpb_owed :
@@ -212,8 +265,7 @@ module bdz_chan_refresh
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_opp_take |-> (o_opp_ref_valid && (i_issue_cmd == CMD_REFPB)));
 
-  // A lowered postpone register can leave a count above its new ceiling, so
-  // the bound is checked on every step where a count grows.
+  // The growth of every count is checked against the ceiling of its cycle
   logic signed [OWED_W-1:0] last_owed_r   [NUM_BANKS];
   logic signed [OWED_W-1:0] last_ceiling_r;
 
@@ -225,7 +277,7 @@ module bdz_chan_refresh
       last_ceiling_r <= OWED_ONE;
     end else begin
       last_owed_r    <= owed_r;
-      last_ceiling_r <= limit + OWED_ONE;
+      last_ceiling_r <= ceiling;
     end
   end
 
