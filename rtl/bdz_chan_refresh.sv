@@ -146,8 +146,24 @@ module bdz_chan_refresh
 
   assign o_force_pre_valid = (force_pre != '0);
   assign o_force_pre_bank  = lowest_bank(force_pre);
+
+  // Forced refreshes rotate on a pointer of their own. With a short t_rfcpb
+  // the lowest forced banks would otherwise be ready again before the others
+  // get a turn, and after ref_postpone is lowered they would starve them.
+  logic [BANK_W-1:0] force_rotate_r;
+  logic              force_take;
+
   assign o_force_ref_valid = (force_ref != '0);
-  assign o_force_ref_bank  = lowest_bank(force_ref);
+  assign o_force_ref_bank  = next_bank(force_ref, force_rotate_r);
+  assign force_take        = (i_issue_cmd == CMD_REFPB) && !i_opp_take;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      force_rotate_r <= '0;
+    end else if (force_take) begin
+      force_rotate_r <= o_force_ref_bank + BANK_W'(1);
+    end
+  end
 
   // Refreshes under traffic rotate through the banks
   logic [BANK_W-1:0] rotate_r;
