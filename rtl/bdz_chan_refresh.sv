@@ -9,6 +9,7 @@ module bdz_chan_refresh
     input logic              i_clk,
     input logic              i_rst_n,
     input logic [REFI_W-1:0] i_t_refi,
+    input logic [       7:0] i_t_rfcpb,
     input logic [       3:0] i_ref_postpone,
     input logic              i_init_done,
     input logic              i_self_refresh,
@@ -192,32 +193,57 @@ module bdz_chan_refresh
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
-  // A lowered postpone register can leave counts above the new limit. They
-  // are excused at the three ticks that follow the lowering, a tick in the
-  // cycle of the lowering included, and meet the ordinary rules from the
-  // fourth. SRX clears every count, and the allowance with it.
+  // A lowered postpone register can leave counts above the new limit. The
+  // allowance that excuses them runs from the lowering, a tick in its cycle
+  // included, to the first tick that finds no count above the limit. Where
+  // t_refi is at least 4 x t_rfcpb + 256 it also ends after its third tick.
+  // From its second tick on, a count above the limit must have been repaid
+  // since the previous tick, and no count may pass the ceiling in force before
+  // the lowering. A second lowering restarts it with the higher ceiling, and
+  // SRX clears it with the counts.
   localparam int ALLOW_TICKS = 3;
   localparam int ALLOW_W = $clog2(ALLOW_TICKS + 1);
+  localparam int TIMED_FACTOR = 4;
+  localparam int TIMED_BASE = 256;
 
-  logic signed [ OWED_W-1:0] last_limit_r;
-  logic        [ALLOW_W-1:0] allow_left_r;
-  logic signed [ OWED_W-1:0] allow_ceiling_r;
-  logic                      lowered;
-  logic        [ALLOW_W-1:0] allow_left;
-  logic                      excused;
-  logic signed [ OWED_W-1:0] allow_ceiling;
-  logic signed [ OWED_W-1:0] ceiling;
+  logic signed [   OWED_W-1:0] last_limit_r;
+  logic                        allow_r;
+  logic        [  ALLOW_W-1:0] allow_ticks_r;
+  logic signed [   OWED_W-1:0] allow_ceiling_r;
+  logic        [NUM_BANKS-1:0] repaid_r;
+  logic                        lowered;
+  logic                        timed;
+  logic                        excused;
+  logic                        first_tick;
+  logic        [  ALLOW_W-1:0] allow_ticks;
+  logic        [NUM_BANKS-1:0] above;
+  logic        [NUM_BANKS-1:0] refreshed_now;
+  logic signed [   OWED_W-1:0] allow_ceiling;
+  logic signed [   OWED_W-1:0] ceiling;
 
-  assign lowered    = limit < last_limit_r;
-  assign allow_left = lowered ? ALLOW_W'(ALLOW_TICKS) : allow_left_r;
-  assign excused    = (allow_left != '0);
+  assign lowered = limit < last_limit_r;
+  assign timed = int'(i_t_refi) >= TIMED_FACTOR * int'(i_t_rfcpb) + TIMED_BASE;
+  assign excused = lowered || allow_r;
+  assign first_tick = lowered || (allow_ticks_r == '0);
+
+  // ticks of the allowance, this one included
+  assign allow_ticks = first_tick ? ALLOW_W'(1) :
+      (allow_ticks_r == ALLOW_W'(ALLOW_TICKS)) ? allow_ticks_r : allow_ticks_r + ALLOW_W'(1);
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      above[b] = owed_r[b] > limit;
+      refreshed_now[b] = (i_issue_cmd == CMD_REFAB) ||
+          ((i_issue_cmd == CMD_REFPB) && (i_issue_bank == BANK_W'(b)));
+    end
+  end
 
   // A lowering within a running allowance keeps its higher ceiling
   always_comb begin
     allow_ceiling = allow_ceiling_r;
     if (lowered) begin
       allow_ceiling = last_limit_r + OWED_ONE;
-      if ((allow_left_r != '0) && (allow_ceiling_r > allow_ceiling)) begin
+      if (allow_r && (allow_ceiling_r > allow_ceiling)) begin
         allow_ceiling = allow_ceiling_r;
       end
     end
@@ -230,18 +256,24 @@ module bdz_chan_refresh
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       last_limit_r    <= OWED_ZERO;
-      allow_left_r    <= '0;
+      allow_r         <= 1'b0;
+      allow_ticks_r   <= '0;
       allow_ceiling_r <= OWED_ONE;
+      repaid_r        <= '0;
     end else begin
       last_limit_r    <= limit;
       allow_ceiling_r <= allow_ceiling;
       if (i_issue_cmd == CMD_SRX) begin
-        allow_left_r <= '0;
+        allow_r       <= 1'b0;
+        allow_ticks_r <= '0;
       end else if (grow && excused) begin
-        allow_left_r <= allow_left - ALLOW_W'(1);
-      end else begin
-        allow_left_r <= allow_left;
+        allow_r       <= (above != '0) && !(timed && (allow_ticks == ALLOW_W'(ALLOW_TICKS)));
+        allow_ticks_r <= allow_ticks;
+      end else if (lowered) begin
+        allow_r       <= 1'b1;
+        allow_ticks_r <= '0;
       end
+      repaid_r <= grow ? '0 : (repaid_r | refreshed_now);
     end
   end
 
@@ -263,6 +295,11 @@ module bdz_chan_refresh
 
     a_forced_refreshed_in_time :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_forced[b] && !excused |-> !grow);
+
+    // a tick of the same cycle and its refresh are applied together
+    a_lowered_repaid :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        grow && excused && !first_tick && above[b] |-> (repaid_r[b] || refreshed_now[b]));
   end
 
   a_refpb_owed :
@@ -280,6 +317,31 @@ module bdz_chan_refresh
   a_opp_take_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_opp_take |-> (o_opp_ref_valid && (i_issue_cmd == CMD_REFPB)));
+
+  a_force_take_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      force_take |-> (o_force_ref_valid && (i_issue_bank == o_force_ref_bank)));
+
+  // A forced bank ready for its refresh is passed over by at most 15 forced
+  // refreshes of other banks
+  logic [BANK_W-1:0] passed_r[NUM_BANKS];
+
+  always_ff @(posedge i_clk) begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (!i_rst_n || !force_ref[b] || refreshed_now[b]) begin
+        passed_r[b] <= '0;
+      end else if (force_take) begin
+        passed_r[b] <= passed_r[b] + BANK_W'(1);
+      end
+    end
+  end
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_rotation
+    a_forced_rotation :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        force_ref[b] && force_take && (i_issue_bank != BANK_W'(b)) |->
+        (passed_r[b] != BANK_W'(NUM_BANKS - 1)));
+  end
 
   // The growth of every count is checked against the ceiling of its cycle
   logic signed [OWED_W-1:0] last_owed_r   [NUM_BANKS];

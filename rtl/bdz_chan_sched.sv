@@ -287,6 +287,7 @@ module bdz_chan_sched
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_t_refi         (cfg_r.tm.t_refi),
+      .i_t_rfcpb        (cfg_r.tm.t_rfcpb),
       .i_ref_postpone   (cfg_r.ref_postpone),
       .i_init_done      (init_done_r),
       .i_self_refresh   (power == PWR_SR),

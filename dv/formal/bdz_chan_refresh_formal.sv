@@ -11,6 +11,7 @@ module bdz_chan_refresh_formal
     input logic              i_clk,
     input logic              i_rst_n,
     input logic [REFI_W-1:0] i_t_refi,
+    input logic [       7:0] i_t_rfcpb,
     input logic [       3:0] i_ref_postpone,
     input logic              i_init_set,
 
@@ -77,6 +78,7 @@ module bdz_chan_refresh_formal
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_t_refi         (i_t_refi),
+      .i_t_rfcpb        (i_t_rfcpb),
       .i_ref_postpone   (i_ref_postpone),
       .i_init_done      (init_done_r),
       .i_self_refresh   (self_refresh_r),
