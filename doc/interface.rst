@@ -1559,7 +1559,9 @@ Section 10.6 gives the terms that a DRAM-tag build adds.
 -----------------
 
 The terms below bound each stage. Timings and register fields are written by
-their field names, and P is min(ref_postpone, 8).
+their field names, and P is min(ref_postpone, 8). After ref_postpone is
+lowered, P keeps its old value for the requests that arrive before the first
+tick that leaves every debt within the new P + 1 (section 11.5).
 
 ========  ================================================================  =========
 Term      Formula                                                           Default
@@ -2060,7 +2062,10 @@ The channel refreshes as follows.
   refreshes it ahead of any request. No other refresh closes a row, so a bank
   with an open row postpones until the row is closed as section 11.8 allows.
   After ref_postpone is lowered, debts above the new P + 1 are repaid ahead of
-  requests and may stay above it for the next three ticks.
+  requests. They may stay above it for the next three ticks where t_refi is at
+  least 4 x t_rfcpb + 256, and otherwise until repaid. Until then no debt
+  exceeds the old P + 1, and from the second of those ticks on, a debt that a
+  tick leaves above the new P + 1 is no higher than after the tick before.
 - The channel's count of each bank follows the DRAM's debt one cycle ahead,
   with the lag of any command. A held bank keeps postponing until it is
   forced, whether its row is open or closed, and while the hold lasts each
