@@ -588,6 +588,16 @@ has taken the other banks to -1 it refreshes the formerly held bank once per
 tRFCpb until it owes nothing. Under traffic the bank is refreshed whenever
 it has no queued request.
 
+Forced refreshes take the banks in rotation, with a pointer of their own, so
+no forced bank waits while another repays several refreshes. This matters
+after ref_postpone is lowered, when every bank may owe up to eight more than
+the new limit allows. Each bank then takes one REFPB per tRFCpb, and the
+channel one per cycle, so a bank lowered from 8 to 0 needs its eleven
+refreshes within three intervals, which tREFI of at least 4 x tRFCpb + 256
+gives with room for the wake-up and the precharges (specification section
+11.5). Requests that arrive before the debts are back within the new limit
+keep the old limit in their completion bound.
+
 A request holds its row from the cycle in which the channel accepts it. If
 its bank is the lowest one whose row is due to close for idleness, the idle
 precharge of that cycle goes to the highest bank due instead, or is not sent
