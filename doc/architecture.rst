@@ -796,8 +796,11 @@ because a line fill waits for every owner of the set that the line holds
 
 The read hit that sends its channel command from S2 (section 2.3.2) also
 needs its line valid, holding its set and without an owner. The line-owner
-answer is registered from the S1 query like the superblock owner flag, so the
-short path gains two inputs and no compare.
+answer is registered from the S1 query like the superblock owner flag. Whether
+the line holds the set is compared in S2, on the line-state word read in S1
+with the writes of the two cycles before forwarded, so in a DRAM-tag build the
+short path also carries the RAM's output through that forwarding and the
+line-tag compare.
 
 4.3 Line owners in the miss tracker
 -----------------------------------

@@ -1560,8 +1560,8 @@ Section 10.6 gives the terms that a DRAM-tag build adds.
 
 The terms below bound each stage. Timings and register fields are written by
 their field names, and P is min(ref_postpone, 8). After ref_postpone is
-lowered, P keeps its old value for the requests that arrive before the first
-tick that leaves every debt within the new P + 1 (section 11.5).
+lowered, P is P_old of section 11.5 for the requests that arrive before the
+first tick that leaves every debt within the new P + 1.
 
 ========  ================================================================  =========
 Term      Formula                                                           Default
@@ -2061,11 +2061,13 @@ The channel refreshes as follows.
   would take a bank's debt above P + 1, the channel closes the bank's row and
   refreshes it ahead of any request. No other refresh closes a row, so a bank
   with an open row postpones until the row is closed as section 11.8 allows.
-  After ref_postpone is lowered, debts above the new P + 1 are repaid ahead of
-  requests. They may stay above it for the next three ticks where t_refi is at
-  least 4 x t_rfcpb + 256, and otherwise until repaid. Until then no debt
-  exceeds the old P + 1, and from the second of those ticks on, a debt that a
-  tick leaves above the new P + 1 is no higher than after the tick before.
+  After ref_postpone is lowered, debts above the new P + 1 are repaid by REFPB
+  ahead of requests. They may stay above it for the next three ticks where
+  t_refi is at least 4 x t_rfcpb + 256, and otherwise until repaid. Until
+  then no debt exceeds P_old + 1, where P_old is the largest P in force since
+  the last tick that left every debt within P + 1, and from the second of
+  those ticks on, a debt that a tick leaves above the new P + 1 is no higher
+  than after the tick before. A later write restarts the three ticks.
 - The channel's count of each bank follows the DRAM's debt one cycle ahead,
   with the lag of any command. A held bank keeps postponing until it is
   forced, whether its row is open or closed, and while the hold lasts each
@@ -2132,13 +2134,14 @@ the rules below.
   request to another row of the bank is to be served, when the bank's refresh
   is forced (section 11.5) or by the PREA ahead of self-refresh (section
   11.6), and at no other time. A request counts for its row from the cycle in
-  which it reaches the channel. While no request is queued, no row is closed
-  for idleness within 8 cycles of the slice announcing a request to the
-  channel (section 11.5). A row whose superblock has fills outstanding
-  stays open past row_idle, but not against a conflict. The hold is per bank
-  (i_row_hold), so it keeps whichever row of the bank is open. It is also
-  raised for pending read-merge-writes and for full-sector writes into new
-  rows.
+  which it reaches the channel, and o_dram_cmd shows the choice of each cycle
+  in the next, so no PRE for idleness of its row follows that cycle. While no
+  request is queued, no PRE for idleness comes in the 8 cycles after one in
+  which the slice announces a request to the channel (section 11.5). A row
+  whose superblock has fills outstanding stays open past row_idle, but not
+  against a conflict. The hold is per bank (i_row_hold), so it keeps
+  whichever row of the bank is open. It is also raised for pending
+  read-merge-writes and for full-sector writes into new rows.
 
 12. Far-memory interface
 ========================
