@@ -2067,7 +2067,7 @@ The channel refreshes as follows.
   then no debt exceeds P_old + 1, where P_old is the largest P in force since
   the last tick that left every debt within P + 1, and from the second of
   those ticks on, a debt that a tick leaves above the new P + 1 is no higher
-  than after the tick before. A later write restarts the three ticks.
+  than after the tick before. A later lowering restarts the three ticks.
 - The channel's count of each bank follows the DRAM's debt one cycle ahead,
   with the lag of any command. A held bank keeps postponing until it is
   forced, whether its row is open or closed, and while the hold lasts each
