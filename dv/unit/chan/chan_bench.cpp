@@ -6,6 +6,7 @@
 
 #include <algorithm>
 #include <cinttypes>
+#include <climits>
 #include <cstdio>
 #include <sstream>
 
@@ -18,21 +19,43 @@ int64_t chan_trace_last  = -1;
 // Settings
 // =============================================================================
 
-// Channel part of the completion bound (T_CH), from a request entering the
-// channel queue to its column command
-uint64_t ChanSettings::channel_bound() const {
+uint64_t ChanSettings::activate_cycle() const {
   const DramTiming& t        = timing;
   const uint64_t    rcd      = std::max<uint64_t>(t.t_rcd, 3);
   const uint64_t    recovery = std::max<uint64_t>(t.t_wl + 2 + t.t_wr, t.t_rtp);
-  const uint64_t    c_act    = std::max<uint64_t>({t.t_rc, t.t_ras + t.t_rp, rcd + recovery + t.t_rp});
-  const uint64_t    c_cmd    = c_act + std::max<uint64_t>(t.t_rtw, t.t_wl + 2 + t.t_wtr);
-  const uint64_t    per_bank = 2 * DRAM_BANKS + c_act + rcd + t.t_rfcpb + t.t_rrd;
-  const uint64_t    t_ref    = std::max<uint64_t>(t.t_rfcab, per_bank);
-  const uint64_t    work     = age_cap + CHAN_QUEUE * c_cmd + t.t_cke + t.t_xs;
+  return std::max<uint64_t>({t.t_rc, t.t_ras + t.t_rp, rcd + recovery + t.t_rp});
+}
+
+uint64_t ChanSettings::refresh_term() const {
+  const DramTiming& t        = timing;
+  const uint64_t    rcd      = std::max<uint64_t>(t.t_rcd, 3);
+  const uint64_t    per_bank = 2 * DRAM_BANKS + activate_cycle() + rcd + t.t_rfcpb + t.t_rrd;
+  return std::max<uint64_t>(t.t_rfcab, per_bank);
+}
+
+// Channel part of the completion bound (T_CH), from a request entering the
+// channel queue to its column command
+uint64_t ChanSettings::channel_bound(unsigned postpone) const {
+  const DramTiming& t     = timing;
+  const uint64_t    c_cmd = activate_cycle() + std::max<uint64_t>(t.t_rtw, t.t_wl + 2 + t.t_wtr);
+  const uint64_t    t_ref = refresh_term();
+  const uint64_t    work  = age_cap + CHAN_QUEUE * c_cmd + t.t_cke + t.t_xs;
   // No bound where refresh can take a whole interval, so every request fails
   if (t.t_refi <= t_ref) return 0;
   const uint64_t usable = t.t_refi - t_ref;
-  return (work * t.t_refi + usable - 1) / usable + (postpone() + 1) * t_ref;
+  return (work * t.t_refi + usable - 1) / usable + (postpone + 1) * t_ref;
+}
+
+// Ticks within which a lowering must be repaid where t_refi is below
+// 4 x t_rfcpb + 256, for which the specification gives no limit. It is four
+// times the time that ten refreshes per bank take at one per t_rfcpb + t_rp
+// + 16 cycles while the ticks go on, plus 12 ticks.
+uint64_t ChanSettings::repay_ticks() const {
+  const DramTiming& t        = timing;
+  const uint64_t    per_bank = t.t_rfcpb + t.t_rp + 16;
+  if (t.t_refi <= per_bank) return 1000;
+  const uint64_t spare = t.t_refi - per_bank;
+  return 12 + (40 * per_bank + spare - 1) / spare;
 }
 
 std::string ChanSettings::describe() const {
@@ -156,6 +179,28 @@ void ChanBench::set_backpressure(Backpressure mode, unsigned percent) {
   bp_percent_ = percent;
   bp_low_     = false;
   bp_until_   = cycle_;
+}
+
+// The new value reaches the scheduler at the next edge, which opens the
+// window of a lowering
+void ChanBench::set_postpone(unsigned value) {
+  const unsigned before  = settings_.postpone();
+  settings_.ref_postpone = value;
+  dut_->i_ref_postpone   = value;
+  const unsigned after   = settings_.postpone();
+  if (after >= before && !lowering_.open) return;
+
+  lowering_.old_postpone = lowering_.open ? std::max(lowering_.old_postpone, before) : before;
+  lowering_.open         = true;
+  if (after >= before) return;
+  lowering_.quick    = settings_.quick_repay();
+  lowering_.start    = cycle_;
+  lowering_.deadline =
+      cycle_ + static_cast<int64_t>(settings_.repay_ticks() * settings_.timing.t_refi);
+  lowering_.ticks    = 0;
+  lowering_.last_within.fill(cycle_);
+  lowering_.most_owed.fill(INT_MIN);
+  ++lowering_.windows;
 }
 
 void ChanBench::inject_next_write(bool double_bit) {
@@ -333,6 +378,7 @@ void ChanBench::sample_edge() {
     last_refresh_      = cycle_;
     last_exit_         = cycle_;
     debt_before_.fill(0);
+    lowering_.open     = false;
   } else if (seen_reset_) {
     if (cycle_ == last_low_ + 1) {
       check_.check(!pins.rst_n, "o_dram_rst_n high in cycle 0 after reset");
@@ -440,6 +486,15 @@ void ChanBench::on_command(const DramPins& pins) {
   const bool column = pins.cmd == DRAM_RD || pins.cmd == DRAM_WR;
   if (observer_ && pins.cmd != DRAM_NOP && !column) observer_->command(pins, 0, cycle_);
   if (pins.cmd != DRAM_NOP) check_after_prea(pins);
+
+  // Debts above the new P + 1 are repaid ahead of requests to their bank. A
+  // command is judged once its bank has been above for DEBT_LAG edges.
+  if (lowering_.open && (column || pins.cmd == DRAM_ACT) &&
+      lowering_.last_within[bank] + static_cast<int64_t>(DEBT_LAG) < cycle_) {
+    if (unpaid_ == 0) unpaid_first_ = cycle_;
+    ++unpaid_;
+    unpaid_banks_ |= 1u << bank;
+  }
 
   switch (pins.cmd) {
     case DRAM_NOP:
@@ -777,6 +832,7 @@ void ChanBench::on_accept() {
   open.request         = r;
   open.rtag            = present_rtag_;
   open.accepted        = cycle_;
+  open.bound           = bound_now();
   open.stall_at_accept = stall_total_;
   open.owed_at_accept  = owed_beats_;
   open.row_found       = open_row_[r.bank] == static_cast<int>(r.row);
@@ -841,13 +897,23 @@ void ChanBench::complete(Open& open) {
   open_.erase(open.id);
 }
 
-// T_CH, plus one cycle for each refused read beat and for each read beat
+// T_CH of the request's arrival or of the registers now, whichever is
+// larger, plus one cycle for each refused read beat and for each read beat
 // already owed to the slice at acceptance, plus t_init before the DRAM is up
 uint64_t ChanBench::bound_for(const Open& open) const {
-  uint64_t bound = channel_bound_ + (stall_total_ - open.stall_at_accept) + open.owed_at_accept;
+  uint64_t bound = std::max(open.bound, bound_now()) + (stall_total_ - open.stall_at_accept) +
+                   open.owed_at_accept;
   if (dram_rise_ < 0 || open.accepted < dram_rise_ + static_cast<int64_t>(settings_.timing.t_init))
     bound += settings_.timing.t_init + 2;
   return bound;
+}
+
+// A request that arrives inside the window of a lowering keeps the P from
+// before it (specification 10.2)
+uint64_t ChanBench::bound_now() const {
+  const unsigned postpone = settings_.postpone();
+  if (!lowering_.open) return settings_.channel_bound(postpone);
+  return settings_.channel_bound(std::max(postpone, lowering_.old_postpone));
 }
 
 ChanBench::Sector& ChanBench::expected_at(uint32_t key) {
@@ -895,6 +961,10 @@ void ChanBench::abandon_all() {
 // =============================================================================
 // Refresh and power
 // =============================================================================
+
+bool ChanBench::dram_tick(int64_t edge) const {
+  return dram_rise_ >= 0 && next_tick(edge) == edge;
+}
 
 // First DRAM refresh tick at or after an edge
 int64_t ChanBench::next_tick(int64_t edge) const {
@@ -974,9 +1044,17 @@ void ChanBench::check_held_refresh(unsigned bank) {
   held_refresh_banks_ |= 1u << bank;
 }
 
+// Debts at or after a tick, which the DRAM applies together with a refresh
+// of the same edge. Inside the window of a lowering the ceiling is the old
+// P + 1, and the window's own rules are checked at each tick.
 void ChanBench::check_refresh() {
   if (!dram_started_ || dram_.in_reset()) return;
-  const int limit = static_cast<int>(settings_.postpone()) + 1;
+  const unsigned ceiling = lowering_.open ? lowering_.old_postpone : settings_.postpone();
+  const int      limit   = static_cast<int>(ceiling) + 1;
+  if (lowering_.open) follow_lowering();
+  for (unsigned bank = 0; bank < DRAM_BANKS; ++bank)
+    if (dram_.refresh_debt(bank) <= static_cast<int>(settings_.postpone()) + 1)
+      lowering_.last_within[bank] = cycle_;
   for (unsigned bank = 0; bank < DRAM_BANKS; ++bank) {
     const int debt     = dram_.refresh_debt(bank);
     debt_before_[bank] = debt;
@@ -987,6 +1065,58 @@ void ChanBench::check_refresh() {
       overdue_banks_ |= 1u << bank;
     }
     debt_high_seen_[bank] = debt > limit ? debt : 0;
+  }
+}
+
+// From the second tick of the window on, a debt that a tick leaves above the
+// new P + 1 is no higher than after the tick before. The window ends at the
+// first tick that leaves none above, by the fourth tick where t_refi is at
+// least 4 x t_rfcpb + 256 and within the repay limit otherwise.
+void ChanBench::follow_lowering() {
+  LoweredPostpone& window = lowering_;
+  const int        limit  = static_cast<int>(settings_.postpone()) + 1;
+  if (!window.quick && cycle_ > window.deadline) {
+    check_.check(false,
+                 "debts above the new P + 1 = %d for %" PRId64
+                 " cycles after ref_postpone was lowered at cycle %" PRId64
+                 ", over the limit of %" PRIu64 " ticks",
+                 limit, cycle_ - window.start, window.start, settings_.repay_ticks());
+    window.open = false;
+    return;
+  }
+  if (cycle_ < window.start || !dram_tick(cycle_)) return;
+
+  const unsigned tick  = ++window.ticks;
+  int            most  = INT_MIN;
+  uint32_t       above = 0;
+  for (unsigned bank = 0; bank < DRAM_BANKS; ++bank) {
+    const int debt = dram_.refresh_debt(bank);
+    most           = std::max(most, debt);
+    if (debt <= limit) continue;
+    above |= 1u << bank;
+    if (tick >= 2 && debt > window.after_tick[bank]) {
+      if (rising_ == 0) rising_first_ = cycle_;
+      ++rising_;
+      rising_banks_ |= 1u << bank;
+    }
+  }
+  if (tick <= window.most_owed.size()) window.most_owed[tick - 1] = most;
+  for (unsigned bank = 0; bank < DRAM_BANKS; ++bank)
+    window.after_tick[bank] = dram_.refresh_debt(bank);
+
+  if (above == 0) {
+    window.open         = false;
+    window.closed_at    = cycle_;
+    window.closed_ticks = tick;
+    return;
+  }
+  if (window.quick && tick >= 4) {
+    check_.check(false,
+                 "tick %u after ref_postpone was lowered at cycle %" PRId64
+                 " leaves banks %04x above the new P + 1 = %d (t_refi %u, t_rfcpb %u)",
+                 tick, window.start, above, limit, settings_.timing.t_refi,
+                 settings_.timing.t_rfcpb);
+    window.open = false;
   }
 }
 
@@ -1117,9 +1247,17 @@ void ChanBench::finish() {
                " times, first at cycle %" PRId64,
                close_wrong_, close_wrong_first_);
   check_.check(overdue_ == 0,
-               "refresh debt above P + 1 = %u %" PRIu64 " times, first at cycle %" PRId64
-               ", banks %04x",
-               settings_.postpone() + 1, overdue_, overdue_first_, overdue_banks_);
+               "refresh debt above P + 1 (the old P + 1 after a lowering) %" PRIu64
+               " times, first at cycle %" PRId64 ", banks %04x",
+               overdue_, overdue_first_, overdue_banks_);
+  check_.check(unpaid_ == 0,
+               "ACT, RD or WR to a bank above the new P + 1, in the window of a lowering, %" PRIu64
+               " times, first at cycle %" PRId64 ", banks %04x",
+               unpaid_, unpaid_first_, unpaid_banks_);
+  check_.check(rising_ == 0,
+               "debt above the new P + 1 risen since the tick before, in the window of a "
+               "lowering, %" PRIu64 " times, first at cycle %" PRId64 ", banks %04x",
+               rising_, rising_first_, rising_banks_);
   check_.check(events_[5] >= postpone_low_ && events_[5] <= postpone_high_,
                "event postpone counted %" PRIu64 ", ticks with a bank owing %" PRIu64
                " to %" PRIu64,
@@ -1153,6 +1291,11 @@ void ChanBench::print_summary(const char* label) const {
               closes_[CLOSE_PREA], close_wrong_, close_faults_[FAULT_ARRIVING],
               close_faults_[FAULT_WANTED], close_faults_[FAULT_EARLY], close_faults_[FAULT_HELD],
               close_faults_[FAULT_WAKE], close_faults_[FAULT_NO_ROW], close_faults_[FAULT_PREA]);
+  if (lowering_.windows > 0)
+    std::printf("%s: ref_postpone lowered %" PRIu64 " times, last window %s at tick %u (cycle "
+                "%" PRId64 ")\n",
+                label, lowering_.windows, lowering_.open ? "still open" : "closed",
+                lowering_.closed_ticks, lowering_.closed_at);
   std::printf("%s: failed checks in this bench: %" PRIu64 "\n", label,
               check_.failed() - failed_at_start_);
 }

@@ -33,6 +33,7 @@ constexpr unsigned REL_LATE     = 4;   // hazard release after its WR
 constexpr unsigned WAKE_EXIT    = 6;   // i_wake to PDX or SRX
 constexpr unsigned TICK_LEAD    = 4;   // channel refresh tick ahead of the DRAM's
 constexpr unsigned WAKE_KEEP    = 8;   // cycles after i_wake with no idle close
+constexpr unsigned DEBT_LAG     = 4;   // debt change to a command chosen with it
 constexpr unsigned SECTOR_WORDS = 8;
 
 struct ChanSettings {
@@ -48,7 +49,12 @@ struct ChanSettings {
   unsigned   sr_idle      = 4096;
 
   unsigned    postpone() const { return ref_postpone > 8 ? 8 : ref_postpone; }
-  uint64_t    channel_bound() const;
+  uint64_t    activate_cycle() const;  // C_ACT
+  uint64_t    refresh_term() const;    // T_REF
+  uint64_t    channel_bound() const { return channel_bound(postpone()); }
+  uint64_t    channel_bound(unsigned postpone) const;
+  bool        quick_repay() const { return timing.t_refi >= 4 * timing.t_rfcpb + 256; }
+  uint64_t    repay_ticks() const;
   std::string describe() const;
 };
 
@@ -66,6 +72,24 @@ struct ChanRequest {
 };
 
 enum class Backpressure { NONE, RANDOM, LONG };
+
+// Window that follows a lowering of ref_postpone, from the edge of the
+// lowering to the first DRAM tick that leaves every debt within the new
+// P + 1. A second lowering inside it starts it again, with the old P kept.
+struct LoweredPostpone {
+  bool                        open         = false;
+  bool                        quick        = false;  // t_refi >= 4 x t_rfcpb + 256
+  unsigned                    old_postpone = 0;      // highest P since before the first lowering
+  int64_t                     start        = 0;
+  int64_t                     deadline     = 0;
+  unsigned                    ticks        = 0;
+  std::array<int, DRAM_BANKS>     after_tick{};
+  std::array<int64_t, DRAM_BANKS> last_within{};     // last edge within the new P + 1
+  std::array<int, 8>              most_owed{};       // by tick, while open
+  uint64_t                    windows      = 0;
+  int64_t                     closed_at    = -1;
+  unsigned                    closed_ticks = 0;
+};
 
 // Sees every acceptance and command of a bench, for checks of the
 // scheduling policy. A column command carries the id of the request it
@@ -99,6 +123,7 @@ class ChanBench {
   void set_backpressure(Backpressure mode, unsigned percent = 90);
   void set_row_hold(uint16_t banks) { row_hold_ = banks; }
   void set_observer(ChanObserver* observer) { observer_ = observer; }
+  void set_postpone(unsigned value);
   void inject_next_write(bool double_bit);
   void fill_random(ChanRequest& request);
 
@@ -120,6 +145,8 @@ class ChanBench {
   int64_t             next_refresh_tick() const { return next_tick(cycle_); }
   uint64_t            refused_beats() const { return stall_total_; }
   uint64_t            row_hit_events() const { return events_[9]; }
+  const LoweredPostpone& lowering() const { return lowering_; }
+  bool                dram_tick(int64_t edge) const;
 
   // Results
   struct Stats {
@@ -149,6 +176,7 @@ class ChanBench {
     ChanRequest request;
     uint32_t    rtag;
     int64_t     accepted;
+    uint64_t    bound;
     uint64_t    stall_at_accept;
     uint64_t    owed_at_accept;
     int64_t     issued                     = -1;
@@ -219,6 +247,8 @@ class ChanBench {
   void     check_power();
   void     complete(Open& open);
   uint64_t bound_for(const Open& open) const;
+  uint64_t bound_now() const;
+  void     follow_lowering();
   Sector&  expected_at(uint32_t key);
   void     abandon_all();
   void     apply_settings();
@@ -315,6 +345,13 @@ class ChanBench {
   int64_t                     overdue_first_       = 0;
   uint32_t                    overdue_banks_       = 0;
   int                         debt_lowest_         = 0;
+  LoweredPostpone             lowering_;
+  uint64_t                    rising_              = 0;
+  int64_t                     rising_first_        = 0;
+  uint32_t                    rising_banks_        = 0;
+  uint64_t                    unpaid_              = 0;
+  int64_t                     unpaid_first_        = 0;
+  uint32_t                    unpaid_banks_        = 0;
 
   // Edges around a tick at which the channel may have counted it
   struct TickEdge {
