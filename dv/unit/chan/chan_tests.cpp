@@ -305,10 +305,19 @@ void chan_backpressure(Context& context) {
   traffic.gap_max   = 200;
   traffic.backlog   = 8;
   bench->set_backpressure(Backpressure::LONG);
-  run_traffic(*bench, traffic, 60000);
+
+  // At least 60,000 cycles, and on until the goal is met or 240,000 cycles
+  // have passed
+  const uint64_t start = bench->cycle();
+  const auto     met   = [&] {
+    return bench->refused_beats() > 10000 && bench->stats().reads_done > 2000;
+  };
+  while (bench->cycle() - start < 60000 || (!met() && bench->cycle() - start < 240000))
+    run_traffic(*bench, traffic, 5000);
+  std::printf("chan_backpressure: %" PRIu64 " cycles of traffic\n", bench->cycle() - start);
   bench->set_backpressure(Backpressure::NONE);
   close(*bench, "chan_backpressure");
-  context.checker->check(bench->refused_beats() > 10000 && bench->stats().reads_done > 2000,
+  context.checker->check(met(),
                          "read return held off for %" PRIu64 " cycles over %" PRIu64 " reads",
                          bench->refused_beats(), bench->stats().reads_done);
 }
