@@ -9,6 +9,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
+#include <map>
 #include <memory>
 #include <string>
 #include <vector>
@@ -1700,6 +1701,278 @@ void chan_row_idle_arrival(Context& context) {
 }
 
 // =============================================================================
+// Lowered ref_postpone
+// =============================================================================
+
+enum class Buildup { ASLEEP, HELD, TRAFFIC };
+
+struct LoweringCase {
+  unsigned from;    // ref_postpone before
+  unsigned to;      // first lowering
+  int      second;  // second lowering, or -1
+  Buildup  buildup;
+  bool     quick;   // t_refi >= 4 x t_rfcpb + 256
+};
+
+// Refresh timings on either side of 4 x t_rfcpb + 256, with t_refi above
+// T_REF and t_rfcab. Self-refresh stays off, because SRX clears the debts.
+ChanSettings lowering_settings(std::mt19937_64& rng, bool quick) {
+  ChanSettings settings = random_settings(rng);
+  DramTiming&  t        = settings.timing;
+  if (quick) {
+    t.t_rfcpb            = pick(rng, 1, 255);
+    const unsigned least = 4 * t.t_rfcpb + 256;
+    t.t_refi             = rng() % 3 == 0 ? least : pick(rng, least, std::min(4095u, least + 1200));
+    t.t_rfcab            = pick(rng, 1, std::min(320u, t.t_refi / 2));
+  } else {
+    t.t_rfcpb             = pick(rng, 16, 255);
+    t.t_rfcab             = pick(rng, 1, std::min(320u, 4 * t.t_rfcpb + 128));
+    const unsigned lowest = static_cast<unsigned>(settings.refresh_term()) + 1;
+    t.t_refi              = pick(rng, lowest, 4 * t.t_rfcpb + 255);
+  }
+  settings.sr_enable = false;
+  settings.pd_idle   = pick(rng, 8, 64);
+  return settings;
+}
+
+ChanRequest lowering_request(ChanBench& bench) {
+  std::mt19937_64& rng = bench.rng();
+  ChanRequest      request;
+  request.bank       = rng() % DRAM_BANKS;
+  request.row        = row_of(request.bank, rng() % 3);
+  request.col        = rng() % DRAM_COLUMNS;
+  request.write      = rng() % 100 < 30;
+  request.lookup_hit = rng() & 1;
+  bench.fill_random(request);
+  return request;
+}
+
+// Requests around a lowering: none, random ones at a rate in percent, or
+// row hits to every bank in turn, with a random request in five, so that
+// each bank has a request queued and postpones its refreshes
+struct Feed {
+  unsigned rate    = 0;
+  bool     stream  = false;
+  unsigned counter = 0;
+
+  void step(ChanBench& bench) {
+    std::mt19937_64& rng = bench.rng();
+    if (bench.staged() < 8 && stream) {
+      bench.push(rng() % 5 == 0 ? lowering_request(bench) : next_hit(bench), 3);
+    } else if (bench.staged() < 8 && rate && rng() % 100 < rate) {
+      bench.push(lowering_request(bench), pick(rng, 3, 6));
+    }
+    bench.step();
+  }
+
+  ChanRequest next_hit(ChanBench& bench) {
+    ChanRequest request;
+    request.bank       = counter % DRAM_BANKS;
+    request.row        = row_of(request.bank, 0);
+    request.col        = (counter / DRAM_BANKS) % DRAM_COLUMNS;
+    request.write      = bench.rng()() % 100 < 25;
+    request.lookup_hit = true;
+    bench.fill_random(request);
+    ++counter;
+    return request;
+  }
+};
+
+// Steps through count DRAM ticks
+void run_ticks(ChanBench& bench, unsigned count, Feed& feed) {
+  for (unsigned tick = 0; tick < count; ++tick) {
+    while (bench.next_refresh_tick() != static_cast<int64_t>(bench.cycle())) feed.step(bench);
+    feed.step(bench);
+  }
+}
+
+// Steps to ahead cycles before the next DRAM tick, which must be less than
+// t_refi
+void run_before_tick(ChanBench& bench, int64_t ahead, Feed& feed) {
+  while (bench.next_refresh_tick() - static_cast<int64_t>(bench.cycle()) != ahead)
+    feed.step(bench);
+}
+
+// Cycles from a lowering to the tick after it: mostly a few, sometimes
+// anywhere in the interval
+int64_t lowering_offset(ChanBench& bench) {
+  std::mt19937_64& rng = bench.rng();
+  if (rng() % 100 < 65) return pick(rng, 0, 8);
+  return pick(rng, 9, bench.settings().timing.t_refi - 1);
+}
+
+// Waits of the requests taken while a window is open
+class WindowWaits : public ChanObserver {
+ public:
+  explicit WindowWaits(const ChanBench& bench) : bench_(bench) {}
+
+  void accepted(uint64_t id, const ChanRequest&, int64_t cycle) override {
+    if (bench_.lowering().open) taken_[id] = cycle;
+  }
+  void command(const DramPins&, uint64_t id, int64_t cycle) override {
+    auto found = taken_.find(id);
+    if (found == taken_.end()) return;
+    longest = std::max(longest, cycle - found->second);
+    ++served;
+    taken_.erase(found);
+  }
+  void edge_done(int64_t) override {}
+  void abandoned() override { taken_.clear(); }
+
+  int64_t  longest = 0;
+  unsigned served  = 0;
+
+ private:
+  const ChanBench&                 bench_;
+  std::map<uint64_t, int64_t>      taken_;
+};
+
+int most_owed(ChanBench& bench) {
+  int most = INT_MIN;
+  for (unsigned bank = 0; bank < DRAM_BANKS; ++bank)
+    most = std::max(most, bench.dram().refresh_debt(bank));
+  return most;
+}
+
+void run_lowering(Context& context, const LoweringCase& lowering, unsigned index) {
+  static const char* const buildups[] = {"asleep", "held rows", "traffic"};
+  Checker&                 check      = *context.checker;
+  std::mt19937_64          rng(context.seed * 15485863 + 31 * index);
+  ChanSettings             settings = lowering_settings(rng, lowering.quick);
+  settings.ref_postpone             = lowering.from;
+  settings.pd_enable = lowering.buildup == Buildup::ASLEEP || (rng() & 1);
+  auto bench         = context.bench(settings, 100 + index);
+  bench->run(3);
+
+  const unsigned before = settings.postpone();
+  const unsigned after  = std::min(lowering.to, 8u);
+  const bool     nearby = lowering.buildup == Buildup::TRAFFIC || (rng() & 1);
+  char           label[96];
+  std::snprintf(label, sizeof label, "chan_postpone_lowered case %u (%u to %u%s%s, %s, %s)", index,
+                lowering.from, lowering.to, lowering.second >= 0 ? " to " : "",
+                lowering.second >= 0 ? std::to_string(lowering.second).c_str() : "",
+                buildups[static_cast<int>(lowering.buildup)], nearby ? "requests" : "quiet");
+  std::printf("%s: %s\n", label, settings.describe().c_str());
+  std::printf("%s: T_REF %" PRIu64 ", t_refi %s 4 x t_rfcpb + 256, repay limit %" PRIu64
+              " ticks\n",
+              label, settings.refresh_term(), lowering.quick ? "at or above" : "below",
+              settings.repay_ticks());
+
+  // Debts built up by sleeping through ticks, by held rows or by a stream of
+  // row hits to every bank. A forced refresh wakes a sleeping channel, which
+  // then repays every debt, so the channel sleeps through P ticks at most.
+  Feed     quiet;
+  Feed     light{5};
+  Feed     around{nearby ? 40u : 0u};
+  uint16_t held = 0;
+  switch (lowering.buildup) {
+    case Buildup::ASLEEP:
+      run_ticks(*bench, pick(rng, after + 2, before), quiet);
+      break;
+    case Buildup::HELD:
+      for (unsigned count = pick(rng, 1, 4); count > 0; --count) {
+        const unsigned bank = rng() % DRAM_BANKS;
+        held |= static_cast<uint16_t>(1u << bank);
+        ChanRequest request;
+        request.bank = bank;
+        request.row  = row_of(bank, 0);
+        request.col  = rng() % DRAM_COLUMNS;
+        bench->fill_random(request);
+        bench->push(request, 3);
+      }
+      bench->set_row_hold(held);
+      run_ticks(*bench, before + 2, light);
+      break;
+    case Buildup::TRAFFIC:
+      around.stream = true;
+      run_ticks(*bench, before + 2, around);
+      break;
+  }
+
+  // Lowering, with requests from up to 40 cycles before it, within the
+  // interval
+  const int64_t offset = lowering_offset(*bench);
+  const int64_t lead   = std::min<int64_t>(nearby ? pick(rng, 0, 40) : 0,
+                                           settings.timing.t_refi - 1 - offset);
+  if (lowering.buildup != Buildup::TRAFFIC) run_before_tick(*bench, offset + lead, quiet);
+  run_before_tick(*bench, offset, around);
+  const int owed = most_owed(*bench);
+  WindowWaits waits(*bench);
+  bench->set_observer(&waits);
+  bench->set_postpone(lowering.to);
+  check.check(owed > static_cast<int>(after) + 1,
+              "%s: case not reached, most owed %d at the lowering, new P + 1 = %u", label, owed,
+              after + 1);
+  std::printf("%s: lowered at cycle %" PRIu64 ", %" PRId64 " cycles before a tick, most owed %d\n",
+              label, bench->cycle(), offset, owed);
+
+  // Second lowering, before tick 1 or 2 of the window
+  if (lowering.second >= 0) {
+    const unsigned ticks = pick(rng, 0, 1);
+    run_ticks(*bench, ticks, around);
+    run_before_tick(*bench, lowering_offset(*bench), around);
+    std::printf("%s: lowered again at cycle %" PRIu64 ", after %u ticks, window %s\n", label,
+                bench->cycle(), ticks, bench->lowering().open ? "open" : "closed");
+    bench->set_postpone(static_cast<unsigned>(lowering.second));
+  }
+
+  // Until the window ends, which the bench holds to its limit, and one tick
+  // on, with requests for one or two ticks after the lowering. Holds may
+  // last through the window.
+  const bool    keep_hold = rng() & 1;
+  const int64_t start     = bench->lowering().start;
+  const int64_t period    = settings.timing.t_refi;
+  const int64_t limit =
+      lowering.quick ? 6 * period : bench->lowering().deadline - start + 2 * period;
+  const int64_t feed_end = start + pick(rng, 1, 2) * period;
+  if (!keep_hold) bench->set_row_hold(0);
+  while (bench->lowering().open && static_cast<int64_t>(bench->cycle()) - start < limit)
+    (static_cast<int64_t>(bench->cycle()) < feed_end ? around : quiet).step(*bench);
+  check.check(!bench->lowering().open && bench->lowering().closed_at >= start,
+              "%s: the window of the lowering at cycle %" PRId64 " has not ended after %" PRId64
+              " cycles",
+              label, start, limit);
+  run_ticks(*bench, 1, quiet);
+  bench->set_row_hold(0);
+
+  const LoweredPostpone& window = bench->lowering();
+  std::printf("%s: window ended by tick %u, most owed at ticks 1 to %u:", label,
+              window.closed_ticks, std::min<unsigned>(window.closed_ticks, 8));
+  for (unsigned tick = 0; tick < std::min<unsigned>(window.closed_ticks, 8); ++tick)
+    std::printf(" %d", window.most_owed[tick]);
+  const unsigned final_postpone =
+      lowering.second >= 0 ? std::min(static_cast<unsigned>(lowering.second), 8u) : after;
+  std::printf(" (new P + 1 = %u, old P + 1 = %u)\n", final_postpone + 1, window.old_postpone + 1);
+  std::printf("%s: %u requests taken in the window, longest wait %" PRId64
+              ", T_CH %" PRIu64 " with the new P and %" PRIu64 " with the old\n",
+              label, waits.served, waits.longest, settings.channel_bound(final_postpone),
+              settings.channel_bound(window.old_postpone));
+  bench->set_observer(nullptr);
+  close(*bench, label);
+}
+
+// ref_postpone lowered a random number of cycles before a refresh tick, from
+// 8 to 0, 8 to 2, 5 to 0, and twice in a row, each with refresh timings on
+// both sides of t_refi = 4 x t_rfcpb + 256 and debts built up three ways
+void chan_postpone_lowered(Context& context) {
+  struct Kind {
+    unsigned from;
+    unsigned to;
+    int      second;
+  };
+  const Kind    kinds[]    = {{8, 0, -1}, {8, 2, -1}, {5, 0, -1}, {8, 4, 0}};
+  const Buildup buildups[] = {Buildup::ASLEEP, Buildup::HELD, Buildup::TRAFFIC};
+  unsigned      index      = 0;
+  for (const Buildup buildup : buildups)
+    for (const bool quick : {true, false})
+      for (const Kind& kind : kinds) {
+        if (context.only_run < 0 || static_cast<unsigned>(context.only_run) == index)
+          run_lowering(context, {kind.from, kind.to, kind.second, buildup, quick}, index);
+        ++index;
+      }
+}
+
+// =============================================================================
 
 struct TestEntry {
   const char* name;
@@ -1726,6 +1999,7 @@ const TestEntry TESTS[] = {
     {"chan_idle_open_row", chan_idle_open_row},
     {"chan_row_hit_mark", chan_row_hit_mark},
     {"chan_row_idle_arrival", chan_row_idle_arrival},
+    {"chan_postpone_lowered", chan_postpone_lowered},
 };
 
 }  // namespace
