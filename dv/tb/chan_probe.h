@@ -28,7 +28,9 @@ class ChannelProbe {
 
   ChannelProbe(Checker& checker, const int64_t& cycle) : checker_(checker), cycle_(cycle) {}
 
-  // T_CH of the registers in force, asked for at each request and command
+  // T_CH with the P of specification 10.2, which after a lowering of
+  // ref_postpone keeps the old value for a while, asked for at each request
+  // and command
   std::function<int64_t()> bound;
 
   // Requests as they enter a channel queue, for tests that follow one place

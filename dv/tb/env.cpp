@@ -289,6 +289,7 @@ void Env::step(unsigned cycles) {
       take_tag_writes();
     }
 
+    follow_lowering();
     check_drams();
     if (!in_reset_ && cycle_ % 256 == 0) check_watchdog();
     if (on_cycle) on_cycle();
@@ -514,6 +515,7 @@ void Env::reset(unsigned cycles) {
   timing_regs_    = DramTiming();
   age_cap_        = 256;
   ref_postpone_   = 8;
+  lowering_open_  = false;
   bounds_stale_   = true;
   bound_state_.clear();
   aw_count_.clear();
@@ -634,8 +636,19 @@ void Env::snoop_register(uint16_t addr, uint32_t data, uint8_t strb) {
     bounds_stale_ = true;
   }
   if (addr == reg::REF_CTRL && (strb & 1)) {
-    ref_postpone_ = data & 0xF;
-    bounds_stale_ = true;
+    const int64_t before = std::min<int64_t>(ref_postpone_, 8);
+    ref_postpone_        = data & 0xF;
+    bounds_stale_        = true;
+    if (std::min<int64_t>(ref_postpone_, 8) < before) {
+      lowering_postpone_ = lowering_open_ ? std::max(lowering_postpone_, before) : before;
+      lowering_open_     = true;
+      lowering_start_    = cycle_;
+      for (unsigned c = 0; c < CHANNELS; ++c) {
+        debt_sums_[c] = 0;
+        for (unsigned bank = 0; bank < DRAM_BANKS; ++bank)
+          debt_sums_[c] += drams_[c].refresh_debt(bank);
+      }
+    }
   }
   if (addr >= reg::T_RCD && addr <= reg::T_INIT && addr % 4 == 0 && (strb & 3)) {
     bounds_stale_ = true;
@@ -925,6 +938,36 @@ void Env::check_drams() {
   }
 }
 
+// The window of a lowering ends at the first DRAM tick that leaves every
+// debt of every channel within the new P + 1. A tick is the debt sum of a
+// channel rising by 16 once a refresh of the same edge is counted back. It
+// runs after the clock edge, so a request taken at the tick's own edge still
+// keeps the old P.
+void Env::follow_lowering() {
+  if (!lowering_open_ || in_reset_) return;
+  const int limit  = int(std::min<int64_t>(ref_postpone_, 8)) + 1;
+  bool      ticked = false;
+  bool      within = true;
+  for (unsigned c = 0; c < CHANNELS; ++c) {
+    const DramPins& pins = dram_pins_[c];
+    int sum = 0;
+    for (unsigned bank = 0; bank < DRAM_BANKS; ++bank) {
+      sum += drams_[c].refresh_debt(bank);
+      within = within && drams_[c].refresh_debt(bank) <= limit;
+    }
+    const int taken = pins.cmd == DRAM_REFAB ? int(DRAM_BANKS) : pins.cmd == DRAM_REFPB ? 1 : 0;
+    if (pins.cmd != DRAM_SRX && sum - debt_sums_[c] + taken == int(DRAM_BANKS)) ticked = true;
+    debt_sums_[c] = sum;
+  }
+  if (!ticked || !within) return;
+  lowering_open_ = false;
+  bounds_stale_  = true;
+  checker_.note("ref_postpone lowered at cycle %lld: the DRAM tick at cycle %lld leaves every debt "
+                "within P + 1 = %d, and T_CH returns from P %lld to P %d",
+                static_cast<long long>(lowering_start_), static_cast<long long>(cycle_ - 1), limit,
+                static_cast<long long>(lowering_postpone_), limit - 1);
+}
+
 // The bound terms change only with the registers below and the far model's
 // latency settings, which tests change directly, so both are watched here
 void Env::refresh_bounds() {
@@ -991,7 +1034,10 @@ void Env::compute_bounds(int64_t l_far) {
   const int64_t q_pq = 4, m = 64, q_f = 64, f_r = 64, f_w = 32, e = 32;
   auto ceil_div = [](int64_t a, int64_t b) { return (a + b - 1) / b; };
 
-  const int64_t t_ch   = t_ch_cycles(t, age_cap_, ref_postpone_);
+  const int64_t postpone =
+      lowering_open_ ? std::max(lowering_postpone_, std::min<int64_t>(ref_postpone_, 8))
+                     : ref_postpone_;
+  const int64_t t_ch   = t_ch_cycles(t, age_cap_, postpone);
   const int64_t d_w    = ceil_div(32 * m + q_f + e, f_w) * (l_far + 8);
   const int64_t d_r    = ceil_div(q_f + 1, f_r) * (l_far + 2);
   const int64_t t_own  = t_ch + d_w + 12;

@@ -285,6 +285,7 @@ class Env {
   void take_effect(const TagWrite& write);
   void compute_bounds(int64_t l_far);
   void refresh_bounds();
+  void follow_lowering();
   unsigned writes_ahead(const AxiTxn& txn) const;
   void note_bound_start(const AxiTxn& txn);
   int64_t txn_bound(const AxiTxn& txn) const;
@@ -433,6 +434,14 @@ class Env {
   DramTiming  timing_regs_;
   int64_t     age_cap_      = 256;
   int64_t     ref_postpone_ = 8;
+
+  // A lowering of ref_postpone keeps the highest P since before it for T_CH
+  // until a DRAM tick leaves every debt within the new P + 1
+  bool                      lowering_open_     = false;
+  int64_t                   lowering_postpone_ = 8;
+  int64_t                   lowering_start_    = 0;
+  std::array<int, CHANNELS> debt_sums_{};
+
   std::map<uint64_t, std::map<uint64_t, std::pair<unsigned, uint64_t>>> bound_state_;
   std::map<uint64_t, uint64_t> aw_count_;
   std::array<int64_t, HOST_PORTS> stall_cycles_{};
