@@ -278,6 +278,17 @@ not measured, because the probe sees only the scheduler's ports. The
 synthesized netlist has no scheduler to bind to, so make gls-smoke prints
 that the T_CH check is skipped (not run with this check).
 
+T_CH is computed from the registers that the test has written, with P as
+section 10.2 of the specification gives it. A REF_CTRL write that lowers P
+opens a window in which T_CH takes the highest P since just before the
+lowering. The window ends at the first DRAM tick after which every debt of
+every channel is within the new P + 1, and the log notes that tick. A tick
+is seen as the debt sum of a channel rising by 16, with a refresh of the same
+edge counted back, so a tick that a channel spends in self-refresh does not
+end the window. Each request is held to the larger of the T_CH at its
+arrival and the T_CH in force, so a request that arrives inside the window
+keeps the old P.
+
 The read-hit bound of section 10.5 is checked on reads that the testbench
 can classify with certainty. At the AR handshake every sector must be
 present and installed in the reference model since an earlier cycle, with no
@@ -389,7 +400,7 @@ Exemptions             the count of each kind of 1.5 is printed, and it must be 
 Progress               a run in which no host response arrives for 100,000 cycles while
                        requests are open is stopped as a hang
 Channel requests       every request taken by a channel scheduler gets its RD or WR within
-                       T_CH (section 10.5 of the specification, 1.5), and every RD and WR
+                       T_CH (section 10.5 of the specification, 1.6), and every RD and WR
                        has a request
 Read hits              every read classified by 1.5 returns its last beat within the bound
                        of section 10.5, plus the cycles in which the testbench held a
@@ -414,9 +425,10 @@ other top_full tests and the top_twin tests were not run with these checks.
 
 The completion bound is computed from the formulas of section 10.4 with the
 registers that the test has written and with L_far equal to the far model's
-longest latency plus 128 cycles of R queueing. It is computed again only when
-a timing, SCHED_CTRL or REF_CTRL register is written or the far model's
-latency settings change. A burst is checked while open
+longest latency plus 128 cycles of R queueing. Its T_CH terms take P as in
+1.6. It is computed again only when a timing, SCHED_CTRL or REF_CTRL register
+is written, the window of a lowering ends or the far model's latency settings
+change. A burst is checked while open
 and again when it completes, and each log ends with its longest burst and the
 bound of a one-sector read with no write ahead. That bound is over 100,000
 cycles, so in practice the progress check finds a hang first.
@@ -2074,7 +2086,15 @@ Row close              every PRE closes its row for a reason of the interface sp
                        1st to 8th edge after i_wake. The next command after a PREA is
                        SRE, unless a request, i_wake or a hold came from the cycle of its
                        choice on
-Refresh ceiling        no bank owes more than P + 1, with P = min(ref_postpone, 8)
+Refresh ceiling        no bank owes more than P + 1, with P = min(ref_postpone, 8), and
+                       inside the window of a lowering of ref_postpone (6.2) no bank owes
+                       more than the old P + 1
+Lowered postponement   inside the window of a lowering, a debt that the second or a later
+                       tick leaves above the new P + 1 is no higher than after the tick
+                       before, and no ACT, RD or WR goes to a bank that has owed more than
+                       the new P + 1 at each of the four edges before it. The window must
+                       end by the fourth tick where t_refi is at least 4 x t_rfcpb + 256,
+                       and within the repay limit of 6.2 otherwise
 Refresh preconditions  REFPB only to a bank that owes at least one refresh, and REFAB only
                        when no bank owes less than zero and one bank owes at least one, both
                        in the channel's count (6.2)
@@ -2090,11 +2110,26 @@ Assertions             no assertion of the design fails
 ---------------------
 
 The completion bound is T_CH of the specification (section 10.2), computed
-from the registers of the run with Q_CH = 64. A request also gets one cycle
-for each read beat refused after its acceptance and for each read beat owed
-at its acceptance, and t_init + 2 if it was accepted before the DRAM was
-initialized. The data tail is t_rl + 6 cycles for a read and t_wl + 6 for a
-write.
+from the registers of the run with Q_CH = 64. A request is held to the larger
+of the T_CH at its acceptance and the T_CH of the registers in force, and a
+request accepted inside the window of a lowering takes the old P. It also
+gets one cycle for each read beat refused after its acceptance and for each
+read beat owed at its acceptance, and t_init + 2 if it was accepted before
+the DRAM was initialized. The data tail is t_rl + 6 cycles for a read and
+t_wl + 6 for a write.
+
+The window of a lowering of ref_postpone opens at the edge at which the new
+value reaches the scheduler and ends at the first DRAM tick that leaves
+every debt within the new P + 1. The old P is the highest P since just
+before the first lowering, and a second lowering inside the window starts
+the count of ticks again. Ticks are counted from the first DRAM tick at or
+after the lowering. The specification lets debts stay above the new P + 1
+for three ticks and compares the debts left by the second and third of
+them, so ticks 1 to 3 may leave debts above it and the fourth may not. Below
+t_refi = 4 x t_rfcpb + 256 the specification gives no limit. The bench then
+requires the window to end within 12 + ceil(40 x R / (t_refi - R)) ticks,
+with R = t_rfcpb + t_rp + 16, which is four times the time that ten
+refreshes per bank take at one per R cycles while the ticks go on.
 
 The channel takes its refresh tick up to four cycles ahead of the DRAM. The
 channel's count of a bank is therefore the DRAM debt, or the DRAM debt plus
@@ -2199,6 +2234,24 @@ chan_row_idle_arrival         a row opened by a read or a write, then a read of 
                               announced, while its row is still open or before the row may
                               close must find it open, with no PRE or ACT to its bank and its
                               RD at the first edge that the timings allow
+chan_postpone_lowered         24 cases of ref_postpone lowered from 8 to 0, 8 to 2, 5 to 0, and
+                              8 to 4 followed by 4 to 0 before tick 1 or 2 of the window. The
+                              lowering comes 0 to 8 cycles before a DRAM tick in about two
+                              cases of three and anywhere in the interval otherwise. Each kind
+                              runs with random timings where t_refi is 4 x t_rfcpb + 256 to
+                              1,200 above it (a third of them exactly on it), and with t_rfcpb
+                              16 to 255 and t_refi from T_REF + 1 to 4 x t_rfcpb + 255. Debts
+                              are built up by sleeping through new P + 2 to old P ticks in
+                              power-down, by one to four held banks over old P + 2 ticks, or by
+                              a stream of row hits to every bank over old P + 2 ticks, which
+                              runs on through the lowering. Random requests come from up to 40
+                              cycles before the lowering to one or two ticks after it in half
+                              of the other cases, and the holds of half of the held cases last
+                              through the window. Every case must find a debt above the new
+                              P + 1 at the lowering and see its window end. Self-refresh is
+                              off, because SRX clears the debts. The test also runs as
+                              chan_postpone_lowered_twin with the completion-bound checker of
+                              section 7 bound
 ============================  ==================================================================
 
 6.4 Scheduling policy
@@ -2249,23 +2302,36 @@ every run. Reads and writes to one bank are not mixed in this test.
 6.5 Results
 -----------
 
-The results of make test with ONLY='^chan_' are listed below.
+make regress with SEEDS=1-24 and REGRESS='^(chan_|cov_prea_sre)' runs the 20
+tests of 6.3 and the five runs with the completion-bound checker of section
+7 (harness chan_twin). The results are listed below.
 
-=========  =====  ======  ==========================================================
-Seeds      Tests  Passed  Notes
-=========  =====  ======  ==========================================================
-1 to 11    10     10      every test but chan_sched_policy, every seed
-1 to 24    1      1       chan_sched_policy
-=========  =====  ======  ==========================================================
+=========  ======  ================================================================
+Seeds      Passed  Tests
+=========  ======  ================================================================
+1 to 24    24      every test of 6.3 but chan_sched_policy, and the five chan_twin
+                   runs
+1 to 24    21      chan_sched_policy, which fails seeds 13, 17 and 20
+=========  ======  ================================================================
 
-The row-close check and chan_row_idle_arrival were added after the runs of
-the table. They were run with seeds 1 to 4 (ONLY='^(chan_|cov_prea_sre)', 23
-runs per seed) on the current RTL, which fails them in 12 runs with seeds 1
-to 3 and in 11 with seed 4 (chan_idle_refresh passes). Every failure is a row
-closed for idleness by the choice of the cycle in which a request for that
-row was taken, or within 8 cycles of i_wake with nothing queued. No close
-failed for any other reason, and chan_row_idle_arrival had no late RD with
-its row open.
+chan_sched_policy fails seeds 13, 17 and 20 because its third variant arms
+the read rule in 98 and 88 cycles with seeds 13 and 17, and the row-hit rule
+in 64 and 94 cycles with seeds 13 and 20, below the 100 cycles that the test
+requires. Its stimulus falls short there, and none of its policy rules is
+broken in these runs. No PRE in the 600 runs closed a row without a reason
+of the row-close check (687,502 idle, 2,567,813 conflict, 100,598 forced
+refresh and 566 PREA closes), and chan_row_idle_arrival found every row it
+needed open. chan_backpressure ran 66,416 and 66,348 cycles of
+traffic with seeds 7 and 8 and at most 61,410 with the others, and completed
+at least 2,061 reads.
+
+In chan_postpone_lowered every window where t_refi is at least 4 x t_rfcpb +
+256 ended by tick 3 (53 of the 288 at tick 1, 197 at tick 2 and 38 at tick
+3). The other windows ended by tick 17, and 13 of them after tick 9. The
+22,968 requests taken inside a window waited at most 0.77 of T_CH with the
+new P, so T_CH with the old P was never the deciding bound. In 126 of the
+144 cases with two lowerings the second came while the first window was
+open.
 
 The bench does not check the REFPB rotation order, the rule that REFAB is
 issued only with no request queued, or the five spacings that the DRAM
@@ -2570,7 +2636,8 @@ bdz_host_order_props                                    host_backpressure_twin
 bdz_chan_sched_props            bdz_chan_sched_bind.sv  chan_rand_timings_twin,
                                 (harness chan_twin)     chan_row_hit_refresh_twin,
                                                         chan_backpressure_twin,
-                                                        chan_power_states_twin
+                                                        chan_power_states_twin,
+                                                        chan_postpone_lowered_twin
 bdz_far_mgr_props,              bdz_far_bind.sv         rand_small_mixed_twin,
 bdz_far_wr_props                (harness top_twin)      far_write_mix_twin,
                                                         model_m6_far_write_hold_twin
