@@ -311,6 +311,24 @@ DR-39  C25 said a channel whose places     minor       Wording in C25, 10.1 and 
        read as the 16 places, and T_HIT's
        credit sentence held only under
        its own conditions.
+DR-40  After ref_postpone is lowered from  bound       None needed in the design: forced   chan_postpone_lowered: pass on
+       8 to 0 at t_refi 544, repayment by              repayment is by REFPB in rotation,  seeds 1 to 24, 24 cases each with
+       REFAB at one per t_rfcab, or a                  which ranks above REFAB, and a      power-down, held rows and row-hit
+       held row opened again after each                forced bank takes no ACT, so its    streams, timings on both sides of
+       forced refresh, leaves a debt of 2              row stays closed. The margin of     the t_refi condition; every window
+       after the third tick, against the               256 covers a REFAB running at the   that the condition bounds ended by
+       three ticks of 11.5.                            lowering. 11.5 now says REFPB.      the third tick
+DR-41  Two writes of ref_postpone in one   minor       Wording: 11.5 defines P_old as the  chan_postpone_lowered (8 to 4 to 0
+       window (8 to 4 to 0) make the old               largest P since the last tick that  among its cases): pass
+       P + 1 of 11.5 and the P of 10.2                 left every debt within P + 1, 10.2
+       ambiguous, and the lower reading                uses it, and a later lowering
+       is false.                                       restarts the three ticks.
+DR-42  11.8 counted a request from its     minor       Wording: o_dram_cmd shows the       the row-close check of every
+       arrival cycle, while a PRE on                   choice of the cycle before, so no   channel bench run and
+       o_dram_cmd in that cycle was                    idle PRE of the request's row       chan_row_idle_arrival: pass on
+       chosen a cycle earlier, so an idle              follows its arrival cycle, and the  seeds 1 to 24
+       close that the design must make                 8 cycles of the hint are counted
+       read as a violation.                            on o_dram_cmd after it.
 =====  ==================================  ==========  ==================================  ====================================
 
 1.1 Tags in DRAM
@@ -322,7 +340,8 @@ from it were reviewed again by working concrete cases through them (DT-7 to
 DT-11). The change to the order of a line entry's list was reviewed in the
 same way (DT-12 to DT-14), and so were the admission places, the tracker's
 re-timed steps and the tag pipeline's split (DT-15 and DT-16, with DR-37 to
-DR-39 in the table above). The findings, their fixes and their coverage are
+DR-39 in the table above), and the channel's row-close and refresh rules with
+the line-state read in S1 (DT-17, with DR-40 to DR-42 above). The findings, their fixes and their coverage are
 listed below, with the result of each test at seed 1 in the small tag-cache
 build (make test or make test-dt) or the 4 GiB build (make test-dt). A
 failing test is a known issue of the README.
@@ -438,6 +457,12 @@ DT-16  After the tag pipeline was split,   minor       Wording: bdz_tag_line is 
        placed bdz_tag_line beside the                                                      module and passes
        pseudo-LRU array of the tag
        pipeline.
+DT-17  With the line-state array read in  minor       Wording in architecture 4.2. The    make pnr-slicedt: every path meets
+       S1, architecture 4.2 still said                 short path's compare is timed in    at both corners (WC setup +36.2
+       the S2 read hit's short path                    the layout of the slice with tags   ps)
+       gains no compare, and the line-tag              in DRAM.
+       compare on the forwarded word now
+       sits on that path.
 =====  ==================================  ==========  ==================================  ====================================
 
 2. Budgets rechecked
