@@ -739,8 +739,10 @@ clean_dirty_read_share            ports 0 to 3 read sector 1 of clean superblock
                                   four dirty sectors each. The reads need no hazard entry,
                                   owner or far request, so they must keep the smaller of
                                   n - ceil(n / 8) - 2 lookups and their rate without the
-                                  clean less four per walk lookup. Prints RD and ACT per
-                                  cycle of the slice's channels
+                                  clean less four per walk lookup. That rate is counted
+                                  over 600 cycles, less one lookup for the window's
+                                  edges. Prints RD and ACT per cycle of the slice's
+                                  channels
 clean_dirty_slice_share           default build, power-down and self-refresh off. Ports 0
                                   to 3 keep 32 one-sector read hits open over resident
                                   superblocks of slice 0, which runs f lookups per cycle

@@ -558,8 +558,12 @@ int clean_dirty_read_share(Env& env) {
     const int64_t lookups = after.count[slice] - before.count[slice];
     const double  quiet   = double(quiet_end.count[slice] - quiet_start.count[slice]) /
                           double(quiet_end.cycle[slice] - quiet_start.cycle[slice]);
+    // The quiet count can hold one lookup more than the rate over its window,
+    // because a lookup may fall on either edge of it.
+    const double  quiet_low = double(quiet_end.count[slice] - quiet_start.count[slice] - 1) /
+                              double(quiet_end.cycle[slice] - quiet_start.cycle[slice]);
     const double  share   = double(n - ceil_div(n, 8) - 2);
-    const double  channel = quiet * double(n) - double(DIRTY_SECTORS * dirty[slice].size());
+    const double  channel = quiet_low * double(n) - double(DIRTY_SECTORS * dirty[slice].size());
     const double  floor   = std::min(share, channel);
     const uint64_t far = env.far(slice).stats().write_sectors - far_sectors[slice];
     std::printf("clean_dirty_read_share slice %u: host read hits %.3f per cycle alone, %lld in "
