@@ -534,6 +534,14 @@ read data ready and the fill-buffer turn depend only on slice flops and never
 on the router's choice in the same cycle. The lane adds no cycle while the
 router takes every beat.
 
+Each channel's choice among its command sources starts from flops. Whether
+the read table has a free slot comes from a count of its busy and pending
+slots, and the search over the 64 slots only supplies the slot number that a
+host read carries. The kind of the channel queue's head entry (write, host
+read or merge read) is held in flops, which take the entry behind the head
+when it leaves, or the arriving entry when the queue is empty, so the
+16-entry read of the queue supplies only the command's fields.
+
 Several inputs pass a register before they reach wide state, to keep the
 cycle at 450 MHz. None of them is on the read-hit path.
 

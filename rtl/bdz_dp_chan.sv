@@ -146,6 +146,40 @@ module bdz_dp_chan
     if (!chq_full) chq_mem_r[chq_wr_r] <= i_chq;
   end
 
+  // The kind of the head entry is kept in flops, so the source requests and
+  // the issue start from flops rather than from the 16-entry read mux. The
+  // next head is the entry behind a popped one, or the entry written in this
+  // cycle when the queue is or becomes empty.
+  logic               head_write_r;
+  logic               head_host_rd_r;
+  logic               head_merge_rd_r;
+  logic   [CHQ_W-1:0] chq_rd_inc;
+  logic               next_write;
+  rdest_e             next_dest;
+
+  assign chq_rd_inc = chq_rd_r + CHQ_W'(1);
+
+  always_comb begin
+    next_write = i_chq.write;
+    next_dest  = i_chq.dest;
+    if (chq_pop && (chq_count_r != CHQ_CNT_W'(1))) begin
+      next_write = chq_mem_r[chq_rd_inc].write;
+      next_dest  = chq_mem_r[chq_rd_inc].dest;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_write_r    <= 1'b0;
+      head_host_rd_r  <= 1'b0;
+      head_merge_rd_r <= 1'b0;
+    end else if (chq_pop || chq_empty) begin
+      head_write_r    <= next_write;
+      head_host_rd_r  <= !next_write && (next_dest == DEST_HOST);
+      head_merge_rd_r <= !next_write && (next_dest == DEST_MERGE);
+    end
+  end
+
   // Credits go back a cycle after the pop
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -163,7 +197,6 @@ module bdz_dp_chan
   logic [ RD_SLOTS-1:0]              rd_busy_r;
   logic [ RD_SLOTS-1:0][SADDR_W-1:0] rd_saddr_r;
   logic [ RD_SLOTS-1:0][  WAY_W-1:0] rd_way_r;
-  logic                              rd_free_valid;
   logic [RD_SLOT_W-1:0]              rd_free_idx;
   // verilator lint_off UNUSEDSIGNAL
   logic [ RD_SLOTS-1:0]              rd_free_onehot;
@@ -184,11 +217,22 @@ module bdz_dp_chan
     if (rd_pend_r) rd_held[rd_pend_idx_r] = 1'b1;
   end
 
+  // The search over the 64 slots gives only the index. Whether a slot is
+  // free comes from a count of busy and pending slots and its flag, which
+  // keeps the search off the source requests and the build-stage enables.
+  localparam int RD_CNT_W = $clog2(RD_SLOTS + 1);
+
+  logic [RD_CNT_W-1:0] rd_count_r;
+  logic [RD_CNT_W-1:0] rd_count_nxt;
+  logic                rd_room_r;
+  logic                rd_release;
+  logic                rd_search_valid;
+
   bdz_ffs #(
       .N(RD_SLOTS)
   ) u_rd_free (
       .i_vec   (~rd_held),
-      .o_valid (rd_free_valid),
+      .o_valid (rd_search_valid),
       .o_idx   (rd_free_idx),
       .o_onehot(rd_free_onehot)
   );
@@ -259,13 +303,13 @@ module bdz_dp_chan
   logic                 blk_clear;
 
   assign out_space    = (int'(out_count) + int'(b_valid_r)) < CH_OUT_DEPTH;
-  assign head_host_rd = !chq_head.write && (chq_head.dest == DEST_HOST);
+  assign head_host_rd = head_host_rd_r;
   assign new_host_rd  = !i_chq.write && (i_chq.dest == DEST_HOST);
 
   always_comb begin
     src_req = '0;
-    src_req[SRC_CHQ]   = !chq_empty && (chq_head.write ||
-                         (head_host_rd ? rd_free_valid : ms_free_valid));
+    src_req[SRC_CHQ]   = !chq_empty && (head_write_r ||
+                         (head_host_rd ? rd_room_r : ms_free_valid));
     src_req[SRC_MERGE] = ms_ready_valid;
     src_req[SRC_FILL] = i_fill_valid && fill_clear;
     src_req[SRC_ROWWR] = i_rowwr_valid;
@@ -274,7 +318,7 @@ module bdz_dp_chan
     if (!out_space) src_req = '0;
   end
 
-  assign fast_ok  = chq_empty && rd_free_valid && out_space && !(|src_req);
+  assign fast_ok  = chq_empty && rd_room_r && out_space && !(|src_req);
   assign chq_fast = fast_ok && i_chq_valid && new_host_rd;
 
   bdz_rr_arb #(
@@ -298,7 +342,7 @@ module bdz_dp_chan
     o_wbuf_slot = chq_head.wslot;
     o_fbuf_slot = i_fill.slot;
     unique case (src)
-      SRC_CHQ: need_wbuf = chq_head.write;
+      SRC_CHQ: need_wbuf = head_write_r;
       SRC_MERGE: begin
         need_wbuf   = 1'b1;
         o_wbuf_slot = ms_cmd_r[ms_ready_idx].wslot;
@@ -349,14 +393,14 @@ module bdz_dp_chan
     issue_merge_rd   = 1'b0;
     unique case (src)
       SRC_CHQ: begin
-        issue_creq.write = chq_head.write;
+        issue_creq.write = head_write_r;
         issue_creq.bank  = chq_head.near.bank;
         issue_creq.row   = chq_head.near.row;
         issue_creq.col   = chq_head.near.col;
-        if (chq_head.write) begin
+        if (head_write_r) begin
           issue_creq.hz_valid = 1'b1;
           issue_creq.wslot    = chq_head.wslot;
-        end else if (chq_head.dest == DEST_MERGE) begin
+        end else if (head_merge_rd_r) begin
           issue_merge_rd  = 1'b1;
           issue_creq.rtag = rtag_slot(DEST_MERGE, RING_W'(ms_free_idx));
         end else begin
@@ -674,13 +718,28 @@ module bdz_dp_chan
   // Read table state
   // ===========================================================================
 
+  assign rd_release = crsp_take && (crsp_dest == DEST_HOST) && i_crsp.beat;
+
+  always_comb begin
+    rd_count_nxt = rd_count_r;
+    if (rd_alloc && !rd_release) begin
+      rd_count_nxt = rd_count_r + RD_CNT_W'(1);
+    end else if (!rd_alloc && rd_release) begin
+      rd_count_nxt = rd_count_r - RD_CNT_W'(1);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rd_busy_r <= '0;
-      rd_pend_r <= 1'b0;
+      rd_busy_r  <= '0;
+      rd_pend_r  <= 1'b0;
+      rd_count_r <= '0;
+      rd_room_r  <= 1'b1;
     end else begin
-      rd_pend_r <= rd_alloc;
-      if (crsp_take && (crsp_dest == DEST_HOST) && i_crsp.beat) begin
+      rd_pend_r  <= rd_alloc;
+      rd_count_r <= rd_count_nxt;
+      rd_room_r  <= rd_count_nxt != RD_CNT_W'(RD_SLOTS);
+      if (rd_release) begin
         rd_busy_r[crsp_rd] <= 1'b0;
       end
       if (rd_pend_r) begin
@@ -695,7 +754,7 @@ module bdz_dp_chan
 
   // A free entry is written every cycle; only rd_busy_r waits for the alloc
   always_ff @(posedge i_clk) begin
-    if (rd_free_valid) begin
+    if (rd_room_r) begin
       rd_saddr_r[rd_free_idx] <= rd_new_saddr;
       rd_way_r[rd_free_idx]   <= way_of_row(rd_new_row, SET_W);
     end
@@ -854,6 +913,12 @@ module bdz_dp_chan
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (!chq_empty && !chq_head.write) |-> (chq_head.dest != DEST_EVICT));
 
+  a_chq_head_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !chq_empty |-> ((head_write_r == chq_head.write) &&
+                      (head_host_rd_r == (!chq_head.write && (chq_head.dest == DEST_HOST))) &&
+                      (head_merge_rd_r == (!chq_head.write && (chq_head.dest == DEST_MERGE)))));
+
   a_out_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (b_valid_r && !(out_fast && i_creq_ready)) |-> !out_full);
@@ -874,6 +939,10 @@ module bdz_dp_chan
   a_crsp_host_slot_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_crsp_valid && (crsp_dest == DEST_HOST)) |-> rd_busy_r[crsp_rd]);
+
+  a_rd_count_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (int'(rd_count_r) == $countones(rd_held)) && (rd_room_r == rd_search_valid));
 
   a_rd_pend_not_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_pend_r |-> !rd_busy_r[rd_pend_idx_r]);
