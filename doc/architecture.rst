@@ -615,7 +615,10 @@ request at an empty queue and otherwise for a request to a closed bank, which
 counts in the queue's demand for activates only from the next cycle. The
 request's bank arrives late from the input port, so these terms only gate the
 last step of the pick, and the empty-queue path selects among bank conditions
-formed ahead of it.
+formed ahead of it. The lowest and highest banks due are kept one-hot, and the
+banks that PREA or an idle precharge would close are formed before the queue's
+column, activate and conflict picks, which then only gate them on their way to
+the bank timers.
 
 An empty queue closes no row for idleness within 8 cycles of a wake hint.
 Counted from the AR handshake as in section 2.7, the router's hint reaches

@@ -43,15 +43,16 @@ module bdz_chan_choice
     input logic              i_refresh_yield,
 
     // idle state, and the row hold a cycle late
-    input logic              i_activity,
-    input logic              i_sr_want,
-    input logic              i_pd_want,
-    input logic              i_all_closed,
-    input logic              i_held_open,
-    input logic              i_hold_any,
-    input logic              i_hold_late,
-    input logic              i_idle_close_found,
-    input logic [BANK_W-1:0] i_idle_close_bank,
+    input logic                 i_activity,
+    input logic                 i_sr_want,
+    input logic                 i_pd_want,
+    input logic                 i_all_closed,
+    input logic                 i_held_open,
+    input logic                 i_hold_any,
+    input logic                 i_hold_late,
+    input logic                 i_idle_close_found,
+    input logic [   BANK_W-1:0] i_idle_close_bank,
+    input logic [NUM_BANKS-1:0] i_idle_close_banks,
 
     // request arriving this cycle
     input logic i_idle_spare,
@@ -140,6 +141,19 @@ module bdz_chan_choice
 
   assign row_quiet = !i_col_valid && !i_force_pre_valid && !i_force_ref_valid && !act_go && !i_pre_valid;
 
+  // Banks that PREA or an idle PRE would close, formed ahead of the queue's
+  // late flags, so that row_quiet alone gates them on their way to the timers
+  logic [NUM_BANKS-1:0] quiet_pre_banks;
+
+  always_comb begin
+    quiet_pre_banks = '0;
+    if (awake && quiet_prea) begin
+      quiet_pre_banks = '1;
+    end else if (awake && quiet_idle_pre && !i_idle_spare) begin
+      quiet_pre_banks = i_idle_close_banks;
+    end
+  end
+
   assign pick_col = awake && i_col_valid;
   assign pick_force_pre = awake && !i_col_valid && i_force_pre_valid;
   assign pick_force_ref = awake && !i_col_valid && !i_force_pre_valid && i_force_ref_valid;
@@ -218,8 +232,7 @@ module bdz_chan_choice
     end
     o_decoded.wr = (pick_col && i_col_write) ? i_col_banks : '0;
     o_decoded.pre = (pick_force_pre ? (NUM_BANKS'(1) << i_force_pre_bank) : '0) |
-        (pick_pre ? (NUM_BANKS'(1) << i_pre_bank) : '0) |
-        (pick_idle_pre ? (NUM_BANKS'(1) << i_idle_close_bank) : '0) | (pick_prea ? '1 : '0);
+        (pick_pre ? (NUM_BANKS'(1) << i_pre_bank) : '0) | (row_quiet ? quiet_pre_banks : '0);
     o_decoded.refpb = (pick_force_ref ? (NUM_BANKS'(1) << i_force_ref_bank) : '0) |
         (pick_opp_ref ? (NUM_BANKS'(1) << i_opp_ref_bank) : '0);
     o_decoded.any_act = pick_act || late_act;
@@ -315,6 +328,10 @@ module bdz_chan_choice
   a_unforced_refresh_yields :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (pick_refab || pick_opp_ref) |-> !i_refresh_yield);
+
+  a_idle_close_banks :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pick_idle_pre |-> (i_idle_close_banks == (NUM_BANKS'(1) << i_idle_close_bank)));
 
   a_act_row_view :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -467,23 +467,45 @@ module bdz_chan_sched
   // row open through the hold. Queued requests keep their own banks busy.
   assign idle_hold = queue_empty && (i_wake || row_wake_held_r);
 
-  logic              idle_close_found;
-  logic [BANK_W-1:0] idle_low_bank;
-  logic [BANK_W-1:0] idle_high_bank;
-  logic              idle_single;
-  logic              arrival_low;
-  logic              idle_spare;
-  logic [BANK_W-1:0] idle_close_bank;
+  localparam int BANK_LEVELS = $clog2(NUM_BANKS);
+
+  logic                                idle_close_found;
+  logic [BANK_LEVELS:0][NUM_BANKS-1:0] idle_below;
+  logic [BANK_LEVELS:0][NUM_BANKS-1:0] idle_above;
+  logic [NUM_BANKS-1:0]                idle_low_hot;
+  logic [NUM_BANKS-1:0]                idle_high_hot;
+  logic [   BANK_W-1:0]                idle_low_bank;
+  logic [   BANK_W-1:0]                idle_high_bank;
+  logic                                idle_single;
+  logic                                arrival_low;
+  logic                                idle_spare;
+  logic [NUM_BANKS-1:0]                idle_close_banks;
+  logic [   BANK_W-1:0]                idle_close_bank;
 
   assign idle_close_found = (idle_close != '0) && !idle_hold;
+
+  // Lowest and highest bank due, one-hot, with the banks below and above each
+  // bank ORed in log2 levels
+  assign idle_below[0] = idle_close << 1;
+  assign idle_above[0] = idle_close >> 1;
+
+  for (genvar l = 0; l < BANK_LEVELS; l++) begin : g_idle_level
+    assign idle_below[l+1] = idle_below[l] | (idle_below[l] << (1 << l));
+    assign idle_above[l+1] = idle_above[l] | (idle_above[l] >> (1 << l));
+  end
+
+  assign idle_low_hot     = idle_close & ~idle_below[BANK_LEVELS];
+  assign idle_high_hot    = idle_close & ~idle_above[BANK_LEVELS];
   assign idle_low_bank    = lowest_bank(idle_close);
   assign idle_high_bank   = highest_bank(idle_close);
-  assign idle_single      = (idle_low_bank == idle_high_bank);
+  assign idle_single      = (idle_low_hot == idle_high_hot);
 
   // A request keeps its row open from the cycle in which it arrives. When its
   // bank is the one due to close, the highest bank due closes instead, or
-  // none if there is no other, so no other row waits for the request.
-  assign arrival_low      = arrival && (i_req.bank == idle_low_bank);
+  // none if there is no other, so no other row waits for the request. The
+  // request's bank arrives late from the input and only selects.
+  assign arrival_low      = arrival && idle_low_hot[i_req.bank];
+  assign idle_close_banks = arrival_low ? idle_high_hot : idle_low_hot;
   assign idle_close_bank  = arrival_low ? idle_high_bank : idle_low_bank;
   assign idle_spare       = arrival_low && idle_single;
 
@@ -588,6 +610,7 @@ module bdz_chan_sched
       .i_hold_late       (hold_any_r),
       .i_idle_close_found(idle_close_found),
       .i_idle_close_bank (idle_close_bank),
+      .i_idle_close_banks(idle_close_banks),
       .i_idle_spare      (idle_spare),
       .i_refresh_spare   (refresh_spare),
       .i_late            (late_r),
