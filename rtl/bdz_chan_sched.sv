@@ -391,7 +391,7 @@ module bdz_chan_sched
   end
 
   assign sr_want = cfg_r.sr_enable && !activity && !hold_any_r && (idle_r >= cfg_r.sr_idle);
-  assign pd_want    = cfg_r.pd_enable && !activity && !sr_want && !refresh_needed &&
+  assign pd_want    = cfg_r.pd_enable && !activity && !sr_want && !refresh_forced &&
       (idle_r >= IDLE_W'(cfg_r.pd_idle));
 
   // ===========================================================================
