@@ -35,7 +35,6 @@ module bdz_chan_refresh
     output logic                 o_opp_ref_valid,
     output logic [   BANK_W-1:0] o_opp_ref_bank,
     output logic                 o_refab_ok,
-    output logic                 o_needed,
     output logic                 o_postpone
 );
 
@@ -184,9 +183,7 @@ module bdz_chan_refresh
   // Summary
   // ===========================================================================
 
-  // A held bank keeps its refresh owed until it is forced
   assign o_refab_ok = (|owes) && (&not_ahead);
-  assign o_needed   = |(owes & (o_forced | ~i_row_hold));
   assign o_postpone = grow && (|owes);
 
   // ===========================================================================

@@ -198,7 +198,6 @@ module bdz_chan_sched
   logic                                       opp_ref_valid;
   logic          [     BANK_W-1:0]            opp_ref_bank;
   logic                                       refab_ok;
-  logic                                       refresh_needed;
   logic                                       refresh_forced;
   logic                                       held_open;
   logic                                       hold_any;
@@ -308,7 +307,6 @@ module bdz_chan_sched
       .o_opp_ref_valid  (opp_ref_valid),
       .o_opp_ref_bank   (opp_ref_bank),
       .o_refab_ok       (refab_ok),
-      .o_needed         (refresh_needed),
       .o_postpone       (postpone)
   );
 

@@ -71,7 +71,6 @@ module bdz_chan_refresh_formal
   logic                 opp_ref_valid;
   logic [   BANK_W-1:0] opp_ref_bank;
   logic                 refab_ok;
-  logic                 needed;
   logic                 postpone;
 
   bdz_chan_refresh u_dut (
@@ -98,7 +97,6 @@ module bdz_chan_refresh_formal
       .o_opp_ref_valid  (opp_ref_valid),
       .o_opp_ref_bank   (opp_ref_bank),
       .o_refab_ok       (refab_ok),
-      .o_needed         (needed),
       .o_postpone       (postpone)
   );
 
