@@ -36,6 +36,7 @@ module bdz_chan_choice
     input logic [BANK_W-1:0] i_force_pre_bank,
     input logic              i_force_ref_valid,
     input logic [BANK_W-1:0] i_force_ref_bank,
+    input logic              i_opp_ref_pending,
     input logic              i_opp_ref_valid,
     input logic [BANK_W-1:0] i_opp_ref_bank,
     input logic              i_refab_ok,
@@ -126,12 +127,12 @@ module bdz_chan_choice
       quiet_sre = (i_bank_act_ok == '1) && i_refpb_ok && !i_hold_any;
     end else if (!i_activity && !i_refresh_yield && i_all_closed && i_refab_ok && !i_hold_any) begin
       quiet_refab = (i_bank_act_ok == '1) && i_refpb_ok;
-    end else if (i_opp_ref_valid && !i_refresh_yield &&
-                 (i_activity || i_held_open || i_all_closed)) begin
-      // An idle channel lets its rows close and then refreshes every bank
-      // at once. Per-bank refresh serves a held row, and banks that owe more
-      // than the rest, which REFAB would take below zero.
-      quiet_opp_ref = 1'b1;
+    end else if (!i_refresh_yield && (i_activity ? i_opp_ref_valid :
+                 (i_opp_ref_pending && (i_held_open || i_all_closed)))) begin
+      // REFPB serves a held row, and banks that owe more than the rest, which
+      // REFAB would take below zero. An idle channel stays here through the
+      // tRP or tRFCpb of a bank that owes, so PDE cannot overtake its refresh.
+      quiet_opp_ref = i_opp_ref_valid;
     end else if (i_idle_close_found) begin
       quiet_idle_pre = 1'b1;
     end else begin

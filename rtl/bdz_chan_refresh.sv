@@ -32,6 +32,7 @@ module bdz_chan_refresh
     output logic [   BANK_W-1:0] o_force_pre_bank,
     output logic                 o_force_ref_valid,
     output logic [   BANK_W-1:0] o_force_ref_bank,
+    output logic                 o_opp_ref_pending,
     output logic                 o_opp_ref_valid,
     output logic [   BANK_W-1:0] o_opp_ref_bank,
     output logic                 o_refab_ok,
@@ -134,6 +135,7 @@ module bdz_chan_refresh
 
   logic [NUM_BANKS-1:0] force_pre;
   logic [NUM_BANKS-1:0] force_ref;
+  logic [NUM_BANKS-1:0] opp_pending;
   logic [NUM_BANKS-1:0] opp_ref;
 
   // A held bank is passed over until its refresh is forced, because a REFPB
@@ -142,7 +144,8 @@ module bdz_chan_refresh
   // closes by itself or the limit is reached.
   assign force_pre         = o_forced & i_bank_open & i_bank_pre_ok;
   assign force_ref         = o_forced & i_bank_act_ok;
-  assign opp_ref           = owes & i_bank_act_ok & ~i_bank_busy & ~i_row_hold;
+  assign opp_pending       = owes & ~i_bank_open & ~i_bank_busy & ~i_row_hold;
+  assign opp_ref           = opp_pending & i_bank_act_ok;
 
   assign o_force_pre_valid = (force_pre != '0);
   assign o_force_pre_bank  = lowest_bank(force_pre);
@@ -168,8 +171,9 @@ module bdz_chan_refresh
   // Refreshes under traffic rotate through the banks
   logic [BANK_W-1:0] rotate_r;
 
-  assign o_opp_ref_valid = (opp_ref != '0);
-  assign o_opp_ref_bank  = next_bank(opp_ref, rotate_r);
+  assign o_opp_ref_pending = (opp_pending != '0);
+  assign o_opp_ref_valid   = (opp_ref != '0);
+  assign o_opp_ref_bank    = next_bank(opp_ref, rotate_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

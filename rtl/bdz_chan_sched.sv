@@ -195,6 +195,7 @@ module bdz_chan_sched
   logic          [     BANK_W-1:0]            force_pre_bank;
   logic                                       force_ref_valid;
   logic          [     BANK_W-1:0]            force_ref_bank;
+  logic                                       opp_ref_pending;
   logic                                       opp_ref_valid;
   logic          [     BANK_W-1:0]            opp_ref_bank;
   logic                                       refab_ok;
@@ -304,6 +305,7 @@ module bdz_chan_sched
       .o_force_pre_bank (force_pre_bank),
       .o_force_ref_valid(force_ref_valid),
       .o_force_ref_bank (force_ref_bank),
+      .o_opp_ref_pending(opp_ref_pending),
       .o_opp_ref_valid  (opp_ref_valid),
       .o_opp_ref_bank   (opp_ref_bank),
       .o_refab_ok       (refab_ok),
@@ -594,6 +596,7 @@ module bdz_chan_sched
       .i_force_pre_bank  (force_pre_bank),
       .i_force_ref_valid (force_ref_valid),
       .i_force_ref_bank  (force_ref_bank),
+      .i_opp_ref_pending (opp_ref_pending),
       .i_opp_ref_valid   (opp_ref_valid),
       .i_opp_ref_bank    (opp_ref_bank),
       .i_refab_ok        (refab_ok),
