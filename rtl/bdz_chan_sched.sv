@@ -830,6 +830,120 @@ module bdz_chan_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (queue_empty && (i_wake || (hint_age_r < (ROW_WAKE_W + 1)'(ROW_WAKE_HOLD))) && !decoded.prea)
       |-> ((decoded.pre & ~forced) == '0));
+
+  // ---------------------------------------------------------------------------
+  // Idle refresh ahead of power-down
+  // ---------------------------------------------------------------------------
+
+  // bank rows and owed refreshes, from the commands chosen
+  logic [NUM_BANKS-1:0] model_open_r;
+  int                   model_owed_r [NUM_BANKS];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      model_open_r <= '0;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        model_owed_r[b] <= 0;
+      end
+    end else begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if ((issue.cmd == CMD_ACT) && (issue.bank == BANK_W'(b))) begin
+          model_open_r[b] <= 1'b1;
+        end else if ((issue.cmd == CMD_PREA) ||
+                     ((issue.cmd == CMD_PRE) && (issue.bank == BANK_W'(b)))) begin
+          model_open_r[b] <= 1'b0;
+        end
+        if (issue.cmd == CMD_SRX) begin
+          model_owed_r[b] <= 0;
+        end else begin
+          model_owed_r[b] <= model_owed_r[b] + int'(u_refresh.grow) -
+              int'((issue.cmd == CMD_REFAB) ||
+                   ((issue.cmd == CMD_REFPB) && (issue.bank == BANK_W'(b))));
+        end
+      end
+    end
+  end
+
+  // cycles since the last wake hint, saturating
+  logic [WAKE_W:0] wake_age_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wake_age_r <= '1;
+    end else if (i_wake) begin
+      wake_age_r <= '0;
+    end else if (wake_age_r != '1) begin
+      wake_age_r <= wake_age_r + (WAKE_W + 1)'(1);
+    end
+  end
+
+  // Unheld precharged banks without requests that owe a refresh. They may be
+  // refreshed while every row is closed or a held row is open, and no hint
+  // came within the refresh yield.
+  logic [NUM_BANKS-1:0] model_pending;
+  logic                 rows_quiet;
+  logic                 hinted;
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      model_pending[b] = (model_owed_r[b] > 0) && !model_open_r[b] && !bank_busy[b] &&
+          !i_row_hold[b];
+    end
+  end
+
+  assign rows_quiet = (model_open_r == '0) || ((model_open_r & i_row_hold) != '0);
+  assign hinted = i_wake || (wake_age_r < (WAKE_W + 1)'(WAKE_HOLD));
+
+  a_model_rows_match :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) model_open_r == bank_open);
+
+  a_pde_after_idle_refresh :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (issue.cmd == CMD_PDE) |-> !(rows_quiet && !hinted && (model_pending != '0)));
+
+  // A wait of T cycles leaves T - 1 NOP cycles, and two more are margin. A
+  // wait loaded before a timing change runs on, so the ceiling falls by one
+  // a cycle and rises at once.
+  localparam int NOP_SLACK = 2;
+
+  int   longest_wait;
+  int   wait_ceiling_r;
+  int   nop_run_r;
+  int   nop_limit_r;
+  logic pd_due;
+
+  always_comb begin
+    longest_wait = int'(cfg_r.tm.t_rfcab);
+    if (int'(cfg_r.tm.t_rfcpb) > longest_wait) longest_wait = int'(cfg_r.tm.t_rfcpb);
+    if (int'(cfg_r.tm.t_rp) > longest_wait) longest_wait = int'(cfg_r.tm.t_rp);
+    if (int'(cfg_r.tm.t_rc) > longest_wait) longest_wait = int'(cfg_r.tm.t_rc);
+    if (int'(cfg_r.tm.t_xp) > longest_wait) longest_wait = int'(cfg_r.tm.t_xp);
+    if (int'(cfg_r.tm.t_xs) > longest_wait) longest_wait = int'(cfg_r.tm.t_xs);
+  end
+
+  assign pd_due = init_done_r && (power == PWR_UP) && !activity && cfg_r.pd_enable &&
+      (idle_r >= IDLE_W'(cfg_r.pd_idle)) && !refresh_forced && !sr_want;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wait_ceiling_r <= 0;
+      nop_run_r      <= 0;
+      nop_limit_r    <= 0;
+    end else begin
+      wait_ceiling_r <= (longest_wait >= wait_ceiling_r) ? longest_wait : wait_ceiling_r - 1;
+      if (pd_due && (issue.cmd == CMD_NOP)) begin
+        nop_run_r <= nop_run_r + 1;
+        if (nop_run_r == 0) nop_limit_r <= wait_ceiling_r + NOP_SLACK;
+      end else begin
+        nop_run_r <= 0;
+      end
+    end
+  end
+
+  // only a tRFCab, tRFCpb, tRP, tRC, tXP or tXS begun earlier holds back PDE or an idle refresh
+  a_pd_due_nop_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (nop_run_r != 0) |-> (nop_run_r <= nop_limit_r));
 `endif
 
 endmodule
