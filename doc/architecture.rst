@@ -590,14 +590,15 @@ self-refresh makes the channel leave it. Otherwise a slow far read could let
 an idle channel close the held row and enter self-refresh, and the fill's
 write would wait tXS. Power-down is still entered, with the held row open.
 
-An idle channel with every row closed repays what its banks owe before it
-enters power-down, by REFAB and then by REFPB for banks that owe more than the
-rest, and one with a held row open does so by REFPB. The choice waits for the
-timings of these refreshes, so PDE cannot slip in during the tRP of the last
-idle close. With a row open that is not held, an idle channel sends no refresh
-that may still be postponed and enters power-down after pd_idle cycles with
-the row open. The tick that forces a refresh also brings the channel out of
-power-down, so only a forced refresh keeps an idle channel powered up.
+An idle channel repays what its banks owe before it enters power-down while
+every row is closed or a held row is open. With every row closed and no bank
+held it sends REFAB, then REFPB to banks that owe more than the rest, and with
+a bank held it sends REFPB to the others. The choice waits for the timings of
+these refreshes, so PDE cannot slip in during the tRP of the last idle close.
+With rows open and none of them held, an idle channel sends no refresh that
+may still be postponed, and enters power-down after pd_idle cycles with the
+rows open. Once in power-down, only a request or a forced refresh brings it
+out.
 
 When the hold ends, the bank repays its owed refreshes per bank. An idle
 channel issues REFAB only while no bank owes less than zero, so after a REFAB

@@ -2051,8 +2051,8 @@ The channel refreshes as follows.
 - Otherwise it issues REFPB to the next bank in rotation order (bank 0 to
   bank 15) that owes a refresh, is precharged, is not held and has no queued
   request. An idle channel (section 11.6) does so only while every bank is
-  precharged or a held bank has its row open. With a row open that is not
-  held, it issues no refresh until the row closes or a refresh is forced.
+  precharged or a held bank has its row open, and otherwise issues no
+  refresh until its open rows close or a refresh is forced.
 - A refresh that may still be postponed is not started while it would delay
   a command of a request that is queued for the channel. While no request is
   queued, no such refresh is started within 64 cycles of the slice announcing
@@ -2088,19 +2088,22 @@ flight. A refresh does not restart the idle count, so power-down can follow a
 forced refresh sooner than pd_idle cycles after it. After pd_idle consecutive
 idle cycles, with pd_enable set, it issues PDE and leaves its rows open.
 Refreshes that section 11.5 lets an idle channel issue come first, each after
-the waits of section 11.4, and PDE follows the last of them. A refresh that
-may still be postponed but may not be issued, because a row that is not held
-is open or a request was announced within 64 cycles, does not delay PDE. Only
-a forced refresh therefore keeps an idle channel powered up. The channel
-issues PDX when the slice admits a request for the channel, before the lookup
-of the request ends, or when a refresh is forced. Refresh ticks keep adding
-debt during power-down.
+the waits of section 11.4, and so does the close of a row whose idle time
+(section 11.8) runs out by the cycle of PDE. PDE follows the last of them. A
+refresh that may still be postponed but may not be issued, because a row that
+is not held is open or a request was announced within 64 cycles, does not
+delay PDE. An idle channel therefore stays powered up past pd_idle only to
+send those refreshes and closes. The channel issues PDX when the slice admits
+a request for the channel, before the lookup of the request ends, when a
+request reaches the channel, or when a refresh is forced. Refresh ticks keep
+adding debt during power-down.
 
 After sr_idle consecutive idle cycles, counted through power-down, with
 sr_enable set, the channel enters self-refresh. It leaves power-down if
 needed, precharges all banks, and issues SRE. It issues SRX when the slice
-admits a request for the channel. Leaving self-refresh is not hidden by the
-lookup, so the first request after it waits for t_xs.
+admits a request for the channel or a request reaches it. Leaving
+self-refresh is not hidden by the lookup, so the first request after it waits
+for t_xs.
 
 While any bank is held (i_row_hold), the channel does not enter self-refresh,
 and it issues SRX if it is in self-refresh. PREA and SRE are seen on
