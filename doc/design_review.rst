@@ -457,10 +457,10 @@ DT-16  After the tag pipeline was split,   minor       Wording: bdz_tag_line is 
        placed bdz_tag_line beside the                                                      module and passes
        pseudo-LRU array of the tag
        pipeline.
-DT-17  With the line-state array read in  minor       Wording in architecture 4.2. The    make pnr-slicedt: every path meets
-       S1, architecture 4.2 still said                 short path's compare is timed in    at both corners (WC setup +36.2
-       the S2 read hit's short path                    the layout of the slice with tags   ps)
-       gains no compare, and the line-tag              in DRAM.
+DT-17  With the line-state array read in   minor       Wording in architecture 4.2. The    make pnr-slicedt: every path meets
+       S1, architecture 4.2 still said                 short path's compare is timed in    at both corners (WC setup +65.6 ps)
+       the S2 read hit's short path gains              the layout of the slice with tags
+       no compare, and the line-tag                    in DRAM.
        compare on the forwarded word now
        sits on that path.
 =====  ==================================  ==========  ==================================  ====================================

@@ -1601,19 +1601,19 @@ slot_line_wait_store_full     the owner of the line tag 0 set       a probe writ
                               with its data and within the bound
                               of section 10.6, the held probe
                               write within T_ADM^ plus 36 cycles.
-                              Two lines
-dt15_clean_line_turn          four ports stream 16-beat read hits   the line holds the set of Y, not X's,
-                              over 64 resident superblocks of       before the command, and SL_LINE_MISS
-                              slice 0 on other lines. A range       of slice 0 grows after it (DT-15)
-                              clean covers one fully dirty
-                              superblock X whose line holds the set
-                              of Y, so its only lookup misses the
-                              line. The clean must end within
+dt15_clean_line_turn          four ports stream 16-beat read hits   the line holds the set of Y, not
+                              over 64 resident superblocks of       X's, before the command, and
+                              slice 0 on other lines. A range       SL_LINE_MISS of slice 0 grows after
+                              clean covers one fully dirty          it (DT-15)
+                              superblock X whose line holds the
+                              set of Y, so its only lookup misses
+                              the line. The clean must end within
                               4 x T_SLOT + 2 x T_CH + t_rl + K_F +
-                              T_OWN* (10.6 and 10.4, no old owner),
-                              and reads of Y and of a third set of
-                              the line, issued once the miss is
-                              counted, within that plus 4 x T_SLOT
+                              T_OWN* (10.6 and 10.4, no old
+                              owner), and reads of Y and of a
+                              third set of the line, issued once
+                              the miss is counted, within that
+                              plus 4 x T_SLOT
 retry_line_short_hit          the four line entries of slice 0      B completes after the first line
                               held by fills that wait on old sets   entry is freed and before the other
                               with far reads of 1,500 and 6,000     three are, with no far read of X
