@@ -379,6 +379,10 @@ void ChanBench::sample_edge() {
     last_exit_         = cycle_;
     debt_before_.fill(0);
     lowering_.open     = false;
+    pd_idle_since_     = cycle_;
+    pd_explained_      = cycle_;
+    pd_exempt_         = cycle_;
+    pd_reported_       = false;
   } else if (seen_reset_) {
     if (cycle_ == last_low_ + 1) {
       check_.check(!pins.rst_n, "o_dram_rst_n high in cycle 0 after reset");
@@ -413,7 +417,10 @@ void ChanBench::sample_edge() {
     events_[9] += dut_->o_ev_row_hit;
 
     count_tick(power_before, pins);
-    if (pins.rst_n) on_command(pins);
+    if (pins.rst_n) {
+      on_command(pins);
+      follow_power_down(pins, power_before);
+    }
     check_row_hit();
     on_write_beat(pins);
     if (read_beat_due_) last_activity_ = cycle_;
@@ -550,6 +557,7 @@ void ChanBench::on_command(const DramPins& pins) {
         ++stats_.sre;
       } else {
         ++stats_.pde;
+        check_pde_refresh();
       }
       power_entry_   = cycle_;
       exit_reported_ = false;
@@ -1258,6 +1266,7 @@ void ChanBench::finish() {
                "debt above the new P + 1 risen since the tick before, in the window of a "
                "lowering, %" PRIu64 " times, first at cycle %" PRId64 ", banks %04x",
                rising_, rising_first_, rising_banks_);
+  finish_power_down();
   check_.check(events_[5] >= postpone_low_ && events_[5] <= postpone_high_,
                "event postpone counted %" PRIu64 ", ticks with a bank owing %" PRIu64
                " to %" PRIu64,
@@ -1296,6 +1305,7 @@ void ChanBench::print_summary(const char* label) const {
                 "%" PRId64 ")\n",
                 label, lowering_.windows, lowering_.open ? "still open" : "closed",
                 lowering_.closed_ticks, lowering_.closed_at);
+  print_power_down(label);
   std::printf("%s: failed checks in this bench: %" PRIu64 "\n", label,
               check_.failed() - failed_at_start_);
 }

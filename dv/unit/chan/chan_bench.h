@@ -34,6 +34,8 @@ constexpr unsigned WAKE_EXIT    = 6;   // i_wake to PDX or SRX
 constexpr unsigned TICK_LEAD    = 4;   // channel refresh tick ahead of the DRAM's
 constexpr unsigned WAKE_KEEP    = 8;   // cycles after i_wake with no idle close
 constexpr unsigned DEBT_LAG     = 4;   // debt change to a command chosen with it
+constexpr unsigned PD_LATE      = 4;   // PDE or refresh past the time its spacings explain
+constexpr unsigned WAKE_REFRESH = 64;  // announcement to a refresh that may be postponed
 constexpr unsigned SECTOR_WORDS = 8;
 
 struct ChanSettings {
@@ -146,6 +148,7 @@ class ChanBench {
   uint64_t            refused_beats() const { return stall_total_; }
   uint64_t            row_hit_events() const { return events_[9]; }
   const LoweredPostpone& lowering() const { return lowering_; }
+  int64_t             last_wake() const { return last_wake_; }
   bool                dram_tick(int64_t edge) const;
 
   // Results
@@ -253,6 +256,11 @@ class ChanBench {
   void     abandon_all();
   void     apply_settings();
   void     check_close(const DramPins& pins);
+  void     follow_power_down(const DramPins& pins, DramPower power_before);
+  void     check_pde_refresh();
+  int64_t  explained_wait(uint8_t cmd) const;
+  void     finish_power_down();
+  void     print_power_down(const char* label) const;
   void     check_after_prea(const DramPins& pins);
   void     close_failed(CloseFault fault, const std::string& text);
   DramPins pins_now() const;
@@ -393,6 +401,21 @@ class ChanBench {
   int64_t                               prea_pending_      = -1;
   uint64_t                              close_wrong_       = 0;
   int64_t                               close_wrong_first_ = 0;
+
+  // Power-down entry of an idle channel
+  int64_t  pd_idle_since_       = 0;   // first cycle of the idle stretch
+  int64_t  pd_explained_        = 0;   // edge up to which the last commands explain a wait
+  int64_t  pd_exempt_           = 0;   // last edge with a reason to stay powered up
+  bool     pd_reported_         = false;
+  uint64_t pd_late_             = 0;
+  int64_t  pd_late_first_       = 0;
+  uint64_t pd_waits_            = 0;   // PDE that ended a judged idle wait
+  int64_t  pd_worst_            = INT64_MIN;
+  uint64_t pde_judged_          = 0;   // PDE with every open row held
+  uint64_t pde_announced_       = 0;   // of those, within WAKE_REFRESH of i_wake with debts owed
+  uint64_t pde_owing_           = 0;
+  int64_t  pde_owing_first_     = 0;
+  uint32_t pde_owing_banks_     = 0;
 
   Stats         stats_;
   ChanObserver* observer_ = nullptr;
