@@ -1370,13 +1370,25 @@ void chan_wake_refresh(Context& context) {
       check.check(rd == act + std::max<int64_t>(t.t_rcd, 3),
                   "%s: RD %" PRId64 " cycles after its ACT, tRCD %u", label, rd - act, t.t_rcd);
 
-    // The owed refreshes are paid once the channel is idle again
+    // Idle again with rows open that are not held, the channel postpones
+    // what it owes and powers down with the rows open (specification 11.5
+    // and 11.6). The next tick is more than half an interval away.
+    std::array<int, DRAM_BANKS> owed;
+    for (unsigned bank = 0; bank < DRAM_BANKS; ++bank) owed[bank] = bench->dram().refresh_debt(bank);
+    const uint64_t refreshes =
+        bench->dram().stats().refreshes_all_bank + bench->dram().stats().refreshes_per_bank;
     bench->run(t.t_refi / 2);
-    int most = 0;
+    unsigned changed = 0;
     for (unsigned bank = 0; bank < DRAM_BANKS; ++bank)
-      most = std::max(most, bench->dram().refresh_debt(bank));
-    check.check(most <= 0, "%s: a bank still owes %d refreshes half an interval later", label,
-                most);
+      if (bench->dram().refresh_debt(bank) != owed[bank]) ++changed;
+    const uint64_t later =
+        bench->dram().stats().refreshes_all_bank + bench->dram().stats().refreshes_per_bank;
+    check.check(later == refreshes && changed == 0,
+                "%s: %" PRIu64 " refreshes in the half interval after the read, %u debts changed",
+                label, later - refreshes, changed);
+    check.check(bench->dram().power() == DramPower::POWER_DOWN &&
+                    bench->dram().bank_open(read.bank) && bench->dram().open_row(read.bank) == read.row,
+                "%s: not in power-down with the read's row open half an interval later", label);
   }
   bench->set_observer(nullptr);
   close(*bench, "chan_wake_refresh");
@@ -1972,6 +1984,308 @@ void chan_postpone_lowered(Context& context) {
       }
 }
 
+
+// =============================================================================
+// Refresh owed at power-down
+// =============================================================================
+
+enum class Owed { OPEN_ROW, ALL_CLOSED, HELD_ROW };
+
+struct OwedCase {
+  Owed     kind;
+  unsigned postpone;
+  unsigned prior;  // ticks slept through before the write
+  unsigned pd_idle;
+  unsigned row_idle;
+  int64_t  tick;  // cycles from the WR to the refresh tick
+};
+
+// Cycles from the push of a write to its WR, for a channel in power-down
+// with every row closed at default timings. It only places the tick, which
+// each case checks.
+constexpr int64_t OWED_WRITE_DELAY = 12;
+
+// A full-sector write wakes a channel asleep with every row closed, and a
+// refresh tick follows its WR, so that every bank owes one more refresh with
+// nothing queued. With the row left open and no refresh forced, the channel
+// powers down pd_idle cycles after the last write beat and postpones
+// (specification 11.5 and 11.6). With the row closed by row_idle it repays
+// every debt by REFAB first, and with the row held it refreshes the other
+// banks by REFPB and powers down with the held row open.
+void run_owed(Context& context, const OwedCase& owed, unsigned index) {
+  static const char* const kinds[] = {"open row", "all closed", "held row"};
+  static const char* const names[] = {"NOP",   "ACT",   "RD",  "WR",  "PRE", "PREA",
+                                      "REFAB", "REFPB", "PDE", "PDX", "SRE", "SRX"};
+  Checker&                 check   = *context.checker;
+  ChanSettings             settings;
+  settings.ref_postpone   = owed.postpone;
+  settings.pd_enable      = true;
+  settings.pd_idle        = owed.pd_idle;
+  settings.sr_enable      = false;
+  settings.row_idle       = owed.row_idle;
+  auto              bench = context.bench(settings, 300 + index);
+  const DramTiming& t     = settings.timing;
+  const int         limit = static_cast<int>(settings.postpone());
+  const int64_t     late  = PD_LATE;
+  CommandLog        log;
+  bench->set_observer(&log);
+  char label[112];
+  std::snprintf(label, sizeof label,
+                "chan_pd_refresh_owed case %u (%s, P %u, %u owed before, pd_idle %u, row_idle %u)",
+                index, kinds[static_cast<int>(owed.kind)], owed.postpone, owed.prior, owed.pd_idle,
+                owed.row_idle);
+  bench->run(t.t_init + 20);
+
+  // Asleep with every row closed through the earlier ticks
+  for (unsigned tick = 0; tick < owed.prior; ++tick) {
+    run_to_tick(*bench, 0);
+    bench->step();
+  }
+  run_to_tick(*bench, OWED_WRITE_DELAY + owed.tick);
+  bool asleep = bench->dram().power() == DramPower::POWER_DOWN;
+  for (unsigned bank = 0; bank < DRAM_BANKS; ++bank)
+    asleep = asleep && !bench->dram().bank_open(bank) &&
+             bench->dram().refresh_debt(bank) == static_cast<int>(owed.prior);
+  if (!check.check(asleep, "%s: not asleep with every row closed and %u owed before the write",
+                   label, owed.prior)) {
+    close(*bench, label);
+    return;
+  }
+
+  // The write, held in the held-row case from its push on
+  const unsigned bank = (5 * index + 2) % DRAM_BANKS;
+  const unsigned row  = row_of(bank, index % 4);
+  ChanRequest    write;
+  write.write = true;
+  write.bank  = bank;
+  write.row   = row;
+  write.col   = index % DRAM_COLUMNS;
+  bench->fill_random(write);
+  const int64_t tick = bench->next_refresh_tick();
+  const int64_t next = tick + t.t_refi;
+  log.clear();
+  if (owed.kind == Owed::HELD_ROW) bench->set_row_hold(static_cast<uint16_t>(1u << bank));
+  bench->push(write, 3);
+  bench->step();
+  const int64_t wake = bench->last_wake();
+
+  // Commands until the channel powers down again, with the debts at the WR
+  // and at the PDE
+  int64_t                     wr = -1, pde = -1;
+  bool                        row_at_pde = false;
+  std::array<int, DRAM_BANKS> debt_at_wr{}, debt_at_pde{};
+  size_t                      seen = 0;
+  while (static_cast<int64_t>(bench->cycle()) < next - 16 && pde < 0) {
+    bench->step();
+    for (; seen < log.events.size(); ++seen) {
+      const auto& event = log.events[seen];
+      std::array<int, DRAM_BANKS>* debts = nullptr;
+      if (event.cmd == DRAM_WR && wr < 0) {
+        wr    = event.cycle;
+        debts = &debt_at_wr;
+      }
+      if (event.cmd == DRAM_PDE && wr >= 0 && pde < 0) {
+        pde        = event.cycle;
+        row_at_pde = bench->dram().bank_open(bank) && bench->dram().open_row(bank) == row;
+        debts      = &debt_at_pde;
+      }
+      if (debts)
+        for (unsigned other = 0; other < DRAM_BANKS; ++other)
+          (*debts)[other] = bench->dram().refresh_debt(other);
+    }
+  }
+  const bool placed =
+      check.check(wr >= 0 && wr < tick, "%s: WR at %" PRId64 ", not ahead of the tick at %" PRId64,
+                  label, wr, tick) &&
+      check.check(pde > tick,
+                  "%s: WR at %" PRId64 ", tick at %" PRId64 ", PDE at %" PRId64
+                  ": the tick is not between them",
+                  label, wr, tick, pde);
+  if (!placed) {
+    bench->set_row_hold(0);
+    close(*bench, label);
+    return;
+  }
+
+  // The earliest PDE: pd_idle after the last write beat, and the end of any
+  // refresh that the channel issued while the write was queued
+  std::vector<CommandLog::Event> between;
+  std::string                    sequence;
+  int64_t                        earliest = wr + t.t_wl + 2 + owed.pd_idle;
+  int64_t                        close_at = -1, first_refresh = -1, refresh_end = 0;
+  for (const auto& event : log.events) {
+    if (event.cmd == DRAM_REFAB || event.cmd == DRAM_REFPB) {
+      if (event.cycle < wr)
+        earliest = std::max<int64_t>(
+            earliest, event.cycle + (event.cmd == DRAM_REFAB ? t.t_rfcab : t.t_rfcpb));
+      if (event.cycle > wr && first_refresh < 0) first_refresh = event.cycle;
+      if (event.cycle > wr && event.cycle < pde)
+        refresh_end = event.cycle + (event.cmd == DRAM_REFAB ? t.t_rfcab : t.t_rfcpb);
+    }
+    if (event.cycle <= wr || event.cycle >= pde) continue;
+    between.push_back(event);
+    sequence += names[event.cmd < 12 ? event.cmd : 0];
+    if (event.cmd == DRAM_PRE || event.cmd == DRAM_REFPB) sequence += std::to_string(event.bank);
+    sequence += " ";
+    if (event.cmd == DRAM_PRE && event.bank == bank && close_at < 0) close_at = event.cycle;
+  }
+
+  // What each bank owes once the tick has come, and whether that forces a
+  // refresh
+  std::array<int, DRAM_BANKS> owing;
+  bool                        forced = false;
+  for (unsigned other = 0; other < DRAM_BANKS; ++other) {
+    owing[other] = debt_at_wr[other] + 1;
+    forced       = forced || owing[other] > limit;
+  }
+  std::printf("%s: wake %+" PRId64 ", WR %" PRId64 ", tick %+" PRId64 ", PDE %+" PRId64
+              " (earliest %+" PRId64 "), between: %s\n",
+              label, wake - wr, wr, tick - wr, pde - wr, earliest - wr,
+              sequence.empty() ? "none" : sequence.c_str());
+
+  if (owed.kind == Owed::OPEN_ROW && !forced) {
+    // Postponed: PDE alone, on time, with the row open
+    check.check(between.empty(), "%s: commands between the WR and PDE: %s", label,
+                sequence.c_str());
+    check.check(pde <= earliest + late,
+                "%s: PDE %" PRId64 " cycles after the WR, due by %" PRId64, label, pde - wr,
+                earliest + late - wr);
+    check.check(row_at_pde, "%s: row %u of bank %u not open at PDE", label, row, bank);
+    for (unsigned other = 0; other < DRAM_BANKS; ++other)
+      check.check(debt_at_pde[other] == owing[other], "%s: bank %u owes %d at PDE, expected %d",
+                  label, other, debt_at_pde[other], owing[other]);
+
+    // Asleep with the row open past row_idle
+    const size_t  after = log.events.size();
+    const int64_t until = wr + owed.row_idle + 64;
+    while (static_cast<int64_t>(bench->cycle()) < until) bench->step();
+    check.check(log.events.size() == after && bench->dram().power() == DramPower::POWER_DOWN &&
+                    bench->dram().bank_open(bank),
+                "%s: %zu commands after PDE, power-down left or the row closed by cycle %" PRId64,
+                label, log.events.size() - after, until);
+  } else if (owed.kind == Owed::OPEN_ROW) {
+    // Forced: each bank over P is refreshed and the written row closed if its
+    // bank is one of them, ahead of PDE
+    uint32_t refreshed = 0, over = 0;
+    for (unsigned other = 0; other < DRAM_BANKS; ++other)
+      if (owing[other] > limit) over |= 1u << other;
+    for (const auto& event : between) {
+      if (event.cmd == DRAM_REFAB) refreshed = 0xffff;
+      if (event.cmd == DRAM_REFPB) refreshed |= 1u << event.bank;
+    }
+    check.check((refreshed & over) == over && (!(over >> bank & 1) || close_at >= 0),
+                "%s: forced refresh of banks %04x: refreshed %04x, PRE of bank %u at %" PRId64
+                ": %s",
+                label, over, refreshed, bank, close_at, sequence.c_str());
+    for (unsigned other = 0; other < DRAM_BANKS; ++other)
+      check.check(debt_at_pde[other] <= limit, "%s: bank %u owes %d at PDE, P %d", label, other,
+                  debt_at_pde[other], limit);
+  } else {
+    // Repaid first. With every row closed, REFAB while no bank owes less than
+    // zero and then REFPB for the banks that owe more. Around a held row,
+    // REFPB to every other bank for what it owes.
+    const bool                  held = owed.kind == Owed::HELD_ROW;
+    std::array<int, DRAM_BANKS> per_bank{};
+    unsigned                    refabs = 0, stray = 0, spacing = 0, order = 0;
+    bool                        per_bank_seen = false;
+    std::array<int64_t, DRAM_BANKS> last_pb;
+    last_pb.fill(-1);
+    for (size_t i = 0; i < between.size(); ++i) {
+      const auto& event = between[i];
+      if (!held && i == 0 && event.cmd == DRAM_PRE && event.bank == bank) continue;
+      if (event.cmd == DRAM_REFAB && !held) {
+        ++refabs;
+        if (per_bank_seen) ++order;
+        continue;
+      }
+      if (event.cmd != DRAM_REFPB || (held && event.bank == bank)) {
+        ++stray;
+        continue;
+      }
+      ++per_bank[event.bank];
+      per_bank_seen = true;
+      if (last_pb[event.bank] >= 0 &&
+          event.cycle - last_pb[event.bank] < static_cast<int64_t>(t.t_rfcpb))
+        ++spacing;
+      last_pb[event.bank] = event.cycle;
+    }
+    check.check(stray == 0 && order == 0 && (held || close_at >= 0),
+                "%s: expected %s then PDE, seen %s", label,
+                held ? "REFPB to the other banks" : "PRE of the bank, REFAB and REFPB",
+                sequence.c_str());
+    int least = owing[0], most = owing[0];
+    for (unsigned other = 1; other < DRAM_BANKS; ++other) {
+      least = std::min(least, owing[other]);
+      most  = std::max(most, owing[other]);
+    }
+    const int all_bank = held || least < 0 ? 0 : std::max(0, std::min(least + 1, most));
+    check.check(static_cast<int>(refabs) == all_bank, "%s: %u REFAB before PDE, expected %d",
+                label, refabs, all_bank);
+    for (unsigned other = 0; other < DRAM_BANKS; ++other) {
+      const bool kept   = held && other == bank;
+      const int  rest   = owing[other] - all_bank;
+      const int  repaid = kept ? 0 : std::max(0, rest);
+      check.check(per_bank[other] == repaid, "%s: bank %u refreshed by REFPB %d times, expected %d",
+                  label, other, per_bank[other], repaid);
+      check.check(debt_at_pde[other] == rest - repaid, "%s: bank %u owes %d at PDE, expected %d",
+                  label, other, debt_at_pde[other], rest - repaid);
+    }
+    check.check(spacing == 0, "%s: %u REFPB to one bank within t_rfcpb", label, spacing);
+    if (held) check.check(row_at_pde, "%s: held row %u of bank %u not open at PDE", label, row, bank);
+    if (!held && close_at >= 0 && first_refresh >= 0)
+      check.check(first_refresh >= close_at + static_cast<int64_t>(t.t_rp),
+                  "%s: refresh %" PRId64 " cycles after the PRE, t_rp %u", label,
+                  first_refresh - close_at, t.t_rp);
+    if (first_refresh >= 0)
+      check.check(first_refresh >= wake + static_cast<int64_t>(WAKE_REFRESH),
+                  "%s: refresh %" PRId64 " cycles after i_wake with nothing queued", label,
+                  first_refresh - wake);
+    earliest = std::max(earliest, refresh_end);
+    check.check(pde <= earliest + late,
+                "%s: PDE %" PRId64 " cycles after the WR, due by %" PRId64, label, pde - wr,
+                earliest + late - wr);
+  }
+
+  bench->set_row_hold(0);
+  bench->set_observer(nullptr);
+  close(*bench, label);
+}
+
+// The cases: the filed one and its sweep over postponement, earlier debts,
+// pd_idle and row_idle, then rows closed by row_idle and rows held. Where
+// postponement cannot hold the new debt the refresh is forced. The shortest
+// row_idle of the sweep outlasts the earliest PDE after a REFPB sent while
+// the write was queued.
+void chan_pd_refresh_owed(Context& context) {
+  const DramTiming      t;
+  std::vector<OwedCase> cases;
+  const unsigned        pd_idles[]  = {8, 12, 17, 20, 24};
+  const unsigned        row_idles[] = {120, 181, 255, 0};
+  unsigned              number      = 0;
+  for (unsigned postpone = 0; postpone <= 8; ++postpone)
+    for (unsigned prior = 0; prior <= postpone; ++prior, ++number) {
+      const unsigned pd_idle  = pd_idles[number % 5];
+      unsigned       row_idle = row_idles[number % 4];
+      if (row_idle == 0) row_idle = std::max(t.t_wl + 2 + pd_idle, t.t_rfcpb) + PD_LATE + 8;
+      OwedCase owed{Owed::OPEN_ROW, postpone, prior, pd_idle, row_idle,
+                    2 + static_cast<int64_t>(number % std::min(pd_idle, 8u))};
+      if (postpone == 8 && (prior == 0 || prior == 3)) owed = {Owed::OPEN_ROW, 8, prior, 17, 181, 11};
+      cases.push_back(owed);
+    }
+  const unsigned priors[]  = {0, 1, 3};
+  const unsigned long_pd[] = {64, 100, 200};
+  for (unsigned prior : priors)
+    for (unsigned step = 0; step < 3; ++step)
+      cases.push_back({Owed::ALL_CLOSED, 8, prior, long_pd[step], 8u << step, 11});
+  for (unsigned prior : priors)
+    for (unsigned step = 0; step < 3; ++step)
+      cases.push_back({Owed::HELD_ROW, 8, prior, long_pd[step], row_idles[step], 11});
+
+  for (unsigned index = 0; index < cases.size(); ++index)
+    if (context.only_run < 0 || static_cast<unsigned>(context.only_run) == index)
+      run_owed(context, cases[index], index);
+}
+
 // =============================================================================
 
 struct TestEntry {
@@ -2000,6 +2314,7 @@ const TestEntry TESTS[] = {
     {"chan_row_hit_mark", chan_row_hit_mark},
     {"chan_row_idle_arrival", chan_row_idle_arrival},
     {"chan_postpone_lowered", chan_postpone_lowered},
+    {"chan_pd_refresh_owed", chan_pd_refresh_owed},
 };
 
 }  // namespace
