@@ -2078,6 +2078,13 @@ Power                  PDE and SRE only with their enable set, after pd_idle or 
                        if that is later. An entry must come once the quiet time passes
                        the threshold by the slack of 6.2, and self-refresh once it does
                        so after the last hold
+Power-down entry       an idle, powered-up channel with pd_enable set sends PDE pd_idle
+                       cycles into its idle stretch, or within the waits of 6.2 after the
+                       commands sent meanwhile, plus 4 cycles, unless a refresh is forced or
+                       self-refresh is due
+PDE and refresh        no PDE while every open row is held and a precharged bank that is
+                       not held owes a refresh, unless i_wake came within 66 cycles before
+                       the choice (6.2)
 Row close              every PRE closes its row for a reason of the interface specification
                        (section 11.8): a queued request to another row of the bank, a
                        forced refresh (the channel's count of the bank at P + 1 or more,
@@ -2159,6 +2166,51 @@ A missing PDE or SRE is reported once the channel has been quiet for the
 threshold plus row_idle + 2 x t_rp + t_rfcpb + t_xp + t_cke + t_ras + t_wr +
 64 cycles. Quiet time starts after the last command or data beat, t_rfcab
 after the last refresh and max(t_xs, t_xp) after the last exit.
+
+The power-down entry check holds PDE to a much tighter time. An idle stretch
+starts in the cycle after the last request is done, that is after its last
+write beat and hazard release or its last read beat returned to the slice,
+and neither a refresh nor a power-down ends it. Each edge of a powered-up
+channel with pd_enable set is judged while the stretch lasts, the DRAM is
+initialized, no bank owes more than P in the channel's count (with the lead
+of a tick) and self-refresh is not due. Self-refresh is due with sr_enable
+set, no hold in the two cycles before the choice and the stretch within 4
+cycles of sr_idle. PDE is due at the latest of three edges: the start of the
+stretch plus pd_idle, the edge after the last one that was not judged, and
+the end of the wait of every command sent, given in the table below. A NOP
+more than 4 cycles after that edge is reported once per stretch. The 4
+cycles cover the cycle of the choice and an idle count in the channel that
+starts up to three cycles before the bench's.
+
+=========  ======================  =======
+Command    Wait                    Default
+=========  ======================  =======
+ACT        max(t_ras, t_rcd)       15
+RD         max(t_rtp, t_rl + 2)    10
+WR         t_wl + 2 + t_wr         12
+PRE, PREA  t_rp                    7
+REFAB      t_rfcab                 160
+REFPB      t_rfcpb                 72
+PDX        t_xp                    4
+SRX        t_xs                    170
+PDE, SRE   t_cke                   3
+=========  ======================  =======
+
+These are the precharge and refresh spacings of specification 11.4 and the
+exit times, so an idle close, the refreshes that specification 11.5 lets an
+idle channel issue and the PDE after them are each allowed their spacing and
+no more. The wait of a REFPB applies to the next command of any bank, which
+leaves a channel up to t_rfcpb of slack between REFPBs to different banks.
+Waits for row_idle and for the 64 cycles after i_wake are not allowed,
+because neither may delay PDE (specification 11.6).
+
+A PDE is also judged against the refreshes that an idle channel may issue.
+When every open row was held in the cycle of the choice and in the one
+before, and a bank that was precharged and held in neither cycle owes a
+refresh in the DRAM's count, which the channel's count never trails, REFAB or
+REFPB was allowed, so the PDE is reported. It is excused when i_wake came
+within 64 cycles before the choice, plus two cycles for the channel to
+register the hint.
 
 6.3 Tests
 ---------
@@ -2254,6 +2306,30 @@ chan_postpone_lowered         24 cases of ref_postpone lowered from 8 to 0, 8 to
                               off, because SRX clears the debts. The test also runs as
                               chan_postpone_lowered_twin with the completion-bound checker of
                               section 7 bound
+chan_wake_refresh             six reads that wake a channel from power-down after a tick in
+                              power-down left every bank owing, to the open row and to a closed
+                              bank in turn. The read's ACT or RD must be the first command after
+                              PDX, at the first edge that t_xp allows. With the rows then open
+                              and not held, no refresh may come in the next half interval, in
+                              which the channel must power down with the read's row open
+chan_pd_refresh_owed          63 cases in which a full-sector write wakes a channel asleep with
+                              every row closed and a refresh tick follows its WR. In 45 the row
+                              stays open, over ref_postpone 0 to 8, 0 to P earlier debts,
+                              pd_idle 8 to 24 and row_idle 84 to 255, including pd_idle 17 and
+                              row_idle 181 at P = 8 with 0 and 3 earlier debts. Unless a refresh
+                              is forced, PDE must be the next command, at most 4 cycles after
+                              pd_idle from the last write beat and after t_rfcpb from any REFPB
+                              sent while the write was queued, with the row open and every debt
+                              kept, and no command may follow within row_idle + 64 of the WR. A
+                              forced refresh must refresh every bank over P and close the row
+                              of its bank. In nine cases row_idle of 8 to 32 closes the row with
+                              pd_idle 64 to 200, and the channel must repay by REFAB while no
+                              bank owes less than zero, then by REFPB what some banks owe more,
+                              then send PDE with every debt at 0 or -1. In nine the row is held,
+                              and every other bank must be refreshed by REFPB for what it owes,
+                              never twice within t_rfcpb, before PDE with the held row open. No
+                              such refresh may come within t_rp of the close or 64 cycles of
+                              i_wake
 ============================  ==================================================================
 
 6.4 Scheduling policy
@@ -2304,15 +2380,17 @@ every run. Reads and writes to one bank are not mixed in this test.
 6.5 Results
 -----------
 
-make regress with SEEDS=1-24 and REGRESS='^(chan_|cov_prea_sre)' runs the 20
+make regress with SEEDS=1-24 and REGRESS='^(chan_|cov_prea_sre)' runs the
 tests of 6.3 and the five runs with the completion-bound checker of section
-7 (harness chan_twin). The results are listed below.
+7 (harness chan_twin). It was last run on 24 seeds before the power-down
+entry and PDE checks and chan_pd_refresh_owed were added, with the 20 tests
+then in the list. The results are listed below.
 
 =========  ======  ================================================================
 Seeds      Passed  Tests
 =========  ======  ================================================================
-1 to 24    24      every test of 6.3 but chan_sched_policy, and the five chan_twin
-                   runs
+1 to 24    24      every test of 6.3 but chan_sched_policy and chan_pd_refresh_owed,
+                   and the five chan_twin runs
 1 to 24    21      chan_sched_policy, which fails seeds 13, 17 and 20
 =========  ======  ================================================================
 
@@ -2335,11 +2413,36 @@ new P, so T_CH with the old P was never the deciding bound. In 126 of the
 144 cases with two lowerings the second came while the first window was
 open.
 
+With the power-down entry and PDE checks and chan_pd_refresh_owed, the same
+run was made on seeds 1 to 8 (SEEDS=1-8). It ran the 21 tests of the list
+and the five chan_twin runs, and all 208 runs passed. In them 7,175 PDE
+ended a judged idle wait, the latest 2 cycles after its due edge, and 4,113
+PDE came with every open row held, of which 68 left a refresh owed within
+66 cycles of i_wake and were excused.
+
+Both checks were shown to fail. The scheduler of the previous release, which
+kept an idle channel that owed a refresh powered up until row_idle closed its
+row, failed 49 of the 208 runs: chan_pd_refresh_owed, chan_wake_refresh,
+chan_row_idle_arrival, chan_postpone_lowered and its chan_twin run on every
+seed, chan_fill_hold_self_refresh on seven and chan_rand_timings and its
+chan_twin run on seed 8. With pd_idle 17 and row_idle 181 it sent PRE 182
+cycles after the WR, REFAB at 189 and PDE at 349, and with four debts PDE at
+829. With its i_wake allowance removed, the PDE check failed seed 1 of
+chan_fill_hold_self_refresh and chan_postpone_lowered on PDE sent 58 and 57
+cycles after i_wake.
+
+A channel woken with debts owed sends REFPB to up to five banks while the
+write waits for t_rcd, which specification 11.5 allows because the write is
+queued and its WR is not delayed. The last of them holds PDE until t_rfcpb
+after it, so with earlier debts chan_pd_refresh_owed sees PDE 71 cycles after
+the WR rather than 22 at pd_idle 17.
+
 The bench does not check the REFPB rotation order, the rule that REFAB is
 issued only with no request queued, or the five spacings that the DRAM
 model leaves unchecked (t_rp before a refresh or SRE, REFPB to one bank
 within t_rfcpb, REFAB or SRE within another bank's t_rfcpb, and SRE with a
-read beat due).
+read beat due). chan_pd_refresh_owed checks the first two in its own
+cases.
 
 7. Formal proofs
 ================
