@@ -2415,8 +2415,8 @@ open.
 
 With the power-down entry and PDE checks and chan_pd_refresh_owed, the same
 run was made on seeds 1 to 8 (SEEDS=1-8). It ran the 21 tests of the list
-and the five chan_twin runs, and all 208 runs passed. In them 7,175 PDE
-ended a judged idle wait, the latest 2 cycles after its due edge, and 4,113
+and the five chan_twin runs, and all 208 runs passed. In them 6,952 PDE
+ended a judged idle wait, the latest 2 cycles after its due edge, and 3,878
 PDE came with every open row held, of which 68 left a refresh owed within
 66 cycles of i_wake and were excused.
 
