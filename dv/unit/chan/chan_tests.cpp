@@ -2287,6 +2287,347 @@ void chan_pd_refresh_owed(Context& context) {
 }
 
 // =============================================================================
+// Idle close ahead of power-down
+// =============================================================================
+
+enum class Closing { HELD_BANK, UNEQUAL };
+
+struct ClosingCase {
+  Closing  kind;
+  unsigned pd_idle;
+  unsigned row_idle;
+};
+
+// What one case saw, relative to the PDE due edge
+struct ClosingResult {
+  bool    closed_first = false;  // the idle PRE came ahead of PDE
+  int64_t offset       = 0;      // PRE edge less the PDE due edge
+};
+
+constexpr unsigned CLOSING_BANK   = 5;
+constexpr unsigned CLOSING_HELD   = 0;
+constexpr unsigned CLOSING_WRITES = 120;
+
+// Stream of full-sector writes to one row of the closing bank, pushed in one
+// cycle, so that one announcement leads them all
+void push_closing_writes(ChanBench& bench, unsigned row) {
+  for (unsigned n = 0; n < CLOSING_WRITES; ++n) {
+    ChanRequest write;
+    write.write = true;
+    write.bank  = CLOSING_BANK;
+    write.row   = row;
+    write.col   = n % DRAM_COLUMNS;
+    bench.fill_random(write);
+    bench.push(write, 3);
+  }
+}
+
+// Steps until the log holds a command that matches, or the limit passes
+int64_t step_until(ChanBench& bench, const CommandLog& log, size_t& seen, int64_t limit,
+                   uint8_t cmd) {
+  while (static_cast<int64_t>(bench.cycle()) < limit) {
+    bench.step();
+    for (; seen < log.events.size(); ++seen) {
+      if (log.events[seen].cmd != cmd) continue;
+      return log.events[seen++].cycle;
+    }
+  }
+  return -1;
+}
+
+// Longest wait that a command gives an idle channel before PDE, from the
+// table of section 6.2
+int64_t closing_wait(const DramTiming& t, uint8_t cmd) {
+  switch (cmd) {
+    case DRAM_WR:
+      return t.t_wl + 2 + t.t_wr;
+    case DRAM_PRE:
+      return t.t_rp;
+    case DRAM_REFAB:
+      return t.t_rfcab;
+    case DRAM_REFPB:
+      return t.t_rfcpb;
+    case DRAM_PDX:
+      return t.t_xp;
+    case DRAM_ACT:
+      return std::max(t.t_ras, t.t_rcd);
+    default:
+      return 0;
+  }
+}
+
+// A stream of writes leaves the closing bank open and owing a refresh, while
+// REFAB is not allowed: bank 0 is held with its row closed, or every other
+// bank owes -1 after a REFAB that followed a hold. The idle close of the
+// closing bank comes around the edge at which PDE falls due, and once it has
+// come, its REFPB must follow after t_rp and PDE after t_rfcpb
+// (specification 11.4 to 11.6).
+void run_closing(Context& context, const ClosingCase& closing, unsigned index,
+                 ClosingResult& result) {
+  static const char* const names[] = {"NOP",   "ACT",   "RD",  "WR",  "PRE", "PREA",
+                                      "REFAB", "REFPB", "PDE", "PDX", "SRE", "SRX"};
+  Checker&                 check   = *context.checker;
+  ChanSettings             settings;
+  settings.pd_enable      = true;
+  settings.pd_idle        = closing.pd_idle;
+  settings.sr_enable      = false;
+  settings.row_idle       = closing.row_idle;
+  auto              bench = context.bench(settings, 700 + index);
+  const DramTiming& t     = settings.timing;
+  const bool        held  = closing.kind == Closing::HELD_BANK;
+  const unsigned    row   = row_of(CLOSING_BANK, index % 4);
+  CommandLog        log;
+  bench->set_observer(&log);
+  char label[112];
+  std::snprintf(label, sizeof label,
+                "chan_pd_idle_close_refresh case %u (%s, pd_idle %u, row_idle %u)", index,
+                held ? "held bank" : "unequal debts", closing.pd_idle, closing.row_idle);
+  bench->run(t.t_init + 20);
+  auto fail_setup = [&](const char* what) {
+    check.check(false, "%s: %s", label, what);
+    bench->set_row_hold(0);
+    bench->set_observer(nullptr);
+    close(*bench, label);
+  };
+
+  int64_t push = -1;
+  size_t  seen = 0;
+  if (held) {
+    // Bank 0 held closed, and the stream across the first tick
+    bench->set_row_hold(1u << CLOSING_HELD);
+    run_to_tick(*bench, 130);
+    bool asleep = bench->dram().power() == DramPower::POWER_DOWN;
+    for (unsigned bank = 0; bank < DRAM_BANKS; ++bank)
+      asleep = asleep && !bench->dram().bank_open(bank) && bench->dram().refresh_debt(bank) == 0;
+    if (!asleep) return fail_setup("not asleep with every row closed and no debt owed");
+    log.clear();
+    push = static_cast<int64_t>(bench->cycle());
+    push_closing_writes(*bench, row);
+  } else {
+    // The closing bank held through two ticks in power-down, then woken by
+    // a read of its own, which leaves its row open and held, so the other
+    // banks repay by REFPB
+    bench->set_row_hold(1u << CLOSING_BANK);
+    for (unsigned tick = 0; tick < 2; ++tick) {
+      run_to_tick(*bench, 0);
+      bench->step();
+    }
+    bench->run(10);
+    bool asleep = bench->dram().power() == DramPower::POWER_DOWN;
+    for (unsigned bank = 0; bank < DRAM_BANKS; ++bank)
+      asleep = asleep && !bench->dram().bank_open(bank) && bench->dram().refresh_debt(bank) == 2;
+    if (!asleep) return fail_setup("not asleep with every row closed and 2 owed by every bank");
+    log.clear();
+    ChanRequest read;
+    read.bank       = CLOSING_BANK;
+    read.row        = row;
+    read.col        = 0;
+    read.lookup_hit = true;
+    bench->push(read, 3);
+    const int64_t wake  = static_cast<int64_t>(bench->cycle());
+    const int64_t limit = wake + 64 + 2 * DRAM_BANKS * (t.t_rfcpb + 8) + 200;
+    unsigned      paid  = 0;
+    while (paid < 2 * (DRAM_BANKS - 1) &&
+           step_until(*bench, log, seen, limit, DRAM_REFPB) >= 0)
+      ++paid;
+    if (paid < 2 * (DRAM_BANKS - 1))
+      return fail_setup("the other banks were not repaid by REFPB around the held open row");
+
+    // The hold ends, the row closes for idleness and REFAB leaves every other
+    // bank at -1. The stream is pushed during the REFAB, so that the closing
+    // bank, which still owes one, opens its row again before its REFPB.
+    bench->set_row_hold(0);
+    const int64_t refab = step_until(*bench, log, seen, limit + t.t_rfcpb + 200, DRAM_REFAB);
+    if (refab < 0) return fail_setup("no REFAB after the hold ended");
+    push = static_cast<int64_t>(bench->cycle());
+    push_closing_writes(*bench, row);
+    for (unsigned bank = 0; bank < DRAM_BANKS; ++bank) {
+      const int expected = bank == CLOSING_BANK ? 1 : -1;
+      if (bench->dram().refresh_debt(bank) != expected)
+        return fail_setup("debts after the REFAB are not 1 for the closing bank and -1 elsewhere");
+    }
+    log.clear();
+    seen = 0;
+  }
+
+  // Stream, idle close and power-down. The held stream runs across the next
+  // tick, and the case ends ahead of the tick after it.
+  const int64_t crossed   = held ? bench->next_refresh_tick() : -1;
+  const int64_t next_tick = bench->next_refresh_tick() + (held ? t.t_refi : 0);
+  const int64_t limit     = std::min<int64_t>(push + 2000, next_tick - 16);
+  int64_t                     last_wr = -1, pde = -1;
+  bool                        open_at_pde = false;
+  std::array<int, DRAM_BANKS> debt_at_pde{};
+  while (static_cast<int64_t>(bench->cycle()) < limit && pde < 0) {
+    bench->step();
+    for (; seen < log.events.size(); ++seen) {
+      const auto& event = log.events[seen];
+      if (event.cmd == DRAM_WR) last_wr = event.cycle;
+      if (event.cmd == DRAM_PDE && last_wr >= 0 && bench->open_requests() == 0 &&
+          bench->staged() == 0) {
+        pde         = event.cycle;
+        open_at_pde = bench->dram().bank_open(CLOSING_BANK);
+        for (unsigned bank = 0; bank < DRAM_BANKS; ++bank)
+          debt_at_pde[bank] = bench->dram().refresh_debt(bank);
+      }
+    }
+  }
+  int64_t first_wr = -1;
+  for (const auto& event : log.events)
+    if (event.cmd == DRAM_WR && first_wr < 0) first_wr = event.cycle;
+  if (!check.check(pde > last_wr && last_wr >= 0,
+                   "%s: no PDE after the last WR (at %" PRId64 ") by cycle %" PRId64, label,
+                   last_wr, limit)) {
+    bench->set_row_hold(0);
+    bench->set_observer(nullptr);
+    close(*bench, label);
+    return;
+  }
+  if (held)
+    check.check(first_wr < crossed && last_wr > crossed,
+                "%s: the tick at %" PRId64 " is not inside the stream (WR %" PRId64 " to %" PRId64
+                ")",
+                label, crossed, first_wr, last_wr);
+
+  // The idle close and what follows it, with the debts before the close
+  const int64_t                    due = last_wr + t.t_wl + 2 + closing.pd_idle;
+  int64_t                          pre = -1, refpb = -1, last_refresh = -1, bound = due;
+  unsigned                         refabs = 0, stray = 0, closing_refpbs = 0;
+  std::string                      sequence;
+  std::array<unsigned, DRAM_BANKS> refreshed{};
+  for (const auto& event : log.events) {
+    if (event.cycle >= pde) break;
+    bound = std::max(bound, event.cycle + closing_wait(t, event.cmd));
+    if (event.cycle <= last_wr) continue;
+    sequence += names[event.cmd < 12 ? event.cmd : 0];
+    if (event.cmd == DRAM_PRE || event.cmd == DRAM_REFPB) sequence += std::to_string(event.bank);
+    sequence += " ";
+    if (event.cmd == DRAM_PRE && event.bank == CLOSING_BANK && pre < 0) {
+      pre = event.cycle;
+      continue;
+    }
+    if (pre >= 0 && event.cmd == DRAM_REFPB) {
+      ++refreshed[event.bank];
+      last_refresh = event.cycle;
+      if (event.bank == CLOSING_BANK) {
+        ++closing_refpbs;
+        if (refpb < 0) refpb = event.cycle;
+      }
+      continue;
+    }
+    // The channel is not idle while the last write beats are due, so it may
+    // still refresh a bank that is free
+    if (event.cmd == DRAM_REFPB && event.cycle <= last_wr + t.t_wl + 2 &&
+        !(held && event.bank == CLOSING_HELD) && event.bank != CLOSING_BANK)
+      continue;
+    if (event.cmd == DRAM_REFAB) ++refabs;
+    ++stray;
+  }
+  bound += PD_LATE;
+  auto after_wr = [last_wr](int64_t edge) {
+    return edge < 0 ? std::string("none") : "+" + std::to_string(edge - last_wr);
+  };
+  std::printf("%s: last WR %" PRId64 ", PDE due %s, PRE of bank %u %s (%s), its REFPB %s, PDE %s "
+              "(latest %s), after the WR: %s\n",
+              label, last_wr, after_wr(due).c_str(), CLOSING_BANK, after_wr(pre).c_str(),
+              pre < 0 ? "none" : (std::to_string(pre - due) + " from due").c_str(),
+              after_wr(refpb).c_str(), after_wr(pde).c_str(), after_wr(bound).c_str(),
+              sequence.empty() ? "none" : sequence.c_str());
+
+  check.check(stray == 0 && refabs == 0,
+              "%s: after the last WR, expected the PRE of bank %u and REFPB only, seen %s", label,
+              CLOSING_BANK, sequence.c_str());
+  check.check(pde <= bound, "%s: PDE %" PRId64 " cycles after the last WR, due by %" PRId64,
+              label, pde - last_wr, bound - last_wr);
+  if (pre < 0) {
+    // PDE first, so the row stays open and the refresh is postponed
+    check.check(open_at_pde, "%s: bank %u closed at PDE with no PRE after the last WR", label,
+                CLOSING_BANK);
+    bench->set_row_hold(0);
+    bench->set_observer(nullptr);
+    close(*bench, label);
+    return;
+  }
+  result.closed_first = true;
+  result.offset       = pre - due;
+
+  // Once the row has closed, every unheld bank that owes is refreshed, the
+  // closing bank after t_rp, and PDE comes t_rfcpb after the last of them
+  check.check(closing_refpbs == 1,
+              "%s: %u REFPB of bank %u between its PRE at %" PRId64 " and PDE at %" PRId64 ": %s",
+              label, closing_refpbs, CLOSING_BANK, pre, pde, sequence.c_str());
+  if (refpb >= 0)
+    check.check(refpb >= pre + static_cast<int64_t>(t.t_rp),
+                "%s: REFPB of bank %u %" PRId64 " cycles after its PRE, t_rp %u", label,
+                CLOSING_BANK, refpb - pre, t.t_rp);
+  if (last_refresh >= 0)
+    check.check(pde >= last_refresh + static_cast<int64_t>(t.t_rfcpb),
+                "%s: PDE %" PRId64 " cycles after the last REFPB, t_rfcpb %u", label,
+                pde - last_refresh, t.t_rfcpb);
+  for (unsigned bank = 0; bank < DRAM_BANKS; ++bank) {
+    const bool kept     = held && bank == CLOSING_HELD;
+    const int  before   = debt_at_pde[bank] + static_cast<int>(refreshed[bank]);
+    const int  expected = kept ? before : std::min(before, 0);
+    check.check(debt_at_pde[bank] == expected && (!kept || refreshed[bank] == 0),
+                "%s: bank %u owes %d at PDE after %u REFPB, expected %d", label, bank,
+                debt_at_pde[bank], refreshed[bank], expected);
+  }
+  if (held)
+    check.check(debt_at_pde[CLOSING_HELD] >= 1, "%s: held bank %u owes %d at PDE", label,
+                CLOSING_HELD, debt_at_pde[CLOSING_HELD]);
+
+  bench->set_row_hold(0);
+  bench->set_observer(nullptr);
+  close(*bench, label);
+}
+
+// pd_idle 4 to 30 at row_idle 20, and for three more row_idle values the
+// pd_idle values that end row_idle from 14 cycles before the PDE due edge to
+// 4 after it. Each kind must see the close come first on every edge from
+// t_rp + 4 to 4 cycles before the due edge, where PDE may not yet come.
+void chan_pd_idle_close_refresh(Context& context) {
+  const DramTiming         t;
+  std::vector<ClosingCase> cases;
+  for (Closing kind : {Closing::HELD_BANK, Closing::UNEQUAL}) {
+    for (unsigned pd_idle = 4; pd_idle <= 30; ++pd_idle) cases.push_back({kind, pd_idle, 20});
+    for (unsigned row_idle : {12u, 33u, 47u})
+      for (int offset = -14; offset <= 4; ++offset) {
+        const int pd_idle = static_cast<int>(row_idle) - static_cast<int>(t.t_wl + 2) - offset;
+        if (pd_idle >= 4) cases.push_back({kind, static_cast<unsigned>(pd_idle), row_idle});
+      }
+  }
+
+  std::map<int64_t, unsigned> closed_first[2];
+  unsigned                    first_pde[2] = {0, 0};
+  for (unsigned index = 0; index < cases.size(); ++index) {
+    if (context.only_run >= 0 && static_cast<unsigned>(context.only_run) != index) continue;
+    ClosingResult result;
+    run_closing(context, cases[index], index, result);
+    const unsigned kind = static_cast<unsigned>(cases[index].kind);
+    if (result.closed_first)
+      ++closed_first[kind][result.offset];
+    else
+      ++first_pde[kind];
+  }
+  if (context.only_run >= 0) return;
+
+  static const char* const kinds[] = {"held bank", "unequal debts"};
+  for (unsigned kind = 0; kind < 2; ++kind) {
+    std::string spread;
+    for (const auto& entry : closed_first[kind])
+      spread += std::to_string(entry.first) + ":" + std::to_string(entry.second) + " ";
+    std::printf("chan_pd_idle_close_refresh: %s, PRE ahead of PDE by offset from the due edge: "
+                "%s; PDE first %u\n",
+                kinds[kind], spread.c_str(), first_pde[kind]);
+    for (int64_t offset = -static_cast<int64_t>(t.t_rp) - 4; offset <= -4; ++offset)
+      context.checker->check(closed_first[kind].count(offset) > 0,
+                             "chan_pd_idle_close_refresh: %s, no idle close came %" PRId64
+                             " cycles from the PDE due edge",
+                             kinds[kind], offset);
+  }
+}
+
+// =============================================================================
 
 struct TestEntry {
   const char* name;
@@ -2315,6 +2656,7 @@ const TestEntry TESTS[] = {
     {"chan_row_idle_arrival", chan_row_idle_arrival},
     {"chan_postpone_lowered", chan_postpone_lowered},
     {"chan_pd_refresh_owed", chan_pd_refresh_owed},
+    {"chan_pd_idle_close_refresh", chan_pd_idle_close_refresh},
 };
 
 }  // namespace
