@@ -2330,6 +2330,21 @@ chan_pd_refresh_owed          63 cases in which a full-sector write wakes a chan
                               never twice within t_rfcpb, before PDE with the held row open. No
                               such refresh may come within t_rp of the close or 64 cycles of
                               i_wake
+chan_pd_idle_close_refresh    166 cases in which 120 writes leave bank 5 open and owing a
+                              refresh while REFAB is not allowed, because bank 0 is held with
+                              its row closed and a tick falls inside the stream, or because an
+                              ended hold of bank 5 over two ticks and a REFAB have left every
+                              other bank at -1. pd_idle runs from 4 to 30 at row_idle 20, and
+                              row_idle 12, 33 and 47 each take the pd_idle values that end
+                              row_idle from 14 cycles before the edge at which PDE is due to 4
+                              after it. Where the idle PRE of bank 5 comes first, its REFPB must
+                              follow no earlier than t_rp after it, PDE no earlier than t_rfcpb
+                              after the last REFPB and no later than the power-down entry check
+                              allows, with no REFAB and no command but REFPB to unheld banks
+                              that owe, every unheld debt at 0 or below and the held debt kept.
+                              Otherwise PDE must come first with the row open. Each kind must
+                              see the PRE come first at every edge from t_rp + 4 to 4 cycles
+                              before the due edge
 ============================  ==================================================================
 
 6.4 Scheduling policy
