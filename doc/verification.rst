@@ -490,6 +490,11 @@ row_idle_arrival       top_full     read hits whose AR handshake comes 15 to row
                                     cycles after the RD that opened their row, at row_idle
                                     32 and 24, so that the idle time runs out before,
                                     during and after the read's arrival (see below)
+pd_refresh_open_row    top_full     writes that wake a channel owing 0 to 4 refreshes, with
+                                    a tick after the WR. PDE must follow pd_idle with the
+                                    row open and the refreshes owed until a tick forces
+                                    one, or the REFABs where the row closes first (see
+                                    below)
 stream_resident_4port  top_full     four ports reading resident 128 KiB regions in
                                     512-byte bursts, bandwidth against 85% of the four
                                     channels' peak with refresh running
@@ -563,6 +568,38 @@ section 2.7). Every other read must issue no PRE or ACT of its bank and return
 within 10 + t_rl. Samples are left out by the refresh rules of
 lat_closed_bank_hit and for debts above P. Each setting must keep at least
 four samples of each kind.
+
+pd_refresh_open_row turns self-refresh off and keeps ref_postpone at 8. It
+uses the eight superblocks of row_wake_open_row in 14 cases. Each case starts
+with every channel in power-down, every row closed and nothing owed, lets 0 to
+4 ticks pass, and writes one sector per channel whole with AWCACHE 0xF, timed
+so that the WR comes 2 to 26 cycles before the next tick. No command may come
+in power-down before the write, and from PDX to the WR only the ACT of the
+write and REFPB of other banks may come.
+
+Ten cases sweep pd_idle from 8 to 24 and row_idle from 120 to 255, so the row
+is still open when the idle count ends. The first has pd_idle 17, row_idle 181,
+nothing owed and the tick 11 cycles after the WR on channel 0. No command may
+come between the WR and PDE, and the row must be open at PDE with the tick's
+refresh still owed. PDE must come 0 to 2 cycles after the later of the pd_idle
+cycles that follow the last write beat and the t_rfcpb of a REFPB before the
+WR (specification, sections 11.4 to 11.6). The two cycles allow one to choose
+PDE once the count ends and one for the choice to reach o_dram_cmd. In two
+cases the test then waits for the forced refresh. The channel must stay in
+power-down until the tick that takes a debt to P + 1, and issue PDX from the
+cycle before that tick, because its count leads the DRAM's by one. It may then
+issue only PRE, PREA and refreshes, each at most 2 cycles after the wait of
+the command before it ends, and PDE likewise with every row closed and nothing
+owed.
+
+The other four cases set row_idle to 8 to 32 and pd_idle to 64 to 600, so the
+row closes for idleness first. The refreshes after the PRE must be exactly the
+REFAB and REFPB that section 11.5 gives for the debts at the PRE. The first
+must come at most 2 cycles after t_rp, 64 cycles from PDX and the t_rfcpb of
+any earlier REFPB have all run out, each later one within 2 cycles of the end
+of the wait of the one before, and PDE within 2 cycles of the end of the last
+wait or of the idle count, whichever is later. All 56 samples must reach their
+case.
 
 rand_features runs 14 random actions per seed and then one of each kind of
 error, a far error phase and a way power cycle. Bursts stay inside their
@@ -1709,6 +1746,8 @@ row_wake_open_row            1       the reads of section 3 that wake a channel 
                                      their row open, lines held in the tag cache
 row_idle_arrival             1       the sweep of section 3 over the row idle time,
                                      lines held in the tag cache
+pd_refresh_open_row          1       the power-down cases of section 3, lines held in
+                                     the tag cache
 ===========================  ======  ==================================================
 
 The pool of rand_small_mixed fits in the cache of a DRAM-tag build, so in
