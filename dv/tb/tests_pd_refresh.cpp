@@ -458,12 +458,12 @@ Seen check_sample(Env& env, const PinLog& pins, const Case& row, unsigned number
   const int64_t  pde   = entry ? entry->cycle : NEVER;
   seen.pde = pde;
   const std::vector<Command> after = pins.between(channel, wr, entry ? pde : env.cycle());
-  std::printf("  case %u pd_idle %u row_idle %u owed %d, channel %u bank %u: PDX %lld, WR 0, "
+  std::printf("  case %u pd_idle %u row_idle %u owed %d, channel %u bank %u: PDX %lld,%s, WR 0, "
               "tick %+lld, last beat %+lld, PDE %s%lld, commands between:%s\n",
               number, row.pd_idle, row.row_idle, row.owed, channel, sample.bank,
-              static_cast<long long>(wake->cycle - wr), static_cast<long long>(tick - wr),
-              static_cast<long long>(beat - wr), entry ? "" : "none by ",
-              static_cast<long long>((entry ? pde : env.cycle()) - wr),
+              static_cast<long long>(wake->cycle - wr), command_list(before, wr).c_str(),
+              static_cast<long long>(tick - wr), static_cast<long long>(beat - wr),
+              entry ? "" : "none by ", static_cast<long long>((entry ? pde : env.cycle()) - wr),
               command_list(after, wr).c_str());
   if (!env.checker().check(entry != nullptr, "case %u channel %u: no PDE within %lld cycles of "
                                              "the WR",
