@@ -269,13 +269,33 @@ module bdz_prefetcher
 
   assign q_hash = pf_hash(i_q_saddr);
 
+  logic [PF_ENTRIES-1:0] pf_match;
+  logic [PF_IDX_W:0][PF_ENTRIES-1:0] pf_above;
+  logic [PF_ENTRIES-1:0] pf_last;
+
   always_comb begin
-    q_pf_hit = 1'b0;
+    for (int i = 0; i < PF_ENTRIES; i++) begin
+      pf_match[i] = pf_valid_r[i] && (pf_hash_r[i] == q_hash);
+    end
+  end
+
+  // The highest match wins. The matches above each entry are ORed in
+  // log2(PF_ENTRIES) levels, because a priority loop over the compares can be
+  // mapped as a chain through every entry.
+  assign pf_above[0] = pf_match >> 1;
+
+  for (genvar l = 0; l < PF_IDX_W; l++) begin : g_above
+    assign pf_above[l+1] = pf_above[l] | (pf_above[l] >> (1 << l));
+  end
+
+  assign pf_last  = pf_match & ~pf_above[PF_IDX_W];
+  assign q_pf_hit = (pf_match != '0);
+
+  always_comb begin
     q_pf_idx = '0;
     for (int i = 0; i < PF_ENTRIES; i++) begin
-      if (pf_valid_r[i] && (pf_hash_r[i] == q_hash)) begin
-        q_pf_hit = 1'b1;
-        q_pf_idx = PF_IDX_W'(i);
+      if (pf_last[i]) begin
+        q_pf_idx = q_pf_idx | PF_IDX_W'(i);
       end
     end
   end
@@ -420,6 +440,20 @@ module bdz_prefetcher
 
   a_issue_allowed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_s3_issue |-> (o_allow && o_cand_valid));
+
+  // the recent-prefetch pick is the highest matching entry
+  always_comb begin
+    if (!$isunknown(pf_match)) begin
+      assert ($onehot0(pf_last));
+      assert (q_pf_hit == (pf_last != '0));
+      for (int i = 0; i < PF_ENTRIES; i++) begin
+        if (pf_match[i]) begin
+          assert (int'(q_pf_idx) >= i);
+        end
+      end
+      assert (!q_pf_hit || pf_match[q_pf_idx]);
+    end
+  end
 
 `endif
 
