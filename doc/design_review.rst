@@ -329,6 +329,57 @@ DR-42  11.8 counted a request from its     minor       Wording: o_dram_cmd shows
        chosen a cycle earlier, so an idle              follows its arrival cycle, and the  seeds 1 to 24
        close that the design must make                 8 cycles of the hint are counted
        read as a violation.                            on o_dram_cmd after it.
+DR-43  A read admitted for a channel in    bound       Wording: 11.6 also names a request  chan_pd_request_no_hint: pass,
+       power-down misses. The channel                  reaching the channel as a reason    requests with no wake hint at every
+       leaves power-down on the admission              for PDX and SRX, as the design      cycle around PDE and SRE, longest
+       and enters it again before the                  does.                               wait for the column command 180
+       fill's write arrives, and 11.6                                                      cycles
+       named only an admission and a
+       forced refresh as reasons for PDX,
+       so the write would wait for the
+       forced tick, about 13,800 cycles
+       against a T_CH of 4,377. SRX had
+       the same gap.
+DR-44  T_CH counts t_cke + t_xs for the    bound       None in this change. The bound is   none
+       exit of a power state, but leaving              short only where t_xp exceeds
+       power-down takes t_xp, which the                t_xs, which no DRAM does. Listed
+       registers allow above t_xs (t_xp                in the README known issues.
+       31 with t_xs 1).
+DR-45  An idle channel with every row      minor       None in this change. The repayment  pd_refresh_open_row, forced cases:
+       closed repays each owed refresh by              is that of the released design,     PDE about 1,365 cycles after the
+       REFAB before PDE. With 8 owed that              and the channel sends a refresh in  forced wake, every debt repaid
+       keeps it powered up for about                   each of those waits. Listed in the
+       1,300 cycles, and with sr_enable                README known issues.
+       set SRX would clear those debts
+       anyway. Over a long idle time the
+       channel is powered up about 8.7%
+       of the time by the review's count,
+       against 5.2% if it waited for
+       forced refreshes.
+DR-46  A held row and an unheld row are    minor       Wording: an idle channel refreshes  chan_pd_held_and_open: pass, the
+       open, and a closed bank owes a                  per bank while every bank is        closed banks are refreshed and PDE
+       refresh. 11.5 both allowed the                  precharged or a held bank has its   follows with both rows open, and
+       idle REFPB (a held row is open)                 row open, and otherwise sends no    without the hold no refresh comes
+       and forbade it (an unheld row is                refresh until its open rows close.
+       open), so PDE could come at
+       pd_idle or t_rfcpb after the
+       REFPB.
+DR-47  11.6 said only a forced refresh     minor       Wording in 11.6 and 2.6: an idle    chan_pd_refresh_owed (all-closed and
+       keeps an idle channel powered up,               channel stays powered up past       held-row cases) and
+       against the REFABs that it sends                pd_idle only to send the refreshes  pd_refresh_open_row (closed-row
+       first, and architecture 2.6 said                that 11.5 allows it, and with a     cases): pass
+       an idle channel with a bank held                bank held it repays by REFPB.
+       repays by REFAB, which 11.5
+       forbids while a bank is held.
+DR-48  The idle close of the last open     minor       Wording: 11.6 puts the close of a   chan_pd_idle_close_refresh: pass,
+       row and PDE fall due in the same                row whose idle time runs out by     with the idle close due at every
+       cycle. The order was not stated,                the cycle of PDE ahead of PDE, as   cycle from 14 before to 4 after the
+       and PDE first leaves the debts                  the design does.                    cycle of PDE
+       owed with the row open, while the
+       close first leads to the
+       repayment, so a change of one
+       cycle in row_idle moves PDE by
+       about 1,300 cycles.
 =====  ==================================  ==========  ==================================  ====================================
 
 1.1 Tags in DRAM
@@ -341,10 +392,10 @@ DT-11). The change to the order of a line entry's list was reviewed in the
 same way (DT-12 to DT-14), and so were the admission places, the tracker's
 re-timed steps and the tag pipeline's split (DT-15 and DT-16, with DR-37 to
 DR-39 in the table above), and the channel's row-close and refresh rules with
-the line-state read in S1 (DT-17, with DR-40 to DR-42 above). The findings, their fixes and their coverage are
-listed below, with the result of each test at seed 1 in the small tag-cache
-build (make test or make test-dt) or the 4 GiB build (make test-dt). A
-failing test is a known issue of the README.
+the line-state read in S1 (DT-17, with DR-40 to DR-42 above). The findings,
+their fixes and their coverage are listed below, with the result of each test
+at seed 1 in the small tag-cache build (make test or make test-dt) or the
+4 GiB build (make test-dt). A failing test is a known issue of the README.
 
 =====  ==================================  ==========  ==================================  ====================================
 ID     Failing case                        Severity    Fix                                 Test or run
