@@ -2628,6 +2628,614 @@ void chan_pd_idle_close_refresh(Context& context) {
 }
 
 // =============================================================================
+// Request with no announcement
+// =============================================================================
+
+const char* command_name(uint8_t cmd) {
+  static const char* const names[] = {"NOP",   "ACT",   "RD",  "WR",  "PRE", "PREA",
+                                      "REFAB", "REFPB", "PDE", "PDX", "SRE", "SRX"};
+  return cmd < 12 ? names[cmd] : "?";
+}
+
+enum class Setup { CLOSED, CLOSED_WRITE, CLOSED_OWED, OPEN, OPEN_OWED, OPEN_LATER };
+
+// How a channel goes to sleep ahead of the request: in power-down or in
+// self-refresh, with the row of an earlier write open or every row closed,
+// and with the refresh ticks slept through before or after the entry
+struct Scene {
+  bool     self_refresh;
+  Setup    setup;
+  unsigned ticks;
+  bool     pd_enable;
+  unsigned pd_idle;
+  unsigned sr_idle;
+  unsigned row_idle;
+};
+
+enum class Ask { READ_ROW, WRITE_ROW, READ_CLOSED, WRITE_CLOSED };
+
+constexpr int64_t  HINT_LATE        = INT64_MIN;  // arrival long after the entry
+constexpr unsigned HINT_BANK        = 6;
+constexpr unsigned HINT_CLOSED_BANK = 11;
+constexpr unsigned HINT_COL         = 9;
+
+struct HintCase {
+  unsigned scene;
+  Ask      ask;
+  int64_t  offset;  // handshake edge less the entry edge, or HINT_LATE
+};
+
+ChanSettings hint_settings(const Scene& scene) {
+  ChanSettings settings;
+  settings.row_idle  = scene.row_idle;
+  settings.pd_enable = scene.pd_enable;
+  settings.pd_idle   = scene.pd_idle;
+  settings.sr_enable = scene.self_refresh;
+  settings.sr_idle   = scene.sr_idle;
+  return settings;
+}
+
+// t_init and the write of the scene, pushed with no i_wake like every
+// request of the test. Returns the edge from which the entry is looked for.
+int64_t prepare_scene(ChanBench& bench, const Scene& scene) {
+  const DramTiming& t = bench.settings().timing;
+  if (scene.setup == Setup::CLOSED || scene.setup == Setup::CLOSED_OWED) return 0;
+  bench.run(t.t_init + 20);
+
+  if (scene.setup == Setup::OPEN_OWED && !scene.self_refresh) {
+    for (unsigned tick = 0; tick < scene.ticks; ++tick) {
+      run_to_tick(bench, 0);
+      bench.step();
+    }
+    bench.run(10);
+  } else if (scene.setup == Setup::OPEN_OWED) {
+    // The write wakes the channel from self-refresh, and a tick follows its WR
+    run_to_tick(bench, 250);
+  } else {
+    bench.run(scene.self_refresh ? 40 : 300);
+  }
+  ChanRequest write;
+  write.write = true;
+  write.bank  = HINT_BANK;
+  write.row   = row_of(HINT_BANK, 1);
+  write.col   = HINT_COL;
+  bench.fill_random(write);
+  bench.push(write, 3, false);
+  return static_cast<int64_t>(bench.cycle());
+}
+
+// Steps until the log holds a PDE or SRE at or after an edge
+int64_t step_to_entry(ChanBench& bench, const CommandLog& log, uint8_t entry, int64_t from,
+                      int64_t limit) {
+  for (;;) {
+    for (const auto& event : log.events)
+      if (event.cmd == entry && event.cycle >= from) return event.cycle;
+    if (static_cast<int64_t>(bench.cycle()) >= limit) return -1;
+    bench.step();
+  }
+}
+
+// A request presented with i_wake low throughout must still wake a channel
+// in power-down or self-refresh (specification 11.6), have its column
+// command within T_CH of its handshake (10.2) and move the right data. The
+// handshake lands on an edge measured from the entry of a first run of the
+// same bench, or long after the entry. An open-row hit in power-down finds
+// its row, because no close of 11.8 applies.
+void run_hint(Context& context, const std::vector<Scene>& scenes, const HintCase& hint,
+              unsigned index, int64_t entry_seen, uint64_t& worst, uint64_t& bound) {
+  static const char* const setups[] = {"closed",     "closed by row_idle", "closed, owed after",
+                                       "open",       "open, owed",         "open, owed after"};
+  static const char* const asks[]   = {"read of the row", "write of the row", "read, closed bank",
+                                       "write, closed bank"};
+  Checker&          check    = *context.checker;
+  const Scene&      scene    = scenes[hint.scene];
+  ChanSettings      settings = hint_settings(scene);
+  auto              bench    = context.bench(settings, 1100 + hint.scene);
+  const DramTiming& t        = settings.timing;
+  const uint8_t     entry    = scene.self_refresh ? DRAM_SRE : DRAM_PDE;
+  const bool        late     = hint.offset == HINT_LATE;
+  CommandLog        log;
+  bench->set_observer(&log);
+  char label[160];
+  char offset[24] = "late";
+  if (!late) std::snprintf(offset, sizeof offset, "%+" PRId64, hint.offset);
+  std::snprintf(label, sizeof label,
+                "chan_pd_request_no_hint case %u (%s, %s, %u ticks, pd %u/%u, sr %u/%u, "
+                "row_idle %u, %s, arrival %s)",
+                index, scene.self_refresh ? "self-refresh" : "power-down", setups[int(scene.setup)],
+                scene.ticks, scene.pd_enable, scene.pd_idle, scene.self_refresh, scene.sr_idle,
+                scene.row_idle, asks[int(hint.ask)], offset);
+
+  const int64_t from  = prepare_scene(*bench, scene);
+  const int64_t limit = from + scene.sr_idle + scene.pd_idle + 3 * t.t_refi;
+  int64_t       target;
+  if (late) {
+    const int64_t edge = step_to_entry(*bench, log, entry, from, limit);
+    if (!check.check(edge >= 0, "%s: no %s by cycle %" PRId64, label, command_name(entry), limit)) {
+      bench->set_observer(nullptr);
+      close(*bench, label);
+      return;
+    }
+    entry_seen = edge;
+    if (scene.setup == Setup::CLOSED_OWED || scene.setup == Setup::OPEN_LATER) {
+      for (unsigned tick = 0; tick < scene.ticks; ++tick) {
+        run_to_tick(*bench, 0);
+        bench->step();
+      }
+      target = static_cast<int64_t>(bench->cycle()) + 40;
+    } else {
+      target = entry_seen + (scene.self_refresh ? 400 : 300);
+    }
+  } else {
+    target = entry_seen + hint.offset;
+  }
+
+  // The request, pushed with no i_wake
+  const unsigned bank = hint.ask == Ask::READ_ROW || hint.ask == Ask::WRITE_ROW ? HINT_BANK
+                                                                                 : HINT_CLOSED_BANK;
+  ChanRequest request;
+  request.write      = hint.ask == Ask::WRITE_ROW || hint.ask == Ask::WRITE_CLOSED;
+  request.bank       = bank;
+  request.row        = row_of(bank, bank == HINT_BANK ? 1 : 2);
+  request.col        = bank == HINT_BANK && !request.write ? HINT_COL : (index % DRAM_COLUMNS);
+  request.lookup_hit = bank == HINT_BANK;
+  const unsigned lead = 3;
+  while (static_cast<int64_t>(bench->cycle()) < target - static_cast<int64_t>(lead)) bench->step();
+  bench->fill_random(request);
+  const size_t before = log.events.size();
+  bench->push(request, lead, false);
+  while (log.taken.empty() || log.taken.back().cycle < target) {
+    if (static_cast<int64_t>(bench->cycle()) > target + 64) break;
+    bench->step();
+  }
+  // State at the handshake
+  const bool      placed = !log.taken.empty() && log.taken.back().cycle == target;
+  const uint64_t  id     = log.taken.empty() ? 0 : log.taken.back().id;
+  const DramPower state  = bench->dram().power();
+  const bool      asleep = state != DramPower::UP;
+  const bool      row_up = bench->dram().bank_open(HINT_BANK) &&
+                      bench->dram().open_row(HINT_BANK) == row_of(HINT_BANK, 1);
+  unsigned        open   = 0;
+  int             most   = INT_MIN;
+  for (unsigned other = 0; other < DRAM_BANKS; ++other) {
+    if (bench->dram().bank_open(other)) ++open;
+    most = std::max(most, bench->dram().refresh_debt(other));
+  }
+  check.check(placed, "%s: handshake at %" PRId64 ", not at %" PRId64, label,
+              log.taken.empty() ? -1 : log.taken.back().cycle, target);
+  const bool done = bench->drain(settings.channel_bound() + 200);
+  check.check(done, "%s: request not done %" PRIu64 " cycles after its handshake", label,
+              settings.channel_bound() + 200);
+
+  // The scene reached: the entry where this run expects it, asleep at a
+  // later handshake, the row kept in power-down, and the debts owed
+  bool entered = false;
+  for (const auto& event : log.events)
+    entered = entered || (event.cmd == entry && event.cycle == entry_seen);
+  if (late || hint.offset >= 1) {
+    check.check(entered && asleep, "%s: %s at %" PRId64 " %s, %s at the handshake", label,
+                command_name(entry), entry_seen, entered ? "seen" : "not seen",
+                asleep ? "asleep" : "powered up");
+  }
+  const bool closed = scene.setup == Setup::CLOSED || scene.setup == Setup::CLOSED_WRITE ||
+                      scene.setup == Setup::CLOSED_OWED;
+  if (!scene.self_refresh && !closed)
+    check.check(row_up, "%s: row of bank %u not open at the handshake", label, HINT_BANK);
+  if (closed && (late || hint.offset >= 1))
+    check.check(open == 0, "%s: %u rows open at the handshake", label, open);
+
+  // A channel with every row closed may repay by REFAB on its way into
+  // self-refresh, so debts are required there only where a row stays open
+  // until the PREA
+  const bool owes = scene.self_refresh ? scene.setup == Setup::OPEN_OWED
+                                       : scene.setup == Setup::CLOSED_OWED ||
+                                             scene.setup == Setup::OPEN_OWED ||
+                                             scene.setup == Setup::OPEN_LATER;
+  if (owes) check.check(most >= 1, "%s: no bank owes a refresh at the handshake", label);
+
+  // Exit, column command and the row of a hit. The state at the handshake
+  // and each later entry must be left by its own exit before the column
+  // command.
+  uint8_t owed_exit = state == DramPower::POWER_DOWN     ? DRAM_PDX
+                      : state == DramPower::SELF_REFRESH ? DRAM_SRX
+                                                         : DRAM_NOP;
+  uint8_t exit_cmd  = DRAM_NOP;
+  int64_t column = -1, exit_edge = -1;
+  bool    touched = false, wrong_exit = false;
+  for (size_t i = before; i < log.events.size(); ++i) {
+    const auto& event = log.events[i];
+    if (event.cycle <= target) continue;
+    if (event.id == id && (event.cmd == DRAM_RD || event.cmd == DRAM_WR)) {
+      column = event.cycle;
+      break;
+    }
+    if (event.cmd == DRAM_PDE) owed_exit = DRAM_PDX;
+    if (event.cmd == DRAM_SRE) owed_exit = DRAM_SRX;
+    if (event.cmd == DRAM_PDX || event.cmd == DRAM_SRX) {
+      wrong_exit = wrong_exit || event.cmd != owed_exit;
+      owed_exit  = DRAM_NOP;
+      exit_edge  = event.cycle;
+      exit_cmd   = event.cmd;
+    }
+    if ((event.cmd == DRAM_ACT || event.cmd == DRAM_PRE || event.cmd == DRAM_PREA) &&
+        (event.bank == bank || event.cmd == DRAM_PREA))
+      touched = true;
+  }
+  char exit_text[32] = "no exit";
+  if (exit_edge >= 0)
+    std::snprintf(exit_text, sizeof exit_text, "%s %+" PRId64, command_name(exit_cmd),
+                  exit_edge - target);
+  std::printf("%s: entry %" PRId64 ", handshake %+" PRId64 " (%s, most owed %d), %s"
+              ", column command %+" PRId64 ", T_CH %" PRIu64 "\n",
+              label, entry_seen, target - entry_seen,
+              state == DramPower::UP           ? "up"
+              : state == DramPower::POWER_DOWN ? "in power-down"
+                                               : "in self-refresh",
+              most, exit_text, column < 0 ? -1 : column - target, settings.channel_bound());
+  if (check.check(column >= 0, "%s: no column command for the request", label)) {
+    const uint64_t waited = static_cast<uint64_t>(column - target);
+    worst                 = std::max(worst, waited);
+    bound                 = settings.channel_bound();
+    check.check(waited <= settings.channel_bound(),
+                "%s: column command %" PRIu64 " cycles after the handshake, T_CH %" PRIu64, label,
+                waited, settings.channel_bound());
+    check.check(owed_exit == DRAM_NOP && !wrong_exit,
+                "%s: asleep at the handshake or after it, and not woken by the matching exit "
+                "ahead of the column command",
+                label);
+    check.check(!asleep || exit_edge >= 0,
+                "%s: no exit between the handshake and the column command", label);
+    if (!scene.self_refresh && bank == HINT_BANK)
+      check.check(!touched, "%s: row of bank %u closed or opened again ahead of its hit", label,
+                  bank);
+  }
+
+  // Read the written sector back, again with no announcement
+  if (request.write && done) {
+    ChanRequest read = request;
+    read.write       = false;
+    read.wmask       = 0;
+    bench->push(read, 3, false);
+    check.check(bench->drain(settings.channel_bound() + 200), "%s: read-back not done", label);
+  }
+  check.check(bench->last_wake() < 0, "%s: i_wake driven at cycle %" PRId64, label,
+              bench->last_wake());
+  bench->set_observer(nullptr);
+  close(*bench, label);
+}
+
+// Power-down scenes with pd_idle 8 to 120, then self-refresh scenes with
+// power-down off and on and sr_idle 300 to 2500. Each request comes at the
+// edge of the entry, up to two before it and up to six after it, or long
+// after it, in places after refresh ticks slept through.
+void chan_pd_request_no_hint(Context& context) {
+  const DramTiming         t;
+  const std::vector<Scene> scenes = {
+      {false, Setup::CLOSED, 0, true, 40, 0, 255},
+      {false, Setup::CLOSED_WRITE, 0, true, 8, 0, 8},
+      {false, Setup::CLOSED_WRITE, 0, true, 100, 0, 20},
+      {false, Setup::CLOSED_OWED, 1, true, 17, 0, 255},
+      {false, Setup::CLOSED_OWED, 3, true, 120, 0, 255},
+      {false, Setup::OPEN, 0, true, 17, 0, 255},
+      {false, Setup::OPEN, 0, true, 120, 0, 255},
+      {false, Setup::OPEN_OWED, 1, true, 8, 0, 255},
+      {false, Setup::OPEN_OWED, 3, true, 40, 0, 255},
+      {false, Setup::OPEN_LATER, 1, true, 17, 0, 255},
+      {false, Setup::OPEN_LATER, 2, true, 100, 0, 255},
+      {true, Setup::CLOSED, 0, false, 64, 300, 255},
+      {true, Setup::CLOSED, 0, true, 24, 500, 255},
+      {true, Setup::CLOSED_OWED, 1, true, 24, 2500, 255},
+      {true, Setup::OPEN, 0, false, 64, 300, 255},
+      {true, Setup::OPEN, 0, true, 17, 700, 255},
+      {true, Setup::OPEN_OWED, 1, true, 40, 400, 255},
+  };
+  const std::vector<int64_t> power_down   = {-2, -1, 0, 1, 2, 6, HINT_LATE};
+  const std::vector<int64_t> self_refresh = {-int64_t(t.t_rp) - 2, -2, -1, 0, 1, 2, HINT_LATE};
+  const std::vector<int64_t> few          = {0, 1, HINT_LATE};
+  const std::vector<int64_t> late         = {HINT_LATE};
+
+  std::vector<HintCase> cases;
+  for (unsigned number = 0; number < scenes.size(); ++number) {
+    const Scene& scene  = scenes[number];
+    const bool   closed = scene.setup == Setup::CLOSED || scene.setup == Setup::CLOSED_WRITE ||
+                        scene.setup == Setup::CLOSED_OWED;
+    const std::vector<int64_t>* arrival = scene.self_refresh ? &self_refresh : &power_down;
+    if (scene.setup == Setup::OPEN_LATER ||
+        (!scene.self_refresh && (scene.setup == Setup::CLOSED || scene.setup == Setup::CLOSED_OWED)))
+      arrival = &late;
+    else if (scene.ticks >= 3 || scene.setup == Setup::CLOSED_OWED)
+      arrival = &few;
+    for (int64_t offset : *arrival)
+      for (Ask ask : {Ask::READ_ROW, Ask::WRITE_ROW, Ask::READ_CLOSED, Ask::WRITE_CLOSED})
+        if (!closed || ask == Ask::READ_CLOSED || ask == Ask::WRITE_CLOSED)
+          cases.push_back({number, ask, offset});
+  }
+
+  // Entry edge of each scene, from a first run that sends no request
+  std::vector<int64_t> entries(scenes.size(), -1);
+  uint64_t             worst = 0, bound = 0;
+  for (unsigned index = 0; index < cases.size(); ++index) {
+    if (context.only_run >= 0 && static_cast<unsigned>(context.only_run) != index) continue;
+    const HintCase& hint  = cases[index];
+    const Scene&    scene = scenes[hint.scene];
+    if (hint.offset != HINT_LATE && entries[hint.scene] < 0) {
+      ChanSettings settings = hint_settings(scene);
+      auto         bench    = context.bench(settings, 1100 + hint.scene);
+      CommandLog   log;
+      bench->set_observer(&log);
+      const int64_t from  = prepare_scene(*bench, scene);
+      const int64_t limit = from + scene.sr_idle + scene.pd_idle + 3 * t.t_refi;
+      entries[hint.scene] =
+          step_to_entry(*bench, log, scene.self_refresh ? DRAM_SRE : DRAM_PDE, from, limit);
+      bench->set_observer(nullptr);
+      if (!context.checker->check(entries[hint.scene] >= 0,
+                                  "chan_pd_request_no_hint scene %u: no entry in the first run",
+                                  hint.scene))
+        continue;
+    }
+    run_hint(context, scenes, hint, index, entries[hint.scene], worst, bound);
+  }
+  std::printf("chan_pd_request_no_hint: %zu cases, column command at most %" PRIu64
+              " cycles after the handshake, T_CH %" PRIu64 "\n",
+              cases.size(), worst, bound);
+}
+
+// =============================================================================
+// Held open row beside an open row at power-down
+// =============================================================================
+
+struct HeldOpenCase {
+  bool     held;      // bank of the first write held from its push on
+  bool     announce;  // both writes announced by i_wake
+  unsigned postpone;
+  unsigned owed;      // ticks slept through before the writes
+  unsigned pd_idle;
+  unsigned row_idle;
+  unsigned t_rfcpb;
+};
+
+// What one case saw, for the comparison of the two kinds
+struct HeldOpenResult {
+  bool    seen   = false;
+  int64_t pde    = 0;  // PDE less the start of the idle stretch
+  size_t  refpbs = 0;  // REFPB after the wake
+};
+
+// Two writes wake a channel asleep with every row closed and every bank
+// owing owed refreshes, and open rows in bank held and bank open. With the
+// row of bank held held, the idle channel refreshes by REFPB every
+// precharged bank that is not held until none owes (specification 11.5)
+// and then powers down, t_rfcpb after the last REFPB, with both rows open
+// (11.6). With no hold, the open row that is not held lets no refresh start
+// once the channel is idle, and PDE follows pd_idle with the debts kept.
+// t_rfcpb is low enough that a REFPB every t_rfcpb cycles repays every bank
+// before row_idle could close the open row.
+void run_held_open(Context& context, const HeldOpenCase& held_open, unsigned index,
+                   unsigned bank_held, unsigned bank_open, HeldOpenResult& result) {
+  Checker&     check = *context.checker;
+  ChanSettings settings;
+  settings.timing.t_rfcpb = held_open.t_rfcpb;
+  settings.ref_postpone   = held_open.postpone;
+  settings.pd_enable      = true;
+  settings.pd_idle        = held_open.pd_idle;
+  settings.sr_enable      = false;
+  settings.row_idle       = held_open.row_idle;
+  auto              bench = context.bench(settings, 1500 + index);
+  const DramTiming& t     = settings.timing;
+  CommandLog        log;
+  bench->set_observer(&log);
+  char label[160];
+  std::snprintf(label, sizeof label,
+                "chan_pd_held_and_open case %u (%s, %s, P %u, %u owed, pd_idle %u, row_idle %u, "
+                "t_rfcpb %u, banks %u and %u)",
+                index, held_open.held ? "held row" : "no hold",
+                held_open.announce ? "announced" : "unannounced", held_open.postpone,
+                held_open.owed, held_open.pd_idle, held_open.row_idle, held_open.t_rfcpb,
+                bank_held, bank_open);
+  auto finish_case = [&]() {
+    bench->set_row_hold(0);
+    bench->set_observer(nullptr);
+    close(*bench, label);
+  };
+
+  // Asleep with every row closed through the ticks
+  bench->run(t.t_init + 20);
+  for (unsigned tick = 0; tick < held_open.owed; ++tick) {
+    run_to_tick(*bench, 0);
+    bench->step();
+  }
+  bench->run(10);
+  bool asleep = bench->dram().power() == DramPower::POWER_DOWN;
+  for (unsigned bank = 0; bank < DRAM_BANKS; ++bank)
+    asleep = asleep && !bench->dram().bank_open(bank) &&
+             bench->dram().refresh_debt(bank) == static_cast<int>(held_open.owed);
+  if (!check.check(asleep, "%s: not asleep with every row closed and %u owed by every bank",
+                   label, held_open.owed))
+    return finish_case();
+
+  // The two writes, the first to a bank held from the push on
+  const unsigned rows[2]  = {row_of(bank_held, index % 4), row_of(bank_open, 1 + index % 3)};
+  const unsigned banks[2] = {bank_held, bank_open};
+  const int64_t  next     = bench->next_refresh_tick();
+  const int64_t  push     = static_cast<int64_t>(bench->cycle());
+  log.clear();
+  if (held_open.held) bench->set_row_hold(static_cast<uint16_t>(1u << bank_held));
+  for (unsigned n = 0; n < 2; ++n) {
+    ChanRequest write;
+    write.write = true;
+    write.bank  = banks[n];
+    write.row   = rows[n];
+    write.col   = (index + 7 * n) % DRAM_COLUMNS;
+    bench->fill_random(write);
+    bench->push(write, 3, held_open.announce);
+  }
+  bench->step();
+  const int64_t wake = bench->last_wake();
+
+  // Until the PDE after both WRs
+  int64_t                     last_wr   = -1, pde = -1;
+  unsigned                    writes    = 0;
+  bool                        rows_open = false;
+  std::array<int, DRAM_BANKS> debt_at_pde{};
+  size_t                      seen      = 0;
+  while (static_cast<int64_t>(bench->cycle()) < next - 16 && pde < 0) {
+    bench->step();
+    for (; seen < log.events.size(); ++seen) {
+      const auto& event = log.events[seen];
+      if (event.cmd == DRAM_WR) {
+        ++writes;
+        last_wr = event.cycle;
+      }
+      if (event.cmd == DRAM_PDE && writes == 2 && pde < 0) {
+        pde       = event.cycle;
+        rows_open = true;
+        for (unsigned n = 0; n < 2; ++n)
+          rows_open = rows_open && bench->dram().bank_open(banks[n]) &&
+                      bench->dram().open_row(banks[n]) == rows[n];
+        for (unsigned bank = 0; bank < DRAM_BANKS; ++bank)
+          debt_at_pde[bank] = bench->dram().refresh_debt(bank);
+      }
+    }
+  }
+  if (!check.check(pde > last_wr && writes == 2,
+                   "%s: %u WR, no PDE after them by cycle %" PRId64, label, writes, next - 16))
+    return finish_case();
+
+  // Commands from the wake to the PDE. The channel is idle from the cycle
+  // after the last write beat, and the wait that each command explains is
+  // that of the power-down entry check.
+  const int64_t                   idle = last_wr + t.t_wl + 2;
+  int64_t                         due  = idle + held_open.pd_idle;
+  int64_t                         last_refresh = -1, first_idle_refresh = -1;
+  unsigned                        stray = 0, spacing = 0, late_refresh = 0;
+  std::array<int, DRAM_BANKS>     refreshed{};
+  std::array<int64_t, DRAM_BANKS> last_pb;
+  std::string                     sequence;
+  last_pb.fill(-1);
+  for (const auto& event : log.events) {
+    if (event.cycle >= pde) break;
+    const bool mine = event.bank == bank_held || event.bank == bank_open;
+    sequence += command_name(event.cmd);
+    if (event.cmd != DRAM_PDX) sequence += std::to_string(event.bank);
+    sequence += " ";
+    due = std::max<int64_t>(due, event.cycle + closing_wait(t, event.cmd));
+    switch (event.cmd) {
+      case DRAM_PDX:
+        continue;
+      case DRAM_ACT:
+      case DRAM_WR:
+        if (!mine) ++stray;
+        continue;
+      case DRAM_REFPB:
+        break;
+      default:
+        ++stray;
+        continue;
+    }
+    if (mine) ++stray;
+    ++refreshed[event.bank];
+    if (last_pb[event.bank] >= 0 &&
+        event.cycle - last_pb[event.bank] < static_cast<int64_t>(t.t_rfcpb))
+      ++spacing;
+    last_pb[event.bank] = event.cycle;
+    last_refresh        = event.cycle;
+    if (event.cycle > last_wr && first_idle_refresh < 0) first_idle_refresh = event.cycle;
+    if (event.cycle > idle) ++late_refresh;
+  }
+  result.seen   = true;
+  result.pde    = pde - idle;
+  result.refpbs = 0;
+  for (unsigned bank = 0; bank < DRAM_BANKS; ++bank) result.refpbs += refreshed[bank];
+  std::printf("%s: from the push at %" PRId64 ": last WR %+" PRId64 ", idle %+" PRId64
+              ", PDE %+" PRId64 " (due by %+" PRId64 "), %zu REFPB, the last %+" PRId64 ": %s\n",
+              label, push, last_wr - push, idle - push, pde - push, due + PD_LATE - push,
+              result.refpbs, last_refresh < 0 ? 0 : last_refresh - push, sequence.c_str());
+
+  check.check(stray == 0, "%s: expected PDX, the two writes and REFPB to other banks, seen %s",
+              label, sequence.c_str());
+  check.check(spacing == 0, "%s: %u REFPB to one bank within t_rfcpb", label, spacing);
+  check.check(rows_open, "%s: rows of banks %u and %u not both open at PDE", label, bank_held,
+              bank_open);
+  check.check(pde <= due + static_cast<int64_t>(PD_LATE),
+              "%s: PDE %" PRId64 " cycles into the idle stretch, due by %" PRId64, label,
+              pde - idle, due + PD_LATE - idle);
+  if (last_refresh >= 0)
+    check.check(pde >= last_refresh + static_cast<int64_t>(t.t_rfcpb),
+                "%s: PDE %" PRId64 " cycles after the last REFPB, t_rfcpb %u", label,
+                pde - last_refresh, t.t_rfcpb);
+  if (held_open.announce && first_idle_refresh >= 0)
+    check.check(first_idle_refresh >= wake + static_cast<int64_t>(WAKE_REFRESH),
+                "%s: refresh %" PRId64 " cycles after i_wake with nothing queued", label,
+                first_idle_refresh - wake);
+  for (unsigned bank = 0; bank < DRAM_BANKS; ++bank) {
+    const bool mine  = bank == bank_held || bank == bank_open;
+    const int  owed  = static_cast<int>(held_open.owed);
+    const int  left  = mine || !held_open.held ? owed - refreshed[bank] : 0;
+    const int  times = mine ? 0 : held_open.held ? owed : refreshed[bank];
+    check.check(refreshed[bank] == times && debt_at_pde[bank] == left,
+                "%s: bank %u refreshed by %d REFPB and owing %d at PDE, expected %d and %d", label,
+                bank, refreshed[bank], debt_at_pde[bank], times, left);
+  }
+  if (!held_open.held)
+    check.check(late_refresh == 0, "%s: %u REFPB in the idle stretch with a row open and no hold",
+                label, late_refresh);
+
+  // Asleep with both rows open past row_idle, or up to the next tick
+  const size_t  after = log.events.size();
+  const int64_t until = std::min<int64_t>(last_wr + held_open.row_idle + 64, next - 16);
+  while (static_cast<int64_t>(bench->cycle()) < until) bench->step();
+  bool kept = log.events.size() == after && bench->dram().power() == DramPower::POWER_DOWN;
+  for (unsigned n = 0; n < 2; ++n)
+    kept = kept && bench->dram().bank_open(banks[n]) && bench->dram().open_row(banks[n]) == rows[n];
+  check.check(kept, "%s: %zu commands after PDE, power-down left or a row closed by cycle %" PRId64,
+              label, log.events.size() - after, until);
+  finish_case();
+}
+
+// Every debt from 1 to P for P of 8, 3 and 1, each with and without the
+// hold, with pd_idle from 8 to 150 and row_idle from 200 to 255. The writes
+// are announced where pd_idle outlasts the 64 cycles after i_wake in which
+// an idle channel starts no refresh.
+void chan_pd_held_and_open(Context& context) {
+  const unsigned pd_idles[]  = {8, 17, 40, 100, 150};
+  const unsigned row_idles[] = {255, 230, 200};
+  std::vector<HeldOpenCase> points;
+  for (unsigned postpone : {8u, 3u, 1u})
+    for (unsigned owed = 1; owed <= postpone; ++owed) {
+      const unsigned number   = static_cast<unsigned>(points.size());
+      const unsigned pd_idle  = pd_idles[number % 5];
+      const unsigned row_idle = row_idles[number % 3];
+      const bool     announce = pd_idle >= 100;
+      const unsigned budget   = row_idle - 32 - (announce ? WAKE_REFRESH : 0);
+      const unsigned t_rfcpb  = std::max(1u, std::min(72u, budget / ((DRAM_BANKS - 2) * owed)));
+      points.push_back({true, announce, postpone, owed, pd_idle, row_idle, t_rfcpb});
+    }
+
+  unsigned refreshed = 0;
+  for (unsigned number = 0; number < points.size(); ++number) {
+    const unsigned bank_held = (3 * number + 1) % DRAM_BANKS;
+    const unsigned bank_open = (bank_held + 5 + number % 7) % DRAM_BANKS;
+    HeldOpenResult results[2];
+    for (unsigned kind = 0; kind < 2; ++kind) {
+      const unsigned index = 2 * number + kind;
+      if (context.only_run >= 0 && static_cast<unsigned>(context.only_run) != index) continue;
+      HeldOpenCase held_open = points[number];
+      held_open.held         = kind == 0;
+      run_held_open(context, held_open, index, bank_held, bank_open, results[kind]);
+    }
+    if (!results[0].seen || !results[1].seen) continue;
+    std::printf("chan_pd_held_and_open: %u owed, P %u: PDE %+" PRId64 " with the hold after %zu "
+                "REFPB, %+" PRId64 " without it after %zu\n",
+                points[number].owed, points[number].postpone, results[0].pde, results[0].refpbs,
+                results[1].pde, results[1].refpbs);
+    if (results[0].refpbs > results[1].refpbs) ++refreshed;
+  }
+  if (context.only_run < 0)
+    std::printf("chan_pd_held_and_open: %u of %zu debts refreshed further under the hold\n",
+                refreshed, points.size());
+}
+
+// =============================================================================
 
 struct TestEntry {
   const char* name;
@@ -2657,6 +3265,8 @@ const TestEntry TESTS[] = {
     {"chan_postpone_lowered", chan_postpone_lowered},
     {"chan_pd_refresh_owed", chan_pd_refresh_owed},
     {"chan_pd_idle_close_refresh", chan_pd_idle_close_refresh},
+    {"chan_pd_request_no_hint", chan_pd_request_no_hint},
+    {"chan_pd_held_and_open", chan_pd_held_and_open},
 };
 
 }  // namespace
