@@ -2384,6 +2384,35 @@ chan_pd_idle_close_refresh    166 cases in which 120 writes leave bank 5 open an
                               Otherwise PDE must come first with the row open. Each kind must
                               see the PRE come first at every edge from t_rp + 4 to 4 cycles
                               before the due edge
+chan_pd_request_no_hint       256 cases in which a read or a write reaches a channel in
+                              power-down (pd_idle 8 to 120) or self-refresh (sr_idle 300 to
+                              2,500, power-down off and on) with i_wake low throughout. The
+                              channel sleeps with the row of an earlier write open or with every
+                              row closed, and owes refreshes in some cases from ticks slept
+                              through before or after the entry or from a tick after the write.
+                              The handshake comes from 2 cycles before the PDE edge to 6 after
+                              it, or from t_rp + 2 cycles before the SRE edge to 2 after it,
+                              both measured in a first run of the same bench, or long after the
+                              entry. The channel must leave each state it is in at or after the
+                              handshake by its own exit, the RD or WR must follow within T_CH of
+                              the handshake, and a write must read back. In power-down a hit to
+                              the open row must find it, with no ACT, PRE or PREA ahead of its
+                              column command
+chan_pd_held_and_open         24 cases in which two writes wake a channel asleep with every row
+                              closed and every bank owing 1 to P refreshes, for P of 8, 3 and 1,
+                              pd_idle 8 to 150 and row_idle 200 to 255. One write goes to a bank
+                              held from its push on and the other to a bank that is not held.
+                              With the hold, every other bank must be refreshed by REFPB until
+                              it owes nothing, never twice within t_rfcpb, the two open banks
+                              must keep their debts, and PDE must follow no earlier than t_rfcpb
+                              after the last REFPB and no later than the power-down entry check
+                              allows, with both rows open. The same case without the hold must
+                              see no refresh after the last write beat, and PDE within the same
+                              limit, which is pd_idle after that beat unless a REFPB sent while
+                              the writes were queued ends later, with both rows open and every
+                              debt kept. t_rfcpb is set low enough that one REFPB per t_rfcpb
+                              cycles ends before row_idle, and the writes are announced where
+                              pd_idle outlasts the 64 cycles after i_wake
 ============================  ==================================================================
 
 6.4 Scheduling policy
@@ -2490,6 +2519,28 @@ write waits for t_rcd, which specification 11.5 allows because the write is
 queued and its WR is not delayed. The last of them holds PDE until t_rfcpb
 after it, so with earlier debts chan_pd_refresh_owed sees PDE 71 cycles after
 the WR rather than 22 at pd_idle 17.
+
+chan_pd_request_no_hint and chan_pd_held_and_open were run with the rest of
+the list on seeds 1 to 4 (SEEDS=1-4). All 116 runs passed except the four of
+chan_pd_request_no_hint. Each of those fails the 38 cases in which the request
+is first shown at the input in the cycle of the edge at which PDE or SRE is
+seen, and only on the Power check, which counts that request as waiting. The
+entry was chosen in the cycle before, when no request was shown, so these
+cases are misjudged by the check. In them the channel left power-down or
+self-refresh 3 cycles after the handshake and served the request. Over all
+cases the column command came at most 180 cycles after the handshake, after a
+self-refresh exit, against a T_CH of 4,377. chan_pd_held_and_open repaid every
+bank that was precharged and not held under the hold, with PDE t_rfcpb after
+the last REFPB, and sent no refresh in the idle stretch without it.
+
+The scheduler of the previous release failed chan_pd_held_and_open in all 24
+cases on each of the four seeds. Under the hold it closed the open row that
+was not held at row_idle and refreshed its bank before PDE. Without the hold
+it closed both rows at row_idle and repaid by REFAB, with PDE 363 to 1,513
+cycles into the idle stretch. It woke for requests without i_wake as the
+current scheduler does, so it failed chan_pd_request_no_hint only in the same
+38 cases and in the 32 other power-down cases whose debts were owed before the
+write, where it closed the row at row_idle and repaid them before PDE.
 
 The bench does not check the REFPB rotation order, the rule that REFAB is
 issued only with no request queued, or the five spacings that the DRAM
