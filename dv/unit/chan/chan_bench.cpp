@@ -253,7 +253,8 @@ void ChanBench::drive_inputs() {
     present_rtag_ = next_rtag_;
     next_rtag_    = (next_rtag_ + 1) & 0xffffff;
     staged_.pop_front();
-    presenting_ = true;
+    presenting_    = true;
+    present_since_ = cycle_;
   }
   const bool  valid = rst_n_ && presenting_;
   ChanRequest noise;
@@ -551,8 +552,10 @@ void ChanBench::on_command(const DramPins& pins) {
       if (self)
         check_.check((hold_picked_ | hold_before_) == 0, "SRE with banks %04x held",
                      hold_picked_ | hold_before_);
-      check_.check(unissued_ == 0 && !presenting_, "%s with %zu requests queued%s", name, unissued_,
-                   presenting_ ? " and one waiting at the input" : "");
+      // Chosen in cycle_ - 1 and registered at its edge, so a request driven from cycle_ is unseen
+      const bool waiting = presenting_ && present_since_ < cycle_;
+      check_.check(unissued_ == 0 && !waiting, "%s with %zu requests queued%s", name, unissued_,
+                   waiting ? " and one waiting at the input" : "");
       if (self) {
         ++stats_.sre;
       } else {

@@ -288,6 +288,7 @@ class ChanBench {
   // stimulus
   std::deque<Staged>            staged_;
   bool                          presenting_ = false;
+  int64_t                       present_since_ = -1;  // first cycle of i_req_valid
   ChanRequest                   present_;
   uint32_t                      present_rtag_  = 0;
   uint32_t                      next_rtag_     = 1;
