@@ -2110,13 +2110,14 @@ Queue                  at most 64 requests accepted and not yet issued
 Reset                  o_dram_rst_n low from the second reset cycle and in cycle 0 after
                        reset, high in cycle 1, and no beat or release for an abandoned
                        request
-Power                  PDE and SRE only with their enable set, after pd_idle or sr_idle
-                       quiet cycles and with nothing queued. PREA and SRE only when no
-                       bank was held in the cycle of their choice or the one before. The
-                       exit follows i_wake within 6 cycles, or t_cke + 2 after the entry
-                       if that is later. An entry must come once the quiet time passes
-                       the threshold by the slack of 6.2, and self-refresh once it does
-                       so after the last hold
+Power                  PDE and SRE only with their enable set, after pd_idle or sr_idle quiet
+                       cycles, with nothing queued and with no request on i_req_valid in the
+                       cycle of their choice, which is the cycle before the edge that shows
+                       them. PREA and SRE only when no bank was held in the cycle of their
+                       choice or the one before. The exit follows i_wake within 6 cycles, or
+                       t_cke + 2 after the entry if that is later. An entry must come once
+                       the quiet time passes the threshold by the slack of 6.2, and
+                       self-refresh once it does so after the last hold
 Power-down entry       an idle, powered-up channel with pd_enable set sends PDE pd_idle
                        cycles into its idle stretch, or within the waits of 6.2 after the
                        commands sent meanwhile, plus 4 cycles, unless a refresh is forced or
@@ -2496,16 +2497,17 @@ new P, so T_CH with the old P was never the deciding bound. In 126 of the
 144 cases with two lowerings the second came while the first window was
 open.
 
-With the power-down entry and PDE checks and chan_pd_refresh_owed, the same
-run was made on seeds 1 to 8 (SEEDS=1-8). It ran the 21 tests of the list
-and the five chan_twin runs, and all 208 runs passed. In them 6,952 PDE
-ended a judged idle wait, the latest 2 cycles after its due edge, and 3,878
-PDE came with every open row held, of which 68 left a refresh owed within
-66 cycles of i_wake and were excused.
+With the power-down entry and PDE checks, the same run was last made on
+seeds 1 to 8 (SEEDS=1-8). It ran the 24 tests of the list and the five
+chan_twin runs, and all 232 runs passed. In them 12,504 PDE ended a judged
+idle wait, the latest 2 cycles after its due edge, and 8,246 PDE came with
+every open row held, of which 68 left a refresh owed within 66 cycles of
+i_wake and were excused.
 
-Both checks were shown to fail. The scheduler of the previous release, which
-kept an idle channel that owed a refresh powered up until row_idle closed its
-row, failed 49 of the 208 runs: chan_pd_refresh_owed, chan_wake_refresh,
+Both checks were shown to fail, on the 21 tests and 208 runs of the list at
+the time. The scheduler of the previous release, which kept an idle channel
+that owed a refresh powered up until row_idle closed its row, failed 49 of
+the 208 runs: chan_pd_refresh_owed, chan_wake_refresh,
 chan_row_idle_arrival, chan_postpone_lowered and its chan_twin run on every
 seed, chan_fill_hold_self_refresh on seven and chan_rand_timings and its
 chan_twin run on seed 8. With pd_idle 17 and row_idle 181 it sent PRE 182
@@ -2520,27 +2522,36 @@ queued and its WR is not delayed. The last of them holds PDE until t_rfcpb
 after it, so with earlier debts chan_pd_refresh_owed sees PDE 71 cycles after
 the WR rather than 22 at pd_idle 17.
 
-chan_pd_request_no_hint and chan_pd_held_and_open were run with the rest of
-the list on seeds 1 to 4 (SEEDS=1-4). All 116 runs passed except the four of
-chan_pd_request_no_hint. Each of those fails the 38 cases in which the request
-is first shown at the input in the cycle of the edge at which PDE or SRE is
-seen, and only on the Power check, which counts that request as waiting. The
-entry was chosen in the cycle before, when no request was shown, so these
-cases are misjudged by the check. In them the channel left power-down or
-self-refresh 3 cycles after the handshake and served the request. Over all
-cases the column command came at most 180 cycles after the handshake, after a
-self-refresh exit, against a T_CH of 4,377. chan_pd_held_and_open repaid every
-bank that was precharged and not held under the hold, with PDE t_rfcpb after
-the last REFPB, and sent no refresh in the idle stretch without it.
+chan_pd_request_no_hint and chan_pd_held_and_open passed on all eight seeds.
+In 38 cases per seed of chan_pd_request_no_hint the request is first shown on
+i_req_valid in the cycle of the edge at which PDE or SRE is seen. The entry
+was chosen in the cycle before, when no request was shown, and the Power
+check judges it against that cycle. In these cases the channel left
+power-down or self-refresh 3 cycles after the handshake and served the
+request. Over all cases the column command came at most 180 cycles after the
+handshake, after a self-refresh exit, against a T_CH of 4,377.
+chan_pd_held_and_open repaid every bank that was precharged and not held
+under the hold, with PDE t_rfcpb after the last REFPB, and sent no refresh in
+the idle stretch without it.
 
-The scheduler of the previous release failed chan_pd_held_and_open in all 24
-cases on each of the four seeds. Under the hold it closed the open row that
-was not held at row_idle and refreshed its bank before PDE. Without the hold
-it closed both rows at row_idle and repaid by REFAB, with PDE 363 to 1,513
-cycles into the idle stretch. It woke for requests without i_wake as the
-current scheduler does, so it failed chan_pd_request_no_hint only in the same
-38 cases and in the 32 other power-down cases whose debts were owed before the
-write, where it closed the row at row_idle and repaid them before PDE.
+The Power check was shown to fail on two copies of the bench, each run on
+chan_pd_request_no_hint with seed 1. A copy that held i_req_valid low in the
+first cycle of each request, while counting the request as shown from that
+cycle, failed the check in each of the 32 cases whose request is first shown
+in the cycle before the PDE or SRE edge, and in no other case. A copy that
+counted each request as shown one cycle before it was driven failed the
+check in the 38 cases above, and in no other case.
+
+The scheduler of the previous release was run on seeds 1 to 4 before the Power
+check judged the entry against the cycle of its choice, and was not run again.
+It failed chan_pd_held_and_open in all 24 cases on each seed. Under the hold
+it closed the open row that was not held at row_idle and refreshed its bank
+before PDE. Without the hold it closed both rows at row_idle and repaid by
+REFAB, with PDE 363 to 1,513 cycles into the idle stretch. It woke for
+requests without i_wake as the current scheduler does, so it failed
+chan_pd_request_no_hint only in the same 38 cases and in the 32 other
+power-down cases whose debts were owed before the write, where it closed the
+row at row_idle and repaid them before PDE.
 
 The bench does not check the REFPB rotation order, the rule that REFAB is
 issued only with no request queued, or the five spacings that the DRAM
