@@ -522,6 +522,7 @@ const std::vector<TestEntry>& test_list() {
     for (const TestEntry& entry : review_tests()) list.push_back(entry);
     for (const TestEntry& entry : ref_lower_tests()) list.push_back(entry);
     for (const TestEntry& entry : row_wake_tests()) list.push_back(entry);
+    for (const TestEntry& entry : pd_probe_tests()) list.push_back(entry);
     return true;
   }();
   (void)joined;

@@ -34,5 +34,6 @@ const std::vector<TestEntry>& slot_tests();
 const std::vector<TestEntry>& review_tests();
 const std::vector<TestEntry>& ref_lower_tests();
 const std::vector<TestEntry>& row_wake_tests();
+const std::vector<TestEntry>& pd_probe_tests();
 
 }  // namespace bdz
