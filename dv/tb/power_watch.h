@@ -408,13 +408,13 @@ class PowerWatch {
     }
   }
 
-  void close(unsigned index, unsigned cmd, int64_t edge) {
+  void close(unsigned index, unsigned cmd, int64_t edge, unsigned bank = 0) {
     Channel& channel = channels_[index];
     if (channel.open_case < 0) return;
     PowerCase& found = cases_[size_t(channel.open_case)];
     found.ended    = edge;
     found.ended_by = cmd;
-    if (edge >= 0 && cmd != DRAM_NOP) found.commands.push_back({edge, cmd, 0});
+    if (edge >= 0 && cmd != DRAM_NOP) found.commands.push_back({edge, cmd, bank});
     channel.open_case = -1;
     if (on_close) on_close(found);
   }
@@ -473,7 +473,7 @@ class PowerWatch {
         }
         if (on_power_down) on_power_down(index, owed, open != 0);
       }
-      close(index, pins.cmd, edge);
+      close(index, pins.cmd, edge, pins.bank);
       channel.recent.push_back({edge, pins.cmd, pins.bank});
       if (channel.recent.size() > KEEP) channel.recent.pop_front();
       channel.last       = pins.cmd;
