@@ -25,6 +25,7 @@ constexpr uint32_t SR_DEFAULT    = (4096u << 16) | 1u;
 constexpr uint32_t CACHE_DEFAULT = 0x413;
 constexpr unsigned RESIDENTS     = 4;  // per channel
 constexpr unsigned PHASES        = 12;
+constexpr uint16_t CH_IDLE       = 0x18;
 
 // =============================================================================
 // Settings of a phase
@@ -281,6 +282,13 @@ int pd_idle_refresh_rand(Env& env) {
   };
   watch.install();
 
+  // CH_IDLE and the DRAM models' powered-up NOP cycles, for the figures only
+  std::array<uint64_t, CHANNELS> nop_before{};
+  for (unsigned channel = 0; channel < CHANNELS; ++channel) {
+    set(reg::CHANNEL_BASE + 0x40 * channel + CH_IDLE, 0);
+    nop_before[channel] = env.dram(channel).stats().idle_cycles;
+  }
+
   Counts counts;
   unsigned postpone = 8;
   for (unsigned index = 0; index < PHASES; ++index) {
@@ -354,10 +362,14 @@ int pd_idle_refresh_rand(Env& env) {
               watch.cases().size());
   for (unsigned channel = 0; channel < CHANNELS; ++channel) {
     const PowerWatch::Tally& part = watch.tally(channel);
-    std::printf("  channel %u: %llu powered-up idle cycles, %llu past the rule, %llu PDE\n",
+    const uint32_t counted = env.channel_counter(channel, CH_IDLE);
+    std::printf("  channel %u: %llu powered-up idle cycles, %llu past the rule, %llu PDE; "
+                "CH_IDLE %u, %llu powered-up NOP cycles in the DRAM model\n",
                 channel, static_cast<unsigned long long>(part.idle_up),
                 static_cast<unsigned long long>(part.excess),
-                static_cast<unsigned long long>(part.power_downs));
+                static_cast<unsigned long long>(part.power_downs), counted,
+                static_cast<unsigned long long>(env.dram(channel).stats().idle_cycles -
+                                                nop_before[channel]));
   }
 
   // the cases the rule is about must have been met
