@@ -314,6 +314,58 @@ because the port may return bursts of different IDs in AR order. The random
 tests keep far traffic running, so their read hits are held only to the
 joint bound of section 10.4.
 
+1.7 Power watch
+---------------
+
+dv/tb/power_watch.h follows the four channels at their DRAM pins and holds
+each idle channel to the power-down rule of section 11.6 of the
+specification. It reads the refresh debts in the DRAM models and sees the
+requests entering each channel queue through the channel probe (1.6), the
+host address handshakes and the far reads. pd_idle_refresh_rand runs it from
+its first phase to its last.
+
+A channel is idle while its queue is empty, no host burst with a sector on
+the channel waits for admission, and the data beats of its last RD and WR
+are over, t_rl + 2 and t_wl + 2 cycles after the command. A burst waits from
+its address handshake until the channel has taken a request or a far read has
+been issued for each of its sectors on the channel, or until it completes.
+The idle count starts when the last of these ends, and again at each PDX or
+SRX and at each write of PD_CTRL, SR_CTRL or REF_CTRL. The channels are seen
+to count their idle cycles from the admission of the last request for them,
+which the ports do not show, so the watch counts from the end of the wait.
+
+A NOP cycle t of a powered-up channel is judged when the channel is idle,
+the initialization has ended, pd_enable is set, no bank owes more than P
+refreshes and self-refresh is not due. Self-refresh counts as due from
+sr_idle - 8 idle cycles after the queue and the data beats last ended, with
+sr_enable set. The cycle fails when t > max(I + pd_idle, S) + 8, where I is
+the first cycle of the idle count and S the latest end of the spacings of the
+commands already issued. S lets through the refreshes that section 11.5
+allows an idle channel before PDE, with the waits of section 11.4. The slack
+of 8 cycles covers the lag of the pins and of the idle count behind the
+queue and the admission. The spacings are listed below.
+
+=======  ===================
+Command  Spacing
+=======  ===================
+ACT      max(t_ras, t_rcd)
+RD       t_rl + 2
+WR       t_wl + 2
+PRE      t_rp
+PREA     t_rp
+REFAB    t_rfcab
+REFPB    t_rfcpb
+PDX      t_xp
+SRX      t_xs
+=======  ===================
+
+A run of NOP cycles fails once, and is printed when it ends with its open
+rows, its debts and the commands and port events around it. The watch also
+counts the powered-up cycles of each channel, the idle ones, the judged ones
+and those past the rule. It counts separately the cycles that would be past
+the rule if an admission did not restart the idle count. The specification
+does not say that it does, and these cycles are the cost of that restart.
+
 2. Checks
 =========
 
@@ -490,6 +542,10 @@ row_idle_arrival       top_full     read hits whose AR handshake comes 15 to row
                                     cycles after the RD that opened their row, at row_idle
                                     32 and 24, so that the idle time runs out before,
                                     during and after the read's arrival (see below)
+pd_idle_refresh_rand   top_small    twelve phases of sparse traffic with idle gaps of up to
+                                    3,500 cycles under random refresh, power-down, row
+                                    idle, self-refresh and far latency settings, with the
+                                    power watch of 1.7 on (see below)
 stream_resident_4port  top_full     four ports reading resident 128 KiB regions in
                                     512-byte bursts, bandwidth against 85% of the four
                                     channels' peak with refresh running
@@ -563,6 +619,39 @@ section 2.7). Every other read must issue no PRE or ACT of its bank and return
 within 10 + t_rl. Samples are left out by the refresh rules of
 lat_closed_bank_hit and for debts above P. Each setting must keep at least
 four samples of each kind.
+
+pd_idle_refresh_rand writes four sectors of four resident superblocks per
+channel and then runs twelve phases. The first phase sets pd_idle 17 and
+row_idle 181, with ref_postpone at 8 and self-refresh off, so that a row
+that a write opens outlasts pd_idle by far. Each later phase draws
+ref_postpone from 0 to 8, pd_idle from 1 to 600 with pd_enable clear in one
+phase in ten, row_idle from 4 to 40 or from 120 to 255, self-refresh on in
+two phases in five with sr_idle from 200 to 3,000, far latency of 90 to 150
+or 400 to 1,500 cycles and prefetch on or off. A phase that lowers
+ref_postpone by four or more first lets the channels sleep for 4,000 to 9,000
+cycles with self-refresh off, so that the lowering leaves debts to repay.
+The settings are written while the ports and far memory are quiet
+(specification, section 13.5). Each phase then makes 10 to 16 actions with
+gaps of 4 to 3,500 cycles: full-sector writes with every hint to resident
+rows, reads of resident sectors from open rows or closed banks, runs of three
+row hits, allocating read misses, sparse-strobe writes of absent sectors,
+full-sector writes into new rows and range cleans of one resident
+superblock. Every run that the watch flags fails. The test also fails
+unless at least eight judged PDE come with a row open and a refresh owed, two
+with a far read of the channel open, and one lowering leaves a debt above
+the new P + 1.
+
+The test runs on seeds 1 to 3 in make test and as pd_idle_refresh_rand_dts
+on top_dt_small in make test-dt. All four runs pass with no run flagged, and
+the latest PDE that ended a judged run came 2 cycles after
+max(I + pd_idle, S). On the channel scheduler as it was before sections 11.5
+and 11.6 let PDE pass a refresh that may still be postponed, the three seeds
+flag 35, 17 and 54 runs and the _dts run 47. Most of them keep an open row
+powered up until its PRE at row_idle. The others wait out the 64 cycles
+after an announced request before a REFAB or REFPB, or stay up until the
+next request. The watch was also put in every test for one run of the 13
+top_small and top_full tests whose names hold pd, power, sr_, ref, wake,
+energy or idle, and flagged no run.
 
 rand_features runs 14 random actions per seed and then one of each kind of
 error, a far error phase and a way power cycle. Bursts stay inside their
@@ -1709,6 +1798,8 @@ row_wake_open_row            1       the reads of section 3 that wake a channel 
                                      their row open, lines held in the tag cache
 row_idle_arrival             1       the sweep of section 3 over the row idle time,
                                      lines held in the tag cache
+pd_idle_refresh_rand         1       the phases of section 3 under the power watch,
+                                     with lines filled and written back in the gaps
 ===========================  ======  ==================================================
 
 The pool of rand_small_mixed fits in the cache of a DRAM-tag build, so in
