@@ -2084,8 +2084,10 @@ refresh. Ticks in self-refresh are not counted.
 --------------------------------
 
 A channel is idle when no request is queued for it and no command is in
-flight. A refresh does not restart the idle count, so power-down can follow a
-forced refresh sooner than pd_idle cycles after it. After pd_idle consecutive
+flight. Each request that the slice announces to the channel (section 11.5)
+restarts the idle count, as a request does, even where its lookup then sends
+nothing to the channel. A refresh does not restart the idle count, so
+power-down can follow a forced refresh sooner than pd_idle cycles after it. After pd_idle consecutive
 idle cycles, with pd_enable set, it issues PDE and leaves its rows open.
 Refreshes that section 11.5 lets an idle channel issue come first, each after
 the waits of section 11.4, and so does the close of a row whose idle time
