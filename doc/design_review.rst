@@ -509,7 +509,7 @@ DT-16  After the tag pipeline was split,   minor       Wording: bdz_tag_line is 
        pseudo-LRU array of the tag
        pipeline.
 DT-17  With the line-state array read in   minor       Wording in architecture 4.2. The    make pnr-slicedt: every path meets
-       S1, architecture 4.2 still said                 short path's compare is timed in    at both corners (WC setup +65.6 ps)
+       S1, architecture 4.2 still said                 short path's compare is timed in    at both corners (WC setup +37.2 ps)
        the S2 read hit's short path gains              the layout of the slice with tags
        no compare, and the line-tag                    in DRAM.
        compare on the forwarded word now
