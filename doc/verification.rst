@@ -3640,7 +3640,8 @@ reads as free inputs.
 
 Four exemptions remain (section 1.5): late_request, ways_changed,
 poison_unplaced and ue_owner. Each use is counted and printed at the end of
-every top-level test, and every test of make test used none. Some windows of
+every top-level test. In make test, rand_features_s3 used ways_changed once
+and no other test used any. Some windows of
 the model come from the architecture and not from the specification: the
 72-cycle drain bound of the update buffer, the three cycles after an
 injected double flip is drained, and the 8,192 cycles within which a sector
