@@ -2087,18 +2087,18 @@ A channel is idle when no request is queued for it and no command is in
 flight. Each request that the slice announces to the channel (section 11.5)
 restarts the idle count, as a request does, even where its lookup then sends
 nothing to the channel. A refresh does not restart the idle count, so
-power-down can follow a forced refresh sooner than pd_idle cycles after it. After pd_idle consecutive
-idle cycles, with pd_enable set, it issues PDE and leaves its rows open.
-Refreshes that section 11.5 lets an idle channel issue come first, each after
-the waits of section 11.4, and so does the close of a row whose idle time
-(section 11.8) runs out by the cycle of PDE. PDE follows the last of them. A
-refresh that may still be postponed but may not be issued, because a row that
-is not held is open or a request was announced within 64 cycles, does not
-delay PDE. An idle channel therefore stays powered up past pd_idle only to
-send those refreshes and closes. The channel issues PDX when the slice admits
-a request for the channel, before the lookup of the request ends, when a
-request reaches the channel, or when a refresh is forced. Refresh ticks keep
-adding debt during power-down.
+power-down can follow a forced refresh sooner than pd_idle cycles after it.
+After pd_idle consecutive idle cycles, with pd_enable set, it issues PDE and
+leaves its rows open. Refreshes that section 11.5 lets an idle channel issue
+come first, each after the waits of section 11.4, and so does the close of a
+row whose idle time (section 11.8) runs out by the cycle of PDE. PDE follows
+the last of them. A refresh that may still be postponed but may not be issued,
+because a row that is not held is open or a request was announced within 64
+cycles, does not delay PDE. An idle channel therefore stays powered up past
+pd_idle only to send those refreshes and closes. The channel issues PDX when
+the slice admits a request for the channel, before the lookup of the request
+ends, when a request reaches the channel, or when a refresh is forced. Refresh
+ticks keep adding debt during power-down.
 
 After sr_idle consecutive idle cycles, counted through power-down, with
 sr_enable set, the channel enters self-refresh. It leaves power-down if
