@@ -813,8 +813,8 @@ module bdz_chan_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (arrival && decoded.refpb[i_req.bank]) |-> forced[i_req.bank]);
 
-  // cycles since the last wake hint
-  logic [ROW_WAKE_W:0] hint_age_r;
+  // cycles since the last wake hint, saturating past the refresh yield
+  logic [WAKE_W:0] hint_age_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -822,13 +822,13 @@ module bdz_chan_sched
     end else if (i_wake) begin
       hint_age_r <= '0;
     end else if (hint_age_r != '1) begin
-      hint_age_r <= hint_age_r + (ROW_WAKE_W + 1)'(1);
+      hint_age_r <= hint_age_r + (WAKE_W + 1)'(1);
     end
   end
 
   a_no_idle_close_after_hint :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (queue_empty && (i_wake || (hint_age_r < (ROW_WAKE_W + 1)'(ROW_WAKE_HOLD))) && !decoded.prea)
+      (queue_empty && (i_wake || (hint_age_r < (WAKE_W + 1)'(ROW_WAKE_HOLD))) && !decoded.prea)
       |-> ((decoded.pre & ~forced) == '0));
 
   // ---------------------------------------------------------------------------
@@ -864,19 +864,6 @@ module bdz_chan_sched
     end
   end
 
-  // cycles since the last wake hint, saturating
-  logic [WAKE_W:0] wake_age_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wake_age_r <= '1;
-    end else if (i_wake) begin
-      wake_age_r <= '0;
-    end else if (wake_age_r != '1) begin
-      wake_age_r <= wake_age_r + (WAKE_W + 1)'(1);
-    end
-  end
-
   // Unheld precharged banks without requests that owe a refresh. They may be
   // refreshed while every row is closed or a held row is open, and no hint
   // came within the refresh yield.
@@ -892,7 +879,7 @@ module bdz_chan_sched
   end
 
   assign rows_quiet = (model_open_r == '0) || ((model_open_r & i_row_hold) != '0);
-  assign hinted = i_wake || (wake_age_r < (WAKE_W + 1)'(WAKE_HOLD));
+  assign hinted = i_wake || (hint_age_r < (WAKE_W + 1)'(WAKE_HOLD));
 
   a_model_rows_match :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) model_open_r == bank_open);
