@@ -6,6 +6,7 @@
 #define BDZ_TB_DIRECTED_H
 
 #include <algorithm>
+#include <array>
 #include <cstdint>
 #include <functional>
 #include <vector>
@@ -119,6 +120,85 @@ inline void settle(Env& env, unsigned cycles = 300) {
   env.run_until([&] { return env.far(0).idle() && env.far(1).idle(); }, 50000,
                 "far memory to go idle");
   env.step(cycles);
+}
+
+// Steps to an absolute cycle. A slipped schedule fails, because the sample
+// would no longer fall where the test places it.
+inline bool run_to(Env& env, int64_t cycle, const char* what) {
+  if (!env.checker().check(env.cycle() <= cycle, "schedule slipped: %s due at cycle %lld, now %lld",
+                           what, static_cast<long long>(cycle),
+                           static_cast<long long>(env.cycle())))
+    return false;
+  env.step(unsigned(cycle - env.cycle()));
+  return true;
+}
+
+// =============================================================================
+// Superblocks spread over the channels' banks
+// =============================================================================
+
+struct RowSample {
+  uint64_t sb      = 0;
+  unsigned slice   = 0;
+  unsigned channel = 0;
+  uint32_t set     = 0;
+  unsigned bank    = 0;
+  unsigned row     = 0;
+};
+
+// Two superblocks per channel on different banks, each alone in its
+// tag-cache line, 257 superblocks apart so that no next-line fetch reaches
+// another one. Entry 4 x group + channel is the group's sample of a channel.
+inline std::vector<RowSample> pick_row_samples(Env& env, uint64_t first) {
+  std::array<std::vector<RowSample>, CHANNELS> per_channel;
+  std::array<uint32_t, CHANNELS> banks{};
+  std::array<std::vector<uint32_t>, 2> lines;
+  unsigned found = 0;
+  for (uint64_t sb = first; found < 2 * CHANNELS; sb += 257) {
+    const Placement where = place(sb, env.set_w());
+    const uint32_t line   = env.line_of_set(where.set);
+    if (per_channel[where.channel].size() >= 2 || (banks[where.channel] >> where.bank(0)) & 1)
+      continue;
+    if (env.reserved(where.set)) continue;
+    if (std::count(lines[where.slice].begin(), lines[where.slice].end(), line)) continue;
+    banks[where.channel] |= 1u << where.bank(0);
+    lines[where.slice].push_back(line);
+    RowSample sample;
+    sample.sb      = sb;
+    sample.slice   = where.slice;
+    sample.channel = where.channel;
+    sample.set     = where.set;
+    per_channel[where.channel].push_back(sample);
+    ++found;
+  }
+  std::vector<RowSample> list;
+  for (unsigned group = 0; group < 2; ++group)
+    for (unsigned channel = 0; channel < CHANNELS; ++channel)
+      list.push_back(per_channel[channel][group]);
+  return list;
+}
+
+// Sectors 0 to 3 of every sample written with every cache hint, and the bank
+// and row of each found in the DRAM models
+inline bool make_rows_resident(Env& env, std::vector<RowSample>& samples) {
+  const uint8_t every_hint = 0xF;
+  unsigned      port       = 0;
+  for (const RowSample& sample : samples)
+    env.submit(port++ % HOST_PORTS, make_write(sample.sb * SUPERBLOCK_BYTES, 7, 5, BURST_INCR,
+                                               0x1, every_hint, env.random()));
+  settle(env, 500);
+  for (RowSample& sample : samples) {
+    const Placement where = place(sample.sb, env.set_w());
+    int way = -1;
+    for (unsigned index = 0; index < 4 && way < 0; ++index)
+      if (env.dram(where.channel).written(where.bank(index), where.row(index), 0)) way = int(index);
+    if (!env.checker().check(way >= 0, "superblock 0x%llx not found in the DRAM",
+                             static_cast<unsigned long long>(sample.sb)))
+      return false;
+    sample.bank = where.bank(unsigned(way));
+    sample.row  = where.row(unsigned(way));
+  }
+  return env.checker().failed() == 0;
 }
 
 

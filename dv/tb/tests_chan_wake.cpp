@@ -136,17 +136,6 @@ class ChannelWatch {
 // Helpers
 // =============================================================================
 
-// Steps to an absolute cycle. A slipped schedule fails, because the sample
-// would no longer fall where the test places it.
-bool run_to(Env& env, int64_t cycle, const char* what) {
-  if (!env.checker().check(env.cycle() <= cycle, "schedule slipped: %s due at cycle %lld, now %lld",
-                           what, static_cast<long long>(cycle),
-                           static_cast<long long>(env.cycle())))
-    return false;
-  env.step(unsigned(cycle - env.cycle()));
-  return true;
-}
-
 // Way whose row of the superblock's set holds the sector in the DRAM model
 int way_in_dram(Env& env, uint64_t sb, unsigned sector) {
   const Placement where = place(sb, env.set_w());

@@ -212,81 +212,9 @@ Repayment repayment(std::array<int, DRAM_BANKS> debts) {
 // Samples
 // =============================================================================
 
-struct Sample {
-  uint64_t sb      = 0;
-  unsigned slice   = 0;
-  unsigned channel = 0;
-  uint32_t set     = 0;
-  unsigned bank    = 0;
-  unsigned row     = 0;
-};
-
-// Two superblocks per channel on different banks, each alone in its
-// tag-cache line, 257 superblocks apart so that no next-line fetch reaches
-// another one. Entry 4 x group + channel is the group's sample of a channel.
-std::vector<Sample> pick_samples(Env& env, uint64_t first) {
-  std::array<std::vector<Sample>, CHANNELS> per_channel;
-  std::array<uint32_t, CHANNELS> banks{};
-  std::array<std::vector<uint32_t>, 2> lines;
-  unsigned found = 0;
-  for (uint64_t sb = first; found < 2 * CHANNELS; sb += 257) {
-    const Placement where = place(sb, env.set_w());
-    const uint32_t line   = env.line_of_set(where.set);
-    if (per_channel[where.channel].size() >= 2 || (banks[where.channel] >> where.bank(0)) & 1)
-      continue;
-    if (env.reserved(where.set)) continue;
-    if (std::count(lines[where.slice].begin(), lines[where.slice].end(), line)) continue;
-    banks[where.channel] |= 1u << where.bank(0);
-    lines[where.slice].push_back(line);
-    Sample sample;
-    sample.sb      = sb;
-    sample.slice   = where.slice;
-    sample.channel = where.channel;
-    sample.set     = where.set;
-    per_channel[where.channel].push_back(sample);
-    ++found;
-  }
-  std::vector<Sample> list;
-  for (unsigned group = 0; group < 2; ++group)
-    for (unsigned channel = 0; channel < CHANNELS; ++channel)
-      list.push_back(per_channel[channel][group]);
-  return list;
-}
-
-// Sectors 0 to 3 of every sample written with every cache hint, and the bank
-// and row of each found in the DRAM models
-bool make_resident(Env& env, std::vector<Sample>& samples) {
-  unsigned port = 0;
-  for (const Sample& sample : samples)
-    env.submit(port++ % HOST_PORTS, make_write(sample.sb * SUPERBLOCK_BYTES, 7, 5, BURST_INCR,
-                                               0x1, CACHE_ALL, env.random()));
-  settle(env, 500);
-  for (Sample& sample : samples) {
-    const Placement where = place(sample.sb, env.set_w());
-    int way = -1;
-    for (unsigned index = 0; index < 4 && way < 0; ++index)
-      if (env.dram(where.channel).written(where.bank(index), where.row(index), 0)) way = int(index);
-    if (!env.checker().check(way >= 0, "superblock 0x%llx not found in the DRAM",
-                             static_cast<unsigned long long>(sample.sb)))
-      return false;
-    sample.bank = where.bank(unsigned(way));
-    sample.row  = where.row(unsigned(way));
-  }
-  return env.checker().failed() == 0;
-}
-
 // =============================================================================
 // Channel state
 // =============================================================================
-
-bool run_to(Env& env, int64_t cycle, const char* what) {
-  if (!env.checker().check(env.cycle() <= cycle, "schedule slipped: %s due at cycle %lld, now %lld",
-                           what, static_cast<long long>(cycle),
-                           static_cast<long long>(env.cycle())))
-    return false;
-  env.step(unsigned(cycle - env.cycle()));
-  return true;
-}
 
 bool owes(const DramChannel& dram) {
   for (unsigned bank = 0; bank < DRAM_BANKS; ++bank)
@@ -314,7 +242,7 @@ uint32_t pd_ctrl(unsigned pd_idle, bool enable) { return (pd_idle << 16) | (enab
 // Power-down off, a read wakes every sleeping channel that has a row open or
 // owes, the rows close for idleness and the idle channels repay their debts.
 // Power-down is then turned on again and every channel enters it.
-bool rest(Env& env, const std::vector<Sample>& samples, unsigned pd_idle) {
+bool rest(Env& env, const std::vector<RowSample>& samples, unsigned pd_idle) {
   env.checker().check(env.apb_write(reg::PD_CTRL, pd_ctrl(pd_idle, false)),
                       "PD_CTRL write refused");
   for (unsigned channel = 0; channel < CHANNELS; ++channel) {
@@ -345,7 +273,7 @@ bool rest(Env& env, const std::vector<Sample>& samples, unsigned pd_idle) {
 }
 
 // Every channel rested with MARGIN cycles or more to the next tick
-bool prepare(Env& env, PinLog& pins, const std::vector<Sample>& samples, unsigned pd_idle) {
+bool prepare(Env& env, PinLog& pins, const std::vector<RowSample>& samples, unsigned pd_idle) {
   const int64_t period = env.dram(0).timing().t_refi;
   for (unsigned attempt = 0; attempt < 4; ++attempt) {
     if (!rest(env, samples, pd_idle)) return false;
@@ -410,7 +338,7 @@ struct Seen {
 };
 
 Seen check_sample(Env& env, const PinLog& pins, const Case& row, unsigned number,
-                  const Sample& sample, int64_t submitted, int owed, int64_t tick, Tally& tally) {
+                  const RowSample& sample, int64_t submitted, int owed, int64_t tick, Tally& tally) {
   const DramTiming& timing = env.dram(0).timing();
   const unsigned channel   = sample.channel;
   Seen seen;
@@ -579,7 +507,7 @@ Seen check_sample(Env& env, const PinLog& pins, const Case& row, unsigned number
 // channel then leaves power-down before the next tick, closes the row,
 // repays every debt and enters power-down again, each command within the
 // wait of the one before it.
-void check_forced(Env& env, const PinLog& pins, unsigned number, const Sample& sample,
+void check_forced(Env& env, const PinLog& pins, unsigned number, const RowSample& sample,
                   const Seen& seen, Tally& tally) {
   const DramTiming& timing = env.dram(0).timing();
   const unsigned channel   = sample.channel;
@@ -637,10 +565,10 @@ void check_forced(Env& env, const PinLog& pins, unsigned number, const Sample& s
 }
 
 // Latency from the submission of a write to its WR, from a rested channel
-bool measure_writes(Env& env, PinLog& pins, const std::vector<Sample>& samples, unsigned group,
+bool measure_writes(Env& env, PinLog& pins, const std::vector<RowSample>& samples, unsigned group,
                     std::array<int64_t, 2 * CHANNELS>& latency) {
   for (unsigned channel = 0; channel < CHANNELS; ++channel) {
-    const Sample& sample    = samples[CHANNELS * group + channel];
+    const RowSample& sample    = samples[CHANNELS * group + channel];
     const int64_t submitted = env.cycle();
     TxnPtr write = full_write(env, sector_addr(sample.sb, 31), CACHE_ALL, 0, 0x61);
     if (!perform(env, channel, write, 4000)) return false;
@@ -655,7 +583,7 @@ bool measure_writes(Env& env, PinLog& pins, const std::vector<Sample>& samples, 
   return true;
 }
 
-bool run_case(Env& env, PinLog& pins, const std::vector<Sample>& samples,
+bool run_case(Env& env, PinLog& pins, const std::vector<RowSample>& samples,
               const std::array<int64_t, 2 * CHANNELS>& latency, unsigned number, Tally& tally) {
   const Case& row          = CASES[number];
   const DramTiming& timing = env.dram(0).timing();
@@ -691,7 +619,7 @@ bool run_case(Env& env, PinLog& pins, const std::vector<Sample>& samples,
   std::array<int, CHANNELS> owed{};
   std::vector<TxnPtr> writes;
   for (unsigned channel : order) {
-    const Sample& sample = samples[CHANNELS * group + channel];
+    const RowSample& sample = samples[CHANNELS * group + channel];
     if (!run_to(env, due[channel], "the write")) return false;
     env.checker().check(env.line_holds(sample.slice, sample.set),
                         "case %u channel %u: line does not hold set 0x%x at the write", number,
@@ -713,7 +641,7 @@ bool run_case(Env& env, PinLog& pins, const std::vector<Sample>& samples,
   env.run_until(
       [&] {
         for (unsigned channel = 0; channel < CHANNELS; ++channel) {
-          const Sample& sample = samples[CHANNELS * group + channel];
+          const RowSample& sample = samples[CHANNELS * group + channel];
           const Command* write =
               pins.first_after(channel, submitted[channel] - 1, DRAM_WR, int(sample.bank));
           if (!write || !pins.first_after(channel, write->cycle, DRAM_PDE)) return false;
@@ -769,8 +697,8 @@ int pd_refresh_open_row(Env& env) {
   env.checker().check(env.apb_write(reg::SR_CTRL, SR_OFF), "SR_CTRL write refused");
   env.checker().check(env.apb_read(reg::REF_CTRL) == REF_LIMIT, "REF_CTRL not at its reset value");
 
-  std::vector<Sample> samples = pick_samples(env, 0x24001);
-  if (!make_resident(env, samples)) return env.finish();
+  std::vector<RowSample> samples = pick_row_samples(env, 0x24001);
+  if (!make_rows_resident(env, samples)) return env.finish();
 
   PinLog pins(env);
   if (!pins.next_tick(2 * timing.t_refi)) return env.finish();

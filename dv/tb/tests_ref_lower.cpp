@@ -264,17 +264,6 @@ bool all_in(Env& env, DramPower power) {
   return true;
 }
 
-// Steps to an absolute cycle. A slipped schedule fails, because the write
-// would no longer fall where the case places it.
-bool run_to(Env& env, int64_t cycle, const char* what) {
-  if (!env.checker().check(env.cycle() <= cycle, "schedule slipped: %s due at cycle %lld, now %lld",
-                           what, static_cast<long long>(cycle),
-                           static_cast<long long>(env.cycle())))
-    return false;
-  env.step(unsigned(cycle - env.cycle()));
-  return true;
-}
-
 // Self-refresh clears every debt. One read per channel after a skipped tick
 // takes the channels out of it, and they power down owing nothing.
 bool clear_debts(Env& env, DebtWatch& watch, const std::vector<Resident>& residents,

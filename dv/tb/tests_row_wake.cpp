@@ -137,15 +137,6 @@ void print_commands(const PinLog& pins, unsigned channel, int64_t from, int64_t 
 // Helpers
 // =============================================================================
 
-bool run_to(Env& env, int64_t cycle, const char* what) {
-  if (!env.checker().check(env.cycle() <= cycle, "schedule slipped: %s due at cycle %lld, now %lld",
-                           what, static_cast<long long>(cycle),
-                           static_cast<long long>(env.cycle())))
-    return false;
-  env.step(unsigned(cycle - env.cycle()));
-  return true;
-}
-
 int ref_postpone(Env& env) { return std::min<int>(env.apb_read(reg::REF_CTRL) & 0xF, 8); }
 
 bool all_asleep(Env& env) {
@@ -159,69 +150,6 @@ bool nothing_owed(Env& env) {
     for (unsigned bank = 0; bank < DRAM_BANKS; ++bank)
       if (env.dram(channel).refresh_debt(bank) > 0) return false;
   return true;
-}
-
-struct Sample {
-  uint64_t sb      = 0;
-  unsigned slice   = 0;
-  unsigned channel = 0;
-  uint32_t set     = 0;
-  unsigned bank    = 0;
-  unsigned row     = 0;
-};
-
-// Two superblocks per channel on different banks, each alone in its
-// tag-cache line, 257 superblocks apart so that no next-line fetch reaches
-// another one. Entry 4 x group + channel is the group's sample of a channel.
-std::vector<Sample> pick_samples(Env& env, uint64_t first) {
-  std::array<std::vector<Sample>, CHANNELS> per_channel;
-  std::array<uint32_t, CHANNELS> banks{};
-  std::array<std::vector<uint32_t>, 2> lines;
-  unsigned found = 0;
-  for (uint64_t sb = first; found < 2 * CHANNELS; sb += 257) {
-    const Placement where = place(sb, env.set_w());
-    const uint32_t line   = env.line_of_set(where.set);
-    if (per_channel[where.channel].size() >= 2 || (banks[where.channel] >> where.bank(0)) & 1)
-      continue;
-    if (env.reserved(where.set)) continue;
-    if (std::count(lines[where.slice].begin(), lines[where.slice].end(), line)) continue;
-    banks[where.channel] |= 1u << where.bank(0);
-    lines[where.slice].push_back(line);
-    Sample sample;
-    sample.sb      = sb;
-    sample.slice   = where.slice;
-    sample.channel = where.channel;
-    sample.set     = where.set;
-    per_channel[where.channel].push_back(sample);
-    ++found;
-  }
-  std::vector<Sample> list;
-  for (unsigned group = 0; group < 2; ++group)
-    for (unsigned channel = 0; channel < CHANNELS; ++channel)
-      list.push_back(per_channel[channel][group]);
-  return list;
-}
-
-// Sectors 0 to 3 of every sample written with every cache hint, and the bank
-// and row of each found in the DRAM models
-bool make_resident(Env& env, std::vector<Sample>& samples) {
-  unsigned port = 0;
-  for (const Sample& sample : samples)
-    env.submit(port++ % HOST_PORTS, make_write(sample.sb * SUPERBLOCK_BYTES, 7, 5, BURST_INCR,
-                                               0x1, CACHE_ALL, env.random()));
-  settle(env, 500);
-  for (Sample& sample : samples) {
-    const Placement where = place(sample.sb, env.set_w());
-    int way = -1;
-    for (unsigned index = 0; index < 4 && way < 0; ++index)
-      if (env.dram(where.channel).written(where.bank(index), where.row(index), 0)) way = int(index);
-    if (!env.checker().check(way >= 0, "superblock 0x%llx not found in the DRAM",
-                             static_cast<unsigned long long>(sample.sb)))
-      return false;
-    sample.bank = where.bank(unsigned(way));
-    sample.row  = where.row(unsigned(way));
-  }
-  return env.checker().failed() == 0;
 }
 
 struct Latencies {
@@ -259,7 +187,7 @@ struct WakeTally {
 // Reads go one at a time, so each is alone in the block. The row must still
 // be open for the read: no PRE or ACT of its bank and the first R beat within
 // 10 + t_rl of the AR handshake (specification, sections 11.8 and 15).
-bool wake_round(Env& env, PinLog& pins, const std::vector<Sample>& group, unsigned sector,
+bool wake_round(Env& env, PinLog& pins, const std::vector<RowSample>& group, unsigned sector,
                 int64_t tick, int64_t lead, const std::array<int64_t, CHANNELS>& downs,
                 int64_t bound, int postpone, WakeTally& tally) {
   if (tick >= 0 && !run_to(env, tick - lead, "the writes before the tick")) return false;
@@ -267,7 +195,7 @@ bool wake_round(Env& env, PinLog& pins, const std::vector<Sample>& group, unsign
   // one write per channel, each waited for
   std::array<int64_t, CHANNELS> written{};
   for (unsigned index = 0; index < group.size(); ++index) {
-    const Sample& sample = group[index];
+    const RowSample& sample = group[index];
     const int64_t from   = env.cycle() - 1;
     TxnPtr write = full_write(env, sector_addr(sample.sb, sector), CACHE_ALL, 0, 0x41);
     if (!perform(env, 1, write, 4000)) return false;
@@ -306,7 +234,7 @@ bool wake_round(Env& env, PinLog& pins, const std::vector<Sample>& group, unsign
   int64_t free_from = env.cycle(), lag = 1;
   for (unsigned position = 0; position < group.size(); ++position) {
     const unsigned index = order[position];
-    const Sample& sample = group[index];
+    const RowSample& sample = group[index];
     const DramChannel& dram = env.dram(sample.channel);
     if (!run_to(env, std::max(planned[index] - lag, free_from), "the read")) return false;
     const int64_t submitted = env.cycle();
@@ -395,7 +323,7 @@ bool wake_round(Env& env, PinLog& pins, const std::vector<Sample>& group, unsign
 // Power-down off until no bank owes a refresh, then on with pd_idle 16 until
 // every channel sleeps. Clearing pd_enable does not wake a channel, so a read
 // of sector 0 of the first sample of each channel does.
-bool pay_debts(Env& env, const std::vector<Sample>& samples) {
+bool pay_debts(Env& env, const std::vector<RowSample>& samples) {
   env.checker().check(env.apb_write(reg::PD_CTRL, PD_OFF), "PD_CTRL write refused");
   for (unsigned channel = 0; channel < CHANNELS; ++channel)
     if (env.dram(channel).power() == DramPower::POWER_DOWN)
@@ -423,8 +351,8 @@ int row_wake_open_row(Env& env) {
                       "SCHED_CTRL not at its reset value");
   const int postpone = ref_postpone(env);
 
-  std::vector<Sample> samples = pick_samples(env, 0x24001);
-  if (!make_resident(env, samples)) return env.finish();
+  std::vector<RowSample> samples = pick_row_samples(env, 0x24001);
+  if (!make_rows_resident(env, samples)) return env.finish();
 
   PinLog pins(env, postpone);
   if (!pins.next_tick(2 * period)) return env.finish();
@@ -436,7 +364,7 @@ int row_wake_open_row(Env& env) {
   static const int64_t LEADS[3]           = {120, 160, 200};
   WakeTally tally;
   for (unsigned round = 0; round < ROUNDS; ++round) {
-    const std::vector<Sample> group(samples.begin() + CHANNELS * (round % 2),
+    const std::vector<RowSample> group(samples.begin() + CHANNELS * (round % 2),
                                     samples.begin() + CHANNELS * (round % 2 + 1));
     const unsigned sector = 4 + round;
     if (!pay_debts(env, samples)) break;
@@ -517,7 +445,7 @@ bool refresh_before(const PinLog& pins, const DramTiming& timing, unsigned chann
 // read, which makes the read a closed-bank hit. A later PRE or any ACT of the
 // bank before the first beat closes the row for idleness after the read was
 // announced (section 11.8).
-void arrival_sweep(Env& env, PinLog& pins, const std::vector<Sample>& samples, unsigned row_idle,
+void arrival_sweep(Env& env, PinLog& pins, const std::vector<RowSample>& samples, unsigned row_idle,
                    int postpone, ArrivalTally& tally) {
   const DramTiming& timing = env.dram(0).timing();
   const int64_t open_bound   = 10 + timing.t_rl;
@@ -527,7 +455,7 @@ void arrival_sweep(Env& env, PinLog& pins, const std::vector<Sample>& samples, u
   unsigned next = 0;
   int64_t  lag  = 1;
   for (int64_t gap = 15; gap <= int64_t(row_idle) + 14; ++gap) {
-    const Sample& sample = samples[next++ % samples.size()];
+    const RowSample& sample = samples[next++ % samples.size()];
     const DramChannel& dram = env.dram(sample.channel);
     env.run_until([&] { return !dram.bank_open(sample.bank); }, 2000, "the bank to close");
     env.step(16);
@@ -640,8 +568,8 @@ int row_idle_arrival(Env& env) {
   env.checker().check(env.apb_write(reg::SR_CTRL, SR_OFF), "SR_CTRL write refused");
   const int postpone = ref_postpone(env);
 
-  std::vector<Sample> samples = pick_samples(env, 0x24001);
-  if (!make_resident(env, samples)) return env.finish();
+  std::vector<RowSample> samples = pick_row_samples(env, 0x24001);
+  if (!make_rows_resident(env, samples)) return env.finish();
 
   PinLog pins(env, postpone);
   static const unsigned ROW_IDLES[2] = {32, 24};
